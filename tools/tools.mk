@@ -1,0 +1,13 @@
+# commands of the simulator, synthesis, router and equivalence checker
+
+SIM_RUN        := poppy sim
+SIM_RANDOM      = --two-state=random:$(1) --two-state-module $(2)
+SIM_LINT       := poppy elab --lint-only
+
+SYNTH          := gatesyn
+SYNTH_LINT      = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+
+EQUIV          := eqcheck
+ROUTER         := laypnr
+
+export SIM_RUN
