@@ -1,0 +1,155 @@
+Burnisher-CP design
+===================
+
+The block is ten units on one clock. The real-time path runs from the twelve
+link receivers through the aligner, the tower mapper, the sum engine, the
+decision engine and the object selector to the output formatter, on a fixed
+schedule counted from the release of each crossing. The readout path copies
+the released tower frames and the result frames into a 256-crossing pipeline
+and moves accepted slices through the derandomizer to the readout port.
+Control holds the register file, the local timing and the commit scheduler.
+What is visible at the ports is specified in the interface specification; this
+document describes how it is built.
+
+.. code-block:: text
+
+   links --> link_rx x12 --> link_align --+--> tower_map --> sum_engine --> decision
+                                 ^        |        |                           |
+   timing --> control -----------+        |        v                           v
+                |                         +--> readout_pipe <-- out_format <-- object_sel
+                +---- register bus -------------> derand --> AXI4-Stream readout
+
+Shared pieces sit beside the units: the definitions header
+``bcp_defines.vh``, the CRC-32 step for 64-bit words, the register-bus
+response merge and the RAM wrappers.
+
+Internal schedule
+-----------------
+
+Every unit downstream of the aligner runs on a fixed schedule from the release
+cycle ``R`` of a crossing, so the latency is the same for every crossing. The
+units pass a valid pulse along and never count cycles on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - event
+     - cycle
+     - signals
+   * - link word at the port
+     - t
+     - ``s_link_*``
+   * - receiver output, aligner buffer write
+     - t + 2
+     - ``rx_*``
+   * - local crossing record of crossing n
+     - P0(n) + 6
+     - ``xing_*``
+   * - release: buffer read of word 0
+     - R = P0 + L
+     -
+   * - aligned word w
+     - R + 2 + w
+     - ``aligned_*``; status with word 9
+   * - mapper row record
+     - R + 12
+     - ``row_*``
+   * - processing image ready
+     - R + 14
+     - ``image_*``; held until the next image
+   * - window column c sums
+     - R + 19 + c
+     - ``sums_*``
+   * - window column c decisions
+     - R + 22 + c
+     - ``dec_*``
+   * - sorted objects
+     - R + 33
+     - ``obj_*``
+   * - result word 0
+     - R + 34
+     - ``m_result_*``
+
+Bunch number, sequence number, token and zeroed-link mask travel with the data
+through every stage.
+
+Internal buses
+--------------
+
+Packed buses put element 0 in the low bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - bus
+     - element
+   * - ``aligned_data``, ``rx_data``
+     - link i in bits 64i+63:64i
+   * - ``aligned_status``
+     - link i status byte in bits 8i+7:8i (ZEROED is 0 from the aligner)
+   * - ``image_towers``
+     - position pos in bits 10pos+9:10pos
+   * - ``row_enable``
+     - slot s in bit s
+   * - ``sums_em_pairs``
+     - window p, pair q in bits 44p+11q+10:44p+11q
+   * - ``sums_had_core``
+     - window p in bits 12p+11:12p
+   * - ``sums_em_ring``, ``sums_had_ring``
+     - window p in bits 14p+13:14p
+   * - ``sums_roi_prev``, ``_cur``, ``_next``
+     - RoI core of window (p', c-1), (p', c) or (p', c+1) for p' = -1 to 16
+       at r = p' + 1, bits 14r+13:14r
+   * - ``dec_hits``
+     - window p, set k in bit 16p+k
+   * - ``dec_em_et``, ``dec_tau_et``
+     - window p in bits 12p+11:12p
+   * - ``dec_roi``
+     - window p in bits 14p+13:14p
+   * - ``obj_words``
+     - object i (0 largest) in bits 64i+63:64i, object word layout
+   * - ``obj_mults``
+     - set k in bits 3k+2:3k
+
+Register bus
+~~~~~~~~~~~~
+
+Control turns AXI4-Lite transfers into single requests on an internal bus.
+It drives ``reg_addr`` (the byte address bits 17:2), ``reg_wdata`` and a
+one-hot ``reg_sel``, and pulses ``reg_write`` or ``reg_read`` for one cycle.
+Address, data and select stay stable until the selected unit answers with a
+one-cycle ``reg_ack``, one to eight cycles after the request, together with
+``reg_rdata`` and ``reg_err``. A unit drives ``reg_rdata`` to zero when it is
+not acknowledging, so responses merge by OR. Control answers unmapped regions
+and refused shadow writes itself, and a request that gets no answer within 16
+cycles ends in SLVERR.
+
+Commit
+~~~~~~
+
+Control raises ``commit_armed`` at ARM and drops it after the record of the
+target crossing; ``commit_pending`` stays high until ``commit_done``. The
+target record carries ``xing_commit``: the readout pipeline copies its shadow
+settings in that cycle, for the accept in the same record and later ones. The
+aligner attaches the token to the release of that crossing, or of the first
+crossing released after it, holding ``aligned_token`` for words 0 to 9. The
+mapper switches its tables at word 0 of the token crossing, before anything of
+that crossing is captured, the decision engine before column 0 of the token
+crossing, and the output formatter pulses ``commit_done`` with word 9 of that
+crossing's result frame.
+
+Units
+-----
+
+.. include:: units/control.rst
+.. include:: units/link_rx.rst
+.. include:: units/link_align.rst
+.. include:: units/tower_map.rst
+.. include:: units/sum_engine.rst
+.. include:: units/decision.rst
+.. include:: units/object_sel.rst
+.. include:: units/out_format.rst
+.. include:: units/readout_pipe.rst
+.. include:: units/derand.rst

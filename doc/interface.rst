@@ -1,0 +1,1120 @@
+Burnisher-CP interface specification
+====================================
+
+Burnisher-CP is the cluster processor of one calorimeter region. It receives
+twelve tower links, releases them together once per bunch crossing, maps their
+576 tower slots onto a 19 by 11 by 2 environment, tests the 128 sliding 4x4x2
+windows of the 16 by 8 core against 16 threshold sets, and sends one ten-word
+result frame per crossing at a fixed latency. Tower and result frames also
+enter a 256-crossing readout pipeline, from which each trigger accept copies
+slices into a derandomizer that is drained over AXI4-Stream.
+
+This document specifies everything that is seen at the ports and in the
+registers. It is the reference for the testbench and the reference model. The
+algorithm follows the *Cluster Processor Chip Specification*, section 3.3.4,
+and the *Cluster Processor Module Project Specification*, section 1.1, except
+where this document states otherwise.
+
+Ports
+-----
+
+There is one clock and one synchronous, active-low reset. Every input is
+sampled on the rising edge of ``clk`` and every output changes only after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - 400.8 MHz clock, ten cycles per bunch crossing
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_link_data``
+     - in
+     - 768
+     - link words, link *i* in bits 64i+63:64i
+   * - ``s_link_valid``
+     - in
+     - 12
+     - bit *i* marks a word of link *i*
+   * - ``s_link_sof``
+     - in
+     - 12
+     - bit *i* marks word 0 of a frame of link *i* (meaningful only with valid)
+   * - ``s_timing_valid``
+     - in
+     - 1
+     - timing strobe, one per crossing, marks phase 0
+   * - ``s_timing_bcr``
+     - in
+     - 1
+     - bunch-counter reset, read with the strobe
+   * - ``s_timing_ecr``
+     - in
+     - 1
+     - event-counter reset, read with the strobe
+   * - ``s_timing_accept``
+     - in
+     - 1
+     - trigger accept, read with the strobe
+   * - ``m_result_data``
+     - out
+     - 64
+     - result frame word
+   * - ``m_result_valid``
+     - out
+     - 1
+     - a result word is present; never stalled
+   * - ``m_result_sof``
+     - out
+     - 1
+     - word 0 of a result frame
+   * - ``m_readout_tdata``
+     - out
+     - 64
+     - readout event word (AXI4-Stream)
+   * - ``m_readout_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``m_readout_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``m_readout_tlast``
+     - out
+     - 1
+     - last word of an event (the trailer)
+   * - ``readout_busy``
+     - out
+     - 1
+     - the derandomizer is nearly full; the accept source must stop
+   * - ``s_axil_*``
+     - in/out
+     -
+     - AXI4-Lite slave: 18-bit byte addresses, 32-bit data, ``awaddr``,
+       ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``,
+       ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arvalid``,
+       ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``
+   * - ``irq``
+     - out
+     - 1
+     - error interrupt, high while an enabled error status bit is set
+
+AXI4-Lite has no protection inputs; ``wstrb`` is ignored and every write
+writes the whole register. Addresses are word aligned; the two low address
+bits are ignored.
+
+Reset
+-----
+
+While ``rst_n`` is low the block accepts no transfer: ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``m_result_valid`` and ``m_readout_tvalid`` are low, link
+words and timing strobes are ignored, and ``readout_busy`` is high. Reset
+returns every register to the value in the register map, clears every counter,
+queue and store, drops link lock and forgets the timing phase. Memory contents
+are not cleared and are never read before they are written. From the first
+cycle after reset the ready outputs may rise, and a transfer presented in that
+cycle is accepted by the normal handshake. ``readout_busy`` falls in the first
+cycle after reset. An event that was on the readout port when reset began is
+cut off without its trailer, so a consumer must discard a partial event that
+is followed by a reset.
+
+The block has one clock domain and one hardware reset. The softer restarts are
+the per-link resync, the timing resync and the bunch-counter and
+event-counter resets, each described with the function it restarts.
+
+Crossings and timing
+--------------------
+
+A bunch crossing is ten cycles. The first timing strobe after reset sets the
+local phase: the cycle in which ``s_timing_valid`` is high is phase 0 of the
+first local crossing, and the phase then counts 0 to 9 on its own. Let
+``P0(n)`` be the phase-0 cycle of local crossing *n*.
+
+Every strobe is assigned to one crossing, the one whose phase 0 is nearest. A
+strobe in phases 1 to 5 belongs to the current crossing (a tie at phase 5 goes
+to the earlier crossing) and a strobe in phases 6 to 9 belongs to the next
+crossing. The ``bcr``, ``ecr`` and ``accept`` bits of every strobe take effect
+for the crossing it belongs to, and the bits of two strobes assigned to one
+crossing are ORed. A strobe that is not in phase 0 does not move the phase and
+adds one to the timing-error count. A crossing to which no strobe is assigned
+adds one to the timing-error count as well.
+
+Each local crossing has a bunch number, a sequence number and, when it carries
+an accept, an event number.
+
+- The bunch number of the first crossing is 0. Each later crossing takes the
+  previous bunch number plus one, modulo 3564. A crossing whose bits include
+  ``bcr`` has bunch number 0.
+- The sequence number counts local crossings from reset, is never cleared by
+  ``bcr`` and addresses the readout pipeline rows (its low eight bits).
+- The event counter starts at 0 after reset. A crossing whose bits include
+  ``ecr`` clears it before its accept is counted. An accept takes the counter
+  value as its event number (24 bits, wrapping) and then adds one.
+
+A timing resync command (CONTROL bit 0) makes the next strobe, in whatever
+phase it arrives, phase 0 of a new crossing. A crossing that the resync ends
+before its phase 6 produces nothing, and the new crossing takes its bunch and
+sequence numbers. A resync also restarts the release schedule (see
+Release schedule changes). Strobes remain the only source of crossing bits;
+a crossing begun by a resync strobe takes that strobe's bits.
+
+Link frames
+-----------
+
+Each link carries one frame of ten 64-bit words per crossing. ``s_link_valid``
+may drop between the words of a frame; ``s_link_sof`` marks word 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 15:0
+     - header; bits 11:0 are the bunch number (0 to 3563), bits 15:12 are
+       reserved and carried to the readout unchanged
+   * - 1 to 8
+     - 59:0
+     - six 10-bit towers; slot 6(w-1)+j of the link is word w, bits 10j+9:10j
+   * - 9
+     - 31:0
+     - CRC-32 of words 0 to 8
+
+All other bits are zero on the link and are ignored. A tower of 1023 is
+saturated.
+
+CRC-32
+~~~~~~
+
+Link and result frames use one CRC: the reflected CRC-32 of IEEE 802.3
+(generator 0x04C11DB7, processed least significant bit first, so the
+reflected constant is 0xEDB88320), seeded with 0xFFFFFFFF and inverted at the
+end. Words 0 to 8 are fed in order, each least significant bit first, which
+is the same as the usual byte-wise CRC-32 over the 72 bytes of the nine words
+in little-endian byte order.
+
+Check frame: word 0 = 0x0000000000000123; words 1 to 8 hold, in slot order,
+tower k = (7k) mod 1024 for k = 0 to 47, which gives
+
+.. code-block:: text
+
+   word 1 = 0x008c1c0540e01c00    word 5 = 0x032cc42f4b62bca8
+   word 2 = 0x0134460fc380c42a    word 6 = 0x03d4ee39ce0364d2
+   word 3 = 0x01dc701a46216c54    word 7 = 0x047d184450a40cfc
+   word 4 = 0x02849a24c8c2147e    word 8 = 0x0525424ed344b526
+
+Its CRC is 0xAF4881B8, so word 9 = 0x00000000AF4881B8.
+
+Receiver
+~~~~~~~~
+
+Each link has its own receiver.
+
+*Lock.* An unlocked receiver hunts for a word with ``s_link_sof``. It locks
+when the next start-of-frame follows exactly ten valid words after the
+previous one; the frame that begins with that second start-of-frame is the
+first frame passed on. A locked receiver expects start-of-frame on every tenth
+valid word. A start-of-frame anywhere else, or a tenth-word position without
+one, is a framing error: lock is lost, the frame in progress is aborted and
+hunting starts again with that word. A per-link resync (LINK_RESYNC) drops
+lock in the same way but is not counted as a lock loss.
+
+*CRC.* The CRC of words 0 to 8 is compared with word 9 bits 31:0.
+
+*Expected bunch number.* After lock the receiver has no expected bunch
+number. The first CRC-good frame loads it; from then on it advances by one per
+frame, modulo 3564. A CRC-good frame whose header bunch number differs from
+the expected one is a bunch-number error. After two such frames in a row the
+count is reloaded from the second one, so the frame after it is expected to
+carry that header plus one. A CRC-bad frame never loads or reloads the count
+and is not compared.
+
+*Tag.* Every frame is tagged with its expected bunch number, or with its own
+header bunch number while no expected number exists. The aligner uses only
+the tag.
+
+*Counters.* CRC errors count frames with a bad CRC, bunch-number errors count
+CRC-good frames whose header differs from the expected number, and lock losses
+count framing errors of a locked receiver. Each is 16 bits and saturates.
+
+A frame is *clean* when its CRC is good, its header equals its tag, it was
+released matching its crossing, and no word of it underflowed.
+
+Alignment and release
+---------------------
+
+Each link has a 128-word elastic buffer. The aligner releases the frames of
+one crossing from all twelve buffers together, once per crossing, at a
+programmed release latency ``L`` (LATENCY register, 8 to 255 cycles):
+
+.. code-block:: text
+
+   R(B) = P0(B) + L
+
+is the release cycle of the crossing with local bunch number B. Releases are
+never closer than ten cycles.
+
+*Arrival.* A link word presented at the port in cycle t can be released from
+cycle t + 3 on. Release of crossing B reads word w of every link in cycle
+R(B) + w, so a link's frame is released intact when every word w of it was
+presented no later than cycle R(B) + w - 3. The smallest release latency that
+a link pattern allows is the smallest L for which this holds for the latest
+link.
+
+*Tag match.* At R(B) each link's oldest buffered frame (its head) is compared
+with B, modulo 3564 (a difference of 1 to 1781 ahead is newer, otherwise
+older):
+
+.. list-table::
+   :header-rows: 1
+
+   * - head
+     - outcome
+     - status bits
+   * - tag equal to B
+     - released; words read in cycles R(B) to R(B)+9
+     - PRESENT, CRC_OK and BCN_OK as the receiver found them
+   * - tag newer than B, or no head
+     - kept for a later release; the link releases zeros
+     - MISSING
+   * - tag older than B
+     - the buffer is emptied; the link releases zeros; counted as a tag
+       error and as a restart
+     - DROPPED, RESTART
+   * - matching head whose word w is not yet written at R(B)+w
+     - the rest of the frame is released as zeros and the buffer is emptied;
+       counted
+     - PRESENT, UNDERFLOW, RESTART
+
+An older head empties the whole buffer so that the next complete frame is
+compared afresh and waits for its own release, because dropping one frame a
+crossing can leave a link one frame behind for ever.
+
+*Overflow.* A link whose buffer would hold more than SKEW_LIMIT + 24 words is
+emptied and counted; its next release carries RESTART. *Abort.* A frame that
+the receiver aborts is removed from the buffer and counted; lock loss and
+resync empty the link's buffer. The next release of such a link carries
+RESTART. A frame aborted while it is being released completes as UNDERFLOW.
+After a buffer is emptied, words are discarded until the next word 0.
+
+*Missing strobes* do not stop releases, because the local phase runs on.
+
+Release schedule changes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A committed latency change takes effect after the release of the crossing that
+carries the commit token. A timing resync takes effect at the strobe that sets
+the new phase, and releases of crossings begun before it that have not started
+are cancelled. In both cases, at the cycle ``F`` that is the later of the
+effect cycle and the last release plus ten, every buffer is emptied and every
+link's next release carries RESTART. Words presented at the port before cycle
+F - 2 are discarded.
+
+Afterwards a crossing B is released at ``P0(B) + L`` only if that cycle is at
+least ten cycles after the previous release; otherwise it is skipped. For a
+latency change from L to a smaller L' this skips ``ceil((L - L') / 10)``
+crossings. A skipped crossing produces no result frame and no pipeline row;
+the result port is idle in its place. Its readout pipeline row reads as empty.
+
+Tower map
+---------
+
+*Positions.* The environment has 19 phi rows (0 to 18), 11 eta columns (0 to
+10) and two layers (0 em, 1 hadronic). Position index
+
+.. code-block:: text
+
+   pos = (layer * 19 + phi) * 11 + eta        (0 to 417)
+
+Core tower (p, e), p = 0 to 15, e = 0 to 7, is environment (p + 1, e + 1).
+
+*Slot table.* Slots are numbered ``s = 48 * link + slot`` (0 to 575). Each slot has an enable bit and a
+position (phi, eta, layer). Enabled slots feed distinct positions. A position
+fed by no enabled slot reads zero. After reset slot s < 418 is enabled and
+feeds position s, and slots 418 to 575 are disabled.
+
+*Masks.* A masked position reads zero (418 mask bits, all clear after reset).
+
+*Zeroing and probation.* Each link has a probation count. Reset sets it to 2
+for every link. At each release of a crossing, for each link:
+
+1. If the link's status has RESTART, its count becomes 2.
+2. If the frame is clean, the link is used when the count is 0; otherwise the
+   link is zeroed and the count drops by one.
+3. If the frame is not clean, the link is zeroed and the count is unchanged.
+
+A zeroed link contributes zeros to every position it feeds. So a CRC or
+bunch-number error zeroes only its own frame, and after a restart the first
+frame used is the third clean one. The result frame and every readout row
+record which links were zeroed.
+
+Algorithm
+---------
+
+Notation: ``em(p, e)`` and ``had(p, e)`` are the towers of core coordinates
+(p, e) after mapping, for p = -1 to 17 and e = -1 to 9 (environment p + 1,
+e + 1). Window (p, e), p = 0 to 15, e = 0 to 7, covers phi p-1 to p+2 and eta
+e-1 to e+2, and its 2x2 core is (p..p+1, e..e+1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - definition
+     - width
+   * - em pair 0 to 3
+     - em(p,e)+em(p+1,e), em(p,e+1)+em(p+1,e+1), em(p,e)+em(p,e+1),
+       em(p+1,e)+em(p+1,e+1)
+     - 11
+   * - hadronic core
+     - sum of had over the 2x2 core
+     - 12
+   * - em ring, hadronic ring
+     - sum over the 4x4 of that layer, less its 2x2 core
+     - 14
+   * - RoI core ``roi(p, e)``
+     - sum of em and had over the 2x2 core
+     - 14
+
+*Cluster ET.* ``em_et`` is the largest em pair. ``tau_et`` is the largest em
+pair plus the hadronic core, saturated at 4095. Cluster sums are saturated at
+4095 and isolation sums (rings and hadronic core) at 1023 before comparison.
+
+*Tests.* For threshold set k with the column's eta bin b, thresholds
+``cluster``, ``em_iso``, ``had_iso`` and ``had_core``:
+
+- em test: some em pair > cluster, and em ring < em_iso, hadronic ring <
+  had_iso and hadronic core < had_core;
+- tau test: some em pair plus the hadronic core > cluster (each of the four
+  sums saturated at 4095), and em ring < em_iso and hadronic ring < had_iso.
+
+Sets 0 to 7 use the em test. Sets 8 to 15 use the tau test when their SET_MODE
+bit is set and the em test otherwise.
+
+*Declustering.* Window (p, e) is a local maximum when
+
+.. code-block:: text
+
+   roi(p,e) >  roi(p+1,e-1), roi(p+1,e), roi(p+1,e+1), roi(p,e+1)
+   roi(p,e) >= roi(p-1,e-1), roi(p-1,e), roi(p-1,e+1), roi(p,e-1)
+
+with exact 14-bit sums. The neighbor windows p = -1 and 16 and e = -1 and 8
+lie in the environment and are compared like the others. The corners
+(+1, -1) and (-1, +1) are each on one strict and one non-strict side, so of
+any two neighbors exactly one comparison is strict: two windows within each
+other's 3x3 neighborhood are never both local maxima, and every plateau of
+equal sums has exactly one.
+
+*Saturation.* A window with a tower of 1023 anywhere in its 4x4x2 area passes
+every set's test without comparison and is flagged saturated. It must still be
+a local maximum to hit.
+
+*Hits.* Window (p, e) hits set k when it is a local maximum and passes set k.
+
+*Link error.* A window is flagged when any of its 32 positions is fed by a
+link zeroed in that crossing.
+
+Objects
+~~~~~~~
+
+The 32 groups are the 2x2 blocks of windows (2i..2i+1, 2j..2j+1), with group
+index ``g = i + 8 j``. A group contains at most one local maximum. It has an
+object when that window hits any set. An object's sort key is its ``tau_et``
+when it hits some set in tau mode and its ``em_et`` otherwise. Up to eight
+objects are reported, largest key first, ties broken by the lower group index.
+The overflow flag is set when more than eight groups have objects. The
+multiplicity of set k is the number of windows that hit it, saturated at 7.
+
+Result frame
+------------
+
+Each released crossing produces one frame of ten words on ``m_result_*``,
+``m_result_valid`` high for ten consecutive cycles and ``m_result_sof`` with
+word 0. There is no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 11:0
+     - bunch number of the crossing
+   * - 0
+     - 59:12
+     - multiplicity of set k in bits 3k+14:3k+12
+   * - 1 to 8
+     - 63:0
+     - objects, largest first; unused words are zero
+   * - 9
+     - 31:0
+     - CRC-32 of words 0 to 8
+   * - 9
+     - 32
+     - overflow
+   * - 9
+     - 44:33
+     - links zeroed in this crossing, link i in bit 33+i
+
+Object word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 4:1
+     - phi p of the window (0 to 15)
+   * - 7:5
+     - eta e of the window (0 to 7)
+   * - 23:8
+     - hit bits, set k in bit 8+k
+   * - 35:24
+     - em_et
+   * - 47:36
+     - tau_et
+   * - 61:48
+     - roi(p, e)
+   * - 62
+     - saturated
+   * - 63
+     - link error
+
+Unnamed bits are zero.
+
+Latency
+~~~~~~~
+
+Word 0 of the result frame of crossing B leaves in cycle ``R(B) + 34``,
+identical for every crossing and every skew. At the smallest release latency
+that the latest link allows, with that link's words back to back, this is 29
+cycles after the cycle in which the latest link presents word 8.
+
+Readout
+-------
+
+Pipeline rows
+~~~~~~~~~~~~~
+
+Each released crossing is written as one row of each pipeline, at row address
+``seq mod 256``, where seq is its local sequence number. A row is *empty* when
+its crossing was skipped or has not been written since reset; the row of
+crossing X is written by its release, so slices of X can be read once X, or
+any later crossing, has been written. Rows are addressed by crossings, not by
+writes, so a distance in rows always equals a distance in crossings.
+
+A tower row holds, for every link, the frame as released (zeros for a link
+that released zeros), with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 15:0
+     - header as received
+   * - 0
+     - 63:16
+     - the crossing's slot-enable bits of this link, slot j in bit 16+j
+   * - 1 to 8
+     - 59:0
+     - towers as received (not masked or zeroed)
+   * - 9
+     - 31:0
+     - CRC as received
+   * - 9
+     - 39:32
+     - link status byte (below)
+   * - 9
+     - 51:40
+     - bunch number of the released crossing
+   * - 9
+     - 59:52
+     - map version: the number of commits the mapper has applied, modulo 256
+
+Link status byte:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - meaning
+   * - 0
+     - PRESENT
+     - a frame whose tag matched was released
+   * - 1
+     - CRC_OK
+     - its CRC was good
+   * - 2
+     - BCN_OK
+     - its header equalled its tag
+   * - 3
+     - UNDERFLOW
+     - a word was read before it was written
+   * - 4
+     - MISSING
+     - no frame was released (head newer or buffer empty)
+   * - 5
+     - DROPPED
+     - the head was older and the buffer was emptied
+   * - 6
+     - RESTART
+     - the link lost lock, resynced or was emptied since its previous
+       release
+   * - 7
+     - ZEROED
+     - the link's towers were zeroed in this crossing
+
+A result row holds the ten words of the crossing's result frame.
+
+Accepts and slices
+~~~~~~~~~~~~~~~~~~
+
+An accept in local crossing A (sequence number ``seq_A``) with the active
+tower offset ``Ot``, result offset ``Or``, tower slice count ``Nt`` and result
+slice count ``Nr`` reads
+
+.. code-block:: text
+
+   tower slice k  (k = 0 .. Nt-1):  crossing seq_A - Ot + k
+   result slice k (k = 0 .. Nr-1):  crossing seq_A - Or + k
+
+Offsets range from 0 to 255 and counts from 1 to 5. Slices of crossings not
+yet written are copied when they are written; a slice never expires before it
+is copied. Without an intervening ``bcr``, tower slice k carries bunch number
+``(bunch_A - Ot + k) mod 3564``.
+
+Derandomizer
+~~~~~~~~~~~~
+
+Slices are stored in a tower store of 64 slices, a result store of 256 slices
+and an event queue of 64 events. An accept reserves Nt tower entries, Nr
+result entries and a queue entry when it is sampled. The entries are freed
+when the event has left the port.
+
+- An accept that finds fewer than Nt free tower entries or fewer than Nr free
+  result entries produces a truncated event: header and trailer only, with
+  the truncated flag.
+- An accept that finds the event queue full is lost. It is counted (LOST) and
+  flagged in the header of the next event that leaves.
+- ``readout_busy`` is high while the free tower entries are fewer than
+  (BUSY_EVENTS + 1) * Nt, or the free result entries fewer than
+  (BUSY_EVENTS + 1) * Nr, or the free queue entries fewer than
+  BUSY_EVENTS + 1. While a commit is armed and its target crossing has not
+  yet begun, Nt and Nr here are the larger of the active and shadow counts.
+
+So an accept that arrives while busy is low is never truncated, and an
+accept source that stops within BUSY_EVENTS accepts after busy rises never
+truncates or loses one.
+
+Event format
+~~~~~~~~~~~~
+
+Events leave in accept order, each exactly once, with ``m_readout_tlast`` on
+the trailer. ``m_readout_tvalid`` may drop inside an event while a slice is
+not yet copied, and never drops words. An event is
+
+1. the header,
+2. Nt tower slices (none if truncated), in order k = 0 ..,
+3. Nr result slices of ten words (none if truncated),
+4. the trailer.
+
+Header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - 23:0
+     - event number
+   * - 35:24
+     - bunch number of the accepted crossing
+   * - 38:36
+     - tower slices in this event
+   * - 41:39
+     - result slices in this event
+   * - 42
+     - truncated
+   * - 43
+     - one or more accepts were lost since the previous event
+   * - 44
+     - one or more slices of this event come from empty rows
+   * - 63:56
+     - 0xB1
+
+Packed tower slice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 11:0
+     - bunch number of the slice's crossing (0 if empty)
+   * - 0
+     - 19:12
+     - map version of the crossing (0 if empty)
+   * - 0
+     - 20
+     - empty
+   * - 0
+     - 38:32
+     - number of tower words that follow the status words (n)
+   * - 0
+     - 63:56
+     - 0xC5
+   * - 1 to 4
+     - 59:0
+     - link j in word 1 + j div 3, bits 20(j mod 3)+19:20(j mod 3): received
+       bunch number (header bits 11:0) in the low 12 bits, status byte in the
+       high 8 bits; zeros if empty
+   * - 5 to 4+n
+     - 59:0
+     - towers of the enabled slots of the crossing, link 0 slot 0 first, links
+       in order, six to a word (tower m of a word in bits 10m+9:10m), the last
+       word padded with zeros
+
+An empty slice has words 0 to 4 only. A result slice is the ten words of the
+result frame, or ten zero words if empty.
+
+Trailer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - content
+   * - 15:0
+     - number of words in the event, header and trailer included
+   * - 39:16
+     - event number
+   * - 63:56
+     - 0xE0
+
+Configuration and commit
+------------------------
+
+Tables that shape the data are shadowed: software writes and reads the shadow,
+and the logic uses an active copy. The shadowed registers are the slot table,
+the masks, the thresholds, SET_MODE, COL_BIN, LATENCY, SKEW_LIMIT and the
+four readout settings. A commit copies every shadow to its active copy; the
+shadow keeps its contents.
+
+1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
+   refused with SLVERR if a commit is pending, if the phase is not set, if T
+   is above 3563, or if T is less than two crossings ahead of the current
+   local crossing, that is ``(T - current) mod 3564 < 2``.
+2. From ARM until the commit completes, the commit is *pending*: every write
+   to a shadowed register is refused with SLVERR and changes nothing.
+3. The first local crossing with bunch number T after ARM is the target. The
+   readout settings change for accepts in the target crossing and later.
+4. The target crossing carries the commit token. When it is released, or, if
+   it is skipped, the first crossing released after it, that released
+   crossing and every later one use the new real-time tables, and LATENCY and
+   SKEW_LIMIT take effect after its release.
+5. The commit completes when word 9 of that crossing's result frame leaves.
+   COMMIT_STATUS then shows it done and shadow writes are accepted again.
+
+CANCEL removes an armed commit before its target crossing begins. From the
+target crossing until completion CANCEL is refused with SLVERR. CANCEL with
+nothing pending does nothing and answers OKAY.
+
+Register map
+------------
+
+Access types: RW read and write, RO read only (writes are refused with
+SLVERR), WO write only (reads return 0), W1C write one to clear, CLR any write
+clears. An address not listed answers SLVERR to reads and writes. Shadowed
+registers are marked S.
+
+Control, base 0x00000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x42435031
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - interface version
+   * - 0x008
+     - CONTROL
+     - WO
+     - 0
+     - bit 0 timing resync
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 phase set, bit 1 commit armed, bit 2 commit pending, bit 3
+       readout busy
+   * - 0x010
+     - BUNCH
+     - RO
+     - 0
+     - 11:0 bunch number of the current local crossing
+   * - 0x014
+     - EVENT
+     - RO
+     - 0
+     - 23:0 event number the next accept will take
+   * - 0x018
+     - TIMING_ERRORS
+     - CLR
+     - 0
+     - 15:0 timing-error count, saturating
+   * - 0x01C
+     - LINK_RESYNC
+     - WO
+     - 0
+     - bit i resyncs link i
+   * - 0x020
+     - COMMIT_TARGET
+     - RW
+     - 0
+     - 11:0 target bunch number; refused while pending
+   * - 0x024
+     - COMMIT_CTRL
+     - WO
+     - 0
+     - bit 0 ARM, bit 1 CANCEL (both set: refused)
+   * - 0x028
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - bit 0 armed (target not yet begun), bit 1 pending, 15:8 commits
+       completed modulo 256
+   * - 0x02C
+     - ERROR_STATUS
+     - W1C
+     - 0
+     - bit 0 timing error, bit 1 receiver error, bit 2 aligner error, bit 3
+       truncated event, bit 4 lost accept, bits 27:16 error on link i
+   * - 0x030
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same layout; ``irq`` is high while ERROR_STATUS & IRQ_ENABLE is not 0
+   * - 0x034
+     - ACCEPT_COUNT
+     - RO
+     - 0
+     - accepts since reset, 32 bits wrapping
+   * - 0x03C
+     - SCRATCH
+     - RW
+     - 0
+     - free for software
+
+Receiver of link i, base 0x01000 + 0x40 i (i = 0 to 11):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - RX_STATUS
+     - RO
+     - 0
+     - bit 0 locked, bit 1 expected bunch number valid, 27:16 expected bunch
+       number
+   * - 0x04
+     - CRC_ERRORS
+     - RO
+     - 0
+     - 15:0
+   * - 0x08
+     - BCN_ERRORS
+     - RO
+     - 0
+     - 15:0
+   * - 0x0C
+     - LOCK_LOSSES
+     - RO
+     - 0
+     - 15:0
+   * - 0x10
+     - RX_CLEAR
+     - CLR
+     - 0
+     - clears the three counters of this link
+
+Aligner, base 0x02000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - LATENCY
+     - RW S
+     - 40
+     - 7:0 release latency, 8 to 255; other values refused
+   * - 0x004
+     - SKEW_LIMIT
+     - RW S
+     - 64
+     - 6:0 skew limit, 0 to 64; other values refused
+   * - 0x008
+     - ALIGN_STATUS
+     - RO
+     - 0x00402800
+     - 7:0 active latency, 14:8 active skew limit, bit 16 releasing
+   * - 0x100 + 0x20 i
+     - TAG_ERRORS
+     - RO
+     - 0
+     - 15:0 older or newer heads of link i
+   * - 0x104 + 0x20 i
+     - UNDERFLOWS
+     - RO
+     - 0
+     - 15:0
+   * - 0x108 + 0x20 i
+     - OVERFLOWS
+     - RO
+     - 0
+     - 15:0
+   * - 0x10C + 0x20 i
+     - ABORTS
+     - RO
+     - 0
+     - 15:0
+   * - 0x110 + 0x20 i
+     - ALIGN_CLEAR
+     - CLR
+     - 0
+     - clears the four counters of link i
+
+Tower mapper, base 0x04000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000 + 4 s
+     - SLOT (s = 0 to 575)
+     - RW S
+     - see above
+     - bit 0 enable, 5:1 phi, 9:6 eta, bit 10 layer
+   * - 0x1000 + 4 k
+     - MASK (k = 0 to 13)
+     - RW S
+     - 0
+     - bit b masks position 32k + b (bits above position 417 read 0)
+   * - 0x1100
+     - MAP_VERSION
+     - RO
+     - 0
+     - 7:0 commits applied
+   * - 0x1104
+     - PROBATION
+     - RO
+     - 0xFFF
+     - bit i: link i has a probation count above 0
+
+A SLOT write is refused when it enables a slot with phi above 18 or eta above
+10, or with a position that another enabled slot already feeds. The shadow
+slot table therefore never feeds a position twice. Writing a disabled entry
+is always accepted.
+
+Decision engine, base 0x08000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 8 12 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000 + 0x100 k + 8 b
+     - THR_A (set k, bin b 0 to 24)
+     - RW S
+     - 0x03FF0FFF
+     - 11:0 cluster, 25:16 em isolation
+   * - 0x004 + 0x100 k + 8 b
+     - THR_B
+     - RW S
+     - 0x03FF03FF
+     - 9:0 hadronic isolation, 25:16 hadronic core
+   * - 0x1000
+     - SET_MODE
+     - RW S
+     - 0
+     - bit k = 1 puts set k (8 to 15) in tau mode; bits 7:0 read 0
+   * - 0x1010 + 4 c
+     - COL_BIN (c = 0 to 7)
+     - RW S
+     - c
+     - 4:0 eta bin of window column c, 0 to 24; other values refused
+
+Readout, base 0x0A000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - TOWER_OFFSET
+     - RW S
+     - 0
+     - 7:0
+   * - 0x004
+     - RESULT_OFFSET
+     - RW S
+     - 0
+     - 7:0
+   * - 0x008
+     - TOWER_SLICES
+     - RW S
+     - 1
+     - 2:0, 1 to 5; other values refused
+   * - 0x00C
+     - RESULT_SLICES
+     - RW S
+     - 1
+     - 2:0, 1 to 5; other values refused
+   * - 0x010
+     - PIPE_STATUS
+     - RO
+     - 0x00110000
+     - active values: 7:0 tower offset, 15:8 result offset, 18:16 tower
+       slices, 22:20 result slices
+   * - 0x100
+     - BUSY_EVENTS
+     - RW
+     - 2
+     - 3:0, 1 to 15; other values refused; takes effect at once
+   * - 0x104
+     - RO_STATUS
+     - RO
+     - see fields
+     - 6:0 events queued, 14:8 free tower entries, 24:16 free result
+       entries, bit 31 busy
+   * - 0x108
+     - EVENTS
+     - RO
+     - 0
+     - events sent, 32 bits wrapping
+   * - 0x10C
+     - TRUNCATED
+     - RO
+     - 0
+     - truncated events, 32 bits wrapping
+   * - 0x110
+     - LOST
+     - RO
+     - 0
+     - lost accepts, 32 bits wrapping
+   * - 0x114
+     - BUSY_CYCLES
+     - RO
+     - 0
+     - cycles with ``readout_busy`` high, 32 bits wrapping
+   * - 0x118
+     - RO_CLEAR
+     - CLR
+     - 0
+     - clears EVENTS, TRUNCATED, LOST and BUSY_CYCLES
+
+A counter that is cleared in the cycle in which it also counts reads 1
+afterwards.
+
+Collisions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - AXI4-Lite write and read presented in the same cycle
+     - the write is performed first; a read of the same address returns the
+       new value
+   * - shadow write while a commit is pending
+     - SLVERR, nothing changes
+   * - ARM while a commit is pending
+     - SLVERR
+   * - CANCEL after the target crossing has begun
+     - SLVERR, the commit proceeds
+   * - SLOT write that would feed a position twice
+     - SLVERR, nothing changes
+   * - commit target crossing carries an accept
+     - the accept uses the new readout settings; its slices hold the
+       crossings as they were processed, each with the tables active for it
+   * - commit target crossing skipped by a schedule change
+     - the token rides the first crossing released after it
+   * - accept while the stores are too full
+     - truncated event, header and trailer only
+   * - accept while the event queue is full
+     - lost, counted, flagged in the next event header
+   * - accept and bcr in one crossing
+     - the accept carries bunch number 0
+   * - accept and ecr in one crossing
+     - the accept carries event number 0
+   * - two strobes assigned to one crossing
+     - their bits are ORed; one accept at most
+   * - per-link resync in mid-frame
+     - the frame is aborted, the link relocks and serves probation
+   * - timing resync in mid-frame
+     - no frame is cut; releases resume on the new phase after the buffers
+       are emptied
+   * - reset in mid-event
+     - the event is cut off without a trailer; all events are discarded
+   * - counter cleared while counting
+     - reads 1

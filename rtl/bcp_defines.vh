@@ -1,0 +1,200 @@
+`ifndef BCP_DEFINES_VH
+`define BCP_DEFINES_VH
+
+// crossing and timing
+`define BCP_WORDS_PER_XING 10
+`define BCP_PHASE_W 4
+`define BCP_BUNCH_W 12
+`define BCP_BUNCH_LAST 12'd3563
+`define BCP_SEQ_W 10
+`define BCP_ROW_W 8
+`define BCP_EVENT_W 24
+`define BCP_XING_RECORD_PHASE 4'd6
+
+// links and link frames
+`define BCP_NUM_LINKS 12
+`define BCP_WORD_W 64
+`define BCP_LINKS_DATA_W 768
+`define BCP_WORD_INDEX_W 4
+`define BCP_HEADER_W 16
+`define BCP_TOWER_W 10
+`define BCP_TOWER_SAT 10'd1023
+`define BCP_TOWERS_PER_WORD 6
+`define BCP_SLOTS_PER_LINK 48
+`define BCP_NUM_SLOTS 576
+`define BCP_SLOT_W 10
+`define BCP_CRC_W 32
+`define BCP_CRC_POLY 32'hEDB88320
+`define BCP_CRC_SEED 32'hFFFFFFFF
+`define BCP_CRC_XOROUT 32'hFFFFFFFF
+
+// per-link status carried with word 9 of an aligned crossing
+`define BCP_LST_W 8
+`define BCP_LSTS_W 96
+`define BCP_LST_PRESENT 0
+`define BCP_LST_CRC_OK 1
+`define BCP_LST_BCN_OK 2
+`define BCP_LST_UNDERFLOW 3
+`define BCP_LST_MISSING 4
+`define BCP_LST_DROPPED 5
+`define BCP_LST_RESTART 6
+`define BCP_LST_ZEROED 7
+
+// environment and core
+`define BCP_ENV_PHI 19
+`define BCP_ENV_ETA 11
+`define BCP_NUM_LAYERS 2
+`define BCP_NUM_POS 418
+`define BCP_POS_W 9
+`define BCP_POS_NONE 9'd511
+`define BCP_IMAGE_W 4180
+`define BCP_CORE_PHI 16
+`define BCP_CORE_ETA 8
+`define BCP_PHI_W 5
+`define BCP_ETA_W 4
+`define BCP_LAYER_EM 1'b0
+`define BCP_LAYER_HAD 1'b1
+
+// window sums of one column (16 windows)
+`define BCP_WIN_PER_COL 16
+`define BCP_NUM_COLS 8
+`define BCP_COL_W 3
+`define BCP_PAIR_W 11
+`define BCP_CORE2_W 12
+`define BCP_RING_W 14
+`define BCP_ROI_W 14
+`define BCP_ROI_ROWS 18
+`define BCP_EM_PAIRS_W 704
+`define BCP_HAD_CORES_W 192
+`define BCP_RINGS_W 224
+`define BCP_ROI_COL_W 252
+
+// thresholds and decisions
+`define BCP_NUM_SETS 16
+`define BCP_NUM_EM_ONLY_SETS 8
+`define BCP_NUM_ETA_BINS 25
+`define BCP_ETA_BIN_W 5
+`define BCP_CLUSTER_THR_W 12
+`define BCP_ISO_THR_W 10
+`define BCP_CLUSTER_SAT 12'd4095
+`define BCP_ISO_SAT 10'd1023
+`define BCP_ET_W 12
+`define BCP_HITS_W 256
+
+// objects and the result frame
+`define BCP_NUM_GROUPS 32
+`define BCP_GROUP_W 5
+`define BCP_NUM_OBJECTS 8
+`define BCP_MULT_W 3
+`define BCP_MULTS_W 48
+`define BCP_OBJECTS_W 512
+`define BCP_OBJ_VALID 0
+`define BCP_OBJ_PHI_LSB 1
+`define BCP_OBJ_ETA_LSB 5
+`define BCP_OBJ_HITS_LSB 8
+`define BCP_OBJ_EM_ET_LSB 24
+`define BCP_OBJ_TAU_ET_LSB 36
+`define BCP_OBJ_ROI_LSB 48
+`define BCP_OBJ_SAT 62
+`define BCP_OBJ_LINK_ERR 63
+`define BCP_RES_MULT_LSB 12
+`define BCP_RES_OVERFLOW 32
+`define BCP_RES_ZEROED_LSB 33
+
+// readout pipeline and derandomizer
+`define BCP_ROW_BITS 640
+`define BCP_SLICE_BITS 7680
+`define BCP_MAX_SLICES 5
+`define BCP_SLICE_CNT_W 3
+`define BCP_OFFSET_W 8
+`define BCP_TSTORE_DEPTH 64
+`define BCP_RSTORE_DEPTH 256
+`define BCP_EVQ_DEPTH 64
+`define BCP_EVQ_W 6
+`define BCP_MAP_VERSION_W 8
+
+// register bus
+`define BCP_REG_ADDR_W 16
+`define BCP_REG_DATA_W 32
+`define BCP_AXIL_ADDR_W 18
+
+// register map, byte addresses
+`define BCP_REGION_CTRL 6'h00
+`define BCP_REGION_RX 6'h01
+`define BCP_REGION_ALIGN 6'h02
+`define BCP_REGION_MAP_LO 6'h04
+`define BCP_REGION_MAP_HI 6'h05
+`define BCP_REGION_DEC_LO 6'h08
+`define BCP_REGION_DEC_HI 6'h09
+`define BCP_REGION_READOUT 6'h0A
+
+`define BCP_ADDR_ID 18'h00000
+`define BCP_ADDR_VERSION 18'h00004
+`define BCP_ADDR_CONTROL 18'h00008
+`define BCP_ADDR_STATUS 18'h0000C
+`define BCP_ADDR_BUNCH 18'h00010
+`define BCP_ADDR_EVENT 18'h00014
+`define BCP_ADDR_TIMING_ERRORS 18'h00018
+`define BCP_ADDR_LINK_RESYNC 18'h0001C
+`define BCP_ADDR_COMMIT_TARGET 18'h00020
+`define BCP_ADDR_COMMIT_CTRL 18'h00024
+`define BCP_ADDR_COMMIT_STATUS 18'h00028
+`define BCP_ADDR_ERROR_STATUS 18'h0002C
+`define BCP_ADDR_IRQ_ENABLE 18'h00030
+`define BCP_ADDR_ACCEPT_COUNT 18'h00034
+`define BCP_ADDR_SCRATCH 18'h0003C
+
+`define BCP_ADDR_RX_BASE 18'h01000
+`define BCP_RX_STRIDE 18'h00040
+`define BCP_RX_STATUS 4'h0
+`define BCP_RX_CRC_ERRORS 4'h1
+`define BCP_RX_BCN_ERRORS 4'h2
+`define BCP_RX_LOCK_LOSSES 4'h3
+`define BCP_RX_CLEAR 4'h4
+
+`define BCP_ADDR_ALIGN_LATENCY 18'h02000
+`define BCP_ADDR_ALIGN_SKEW_LIMIT 18'h02004
+`define BCP_ADDR_ALIGN_STATUS 18'h02008
+`define BCP_ADDR_ALIGN_LINK_BASE 18'h02100
+`define BCP_ALIGN_LINK_STRIDE 18'h00020
+`define BCP_ALIGN_TAG_ERRORS 3'h0
+`define BCP_ALIGN_UNDERFLOWS 3'h1
+`define BCP_ALIGN_OVERFLOWS 3'h2
+`define BCP_ALIGN_ABORTS 3'h3
+`define BCP_ALIGN_CLEAR 3'h4
+
+`define BCP_ADDR_MAP_SLOT_BASE 18'h04000
+`define BCP_ADDR_MAP_MASK_BASE 18'h05000
+`define BCP_ADDR_MAP_VERSION 18'h05100
+`define BCP_ADDR_MAP_PROBATION 18'h05104
+`define BCP_MAP_MASK_WORDS 14
+
+`define BCP_ADDR_THR_BASE 18'h08000
+`define BCP_ADDR_SET_MODE 18'h09000
+`define BCP_ADDR_COL_BIN_BASE 18'h09010
+
+`define BCP_ADDR_RO_TOWER_OFFSET 18'h0A000
+`define BCP_ADDR_RO_RESULT_OFFSET 18'h0A004
+`define BCP_ADDR_RO_TOWER_SLICES 18'h0A008
+`define BCP_ADDR_RO_RESULT_SLICES 18'h0A00C
+`define BCP_ADDR_RO_PIPE_STATUS 18'h0A010
+`define BCP_ADDR_RO_BUSY_EVENTS 18'h0A100
+`define BCP_ADDR_RO_STATUS 18'h0A104
+`define BCP_ADDR_RO_EVENTS 18'h0A108
+`define BCP_ADDR_RO_TRUNCATED 18'h0A10C
+`define BCP_ADDR_RO_LOST 18'h0A110
+`define BCP_ADDR_RO_BUSY_CYCLES 18'h0A114
+`define BCP_ADDR_RO_CLEAR 18'h0A118
+
+`define BCP_ID_VALUE 32'h42435031
+
+// register bus unit selects
+`define BCP_RB_UNITS 6
+`define BCP_RB_RX 0
+`define BCP_RB_ALIGN 1
+`define BCP_RB_MAP 2
+`define BCP_RB_DEC 3
+`define BCP_RB_PIPE 4
+`define BCP_RB_DERAND 5
+
+`endif

@@ -1,0 +1,572 @@
+`include "bcp_defines.vh"
+
+module bcp_top (
+    input  wire                          clk,
+    input  wire                          rst_n,
+
+    // links
+    input  wire [`BCP_LINKS_DATA_W-1:0]  s_link_data,
+    input  wire [`BCP_NUM_LINKS-1:0]     s_link_valid,
+    input  wire [`BCP_NUM_LINKS-1:0]     s_link_sof,
+
+    // timing
+    input  wire                          s_timing_valid,
+    input  wire                          s_timing_bcr,
+    input  wire                          s_timing_ecr,
+    input  wire                          s_timing_accept,
+
+    // result frames
+    output wire [`BCP_WORD_W-1:0]        m_result_data,
+    output wire                          m_result_valid,
+    output wire                          m_result_sof,
+
+    // readout
+    output wire [`BCP_WORD_W-1:0]        m_readout_tdata,
+    output wire                          m_readout_tvalid,
+    input  wire                          m_readout_tready,
+    output wire                          m_readout_tlast,
+    output wire                          readout_busy,
+
+    // register access
+    input  wire [`BCP_AXIL_ADDR_W-1:0]   s_axil_awaddr,
+    input  wire                          s_axil_awvalid,
+    output wire                          s_axil_awready,
+    input  wire [`BCP_REG_DATA_W-1:0]    s_axil_wdata,
+    input  wire [3:0]                    s_axil_wstrb,
+    input  wire                          s_axil_wvalid,
+    output wire                          s_axil_wready,
+    output wire [1:0]                    s_axil_bresp,
+    output wire                          s_axil_bvalid,
+    input  wire                          s_axil_bready,
+    input  wire [`BCP_AXIL_ADDR_W-1:0]   s_axil_araddr,
+    input  wire                          s_axil_arvalid,
+    output wire                          s_axil_arready,
+    output wire [`BCP_REG_DATA_W-1:0]    s_axil_rdata,
+    output wire [1:0]                    s_axil_rresp,
+    output wire                          s_axil_rvalid,
+    input  wire                          s_axil_rready,
+
+    output wire                          irq
+);
+
+  // register bus
+  wire [`BCP_REG_ADDR_W-1:0]                    reg_addr;
+  wire [`BCP_REG_DATA_W-1:0]                    reg_wdata;
+  wire                                          reg_write;
+  wire                                          reg_read;
+  wire [`BCP_RB_UNITS-1:0]                      reg_sel;
+  wire [`BCP_RB_UNITS*`BCP_REG_DATA_W-1:0]      reg_rdata;
+  wire [`BCP_RB_UNITS-1:0]                      reg_ack;
+  wire [`BCP_RB_UNITS-1:0]                      reg_err;
+
+  // local crossing record
+  wire                                          xing_valid;
+  wire [`BCP_BUNCH_W-1:0]                       xing_bunch;
+  wire [`BCP_SEQ_W-1:0]                         xing_seq;
+  wire                                          xing_accept;
+  wire [`BCP_EVENT_W-1:0]                       xing_event;
+  wire                                          xing_commit;
+  wire                                          timing_resync;
+  wire                                          commit_armed;
+  wire                                          commit_pending;
+  wire                                          commit_done;
+  wire [`BCP_NUM_LINKS-1:0]                     link_resync;
+
+  // receivers to aligner
+  wire [`BCP_NUM_LINKS-1:0]                     rx_valid;
+  wire [`BCP_LINKS_DATA_W-1:0]                  rx_data;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_first;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_last;
+  wire [`BCP_NUM_LINKS*`BCP_BUNCH_W-1:0]        rx_tag;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_crc_ok;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_bcn_ok;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_abort;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_locked;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_lock_lost;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_error;
+  wire [`BCP_NUM_LINKS*`BCP_REG_DATA_W-1:0]     rx_reg_rdata;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_reg_ack;
+  wire [`BCP_NUM_LINKS-1:0]                     rx_reg_err;
+
+  // aligned crossings
+  wire                                          aligned_valid;
+  wire [`BCP_WORD_INDEX_W-1:0]                  aligned_index;
+  wire [`BCP_LINKS_DATA_W-1:0]                  aligned_data;
+  wire [`BCP_BUNCH_W-1:0]                       aligned_bunch;
+  wire [`BCP_SEQ_W-1:0]                         aligned_seq;
+  wire                                          aligned_token;
+  wire [`BCP_LSTS_W-1:0]                        aligned_status;
+  wire [`BCP_NUM_LINKS-1:0]                     align_error;
+
+  // mapper outputs
+  wire                                          row_valid;
+  wire [`BCP_NUM_LINKS-1:0]                     row_zeroed;
+  wire [`BCP_NUM_SLOTS-1:0]                     row_enable;
+  wire [`BCP_MAP_VERSION_W-1:0]                 row_map_version;
+  wire                                          image_valid;
+  wire [`BCP_IMAGE_W-1:0]                       image_towers;
+  wire [`BCP_NUM_POS-1:0]                       image_link_err;
+  wire [`BCP_BUNCH_W-1:0]                       image_bunch;
+  wire [`BCP_SEQ_W-1:0]                         image_seq;
+  wire                                          image_token;
+  wire [`BCP_NUM_LINKS-1:0]                     image_zeroed;
+
+  // window sums, one column a cycle
+  wire                                          sums_valid;
+  wire [`BCP_COL_W-1:0]                         sums_col;
+  wire [`BCP_EM_PAIRS_W-1:0]                    sums_em_pairs;
+  wire [`BCP_HAD_CORES_W-1:0]                   sums_had_core;
+  wire [`BCP_RINGS_W-1:0]                       sums_em_ring;
+  wire [`BCP_RINGS_W-1:0]                       sums_had_ring;
+  wire [`BCP_ROI_COL_W-1:0]                     sums_roi_prev;
+  wire [`BCP_ROI_COL_W-1:0]                     sums_roi_cur;
+  wire [`BCP_ROI_COL_W-1:0]                     sums_roi_next;
+  wire [`BCP_WIN_PER_COL-1:0]                   sums_sat;
+  wire [`BCP_WIN_PER_COL-1:0]                   sums_link_err;
+  wire [`BCP_BUNCH_W-1:0]                       sums_bunch;
+  wire [`BCP_SEQ_W-1:0]                         sums_seq;
+  wire                                          sums_token;
+  wire [`BCP_NUM_LINKS-1:0]                     sums_zeroed;
+
+  // decisions, one column a cycle
+  wire                                          dec_valid;
+  wire [`BCP_COL_W-1:0]                         dec_col;
+  wire [`BCP_HITS_W-1:0]                        dec_hits;
+  wire [`BCP_WIN_PER_COL-1:0]                   dec_tau;
+  wire [`BCP_WIN_PER_COL*`BCP_ET_W-1:0]         dec_em_et;
+  wire [`BCP_WIN_PER_COL*`BCP_ET_W-1:0]         dec_tau_et;
+  wire [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0]        dec_roi;
+  wire [`BCP_WIN_PER_COL-1:0]                   dec_local_max;
+  wire [`BCP_WIN_PER_COL-1:0]                   dec_sat;
+  wire [`BCP_WIN_PER_COL-1:0]                   dec_link_err;
+  wire [`BCP_BUNCH_W-1:0]                       dec_bunch;
+  wire [`BCP_SEQ_W-1:0]                         dec_seq;
+  wire                                          dec_token;
+  wire [`BCP_NUM_LINKS-1:0]                     dec_zeroed;
+
+  // sorted objects of one crossing
+  wire                                          obj_valid;
+  wire [`BCP_OBJECTS_W-1:0]                     obj_words;
+  wire [`BCP_MULTS_W-1:0]                       obj_mults;
+  wire                                          obj_overflow;
+  wire [`BCP_BUNCH_W-1:0]                       obj_bunch;
+  wire [`BCP_SEQ_W-1:0]                         obj_seq;
+  wire                                          obj_token;
+  wire [`BCP_NUM_LINKS-1:0]                     obj_zeroed;
+
+  // result frame tap for the readout pipeline
+  wire [`BCP_SEQ_W-1:0]                         result_seq;
+
+  // readout pipeline to derandomizer
+  wire                                          acc_valid;
+  wire [`BCP_EVENT_W-1:0]                       acc_event;
+  wire [`BCP_BUNCH_W-1:0]                       acc_bunch;
+  wire [`BCP_SLICE_CNT_W-1:0]                   acc_ntower;
+  wire [`BCP_SLICE_CNT_W-1:0]                   acc_nresult;
+  wire                                          acc_resp_valid;
+  wire [`BCP_EVQ_W-1:0]                         acc_resp_slot;
+  wire                                          acc_resp_keep;
+  wire                                          tcopy_valid;
+  wire [`BCP_EVQ_W-1:0]                         tcopy_slot;
+  wire [`BCP_SLICE_CNT_W-1:0]                   tcopy_index;
+  wire                                          tcopy_empty;
+  wire [`BCP_SLICE_BITS-1:0]                    tcopy_data;
+  wire                                          rcopy_valid;
+  wire [`BCP_EVQ_W-1:0]                         rcopy_slot;
+  wire [`BCP_SLICE_CNT_W-1:0]                   rcopy_index;
+  wire                                          rcopy_empty;
+  wire [`BCP_ROW_BITS-1:0]                      rcopy_data;
+  wire [`BCP_SLICE_CNT_W-1:0]                   cfg_ntower_active;
+  wire [`BCP_SLICE_CNT_W-1:0]                   cfg_nresult_active;
+  wire [`BCP_SLICE_CNT_W-1:0]                   cfg_ntower_shadow;
+  wire [`BCP_SLICE_CNT_W-1:0]                   cfg_nresult_shadow;
+  wire [1:0]                                    readout_error;
+
+  // control
+  bcp_control u_control (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_timing_valid     (s_timing_valid),
+      .s_timing_bcr       (s_timing_bcr),
+      .s_timing_ecr       (s_timing_ecr),
+      .s_timing_accept    (s_timing_accept),
+      .m_reg_addr         (reg_addr),
+      .m_reg_wdata        (reg_wdata),
+      .m_reg_write        (reg_write),
+      .m_reg_read         (reg_read),
+      .m_reg_sel          (reg_sel),
+      .s_reg_rdata        (reg_rdata),
+      .s_reg_ack          (reg_ack),
+      .s_reg_err          (reg_err),
+      .m_xing_valid       (xing_valid),
+      .m_xing_bunch       (xing_bunch),
+      .m_xing_seq         (xing_seq),
+      .m_xing_accept      (xing_accept),
+      .m_xing_event       (xing_event),
+      .m_xing_commit      (xing_commit),
+      .m_timing_resync    (timing_resync),
+      .m_link_resync      (link_resync),
+      .m_commit_armed     (commit_armed),
+      .m_commit_pending   (commit_pending),
+      .s_commit_done      (commit_done),
+      .s_rx_locked        (rx_locked),
+      .s_rx_error         (rx_error),
+      .s_align_error      (align_error),
+      .s_readout_error    (readout_error),
+      .s_readout_busy     (readout_busy),
+      .irq                (irq)
+  );
+
+  // link receivers
+  genvar link;
+  generate
+    for (link = 0; link < `BCP_NUM_LINKS; link = link + 1) begin : g_rx
+      bcp_link_rx #(
+          .LINK (link)
+      ) u_link_rx (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_link_data    (s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
+          .s_link_valid   (s_link_valid[link]),
+          .s_link_sof     (s_link_sof[link]),
+          .resync         (link_resync[link]),
+          .m_valid        (rx_valid[link]),
+          .m_data         (rx_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
+          .m_first        (rx_first[link]),
+          .m_last         (rx_last[link]),
+          .m_tag          (rx_tag[link*`BCP_BUNCH_W+:`BCP_BUNCH_W]),
+          .m_crc_ok       (rx_crc_ok[link]),
+          .m_bcn_ok       (rx_bcn_ok[link]),
+          .m_abort        (rx_abort[link]),
+          .locked         (rx_locked[link]),
+          .lock_lost      (rx_lock_lost[link]),
+          .error          (rx_error[link]),
+          .s_reg_addr     (reg_addr),
+          .s_reg_wdata    (reg_wdata),
+          .s_reg_write    (reg_write),
+          .s_reg_read     (reg_read),
+          .s_reg_sel      (reg_sel[`BCP_RB_RX]),
+          .m_reg_rdata    (rx_reg_rdata[link*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+          .m_reg_ack      (rx_reg_ack[link]),
+          .m_reg_err      (rx_reg_err[link])
+      );
+    end
+  endgenerate
+
+  // receivers answer only for their own link, so their responses merge by OR
+  bcp_reg_merge #(
+      .PORTS (`BCP_NUM_LINKS)
+  ) u_rx_reg_merge (
+      .s_rdata (rx_reg_rdata),
+      .s_ack   (rx_reg_ack),
+      .s_err   (rx_reg_err),
+      .m_rdata (reg_rdata[`BCP_RB_RX*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_ack   (reg_ack[`BCP_RB_RX]),
+      .m_err   (reg_err[`BCP_RB_RX])
+  );
+
+  // link aligner
+  bcp_link_align u_link_align (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_rx_valid       (rx_valid),
+      .s_rx_data        (rx_data),
+      .s_rx_first       (rx_first),
+      .s_rx_last        (rx_last),
+      .s_rx_tag         (rx_tag),
+      .s_rx_crc_ok      (rx_crc_ok),
+      .s_rx_bcn_ok      (rx_bcn_ok),
+      .s_rx_abort       (rx_abort),
+      .s_rx_locked      (rx_locked),
+      .s_rx_lock_lost   (rx_lock_lost),
+      .s_xing_valid     (xing_valid),
+      .s_xing_bunch     (xing_bunch),
+      .s_xing_seq       (xing_seq),
+      .s_xing_commit    (xing_commit),
+      .timing_resync    (timing_resync),
+      .m_valid          (aligned_valid),
+      .m_index          (aligned_index),
+      .m_data           (aligned_data),
+      .m_bunch          (aligned_bunch),
+      .m_seq            (aligned_seq),
+      .m_token          (aligned_token),
+      .m_status         (aligned_status),
+      .error            (align_error),
+      .s_reg_addr       (reg_addr),
+      .s_reg_wdata      (reg_wdata),
+      .s_reg_write      (reg_write),
+      .s_reg_read       (reg_read),
+      .s_reg_sel        (reg_sel[`BCP_RB_ALIGN]),
+      .m_reg_rdata      (reg_rdata[`BCP_RB_ALIGN*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack        (reg_ack[`BCP_RB_ALIGN]),
+      .m_reg_err        (reg_err[`BCP_RB_ALIGN])
+  );
+
+  // tower mapper
+  bcp_tower_map u_tower_map (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_valid           (aligned_valid),
+      .s_index           (aligned_index),
+      .s_data            (aligned_data),
+      .s_bunch           (aligned_bunch),
+      .s_seq             (aligned_seq),
+      .s_token           (aligned_token),
+      .s_status          (aligned_status),
+      .m_row_valid       (row_valid),
+      .m_row_zeroed      (row_zeroed),
+      .m_row_enable      (row_enable),
+      .m_row_map_version (row_map_version),
+      .m_image_valid     (image_valid),
+      .m_image_towers    (image_towers),
+      .m_image_link_err  (image_link_err),
+      .m_image_bunch     (image_bunch),
+      .m_image_seq       (image_seq),
+      .m_image_token     (image_token),
+      .m_image_zeroed    (image_zeroed),
+      .s_reg_addr        (reg_addr),
+      .s_reg_wdata       (reg_wdata),
+      .s_reg_write       (reg_write),
+      .s_reg_read        (reg_read),
+      .s_reg_sel         (reg_sel[`BCP_RB_MAP]),
+      .m_reg_rdata       (reg_rdata[`BCP_RB_MAP*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack         (reg_ack[`BCP_RB_MAP]),
+      .m_reg_err         (reg_err[`BCP_RB_MAP])
+  );
+
+  // sum engine
+  bcp_sum_engine u_sum_engine (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_image_valid    (image_valid),
+      .s_image_towers   (image_towers),
+      .s_image_link_err (image_link_err),
+      .s_image_bunch    (image_bunch),
+      .s_image_seq      (image_seq),
+      .s_image_token    (image_token),
+      .s_image_zeroed   (image_zeroed),
+      .m_valid          (sums_valid),
+      .m_col            (sums_col),
+      .m_em_pairs       (sums_em_pairs),
+      .m_had_core       (sums_had_core),
+      .m_em_ring        (sums_em_ring),
+      .m_had_ring       (sums_had_ring),
+      .m_roi_prev       (sums_roi_prev),
+      .m_roi_cur        (sums_roi_cur),
+      .m_roi_next       (sums_roi_next),
+      .m_sat            (sums_sat),
+      .m_link_err       (sums_link_err),
+      .m_bunch          (sums_bunch),
+      .m_seq            (sums_seq),
+      .m_token          (sums_token),
+      .m_zeroed         (sums_zeroed)
+  );
+
+  // decision engine
+  bcp_decision u_decision (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_valid          (sums_valid),
+      .s_col            (sums_col),
+      .s_em_pairs       (sums_em_pairs),
+      .s_had_core       (sums_had_core),
+      .s_em_ring        (sums_em_ring),
+      .s_had_ring       (sums_had_ring),
+      .s_roi_prev       (sums_roi_prev),
+      .s_roi_cur        (sums_roi_cur),
+      .s_roi_next       (sums_roi_next),
+      .s_sat            (sums_sat),
+      .s_link_err       (sums_link_err),
+      .s_bunch          (sums_bunch),
+      .s_seq            (sums_seq),
+      .s_token          (sums_token),
+      .s_zeroed         (sums_zeroed),
+      .commit_pending   (commit_pending),
+      .m_valid          (dec_valid),
+      .m_col            (dec_col),
+      .m_hits           (dec_hits),
+      .m_tau            (dec_tau),
+      .m_em_et          (dec_em_et),
+      .m_tau_et         (dec_tau_et),
+      .m_roi            (dec_roi),
+      .m_local_max      (dec_local_max),
+      .m_sat            (dec_sat),
+      .m_link_err       (dec_link_err),
+      .m_bunch          (dec_bunch),
+      .m_seq            (dec_seq),
+      .m_token          (dec_token),
+      .m_zeroed         (dec_zeroed),
+      .s_reg_addr       (reg_addr),
+      .s_reg_wdata      (reg_wdata),
+      .s_reg_write      (reg_write),
+      .s_reg_read       (reg_read),
+      .s_reg_sel        (reg_sel[`BCP_RB_DEC]),
+      .m_reg_rdata      (reg_rdata[`BCP_RB_DEC*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack        (reg_ack[`BCP_RB_DEC]),
+      .m_reg_err        (reg_err[`BCP_RB_DEC])
+  );
+
+  // object selector
+  bcp_object_sel u_object_sel (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_valid          (dec_valid),
+      .s_col            (dec_col),
+      .s_hits           (dec_hits),
+      .s_tau            (dec_tau),
+      .s_em_et          (dec_em_et),
+      .s_tau_et         (dec_tau_et),
+      .s_roi            (dec_roi),
+      .s_local_max      (dec_local_max),
+      .s_sat            (dec_sat),
+      .s_link_err       (dec_link_err),
+      .s_bunch          (dec_bunch),
+      .s_seq            (dec_seq),
+      .s_token          (dec_token),
+      .s_zeroed         (dec_zeroed),
+      .m_valid          (obj_valid),
+      .m_objects        (obj_words),
+      .m_mults          (obj_mults),
+      .m_overflow       (obj_overflow),
+      .m_bunch          (obj_bunch),
+      .m_seq            (obj_seq),
+      .m_token          (obj_token),
+      .m_zeroed         (obj_zeroed)
+  );
+
+  // output formatter
+  bcp_out_format u_out_format (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_valid          (obj_valid),
+      .s_objects        (obj_words),
+      .s_mults          (obj_mults),
+      .s_overflow       (obj_overflow),
+      .s_bunch          (obj_bunch),
+      .s_seq            (obj_seq),
+      .s_token          (obj_token),
+      .s_zeroed         (obj_zeroed),
+      .m_result_data    (m_result_data),
+      .m_result_valid   (m_result_valid),
+      .m_result_sof     (m_result_sof),
+      .m_result_seq     (result_seq),
+      .commit_done      (commit_done)
+  );
+
+  // readout pipeline
+  bcp_readout_pipe u_readout_pipe (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_xing_valid        (xing_valid),
+      .s_xing_bunch        (xing_bunch),
+      .s_xing_seq          (xing_seq),
+      .s_xing_accept       (xing_accept),
+      .s_xing_event        (xing_event),
+      .s_xing_commit       (xing_commit),
+      .s_aligned_valid     (aligned_valid),
+      .s_aligned_index     (aligned_index),
+      .s_aligned_data      (aligned_data),
+      .s_aligned_bunch     (aligned_bunch),
+      .s_aligned_seq       (aligned_seq),
+      .s_aligned_status    (aligned_status),
+      .s_row_valid         (row_valid),
+      .s_row_zeroed        (row_zeroed),
+      .s_row_enable        (row_enable),
+      .s_row_map_version   (row_map_version),
+      .s_result_data       (m_result_data),
+      .s_result_valid      (m_result_valid),
+      .s_result_sof        (m_result_sof),
+      .s_result_seq        (result_seq),
+      .m_acc_valid         (acc_valid),
+      .m_acc_event         (acc_event),
+      .m_acc_bunch         (acc_bunch),
+      .m_acc_ntower        (acc_ntower),
+      .m_acc_nresult       (acc_nresult),
+      .s_acc_resp_valid    (acc_resp_valid),
+      .s_acc_resp_slot     (acc_resp_slot),
+      .s_acc_resp_keep     (acc_resp_keep),
+      .m_tcopy_valid       (tcopy_valid),
+      .m_tcopy_slot        (tcopy_slot),
+      .m_tcopy_index       (tcopy_index),
+      .m_tcopy_empty       (tcopy_empty),
+      .m_tcopy_data        (tcopy_data),
+      .m_rcopy_valid       (rcopy_valid),
+      .m_rcopy_slot        (rcopy_slot),
+      .m_rcopy_index       (rcopy_index),
+      .m_rcopy_empty       (rcopy_empty),
+      .m_rcopy_data        (rcopy_data),
+      .m_cfg_ntower_active (cfg_ntower_active),
+      .m_cfg_nresult_active(cfg_nresult_active),
+      .m_cfg_ntower_shadow (cfg_ntower_shadow),
+      .m_cfg_nresult_shadow(cfg_nresult_shadow),
+      .s_reg_addr          (reg_addr),
+      .s_reg_wdata         (reg_wdata),
+      .s_reg_write         (reg_write),
+      .s_reg_read          (reg_read),
+      .s_reg_sel           (reg_sel[`BCP_RB_PIPE]),
+      .m_reg_rdata         (reg_rdata[`BCP_RB_PIPE*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack           (reg_ack[`BCP_RB_PIPE]),
+      .m_reg_err           (reg_err[`BCP_RB_PIPE])
+  );
+
+  // derandomizer and readout formatter
+  bcp_derand u_derand (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_acc_valid         (acc_valid),
+      .s_acc_event         (acc_event),
+      .s_acc_bunch         (acc_bunch),
+      .s_acc_ntower        (acc_ntower),
+      .s_acc_nresult       (acc_nresult),
+      .m_acc_resp_valid    (acc_resp_valid),
+      .m_acc_resp_slot     (acc_resp_slot),
+      .m_acc_resp_keep     (acc_resp_keep),
+      .s_tcopy_valid       (tcopy_valid),
+      .s_tcopy_slot        (tcopy_slot),
+      .s_tcopy_index       (tcopy_index),
+      .s_tcopy_empty       (tcopy_empty),
+      .s_tcopy_data        (tcopy_data),
+      .s_rcopy_valid       (rcopy_valid),
+      .s_rcopy_slot        (rcopy_slot),
+      .s_rcopy_index       (rcopy_index),
+      .s_rcopy_empty       (rcopy_empty),
+      .s_rcopy_data        (rcopy_data),
+      .s_cfg_ntower_active (cfg_ntower_active),
+      .s_cfg_nresult_active(cfg_nresult_active),
+      .s_cfg_ntower_shadow (cfg_ntower_shadow),
+      .s_cfg_nresult_shadow(cfg_nresult_shadow),
+      .commit_armed        (commit_armed),
+      .m_axis_tdata        (m_readout_tdata),
+      .m_axis_tvalid       (m_readout_tvalid),
+      .m_axis_tready       (m_readout_tready),
+      .m_axis_tlast        (m_readout_tlast),
+      .busy                (readout_busy),
+      .error               (readout_error),
+      .s_reg_addr          (reg_addr),
+      .s_reg_wdata         (reg_wdata),
+      .s_reg_write         (reg_write),
+      .s_reg_read          (reg_read),
+      .s_reg_sel           (reg_sel[`BCP_RB_DERAND]),
+      .m_reg_rdata         (reg_rdata[`BCP_RB_DERAND*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack           (reg_ack[`BCP_RB_DERAND]),
+      .m_reg_err           (reg_err[`BCP_RB_DERAND])
+  );
+
+endmodule
