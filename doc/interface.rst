@@ -614,7 +614,7 @@ when the event has left the port.
   result entries produces a truncated event: header and trailer only, with
   the truncated flag.
 - An accept that finds the event queue full is lost. It is counted (LOST) and
-  flagged in the header of the next event that leaves.
+  flagged in the header of the next accepted event.
 - ``readout_busy`` is high while the free tower entries are fewer than
   (BUSY_EVENTS + 1) * Nt, or the free result entries fewer than
   (BUSY_EVENTS + 1) * Nr, or the free queue entries fewer than
@@ -624,6 +624,12 @@ when the event has left the port.
 So an accept that arrives while busy is low is never truncated, and an
 accept source that stops within BUSY_EVENTS accepts after busy rises never
 truncates or loses one.
+
+The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
+whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
+it. ``readout_busy`` in cycle t is computed from the free entries at the end
+of cycle t - 1. Crossings before the first local crossing after reset are
+empty, as are crossings skipped by the aligner.
 
 Event format
 ~~~~~~~~~~~~
