@@ -11,3 +11,5 @@ EQUIV          := eqcheck
 ROUTER         := laypnr
 
 export SIM_RUN
+
+TOOL_COMMANDS  := poppy gatesyn eqcheck laypnr
