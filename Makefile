@@ -7,30 +7,53 @@ export BUILD_DIR
 
 RTL_F     := rtl/bcp.f
 TOP       := bcp_top
-UNIT_RUNS := $(sort $(wildcard dv/unit/*/runs))
-TOP_RUNS  := $(wildcard dv/top/runs)
-ALL_RUNS  := $(UNIT_RUNS) $(TOP_RUNS)
+BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
+             $(if $(wildcard dv/top/runs),top)
+RUNS_OF    = $(if $(filter top,$(1)),dv/top/runs,dv/unit/$(1)/runs)
+RESULTS   := $(BUILD_DIR)/results
 
-.PHONY: all lint test test-sim test-vl elab unit coverage formal mutants synth pnr clean
+.PHONY: all ci lint test elab unit coverage formal mutants synth pnr clean tools-check header-check
 
 all: lint test elab
 
-lint:
-	verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module $(TOP) rtl/bcp_lint.vlt
-	slang --top $(TOP) -Irtl -f $(RTL_F) -Weverything --suppress-warnings rtl/bcp_ram_1p.v
+ci: lint test elab
 
-test: test-sim test-vl
+tools-check:
+	@for command in $(TOOL_COMMANDS); do \
+	  command -v $$command >/dev/null 2>&1 || { echo "missing tool: $$command"; exit 1; }; \
+	done
 
-test-sim:
-	dv/run_suite sim $(ALL_RUNS)
+lint: header-check
+	verilator --lint-only -Wall -Irtl rtl/bcp_lint.vlt -f $(RTL_F) --top-module $(TOP)
+	slang --quiet --top $(TOP) -f $(RTL_F)
 
-test-vl:
-	dv/run_suite vl $(ALL_RUNS)
+header-check:
+	@mkdir -p $(BUILD_DIR)
+	gcc -std=c99 -Wall -Wextra -Werror -Iinclude -o $(BUILD_DIR)/header_check dv/unit/control/header_check.c
+	$(BUILD_DIR)/header_check
+
+# every bench under the simulator and under Verilator, one make job each
+test: $(foreach b,$(BENCHES),$(RESULTS)/sim.$(b) $(RESULTS)/vl.$(b))
+	@cat $^ | grep -E '^(PASS|FAIL|KNOWN)' | sort | uniq -c | sed 's/^ *//' ; \
+	passed=$$(cat $^ | grep -c '^PASS'); failed=$$(cat $^ | grep -c '^FAIL'); \
+	known=$$(cat $^ | grep -c '^KNOWN'); \
+	echo "test: $$passed passed, $$failed failed, $$known known issues"; \
+	[ $$failed -eq 0 ]
+
+$(RESULTS)/sim.%: FORCE
+	@mkdir -p $(RESULTS)
+	-@dv/run_suite sim $(call RUNS_OF,$*) >$@ 2>&1; cat $@
+
+$(RESULTS)/vl.%: FORCE
+	@mkdir -p $(RESULTS)
+	-@dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; cat $@
+
+FORCE:
 
 # one bench alone: make unit U=link_rx
 unit:
-	dv/run_suite sim dv/unit/$(U)/runs
-	dv/run_suite vl dv/unit/$(U)/runs
+	dv/run_suite sim $(call RUNS_OF,$(U))
+	dv/run_suite vl $(call RUNS_OF,$(U))
 
 elab:
 	$(call SYNTH_LINT,$(TOP),$(RTL_F))

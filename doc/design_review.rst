@@ -1,0 +1,172 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it, with only the requirements and the plan in hand. Each worked concrete
+cases through the plan (operations that meet on one piece of state, full
+queues, errors and resets in mid-operation) and recomputed its budgets. A
+second review of the revised plan followed. Every finding below was shown by a
+failing case and changed the design. The last column names the test or run
+that covers it; the known-issues list in the README says which of these do not
+pass yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A header bit flip in a CRC-bad frame (100 read as 104) became the
+       reference for the next continuity check, so clean frame 101 was
+       zeroed, and an aligner judging the raw header held the link behind for
+       good.
+     - high
+     - The receiver keeps an expected bunch number that only CRC-good frames
+       can reload, after two mismatches in a row, and tags each frame with it.
+       The aligner matches on the tag.
+     - ``link_rx`` bench, top-level ``rt_crc_error``
+   * - 2
+     - A latency commit from 45 to 42 cycles put two releases 7 cycles apart,
+       replacing the processing image mid-sweep and overlapping two result
+       frames. A strobe out of phase did the same.
+     - high
+     - The aligner has its own release spacing. A latency change or timing
+       resync stops releases, empties the buffers and resumes on the new
+       schedule. Skipped crossings get no frame. A stray strobe does not move
+       the phase.
+     - ``link_align`` bench, top-level ``rt_latency_commit`` and ``rt_strobe``
+   * - 3
+     - Equal RoI cores of 100 on the (+1, -1) diagonal (em towers of 50 at
+       (5,3), (4,4) and (6,2)) vetoed each other when both diagonal corners
+       were strict, and the cluster was lost.
+     - high
+     - Strict against the three dphi = +1 neighbors and (0, +1), at least
+       equal against the three dphi = -1 neighbors and (0, -1).
+     - ``decision`` bench, top-level ``rt_plateau`` and the local-maximum
+       checker
+   * - 4
+     - Writes were refused only until the token started, but units downstream
+       swap tables later, so a threshold write at token + 5 cycles entered
+       the commit. The token also rode on whichever crossing came next.
+     - high
+     - The token rides the target crossing. The commit stays pending, and
+       shadow writes are refused, until the token has passed the output
+       formatter. A commit copies shadow to active.
+     - ``control`` bench, top-level ``rt_commit_edge``
+   * - 5
+     - With 1 tower slice, 4 free entries and busy threshold 1, a commit
+       raising the count to 5 on the crossing of an accept truncated it while
+       busy was low.
+     - medium
+     - While a commit is armed, busy uses the larger of the active and shadow
+       slice counts.
+     - ``derand`` bench, top-level ``ro_commit_accept``
+   * - 6
+     - With nine objects, a group with em cluster 700 ranked ninth by RoI core
+       and was dropped, though objects rank by cluster ET.
+     - medium
+     - Objects sort by cluster ET (tau ET for an object that hits a tau-mode
+       set), ties to the lower group index.
+     - ``object_sel`` bench, top-level ``rt_overflow``
+   * - 7
+     - A position whose source slot a commit disabled kept its last tower.
+     - medium
+     - Positions with no source read zero.
+     - ``tower_map`` bench, top-level ``rt_map_commit``
+   * - 8
+     - Raw link frames made an event of 412 words, which needs 129% of the
+       readout port at the acceptance load.
+     - high
+     - Tower slices carry only the towers of the slots enabled in their own
+       crossing, packed six to a word, with the enables in the pipeline row.
+     - top-level ``ro_acceptance`` reports utilization and truncated fraction
+   * - 9
+     - Stores of 40 entries held only 8 events at 5 result slices, so 9
+       accepts at the minimum spacing truncated.
+     - medium
+     - Tower store of 64 entries, result store of 256, event queue of 64.
+     - ``derand`` bench, top-level ``ro_burst``
+   * - 10
+     - The mapper's 72-to-1 select per position is about 150,000 cells with
+       418-way fan-out of each released bit, and it had one cycle.
+     - medium
+     - Two register stages, replicated released-word registers, the mapper
+       laid out as a unit of its own.
+     - ``make synth`` reports the mapper's cell count and worst path
+   * - 11
+     - Shadow and active thresholds in flops cost 33,600 flops and a 25-to-1
+       select of 672 bits every cycle.
+     - medium
+     - Eight active rows, one per window column, loaded into a pending copy
+       while a commit is armed. The active map is the selector and a 576-bit
+       enable vector.
+     - ``make synth`` reports the decision engine's area
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 12
+     - A source that repeats one header (100, 100, 101, 102, 103) leaves the
+       tags one behind after the reload. Dropping one older frame per release
+       keeps the head one crossing old for ever, so the link stays zeroed
+       though its frames are in time.
+     - high
+     - Any older head empties the buffer, so the next whole frame is compared
+       afresh and waits for its own release. The link serves probation.
+     - ``link_align`` bench, top-level ``rt_repeat_header``
+   * - 13
+     - After a release gap, accepts bound to rows read the wrong crossings
+       without a flag, and a model that counts rows agrees with the error.
+     - high
+     - Rows are addressed by the local crossing sequence number. Skipped
+       crossings leave empty rows, so a distance in rows is a distance in
+       crossings, and empty slices are flagged.
+     - ``readout_pipe`` bench, top-level ``ro_release_gap``
+   * - 14
+     - Arming a target that the aligner has not released yet but the local
+       count has passed splits the commit: real-time tables change at once,
+       readout settings an orbit later. Cancel could split it the other way.
+     - high
+     - The target is the first local crossing with that bunch number after
+       ARM, and the token is attached from that crossing's record. CANCEL is
+       refused from the target crossing until the commit completes.
+     - ``control`` bench, top-level ``rt_commit_edge``
+   * - 15
+     - A skipped target crossing never carries the token, so the commit stays
+       pending for an orbit and every shadow write is refused.
+     - high
+     - The token rides the first crossing released after a skipped target.
+     - ``link_align`` bench, top-level ``rt_skipped_target``
+   * - 16
+     - A commit that moves a position between slots keeps the slice length,
+       and a slice does not say which map packed it, so a receiver cannot
+       place its towers across an orbit.
+     - medium
+     - Every pipeline row carries a map version (commits applied, modulo
+       256), and every packed tower slice sends it.
+     - top-level ``ro_map_version``
+   * - 17
+     - The fate of an accept in an out-of-phase strobe was open. Read only at
+       phase 0 it is lost; read at once, an early strobe gives it the wrong
+       bunch number and moves a bunch-counter reset.
+     - medium
+     - Every strobe acts for the crossing whose phase 0 is nearest, ties at
+       phase 5 to the earlier, and the crossing record is made at phase 6
+       once that window has closed.
+     - ``control`` bench, top-level ``rt_strobe``
