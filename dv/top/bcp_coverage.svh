@@ -1,0 +1,2 @@
+class bcp_coverage;
+endclass

@@ -1,0 +1,2 @@
+class bcp_link_driver;
+endclass

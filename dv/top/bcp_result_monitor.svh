@@ -1,0 +1,2 @@
+class bcp_result_monitor;
+endclass

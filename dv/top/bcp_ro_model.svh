@@ -1,0 +1,316 @@
+class bcp_ro_event;
+  int unsigned order;
+  int unsigned seq;
+  int unsigned bunch;
+  int unsigned event_number;
+  longint unsigned p0_cycle;
+  longint unsigned decision_cycle;
+  int unsigned tower_offset, result_offset, tower_slices, result_slices;
+  bit truncated;
+  bit lost_flag;
+  bit busy_at_strobe;
+  int unsigned tower_entries, result_entries;
+  bit has_empty;
+  bcp_word_t words[$];
+endclass
+
+class bcp_ro_model;
+  localparam int unsigned TowerStoreDepth = 64;
+  localparam int unsigned ResultStoreDepth = 256;
+  localparam int unsigned QueueDepth = 64;
+  localparam int unsigned NumLinks = 12;
+  localparam int unsigned SlotsPerLink = 48;
+
+  // pipeline rows by sequence number
+  bcp_released rows[longint];
+  bit skipped[longint];
+  longint highest_written;
+  int unsigned xing_bunch[longint];
+
+  // readout settings
+  bcp_ro_settings active;
+  bcp_ro_settings next_settings;
+  bcp_ro_settings shadow;
+  bit commit_armed;
+  int unsigned commit_target;
+  int unsigned busy_events;
+  int unsigned config_version;
+
+  // derandomizer state
+  bcp_ro_event undecided[$];
+  bcp_ro_event queued[$];
+  bcp_ro_event expected[$];
+  int unsigned tower_free, result_free, queue_free;
+  bit lost_since_event;
+  int unsigned event_order;
+
+  // counts
+  int unsigned accepts, decided, truncated, lost, freed;
+
+  function new();
+    active = new();
+    reset();
+  endfunction
+
+  function void reset();
+    rows.delete();
+    skipped.delete();
+    xing_bunch.delete();
+    highest_written = -1;
+    active.tower_offset = 0;
+    active.result_offset = 0;
+    active.tower_slices = 1;
+    active.result_slices = 1;
+    next_settings = null;
+    shadow = null;
+    commit_armed = 0;
+    busy_events = 2;
+    undecided.delete();
+    queued.delete();
+    expected.delete();
+    tower_free = TowerStoreDepth;
+    result_free = ResultStoreDepth;
+    queue_free = QueueDepth;
+    lost_since_event = 0;
+    config_version++;
+  endfunction
+
+  function bcp_ro_settings copy_settings(bcp_ro_settings s);
+    bcp_ro_settings c = new();
+    c.tower_offset  = s.tower_offset;
+    c.result_offset = s.result_offset;
+    c.tower_slices  = s.tower_slices;
+    c.result_slices = s.result_slices;
+    return c;
+  endfunction
+
+  function bit same_settings(bcp_ro_settings a, bcp_ro_settings b);
+    return a.tower_offset == b.tower_offset && a.result_offset == b.result_offset &&
+        a.tower_slices == b.tower_slices && a.result_slices == b.result_slices;
+  endfunction
+
+  function void set_settings(bcp_ro_settings s);
+    next_settings = copy_settings(s);
+  endfunction
+
+  function void set_busy_events(int unsigned n);
+    busy_events = n;
+    config_version++;
+  endfunction
+
+  // armed commit: the shadow settings replace the active ones at the target crossing
+  function void arm_commit(bcp_ro_settings s, int unsigned target);
+    shadow = copy_settings(s);
+    commit_target = target;
+    commit_armed = 1;
+    config_version++;
+  endfunction
+
+  function void cancel_commit();
+    commit_armed = 0;
+    shadow = null;
+    config_version++;
+  endfunction
+
+  // every local crossing, at its record cycle
+  function void on_crossing(bcp_xing x);
+    bcp_ro_event e;
+    if (next_settings != null) begin
+      if (!same_settings(active, next_settings)) config_version++;
+      active = next_settings;
+      next_settings = null;
+    end
+    if (commit_armed && x.bunch == commit_target) begin
+      active = shadow;
+      shadow = null;
+      commit_armed = 0;
+      config_version++;
+    end
+    xing_bunch[x.seq] = x.bunch;
+    if (!x.accept) return;
+
+    accepts++;
+    e = new();
+    e.seq = x.seq;
+    e.bunch = x.bunch;
+    e.event_number = x.event_number;
+    e.p0_cycle = x.p0_cycle;
+    e.decision_cycle = x.p0_cycle + 8;
+    e.tower_offset = active.tower_offset;
+    e.result_offset = active.result_offset;
+    e.tower_slices = active.tower_slices;
+    e.result_slices = active.result_slices;
+    undecided.push_back(e);
+  endfunction
+
+  function void on_released(bcp_released r);
+    rows[r.seq] = r;
+    if (longint'(r.seq) > highest_written) highest_written = r.seq;
+  endfunction
+
+  function void on_skipped(int unsigned seq);
+    skipped[seq] = 1;
+  endfunction
+
+  // free-entry thresholds, with the larger counts while a commit is armed
+  function bit busy_formula();
+    int unsigned nt = active.tower_slices;
+    int unsigned nr = active.result_slices;
+    if (commit_armed && shadow != null) begin
+      if (shadow.tower_slices > nt) nt = shadow.tower_slices;
+      if (shadow.result_slices > nr) nr = shadow.result_slices;
+    end
+    return tower_free < (busy_events + 1) * nt || result_free < (busy_events + 1) * nr ||
+        queue_free < busy_events + 1;
+  endfunction
+
+  // decide every accept whose decision cycle has come; returns the decided events
+  function void decide(longint unsigned cycle, ref bcp_ro_event done[$]);
+    while (undecided.size() > 0 && undecided[0].decision_cycle <= cycle) begin
+      bcp_ro_event e = undecided.pop_front();
+      decided++;
+      if (queue_free == 0) begin
+        lost++;
+        lost_since_event = 1;
+        e.order = ~0;
+        done.push_back(e);
+        continue;
+      end
+      e.order = event_order++;
+      e.lost_flag = lost_since_event;
+      lost_since_event = 0;
+      queue_free--;
+      if (tower_free < e.tower_slices || result_free < e.result_slices) begin
+        e.truncated = 1;
+        truncated++;
+      end else begin
+        e.tower_entries  = e.tower_slices;
+        e.result_entries = e.result_slices;
+        tower_free -= e.tower_entries;
+        result_free -= e.result_entries;
+      end
+      queued.push_back(e);
+      expected.push_back(e);
+      done.push_back(e);
+    end
+  endfunction
+
+  // the trailer of the oldest queued event left the port; returns 0 if nothing was queued
+  function bit on_trailer(longint unsigned cycle);
+    bcp_ro_event e;
+    if (queued.size() == 0) return 0;
+    e = queued.pop_front();
+    tower_free += e.tower_entries;
+    result_free += e.result_entries;
+    queue_free++;
+    freed++;
+    return 1;
+  endfunction
+
+  // slice sources: 1 row, 0 empty, -1 not known yet
+  function int row_state(longint seq);
+    if (seq < 0) return 0;
+    if (rows.exists(seq)) return 1;
+    if (skipped.exists(seq) || seq <= highest_written) return 0;
+    return -1;
+  endfunction
+
+  function bit resolved(bcp_ro_event e);
+    if (e.truncated) return 1;
+    for (int k = 0; k < e.tower_slices; k++)
+    if (row_state(longint'(e.seq) - e.tower_offset + k) < 0) return 0;
+    for (int k = 0; k < e.result_slices; k++)
+    if (row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
+    return 1;
+  endfunction
+
+  function void pack_tower_slice(longint seq, ref bcp_word_t words[$], ref bit empty);
+    bcp_word_t head = 0;
+    bcp_word_t status_words[4];
+    bcp_word_t packed_word = 0;
+    int fill = 0;
+    int count = 0;
+    bcp_released r;
+
+    head[63:56] = 8'hC5;
+    foreach (status_words[i]) status_words[i] = 0;
+    if (row_state(seq) != 1) begin
+      empty = 1;
+      head[20] = 1;
+      words.push_back(head);
+      foreach (status_words[i]) words.push_back(status_words[i]);
+      return;
+    end
+
+    r = rows[seq];
+    head[11:0] = r.bunch[11:0];
+    head[19:12] = r.map_version;
+    for (int link = 0; link < NumLinks; link++) begin
+      bit [19:0] field = {r.status[link], r.frame[link][0][11:0]};
+      status_words[link/3][20*(link%3)+:20] = field;
+    end
+
+    // towers of enabled slots, six to a word
+    for (int link = 0; link < NumLinks; link++)
+    for (int slot = 0; slot < SlotsPerLink; slot++)
+    if (r.enable[link][slot]) begin
+      packed_word[10*fill+:10] = r.frame[link][1+slot/6][10*(slot%6)+:10];
+      fill++;
+      if (fill == 6) begin
+        words.push_back(packed_word);
+        packed_word = 0;
+        fill = 0;
+        count++;
+      end
+    end
+    if (fill != 0) begin
+      words.push_back(packed_word);
+      count++;
+    end
+
+    head[38:32] = count;
+    for (int i = 3; i >= 0; i--) words.push_front(status_words[i]);
+    words.push_front(head);
+  endfunction
+
+  // expected words of an event, built once every slice row is known
+  function void build(bcp_ro_event e);
+    bcp_word_t head = 0;
+    bcp_word_t tail = 0;
+    bit empty = 0;
+
+    e.words.delete();
+    if (!e.truncated) begin
+      for (int k = 0; k < e.tower_slices; k++) begin
+        bcp_word_t slice[$];
+        pack_tower_slice(longint'(e.seq) - e.tower_offset + k, slice, empty);
+        foreach (slice[i]) e.words.push_back(slice[i]);
+      end
+      for (int k = 0; k < e.result_slices; k++) begin
+        longint seq = longint'(e.seq) - e.result_offset + k;
+        if (row_state(seq) == 1) begin
+          foreach (rows[seq].result[i]) e.words.push_back(rows[seq].result[i]);
+        end else begin
+          empty = 1;
+          repeat (10) e.words.push_back(0);
+        end
+      end
+    end
+    e.has_empty = empty;
+
+    head[23:0] = e.event_number[23:0];
+    head[35:24] = e.bunch[11:0];
+    head[38:36] = e.truncated ? 0 : e.tower_slices;
+    head[41:39] = e.truncated ? 0 : e.result_slices;
+    head[42] = e.truncated;
+    head[43] = e.lost_flag;
+    head[44] = empty;
+    head[63:56] = 8'hB1;
+    e.words.push_front(head);
+
+    tail[15:0]  = e.words.size() + 1;
+    tail[39:16] = e.event_number[23:0];
+    tail[63:56] = 8'hE0;
+    e.words.push_back(tail);
+  endfunction
+endclass

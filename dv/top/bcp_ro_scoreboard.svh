@@ -1,0 +1,348 @@
+class bcp_ro_scoreboard;
+  bcp_ro_model   model;
+  bcp_ro_monitor monitor;
+
+  localparam int unsigned HistoryDepth = 64;
+  localparam int unsigned SettleBefore = 24;
+  localparam int unsigned SettleAfter = 12;
+  localparam int unsigned MaxWordReports = 4;
+
+  // dut busy by cycle, and the model's value for it
+  bit busy_seen[HistoryDepth];
+  bit busy_expected[HistoryDepth];
+  longint unsigned config_changes[$];
+  longint unsigned last_cycle;
+  bit after_reset;
+  longint unsigned last_reset_cycle;
+  int unsigned config_version;
+
+  bcp_ro_seen_event seen[$];
+
+  // counts
+  int unsigned events_compared, events_failed, busy_checked, busy_settling, busy_errors;
+  int unsigned waiting_cycles, waiting_ready_cycles, waiting_transfers;
+  int unsigned busy_cycles, truncated_seen, lost_busy_high, unchecked_at_reset;
+  int unsigned empty_events, accepts_while_busy;
+
+  // sampled per decided accept
+  bit cov_truncated, cov_lost, cov_busy, cov_empty;
+  int unsigned cov_tower_slices, cov_result_slices, cov_tower_offset, cov_result_offset;
+
+  covergroup ro_cg;
+    truncated: coverpoint cov_truncated;
+    lost: coverpoint cov_lost;
+    busy_at_accept: coverpoint cov_busy;
+    empty_slices: coverpoint cov_empty;
+    tower_slices: coverpoint cov_tower_slices {bins count[] = {[1 : 5]};}
+    result_slices: coverpoint cov_result_slices {bins count[] = {[1 : 5]};}
+    tower_offset: coverpoint cov_tower_offset {
+      bins zero = {0}; bins top = {255}; bins between = {[1 : 254]};
+    }
+    result_offset: coverpoint cov_result_offset {
+      bins zero = {0}; bins top = {255}; bins between = {[1 : 254]};
+    }
+  endgroup
+
+  function new(bcp_ro_model model, bcp_ro_monitor monitor);
+    this.model = model;
+    this.monitor = monitor;
+    monitor.scoreboard = this;
+    ro_cg = new();
+  endfunction
+
+  task run();
+  endtask
+
+  function bit settling(longint unsigned cycle);
+    foreach (config_changes[i])
+    if (cycle + SettleBefore >= config_changes[i] && cycle <= config_changes[i] + SettleAfter)
+      return 1;
+    return 0;
+  endfunction
+
+  // busy is compared SettleBefore cycles late so that a change the model learns late can excuse it
+  function void check_busy(longint unsigned cycle);
+    longint unsigned checked;
+    if (cycle < SettleBefore) return;
+    checked = cycle - SettleBefore;
+    if (checked < last_reset_cycle + 1) return;
+    if (settling(checked)) begin
+      busy_settling++;
+      return;
+    end
+    busy_checked++;
+    if (busy_seen[checked%HistoryDepth] != busy_expected[checked%HistoryDepth]) begin
+      busy_errors++;
+      if (busy_errors <= 10)
+        bcp_error($sformatf(
+                  "readout_busy in cycle %0d: expected %0d, seen %0d (free tower %0d, result %0d, queue %0d)",
+                  checked,
+                  busy_expected[checked%HistoryDepth],
+                  busy_seen[checked%HistoryDepth],
+                  model.tower_free,
+                  model.result_free,
+                  model.queue_free
+                  ));
+    end
+    while (config_changes.size() > 0 && config_changes[0] + SettleAfter < checked)
+    void'(config_changes.pop_front());
+  endfunction
+
+  function void on_reset(longint unsigned cycle);
+    while (seen.size() > 0 && model.expected.size() > 0 && model.resolved(
+        model.expected[0]
+    ))
+    compare_next();
+    if (seen.size() > 0) begin
+      unchecked_at_reset += seen.size();
+      bcp_error($sformatf("%0d complete events could not be checked before reset", seen.size()));
+      seen.delete();
+    end
+    model.reset();
+    config_changes.delete();
+  endfunction
+
+  function void on_cycle(bcp_ro_sample s);
+    bcp_ro_event done[$];
+    last_cycle = s.cycle;
+
+    if (s.in_reset) begin
+      if (s.reset_first) on_reset(s.cycle);
+      last_reset_cycle = s.cycle;
+      after_reset = 1;
+      return;
+    end
+    if (after_reset) begin
+      after_reset = 0;
+      if (s.busy)
+        bcp_error($sformatf("readout_busy still high in cycle %0d, the first after reset", s.cycle
+                  ));
+    end
+
+    if (model.config_version != config_version) begin
+      config_version = model.config_version;
+      config_changes.push_back(s.cycle);
+    end
+
+    // busy from the free entries at the end of the previous cycle
+    busy_seen[s.cycle%HistoryDepth] = s.busy;
+    busy_expected[s.cycle%HistoryDepth] = model.busy_formula();
+    if (s.busy) busy_cycles++;
+    check_busy(s.cycle);
+
+    if (model.queued.size() > 0) begin
+      waiting_cycles++;
+      if (s.ready) waiting_ready_cycles++;
+      if (s.transfer) waiting_transfers++;
+    end
+
+    // accept decisions of this cycle
+    model.decide(s.cycle, done);
+    foreach (done[i]) on_decided(done[i], s.cycle);
+
+    // trailer frees the oldest queued event
+    if (s.trailer) begin
+      if (!model.on_trailer(s.cycle))
+        bcp_error($sformatf("event trailer in cycle %0d with no accepted event queued", s.cycle));
+      seen.push_back(s.finished);
+    end
+
+    while (seen.size() > 0 && model.expected.size() > 0 && model.resolved(
+        model.expected[0]
+    ))
+    compare_next();
+    if (seen.size() > 0 && model.expected.size() == 0) begin
+      bcp_error($sformatf("unexpected event in cycle %0d, header %h", s.cycle, seen[0].words[0]));
+      void'(seen.pop_front());
+    end
+  endfunction
+
+  function void on_decided(bcp_ro_event e, longint unsigned cycle);
+    bit busy_at_strobe = 1;
+    if (e.p0_cycle + HistoryDepth > cycle && e.p0_cycle > last_reset_cycle)
+      busy_at_strobe = busy_seen[e.p0_cycle%HistoryDepth];
+    e.busy_at_strobe = busy_at_strobe;
+    if (busy_at_strobe) accepts_while_busy++;
+    if ((e.truncated || e.order == ~0) && !busy_at_strobe)
+      bcp_error($sformatf(
+                "accept of crossing %0d (event %0d) %s although readout_busy was low at its strobe",
+                e.seq,
+                e.event_number,
+                e.truncated ? "truncated" : "lost"
+                ));
+    if (e.order == ~0) begin
+      cov_lost = 1;
+      cov_truncated = 0;
+      cov_busy = busy_at_strobe;
+      cov_empty = 0;
+      cov_tower_slices = e.tower_slices;
+      cov_result_slices = e.result_slices;
+      cov_tower_offset = e.tower_offset;
+      cov_result_offset = e.result_offset;
+      ro_cg.sample();
+    end
+  endfunction
+
+  // structure of a seen event, independent of the model words
+  function void check_structure(bcp_ro_seen_event s, bcp_ro_event e);
+    int unsigned index = 1;
+    int unsigned tower_slices, result_slices;
+    bcp_word_t head = s.words[0];
+    bcp_word_t tail = s.words[s.words.size()-1];
+    string tag = $sformatf("event %0d (crossing %0d)", e.event_number, e.seq);
+
+    if (head[63:56] != 8'hB1) bcp_error($sformatf("%s: header marker %h", tag, head[63:56]));
+    if (head[35:24] != e.bunch)
+      bcp_error($sformatf(
+                "%s: header bunch %0d, accepted crossing has bunch %0d", tag, head[35:24], e.bunch
+                ));
+    if (tail[63:56] != 8'hE0) bcp_error($sformatf("%s: trailer marker %h", tag, tail[63:56]));
+    if (tail[15:0] != s.words.size())
+      bcp_error($sformatf(
+                "%s: trailer counts %0d words, event has %0d", tag, tail[15:0], s.words.size()));
+    if (tail[39:16] != head[23:0])
+      bcp_error($sformatf("%s: trailer event number %0d, header %0d", tag, tail[39:16], head[23:0]
+                ));
+
+    tower_slices  = head[38:36];
+    result_slices = head[41:39];
+    for (int k = 0; k < tower_slices; k++) begin
+      longint seq = longint'(e.seq) - e.tower_offset + k;
+      bcp_word_t slice_head;
+      if (index >= s.words.size()) begin
+        bcp_error($sformatf("%s: ends inside tower slice %0d", tag, k));
+        return;
+      end
+      slice_head = s.words[index];
+      if (slice_head[63:56] != 8'hC5)
+        bcp_error($sformatf("%s: tower slice %0d marker %h", tag, k, slice_head[63:56]));
+      if (!slice_head[20] && model.xing_bunch.exists(
+              seq
+          ) && slice_head[11:0] != model.xing_bunch[seq])
+        bcp_error($sformatf(
+                  "%s: tower slice %0d claims bunch %0d, crossing %0d has bunch %0d",
+                  tag,
+                  k,
+                  slice_head[11:0],
+                  seq,
+                  model.xing_bunch[seq]
+                  ));
+      index += 5 + slice_head[38:32];
+    end
+    for (int k = 0; k < result_slices; k++) begin
+      longint seq = longint'(e.seq) - e.result_offset + k;
+      if (index + 10 > s.words.size()) begin
+        bcp_error($sformatf("%s: ends inside result slice %0d", tag, k));
+        return;
+      end
+      if (model.row_state(
+              seq
+          ) == 1 && model.xing_bunch.exists(
+              seq
+          ) && s.words[index][11:0] != model.xing_bunch[seq])
+        bcp_error($sformatf(
+                  "%s: result slice %0d claims bunch %0d, crossing %0d has bunch %0d",
+                  tag,
+                  k,
+                  s.words[index][11:0],
+                  seq,
+                  model.xing_bunch[seq]
+                  ));
+      index += 10;
+    end
+    if (index + 1 != s.words.size())
+      bcp_error($sformatf(
+                "%s: slices end at word %0d, trailer is word %0d", tag, index, s.words.size() - 1));
+  endfunction
+
+  function void compare_next();
+    bcp_ro_seen_event s = seen.pop_front();
+    bcp_ro_event e = model.expected.pop_front();
+    int unsigned wrong = 0;
+    int unsigned length;
+    string tag;
+
+    model.build(e);
+    tag = $sformatf(
+        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d%s)",
+        e.event_number,
+        e.seq,
+        e.bunch,
+        e.tower_offset,
+        e.result_offset,
+        e.tower_slices,
+        e.result_slices,
+        e.truncated ? ", truncated" : ""
+    );
+    check_structure(s, e);
+    if (s.words.size() != e.words.size())
+      bcp_error($sformatf("%s: %0d words expected, %0d seen", tag, e.words.size(), s.words.size()));
+    length = s.words.size() < e.words.size() ? s.words.size() : e.words.size();
+    for (int i = 0; i < length; i++)
+    if (s.words[i] != e.words[i]) begin
+      wrong++;
+      if (wrong <= MaxWordReports)
+        bcp_error($sformatf("%s word %0d: expected %h, seen %h", tag, i, e.words[i], s.words[i]));
+    end
+    if (wrong > MaxWordReports) bcp_error($sformatf("%s: %0d words differ in all", tag, wrong));
+    if (wrong != 0 || s.words.size() != e.words.size()) events_failed++;
+
+    events_compared++;
+    if (s.words[0][42]) truncated_seen++;
+    if (e.has_empty) empty_events++;
+    cov_lost = 0;
+    cov_truncated = e.truncated;
+    cov_busy = e.busy_at_strobe;
+    cov_empty = e.has_empty;
+    cov_tower_slices = e.tower_slices;
+    cov_result_slices = e.result_slices;
+    cov_tower_offset = e.tower_offset;
+    cov_result_offset = e.result_offset;
+    ro_cg.sample();
+  endfunction
+
+  function int unsigned events_checked();
+    return events_compared;
+  endfunction
+
+  function real utilization();
+    return waiting_cycles == 0 ? 0.0 : real'(waiting_transfers) / waiting_cycles;
+  endfunction
+
+  function real truncated_fraction();
+    int unsigned queued = model.decided - model.lost;
+    return queued == 0 ? 0.0 : real'(model.truncated) / queued;
+  endfunction
+
+  // events still owed at the end of a test
+  function void final_check();
+    while (seen.size() > 0 && model.expected.size() > 0 && model.resolved(
+        model.expected[0]
+    ))
+    compare_next();
+    if (seen.size() > 0)
+      bcp_error($sformatf("%0d events seen but not checked at the end", seen.size()));
+    if (model.expected.size() > 0)
+      bcp_error($sformatf(
+                "%0d accepted events never left the port, first is event %0d",
+                model.expected.size(),
+                model.expected[0].event_number
+                ));
+    if (model.undecided.size() > 0)
+      bcp_error($sformatf("%0d accepts not yet decided at the end", model.undecided.size()));
+  endfunction
+
+  function void report();
+    $display("readout: %0d accepts, %0d events compared (%0d failed), %0d truncated, %0d lost",
+             model.accepts, events_compared, events_failed, model.truncated, model.lost);
+    $display("readout: %0d events seen, %0d cut by reset, %0d with empty slices",
+             monitor.events_seen, monitor.cut_events, empty_events);
+    $display("readout: busy checked in %0d cycles, %0d excused while settings changed, %0d wrong",
+             busy_checked, busy_settling, busy_errors);
+    $display(
+        "readout: port utilization %0.4f (%0d transfers in %0d cycles with events waiting, tready high in %0d)",
+        utilization(), waiting_transfers, waiting_cycles, waiting_ready_cycles);
+    $display("readout: truncated fraction %0.6f (%0d of %0d queued events), busy in %0d cycles",
+             truncated_fraction(), model.truncated, model.decided - model.lost, busy_cycles);
+  endfunction
+endclass

@@ -1,0 +1,2 @@
+class bcp_rt_scoreboard;
+endclass

@@ -1,0 +1,2 @@
+class bcp_timing_driver;
+endclass

@@ -1,0 +1,4 @@
+module bcp_tb_checkers (
+    input logic clk
+);
+endmodule
