@@ -46,7 +46,7 @@ $(RESULTS)/sim.%: FORCE
 
 $(RESULTS)/vl.%: FORCE
 	@mkdir -p $(RESULTS)
-	-@dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; cat $@
+	-@VL_COVERAGE="--coverage-line --coverage-user" dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; cat $@
 
 FORCE:
 
@@ -60,3 +60,11 @@ elab:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# line and branch coverage of the rtl, from the Verilator runs of make test
+coverage: test
+	@mkdir -p build/coverage
+	dv/coverage_report dv/coverage_exclusions.txt 90 $(BUILD_DIR)/coverage/*.dat
+
+mutants:
+	dv/mutants/run
