@@ -13,3 +13,4 @@ ROUTER         := laypnr
 export SIM_RUN
 
 TOOL_COMMANDS  := poppy gatesyn eqcheck laypnr
+SYNTH_RUN       = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
