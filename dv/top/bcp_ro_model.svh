@@ -30,11 +30,10 @@ class bcp_ro_model;
   // readout settings
   bcp_ro_settings active;
   bcp_ro_settings next_settings;
-  bcp_ro_settings shadow;
-  bit commit_armed;
-  int unsigned commit_target;
   int unsigned busy_events;
-  int unsigned config_version;
+
+  // the real-time model holds the commit state and the shadow settings
+  bcp_rt_model rt;
 
   // derandomizer state
   bcp_ro_event undecided[$];
@@ -44,7 +43,7 @@ class bcp_ro_model;
   bit lost_since_event;
   int unsigned event_order;
 
-  // counts
+  // counts since reset
   int unsigned accepts, decided, truncated, lost, freed;
 
   function new();
@@ -62,8 +61,6 @@ class bcp_ro_model;
     active.tower_slices = 1;
     active.result_slices = 1;
     next_settings = null;
-    shadow = null;
-    commit_armed = 0;
     busy_events = 2;
     undecided.delete();
     queued.delete();
@@ -72,7 +69,11 @@ class bcp_ro_model;
     result_free = ResultStoreDepth;
     queue_free = QueueDepth;
     lost_since_event = 0;
-    config_version++;
+    accepts = 0;
+    decided = 0;
+    truncated = 0;
+    lost = 0;
+    freed = 0;
   endfunction
 
   function bcp_ro_settings copy_settings(bcp_ro_settings s);
@@ -84,47 +85,20 @@ class bcp_ro_model;
     return c;
   endfunction
 
-  function bit same_settings(bcp_ro_settings a, bcp_ro_settings b);
-    return a.tower_offset == b.tower_offset && a.result_offset == b.result_offset &&
-        a.tower_slices == b.tower_slices && a.result_slices == b.result_slices;
-  endfunction
-
   function void set_settings(bcp_ro_settings s);
     next_settings = copy_settings(s);
   endfunction
 
   function void set_busy_events(int unsigned n);
     busy_events = n;
-    config_version++;
-  endfunction
-
-  // armed commit: the shadow settings replace the active ones at the target crossing
-  function void arm_commit(bcp_ro_settings s, int unsigned target);
-    shadow = copy_settings(s);
-    commit_target = target;
-    commit_armed = 1;
-    config_version++;
-  endfunction
-
-  function void cancel_commit();
-    commit_armed = 0;
-    shadow = null;
-    config_version++;
   endfunction
 
   // every local crossing, at its record cycle
   function void on_crossing(bcp_xing x);
     bcp_ro_event e;
     if (next_settings != null) begin
-      if (!same_settings(active, next_settings)) config_version++;
       active = next_settings;
       next_settings = null;
-    end
-    if (commit_armed && x.bunch == commit_target) begin
-      active = shadow;
-      shadow = null;
-      commit_armed = 0;
-      config_version++;
     end
     xing_bunch[x.seq] = x.bunch;
     if (!x.accept) return;
@@ -152,16 +126,30 @@ class bcp_ro_model;
     skipped[seq] = 1;
   endfunction
 
-  // free-entry thresholds, with the larger counts while a commit is armed
-  function bit busy_formula();
-    int unsigned nt = active.tower_slices;
-    int unsigned nr = active.result_slices;
-    if (commit_armed && shadow != null) begin
-      if (shadow.tower_slices > nt) nt = shadow.tower_slices;
-      if (shadow.result_slices > nr) nr = shadow.result_slices;
+  // slice counts for busy, the larger of active and shadow while a commit is armed
+  function void busy_counts(output int unsigned nt, output int unsigned nr, output bit armed);
+    nt = active.tower_slices;
+    nr = active.result_slices;
+    armed = rt != null && rt.commit_armed;
+    if (armed) begin
+      if (rt.shadow.tower_slices > nt) nt = rt.shadow.tower_slices;
+      if (rt.shadow.result_slices > nr) nr = rt.shadow.result_slices;
     end
+  endfunction
+
+  function bit busy_formula();
+    int unsigned nt, nr;
+    bit armed;
+    busy_counts(nt, nr, armed);
     return tower_free < (busy_events + 1) * nt || result_free < (busy_events + 1) * nr ||
         queue_free < busy_events + 1;
+  endfunction
+
+  function bit [15:0] busy_signature();
+    int unsigned nt, nr;
+    bit armed;
+    busy_counts(nt, nr, armed);
+    return {armed, nt[2:0], nr[2:0], busy_events[3:0]};
   endfunction
 
   // decide every accept whose decision cycle has come; returns the decided events

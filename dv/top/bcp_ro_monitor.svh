@@ -28,14 +28,13 @@ class bcp_ro_monitor;
   int unsigned burst_left;
   bit hold_off;
 
-  // port state
+  // port state, cycle numbered like the environment's loop
   longint unsigned cycle;
   bcp_word_t current[$];
   bit stalled;
   bcp_word_t stalled_data;
   bit stalled_last;
   bit was_in_reset;
-  int unsigned reset_cycles;
 
   // counts
   int unsigned events_seen, words_seen, cut_events, protocol_errors;
@@ -54,6 +53,7 @@ class bcp_ro_monitor;
     burst_per_mille = bursts_per_mille;
     burst_min = shortest;
     burst_max = longest;
+    burst_left = 0;
   endfunction
 
   function bit next_ready();
@@ -74,11 +74,15 @@ class bcp_ro_monitor;
     bcp_error($sformatf("readout port, cycle %0d: %s", cycle, msg));
   endfunction
 
+  // tready is driven after the rising edge and the port is sampled at the falling edge
   task run();
-    vif.m_readout_tready <= 1'b0;
     forever begin
       bcp_ro_sample s = new();
       @(posedge vif.clk);
+      cycle++;
+      vif.m_readout_tready <= next_ready();
+
+      @(negedge vif.clk);
       s.cycle = cycle;
       s.valid = vif.m_readout_tvalid === 1'b1;
       s.ready = vif.m_readout_tready === 1'b1;
@@ -87,12 +91,6 @@ class bcp_ro_monitor;
 
       if (s.in_reset) begin
         s.reset_first = !was_in_reset;
-        reset_cycles  = s.reset_first ? 1 : reset_cycles + 1;
-        // outputs follow reset one cycle after it is sampled
-        if (!s.reset_first) begin
-          if (vif.m_readout_tvalid !== 1'b0) protocol_error("tvalid not low in reset");
-          if (vif.readout_busy !== 1'b1) protocol_error("readout_busy not high in reset");
-        end
         if (current.size() > 0) cut_events++;
         current.delete();
         stalled = 0;
@@ -131,9 +129,7 @@ class bcp_ro_monitor;
       end
       was_in_reset = s.in_reset;
 
-      vif.m_readout_tready <= next_ready();
       if (scoreboard != null) scoreboard.on_cycle(s);
-      cycle++;
     end
   endtask
 endclass

@@ -1,3 +1,8 @@
+class bcp_ro_log;
+  bcp_ro_seen_event seen;
+  bcp_ro_event expected;
+endclass
+
 class bcp_ro_scoreboard;
   bcp_ro_model   model;
   bcp_ro_monitor monitor;
@@ -14,15 +19,17 @@ class bcp_ro_scoreboard;
   longint unsigned last_cycle;
   bit after_reset;
   longint unsigned last_reset_cycle;
-  int unsigned config_version;
+  bit [15:0] config_signature;
 
   bcp_ro_seen_event seen[$];
+  bcp_ro_log log[$];
 
   // counts
   int unsigned events_compared, events_failed, busy_checked, busy_settling, busy_errors;
   int unsigned waiting_cycles, waiting_ready_cycles, waiting_transfers;
   int unsigned busy_cycles, truncated_seen, lost_busy_high, unchecked_at_reset;
   int unsigned empty_events, accepts_while_busy;
+  int unsigned earlier_accepts, earlier_decided, earlier_truncated, earlier_lost;
 
   // sampled per decided accept
   bit cov_truncated, cov_lost, cov_busy, cov_empty;
@@ -98,6 +105,10 @@ class bcp_ro_scoreboard;
       bcp_error($sformatf("%0d complete events could not be checked before reset", seen.size()));
       seen.delete();
     end
+    earlier_accepts += model.accepts;
+    earlier_decided += model.decided;
+    earlier_truncated += model.truncated;
+    earlier_lost += model.lost;
     model.reset();
     config_changes.delete();
   endfunction
@@ -119,8 +130,8 @@ class bcp_ro_scoreboard;
                   ));
     end
 
-    if (model.config_version != config_version) begin
-      config_version = model.config_version;
+    if (model.busy_signature() != config_signature) begin
+      config_signature = model.busy_signature();
       config_changes.push_back(s.cycle);
     end
 
@@ -288,6 +299,12 @@ class bcp_ro_scoreboard;
     if (wrong != 0 || s.words.size() != e.words.size()) events_failed++;
 
     events_compared++;
+    begin
+      bcp_ro_log entry = new();
+      entry.seen = s;
+      entry.expected = e;
+      log.push_back(entry);
+    end
     if (s.words[0][42]) truncated_seen++;
     if (e.has_empty) empty_events++;
     cov_lost = 0;
@@ -309,9 +326,20 @@ class bcp_ro_scoreboard;
     return waiting_cycles == 0 ? 0.0 : real'(waiting_transfers) / waiting_cycles;
   endfunction
 
+  function int unsigned total_truncated();
+    return earlier_truncated + model.truncated;
+  endfunction
+
+  function int unsigned total_lost();
+    return earlier_lost + model.lost;
+  endfunction
+
+  function int unsigned total_queued();
+    return earlier_decided + model.decided - total_lost();
+  endfunction
+
   function real truncated_fraction();
-    int unsigned queued = model.decided - model.lost;
-    return queued == 0 ? 0.0 : real'(model.truncated) / queued;
+    return total_queued() == 0 ? 0.0 : real'(total_truncated()) / total_queued();
   endfunction
 
   // events still owed at the end of a test
@@ -334,7 +362,8 @@ class bcp_ro_scoreboard;
 
   function void report();
     $display("readout: %0d accepts, %0d events compared (%0d failed), %0d truncated, %0d lost",
-             model.accepts, events_compared, events_failed, model.truncated, model.lost);
+             earlier_accepts + model.accepts, events_compared, events_failed, total_truncated(),
+             total_lost());
     $display("readout: %0d events seen, %0d cut by reset, %0d with empty slices",
              monitor.events_seen, monitor.cut_events, empty_events);
     $display("readout: busy checked in %0d cycles, %0d excused while settings changed, %0d wrong",
@@ -343,6 +372,6 @@ class bcp_ro_scoreboard;
         "readout: port utilization %0.4f (%0d transfers in %0d cycles with events waiting, tready high in %0d)",
         utilization(), waiting_transfers, waiting_cycles, waiting_ready_cycles);
     $display("readout: truncated fraction %0.6f (%0d of %0d queued events), busy in %0d cycles",
-             truncated_fraction(), model.truncated, model.decided - model.lost, busy_cycles);
+             truncated_fraction(), total_truncated(), total_queued(), busy_cycles);
   endfunction
 endclass

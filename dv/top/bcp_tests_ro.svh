@@ -1,11 +1,492 @@
 class bcp_tests_ro;
   bcp_env env;
+  bcp_ro_model model;
+  bcp_ro_monitor monitor;
+  bcp_ro_scoreboard scoreboard;
+  int unsigned seed;
+  int unsigned min_events;
+  int unsigned crossings;
+  bit busy_follower;
+
+  localparam bit [17:0] AddrTowerOffset = 18'h0A000;
+  localparam bit [17:0] AddrResultOffset = 18'h0A004;
+  localparam bit [17:0] AddrTowerSlices = 18'h0A008;
+  localparam bit [17:0] AddrResultSlices = 18'h0A00C;
+  localparam bit [17:0] AddrPipeStatus = 18'h0A010;
+  localparam bit [17:0] AddrBusyEvents = 18'h0A100;
+  localparam bit [17:0] AddrRoStatus = 18'h0A104;
+  localparam bit [17:0] AddrEvents = 18'h0A108;
+  localparam bit [17:0] AddrTruncated = 18'h0A10C;
+  localparam bit [17:0] AddrLost = 18'h0A110;
+  localparam bit [17:0] AddrCommitTarget = 18'h00020;
+  localparam bit [17:0] AddrCommitCtrl = 18'h00024;
+  localparam bit [17:0] AddrControl = 18'h00008;
+  localparam bit [17:0] AddrScratch = 18'h0003C;
+  localparam bit [17:0] AddrAcceptCount = 18'h00034;
+  localparam bit [17:0] AddrId = 18'h00000;
 
   function new(bcp_env env);
     this.env = env;
+    model = env.ro_model;
+    monitor = env.ro_monitor;
+    scoreboard = env.ro_scoreboard;
+  endfunction
+
+  // register access
+
+  task write(bit [17:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    env.axil.write(addr, data, resp);
+    if (resp != 2'b00)
+      bcp_error($sformatf("write 0x%05h = %08h: resp %0d, expected OKAY", addr, data, resp));
+  endtask
+
+  task read(bit [17:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    env.axil.read(addr, data, resp);
+    if (resp != 2'b00) bcp_error($sformatf("read 0x%05h: resp %0d", addr, resp));
+  endtask
+
+  task write_settings(int unsigned tower_offset, int unsigned tower_slices,
+                      int unsigned result_offset, int unsigned result_slices);
+    write(AddrTowerOffset, tower_offset);
+    write(AddrTowerSlices, tower_slices);
+    write(AddrResultOffset, result_offset);
+    write(AddrResultSlices, result_slices);
+  endtask
+
+  // arm a commit a few crossings ahead; returns the target bunch
+  task arm(output int unsigned target, input int ahead = 5);
+    bit [1:0] resp;
+    target = bcp_bunch_add(env.timing.last_bunch, ahead);
+    write(AddrCommitTarget, target);
+    env.axil.write(AddrCommitCtrl, 1, resp);
+    if (resp != 2'b00)
+      bcp_error($sformatf("ARM for bunch %0d refused at bunch %0d", target, env.timing.last_bunch));
+  endtask
+
+  task wait_commit_done();
+    longint unsigned start = env.cycle;
+    while (env.rt_model.commit_pending && env.cycle < start + 2000) env.wait_cycles(1);
+    if (env.rt_model.commit_pending) bcp_error("commit did not complete in the model");
+    env.wait_cycles(4);
+  endtask
+
+  task commit_settings(int unsigned tower_offset, int unsigned tower_slices,
+                       int unsigned result_offset, int unsigned result_slices);
+    int unsigned target;
+    bit [31:0] value;
+    write_settings(tower_offset, tower_slices, result_offset, result_slices);
+    arm(target);
+    wait_commit_done();
+    read(AddrPipeStatus, value);
+    if (value != {9'd0, result_slices[2:0], 1'b0, tower_slices[2:0], result_offset[7:0],
+                  tower_offset[7:0]})
+      bcp_error($sformatf(
+                "PIPE_STATUS %08h after committing offsets %0d/%0d, slices %0d/%0d",
+                value,
+                tower_offset,
+                result_offset,
+                tower_slices,
+                result_slices
+                ));
+  endtask
+
+  // the crossing planned after the next one gets the accept
+  task accept_at_seq(int unsigned seq);
+    while (env.timing.next_seq + 1 < seq) env.wait_cycles(1);
+    if (env.timing.next_seq + 1 != seq)
+      bcp_error($sformatf("testbench: crossing %0d already planned", seq));
+    env.timing.request_accept(1);
+  endtask
+
+  task wait_seq(int unsigned seq);
+    while (env.timing.next_seq < seq) env.wait_cycles(1);
+  endtask
+
+  task random_accepts(int unsigned per_mille, int unsigned spacing, int unsigned count);
+    env.timing.min_accept_spacing = spacing;
+    env.timing.accept_per_mille   = per_mille;
+    env.wait_crossings(count);
+    env.timing.accept_per_mille = 0;
+  endtask
+
+  // accept source that stops while readout_busy is high
+  task follow_busy();
+    while (busy_follower) begin
+      env.timing.accept_per_mille = env.vif.readout_busy === 1'b1 ? 0 : 1000;
+      env.wait_cycles(1);
+    end
+    env.timing.accept_per_mille = 0;
+  endtask
+
+  // stop accepts, open the port and wait until every event has left
+  task drain(int unsigned limit = 40000);
+    longint unsigned start = env.cycle;
+    env.timing.accept_per_mille = 0;
+    env.timing.accept_requests = 0;
+    monitor.hold_off = 0;
+    monitor.set_backpressure(0);
+    env.wait_crossings(4);
+    while ((model.undecided.size() > 0 || model.queued.size() > 0 || scoreboard.seen.size() > 0)
+           && env.cycle < start + limit)
+      env.wait_cycles(1);
+    env.wait_crossings(2);
+    scoreboard.final_check();
+  endtask
+
+  // counters and idle status against the model
+  task check_registers();
+    bit [31:0] value;
+    read(AddrEvents, value);
+    if (value != model.freed)
+      bcp_error($sformatf("EVENTS reads %0d, %0d events left the port", value, model.freed));
+    read(AddrTruncated, value);
+    if (value != model.truncated)
+      bcp_error($sformatf("TRUNCATED reads %0d, expected %0d", value, model.truncated));
+    read(AddrLost, value);
+    if (value != model.lost)
+      bcp_error($sformatf("LOST reads %0d, expected %0d", value, model.lost));
+    read(AddrAcceptCount, value);
+    if (value != model.accepts)
+      bcp_error($sformatf("ACCEPT_COUNT reads %0d, expected %0d", value, model.accepts));
+    read(AddrRoStatus, value);
+    if (value != 32'h01004000)
+      bcp_error($sformatf("RO_STATUS reads %08h when idle, expected 01004000", value));
+  endtask
+
+  task finish();
+    drain();
+    check_registers();
+    if (scoreboard.events_checked() < min_events)
+      bcp_error(
+          $sformatf(
+          "only %0d readout events checked, test needs %0d", scoreboard.events_checked(), min_events
+          ));
+  endtask
+
+  task start(int unsigned events);
+    min_events = events;
+    void'($urandom(seed));
+    model.rt = env.rt_model;
+    env.start();
+    env.wait_crossings(30);
+  endtask
+
+  // the last compared event of the crossing, or null
+  function bcp_ro_log find_event(int unsigned seq);
+    for (int i = scoreboard.log.size() - 1; i >= 0; i--)
+    if (scoreboard.log[i].expected.seq == seq) return scoreboard.log[i];
+    return null;
+  endfunction
+
+  function bcp_ro_log find_event_bunch(int unsigned bunch);
+    for (int i = scoreboard.log.size() - 1; i >= 0; i--)
+    if (scoreboard.log[i].expected.bunch == bunch) return scoreboard.log[i];
+    return null;
   endfunction
 
   task run(string name);
-    bcp_error($sformatf("unknown readout test %s", name));
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 0;
+    case (name)
+      "ro_acceptance": acceptance();
+      "ro_wrap": wrap();
+      "ro_every_crossing": every_crossing();
+      "ro_burst": burst();
+      "ro_commit_accept": commit_accept();
+      "ro_crc_accept": crc_accept();
+      "ro_release_gap": release_gap();
+      "ro_map_version": map_version();
+      "ro_reset": reset_in_event();
+      "ro_backpressure": backpressure();
+      default: bcp_error($sformatf("unknown readout test %s", name));
+    endcase
+  endtask
+
+  task acceptance();
+    start(20);
+    commit_settings(1, 3, 2, 5);
+    monitor.set_backpressure(20);
+    random_accepts(25, 4, crossings == 0 ? 2000 : crossings);
+    finish();
+    if (scoreboard.total_lost() != 0)
+      bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    $display("acceptance: port utilization %0.4f, truncated fraction %0.6f",
+             scoreboard.utilization(), scoreboard.truncated_fraction());
+  endtask
+
+  // slices that cross row 255 to row 0, and offsets reaching before the first crossing
+  task wrap();
+    int unsigned settings[4][4] = '{
+        '{0, 1, 255, 5},
+        '{255, 5, 0, 1},
+        '{255, 1, 0, 5},
+        '{0, 5, 255, 1}
+    };
+    start(20);
+    for (int i = 0; i < 4; i++) begin
+      int unsigned base = 256 * (i + 2);
+      commit_settings(settings[i][0], settings[i][1], settings[i][2], settings[i][3]);
+      if (i == 0) begin
+        accept_at_seq(env.timing.next_seq + 3);
+        wait_seq(env.timing.next_seq + 3);
+      end
+      for (int k = 0; k < 6; k++) begin
+        accept_at_seq(base - 6 + 2 * k);
+        wait_seq(base - 6 + 2 * k);
+      end
+    end
+    finish();
+  endtask
+
+  // an accept on every crossing, far beyond what the port can carry
+  task every_crossing();
+    int unsigned settings[3][4] = '{'{0, 1, 0, 1}, '{3, 2, 7, 1}, '{200, 1, 100, 2}};
+    start(60);
+    for (int i = 0; i < 3; i++) begin
+      commit_settings(settings[i][0], settings[i][1], settings[i][2], settings[i][3]);
+      random_accepts(1000, 1, crossings == 0 ? 100 : crossings);
+      drain();
+    end
+    finish();
+    if (scoreboard.total_truncated() == 0) bcp_error("no accept was truncated");
+    if (scoreboard.total_lost() == 0) bcp_error("no accept was lost");
+  endtask
+
+  // the source accepts every crossing and stops while busy, as the specification allows
+  task burst();
+    int unsigned events[3] = '{2, 1, 4};
+    start(60);
+    commit_settings(1, 3, 1, 2);
+    monitor.set_backpressure(30, 5, 20, 100);
+    foreach (events[i]) begin
+      write(AddrBusyEvents, events[i]);
+      busy_follower = 1;
+      fork
+        follow_busy();
+      join_none
+      env.wait_crossings(crossings == 0 ? 200 : crossings);
+      busy_follower = 0;
+      env.wait_crossings(2);
+    end
+    finish();
+    if (scoreboard.busy_cycles == 0) bcp_error("readout_busy never rose");
+    if (scoreboard.total_truncated() != 0 || scoreboard.total_lost() != 0)
+      bcp_error($sformatf(
+                "%0d truncated and %0d lost although the source stopped on busy",
+                scoreboard.total_truncated(),
+                scoreboard.total_lost()
+                ));
+  endtask
+
+  // commit of thresholds and readout settings on the crossing of an accept, with full stores
+  task commit_accept();
+    int unsigned target;
+    bcp_ro_log   entry;
+    start(50);
+    monitor.hold_off = 1;
+    env.timing.min_accept_spacing = 1;
+    env.timing.request_accept(50);
+    env.wait_crossings(60);
+    if (model.queued.size() != 50)
+      bcp_error($sformatf("testbench: %0d events queued, 50 planned", model.queued.size()));
+    if (env.vif.readout_busy !== 1'b0) bcp_error("readout_busy high before the commit is armed");
+
+    write(bcp_thr_a_addr(0, 0), 32'h03FF0010);
+    write(bcp_thr_a_addr(3, 2), 32'h03FF0040);
+    write_settings(2, 5, 3, 4);
+    arm(target, 6);
+    env.wait_cycles(4);
+    if (env.vif.readout_busy !== 1'b1)
+      bcp_error("readout_busy low while a commit with larger slice counts is armed");
+
+    // accept in the target crossing
+    while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
+    env.timing.request_accept(1);
+    wait_commit_done();
+    env.wait_crossings(4);
+    monitor.hold_off = 0;
+    finish();
+
+    entry = find_event_bunch(target);
+    if (entry == null) bcp_error($sformatf("no event for the target crossing, bunch %0d", target));
+    else begin
+      if (entry.seen.words[0][42]) bcp_error("the accept in the target crossing was truncated");
+      if (entry.seen.words[0][38:36] != 5 || entry.seen.words[0][41:39] != 4)
+        bcp_error($sformatf(
+                  "target accept used %0d/%0d slices, committed 5/4",
+                  entry.seen.words[0][38:36],
+                  entry.seen.words[0][41:39]
+                  ));
+      if (!entry.expected.busy_at_strobe) bcp_error("readout_busy low at the target accept");
+    end
+  endtask
+
+  // a crc error in an accepted crossing shows in its slice and its result
+  task crc_accept();
+    int unsigned links[3] = '{5, 0, 11};
+    int unsigned seqs [3];
+    start(3);
+    commit_settings(1, 3, 0, 1);
+    env.wait_crossings(10);
+    foreach (links[i]) begin
+      seqs[i] = env.timing.next_seq + 12;
+      wait_seq(seqs[i] - 1);
+      env.links.inject(links[i], FAULT_CRC, 3 + i);
+      env.timing.request_accept(1);
+      env.wait_crossings(6);
+    end
+    finish();
+    foreach (links[i]) begin
+      bcp_ro_log entry = find_event(seqs[i]);
+      if (entry == null) begin
+        bcp_error($sformatf("no event for crossing %0d", seqs[i]));
+        continue;
+      end
+      check_crc_slice(entry, links[i]);
+    end
+  endtask
+
+  function void check_crc_slice(bcp_ro_log entry, int unsigned link);
+    int unsigned index = 1;
+    bcp_word_t words[$] = entry.seen.words;
+    bit [7:0] status;
+    // the middle tower slice is the accepted crossing
+    index += 5 + words[index][38:32];
+    status = words[index+1+link/3][20*(link%3)+12+:8];
+    if (status[1] || !status[0] || !status[7])
+      bcp_error($sformatf(
+                "crossing %0d, link %0d: status %08b, expected PRESENT, no CRC_OK, ZEROED",
+                entry.expected.seq,
+                link,
+                status
+                ));
+    index += 5 + words[index][38:32];
+    index += 5 + words[index][38:32];
+    if (!words[index+9][33+link])
+      bcp_error($sformatf(
+                "crossing %0d: result word 9 %h does not mark link %0d zeroed",
+                entry.expected.seq,
+                words[index+9],
+                link
+                ));
+  endfunction
+
+  // a timing resync and a latency change that skip crossings, with slices reaching across
+  task release_gap();
+    longint unsigned strobe;
+    int unsigned skipped_seq;
+    int unsigned target;
+    start(8);
+    commit_settings(3, 5, 4, 5);
+
+    // the crossing after the next one comes seven cycles late, and the resync is written in between
+    strobe = env.last_strobe_cycle;
+    while (env.last_strobe_cycle == strobe) env.wait_cycles(1);
+    env.timing.shift_schedule(7);
+    strobe = env.last_strobe_cycle;
+    while (env.last_strobe_cycle == strobe) env.wait_cycles(1);
+    skipped_seq = env.timing.next_seq + 1;
+    begin
+      bcp_axil_txn txn = env.axil.write_nb(AddrControl, 1);
+      env.timing.min_accept_spacing = 1;
+      env.timing.request_accept(4);
+      wait (txn.done);
+      if (txn.resp != 2'b00) bcp_error("timing resync write refused");
+    end
+    env.wait_crossings(3);
+    env.timing.request_bcr();
+    env.wait_crossings(40);
+
+    write(18'h02000, 20);
+    arm(target);
+    while (env.timing.source_bunch != bcp_bunch_add(target, 1)) env.wait_cycles(1);
+    env.timing.request_accept(4);
+    wait_commit_done();
+    env.wait_crossings(20);
+    finish();
+
+    if (!model.skipped.exists(skipped_seq))
+      bcp_error($sformatf("testbench: crossing %0d was expected to be skipped", skipped_seq));
+    if (scoreboard.empty_events < 4)
+      bcp_error($sformatf(
+                "only %0d events with empty slices across the gaps", scoreboard.empty_events));
+  endtask
+
+  // one position moves to another slot: slices each carry their own map
+  task map_version();
+    int unsigned target;
+    int unsigned versions_seen;
+    start(5);
+    commit_settings(2, 5, 0, 1);
+    write(bcp_slot_addr(10), 0);
+    write(bcp_slot_addr(420), bcp_slot_value(1, 0, 10, 0));
+    arm(target, 8);
+    while (env.timing.source_bunch != bcp_bunch_add(target, -3)) env.wait_cycles(1);
+    env.timing.min_accept_spacing = 1;
+    env.timing.request_accept(5);
+    wait_commit_done();
+    env.wait_crossings(10);
+    finish();
+
+    foreach (scoreboard.log[i]) begin
+      bcp_word_t words[$] = scoreboard.log[i].seen.words;
+      int unsigned index = 1;
+      int versions[$];
+      for (int k = 0; k < words[0][38:36] && index < words.size(); k++) begin
+        if (!words[index][20]) versions.push_back(words[index][19:12]);
+        index += 5 + words[index][38:32];
+      end
+      if (versions.size() > 1 && versions.min() != versions.max()) versions_seen++;
+    end
+    if (versions_seen == 0) bcp_error("no event holds slices of two map versions");
+  endtask
+
+  // reset in the middle of an event, then an accept and a register access at once
+  task reset_in_event();
+    bit [31:0] value;
+    bit [1:0] resp;
+    bcp_axil_txn scratch;
+    start(10);
+    commit_settings(0, 5, 0, 5);
+    monitor.set_backpressure(50);
+    env.timing.min_accept_spacing = 2;
+    env.timing.request_accept(6);
+    env.wait_crossings(14);
+    while (monitor.current.size() < 20) env.wait_cycles(1);
+
+    env.hard_reset(6);
+    env.wait_cycles(4);
+    scratch = env.axil.write_nb(AddrScratch, 32'h5A5A0001);
+    env.timing.request_accept(1);
+    wait (!env.in_reset);
+    wait (scratch.done);
+    if (scratch.resp != 2'b00) bcp_error("SCRATCH write right after reset refused");
+    read(AddrScratch, value);
+    if (value != 32'h5A5A0001) bcp_error($sformatf("SCRATCH reads %08h after reset", value));
+    if (monitor.cut_events == 0) bcp_error("testbench: reset did not cut an event");
+
+    env.wait_crossings(20);
+    env.timing.request_accept(8);
+    env.wait_crossings(40);
+    finish();
+  endtask
+
+  // long stalls and random tready
+  task backpressure();
+    start(30);
+    commit_settings(2, 2, 1, 2);
+    env.timing.min_accept_spacing = 2;
+    env.timing.accept_per_mille = 60;
+    monitor.hold_off = 1;
+    env.wait_cycles(3000);
+    monitor.hold_off = 0;
+    monitor.set_backpressure(60, 5, 20, 200);
+    env.wait_crossings(crossings == 0 ? 600 : crossings);
+    monitor.set_backpressure(10, 2, 100, 400);
+    env.wait_crossings(300);
+    env.timing.accept_per_mille = 0;
+    finish();
   endtask
 endclass
