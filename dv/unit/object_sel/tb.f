@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bcp_object_sel.v
+dv/checkers/bcp_object_sel_sva.sv
+dv/unit/object_sel/tb.sv
