@@ -1,38 +1,270 @@
 `include "bcp_defines.vh"
 
 module bcp_tower_map (
-    input  wire                             clk,
-    input  wire                             rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                             s_valid,
-    input  wire [`BCP_WORD_INDEX_W-1:0]     s_index,
-    input  wire [`BCP_LINKS_DATA_W-1:0]     s_data,
-    input  wire [`BCP_BUNCH_W-1:0]          s_bunch,
-    input  wire [`BCP_SEQ_W-1:0]            s_seq,
-    input  wire                             s_token,
-    input  wire [`BCP_LSTS_W-1:0]           s_status,
+    input wire                         s_valid,
+    input wire [`BCP_WORD_INDEX_W-1:0] s_index,
+    input wire [`BCP_LINKS_DATA_W-1:0] s_data,
+    input wire [     `BCP_BUNCH_W-1:0] s_bunch,
+    input wire [       `BCP_SEQ_W-1:0] s_seq,
+    input wire                         s_token,
+    input wire [      `BCP_LSTS_W-1:0] s_status,
 
-    output wire                             m_row_valid,
-    output wire [`BCP_NUM_LINKS-1:0]        m_row_zeroed,
-    output wire [`BCP_NUM_SLOTS-1:0]        m_row_enable,
-    output wire [`BCP_MAP_VERSION_W-1:0]    m_row_map_version,
+    output wire                          m_row_valid,
+    output wire [    `BCP_NUM_LINKS-1:0] m_row_zeroed,
+    output wire [    `BCP_NUM_SLOTS-1:0] m_row_enable,
+    output wire [`BCP_MAP_VERSION_W-1:0] m_row_map_version,
 
-    output wire                             m_image_valid,
-    output wire [`BCP_IMAGE_W-1:0]          m_image_towers,
-    output wire [`BCP_NUM_POS-1:0]          m_image_link_err,
-    output wire [`BCP_BUNCH_W-1:0]          m_image_bunch,
-    output wire [`BCP_SEQ_W-1:0]            m_image_seq,
-    output wire                             m_image_token,
-    output wire [`BCP_NUM_LINKS-1:0]        m_image_zeroed,
+    output wire                      m_image_valid,
+    output wire [  `BCP_IMAGE_W-1:0] m_image_towers,
+    output wire [  `BCP_NUM_POS-1:0] m_image_link_err,
+    output wire [  `BCP_BUNCH_W-1:0] m_image_bunch,
+    output wire [    `BCP_SEQ_W-1:0] m_image_seq,
+    output wire                      m_image_token,
+    output wire [`BCP_NUM_LINKS-1:0] m_image_zeroed,
 
-    input  wire [`BCP_REG_ADDR_W-1:0]       s_reg_addr,
-    input  wire [`BCP_REG_DATA_W-1:0]       s_reg_wdata,
-    input  wire                             s_reg_write,
-    input  wire                             s_reg_read,
-    input  wire                             s_reg_sel,
-    output wire [`BCP_REG_DATA_W-1:0]       m_reg_rdata,
-    output wire                             m_reg_ack,
-    output wire                             m_reg_err
+    input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
+    input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
+    input  wire                       s_reg_write,
+    input  wire                       s_reg_read,
+    input  wire                       s_reg_sel,
+    output wire [`BCP_REG_DATA_W-1:0] m_reg_rdata,
+    output wire                       m_reg_ack,
+    output wire                       m_reg_err
 );
+
+  localparam NUM_POS = `BCP_NUM_POS;
+  localparam NUM_LINKS = `BCP_NUM_LINKS;
+  localparam TOWER_W = `BCP_TOWER_W;
+  localparam TOWERS = `BCP_TOWERS_PER_WORD;
+
+  // selector entry: tower word minus one, then lane (link * 6 + tower); all ones for no source
+  localparam SEL_W = 10;
+  localparam SEL_WORD_LSB = 7;
+  localparam LANE_W = 7;
+
+  // released-word copies, each serving a block of consecutive positions
+  localparam COPIES = 11;
+  localparam POS_PER_COPY = 38;
+  localparam LANES = NUM_LINKS * TOWERS;
+  localparam INDEX_NONE = 4'hF;
+
+  localparam [1:0] PROBATION_START = 2'd2;
+
+  genvar gpos;
+  integer                          link;
+  integer                          copy;
+  integer                          lane;
+
+  // active tables
+  wire    [    `BCP_NUM_SLOTS-1:0] active_enable;
+  wire    [     SEL_W*NUM_POS-1:0] active_sel;
+  wire    [           NUM_POS-1:0] active_mask;
+  wire    [`BCP_MAP_VERSION_W-1:0] version;
+  wire                             commit_copy;
+
+  // released words
+  reg     [                   3:0] index_minus_one;
+  reg     [           TOWER_W-1:0] lane_reg         [0:COPIES*LANES-1];
+  reg     [                   3:0] index_reg        [      0:COPIES-1];
+  reg     [       (1<<LANE_W)-1:0] zeroed_lane;
+  wire                             last_word;
+
+  // probation and row record
+  reg     [       2*NUM_LINKS-1:0] probation_reg;
+  reg     [       2*NUM_LINKS-1:0] probation_next;
+  reg     [         NUM_LINKS-1:0] zeroed_next;
+  reg                              row_valid_reg;
+  reg     [         NUM_LINKS-1:0] row_zeroed_reg;
+  reg     [      `BCP_BUNCH_W-1:0] row_bunch_reg;
+  reg     [        `BCP_SEQ_W-1:0] row_seq_reg;
+  reg                              row_token_reg;
+
+  // keep stage
+  reg                              keep_valid_reg;
+  reg     [      `BCP_BUNCH_W-1:0] keep_bunch_reg;
+  reg     [        `BCP_SEQ_W-1:0] keep_seq_reg;
+  reg                              keep_token_reg;
+  reg     [         NUM_LINKS-1:0] keep_zeroed_reg;
+
+  // processing image
+  reg                              image_valid_reg;
+  reg     [      `BCP_BUNCH_W-1:0] image_bunch_reg;
+  reg     [        `BCP_SEQ_W-1:0] image_seq_reg;
+  reg                              image_token_reg;
+  reg     [         NUM_LINKS-1:0] image_zeroed_reg;
+  wire    [   TOWER_W*NUM_POS-1:0] image_towers;
+  wire    [           NUM_POS-1:0] image_link_err;
+
+  // table switch at word 0 of the token crossing
+  assign commit_copy = s_valid && s_index == 4'd0 && s_token;
+
+  // tower words 1 to 8 carry their index minus one, everything else never matches
+  always @(*) begin
+    if (s_valid && s_index >= 4'd1 && s_index <= 4'd8) begin
+      index_minus_one = s_index - 4'd1;
+    end else begin
+      index_minus_one = INDEX_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        lane_reg[copy*LANES+lane] <=
+            s_data[(lane/TOWERS)*`BCP_WORD_W+(lane%TOWERS)*TOWER_W+:TOWER_W];
+      end
+      index_reg[copy] <= index_minus_one;
+    end
+  end
+
+  // zeroed flag per lane, none for lanes past the last link
+  always @(*) begin
+    zeroed_lane = {(1 << LANE_W) {1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      zeroed_lane[lane] = row_zeroed_reg[lane/TOWERS];
+    end
+  end
+
+  // per position: select, capture, keep, image
+  generate
+    for (gpos = 0; gpos < NUM_POS; gpos = gpos + 1) begin : g_pos
+      localparam COPY = gpos / POS_PER_COPY;
+
+      wire [SEL_W-1:0] sel = active_sel[gpos*SEL_W+:SEL_W];
+      wire [LANE_W-1:0] sel_lane = sel[LANE_W-1:0];
+      wire has_source = sel_lane < LANES;
+      wire [TOWER_W-1:0] pick = has_source ? lane_reg[COPY*LANES+{25'd0, sel_lane}] : 10'd0;
+      wire keep = has_source && !active_mask[gpos] && !zeroed_lane[sel_lane];
+      wire link_err = has_source && !active_mask[gpos] && zeroed_lane[sel_lane];
+      reg [TOWER_W-1:0] pick_reg;
+      reg hit_reg;
+      reg [TOWER_W-1:0] assembled_reg;
+      reg keep_reg;
+      reg link_err_reg;
+      reg [TOWER_W-1:0] image_reg;
+      reg image_link_err_reg;
+
+      // 72-to-1 select, then capture when the word matches
+      always @(posedge clk) begin
+        pick_reg <= pick;
+        hit_reg  <= index_reg[COPY] == {1'b0, sel[SEL_WORD_LSB+:3]};
+        if (hit_reg) begin
+          assembled_reg <= pick_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (row_valid_reg) begin
+          keep_reg <= keep;
+          link_err_reg <= link_err;
+        end
+        if (keep_valid_reg) begin
+          image_reg <= assembled_reg & {TOWER_W{keep_reg}};
+          image_link_err_reg <= link_err_reg;
+        end
+      end
+
+      assign image_towers[gpos*TOWER_W+:TOWER_W] = image_reg;
+      assign image_link_err[gpos] = image_link_err_reg;
+    end
+  endgenerate
+
+  // probation
+  assign last_word = s_valid && s_index == 4'd9;
+
+  always @(*) begin
+    for (link = 0; link < NUM_LINKS; link = link + 1) begin
+      probation_next[link*2+:2] = probation_reg[link*2+:2];
+      zeroed_next[link] = 1'b1;
+      if (s_status[link*`BCP_LST_W+`BCP_LST_RESTART]) begin
+        probation_next[link*2+:2] = PROBATION_START;
+      end
+      if (s_status[link*`BCP_LST_W+`BCP_LST_PRESENT] &&
+          s_status[link*`BCP_LST_W+`BCP_LST_CRC_OK] &&
+          s_status[link*`BCP_LST_W+`BCP_LST_BCN_OK] &&
+          !s_status[link*`BCP_LST_W+`BCP_LST_UNDERFLOW]) begin
+        if (probation_next[link*2+:2] == 2'd0) begin
+          zeroed_next[link] = 1'b0;
+        end else begin
+          probation_next[link*2+:2] = probation_next[link*2+:2] - 2'd1;
+        end
+      end
+    end
+  end
+
+  // valid pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probation_reg   <= {NUM_LINKS{PROBATION_START}};
+      row_valid_reg   <= 1'b0;
+      keep_valid_reg  <= 1'b0;
+      image_valid_reg <= 1'b0;
+    end else begin
+      if (last_word) begin
+        probation_reg <= probation_next;
+      end
+      row_valid_reg   <= last_word;
+      keep_valid_reg  <= row_valid_reg;
+      image_valid_reg <= keep_valid_reg;
+    end
+  end
+
+  // crossing fields
+  always @(posedge clk) begin
+    if (last_word) begin
+      row_zeroed_reg <= zeroed_next;
+      row_bunch_reg <= s_bunch;
+      row_seq_reg <= s_seq;
+      row_token_reg <= s_token;
+    end
+    if (row_valid_reg) begin
+      keep_bunch_reg <= row_bunch_reg;
+      keep_seq_reg <= row_seq_reg;
+      keep_token_reg <= row_token_reg;
+      keep_zeroed_reg <= row_zeroed_reg;
+    end
+    if (keep_valid_reg) begin
+      image_bunch_reg <= keep_bunch_reg;
+      image_seq_reg <= keep_seq_reg;
+      image_token_reg <= keep_token_reg;
+      image_zeroed_reg <= keep_zeroed_reg;
+    end
+  end
+
+  assign m_row_valid = row_valid_reg;
+  assign m_row_zeroed = row_zeroed_reg;
+  assign m_row_enable = active_enable;
+  assign m_row_map_version = version;
+
+  assign m_image_valid = image_valid_reg;
+  assign m_image_towers = image_towers;
+  assign m_image_link_err = image_link_err;
+  assign m_image_bunch = image_bunch_reg;
+  assign m_image_seq = image_seq_reg;
+  assign m_image_token = image_token_reg;
+  assign m_image_zeroed = image_zeroed_reg;
+
+  // tables and register access
+  bcp_tower_map_tables u_tables (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .commit_copy  (commit_copy),
+      .probation    (probation_reg),
+      .active_enable(active_enable),
+      .active_sel   (active_sel),
+      .active_mask  (active_mask),
+      .version      (version),
+      .s_reg_addr   (s_reg_addr),
+      .s_reg_wdata  (s_reg_wdata),
+      .s_reg_write  (s_reg_write),
+      .s_reg_read   (s_reg_read),
+      .s_reg_sel    (s_reg_sel),
+      .m_reg_rdata  (m_reg_rdata),
+      .m_reg_ack    (m_reg_ack),
+      .m_reg_err    (m_reg_err)
+  );
 
 endmodule
