@@ -8,6 +8,7 @@ rtl/bcp_reg_merge.v
 rtl/bcp_control.v
 rtl/bcp_link_rx.v
 rtl/bcp_link_align.v
+rtl/bcp_tower_map_tables.v
 rtl/bcp_tower_map.v
 rtl/bcp_sum_engine.v
 rtl/bcp_decision.v
