@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/bcp_ram_1p_model.v
+rtl/bcp_ram_1p.v
+rtl/bcp_decision.v
+dv/checkers/bcp_decision_sva.sv
+dv/unit/sum_engine/sum_model_pkg.sv
+dv/unit/decision/tb.sv

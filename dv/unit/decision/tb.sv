@@ -1,0 +1,765 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import sum_model_pkg::*;
+
+  localparam int SETS = 16;
+  localparam int BINS = 25;
+  localparam int DEC_BASE = 'h08000;
+  localparam int SET_MODE_ADDR = 'h09000;
+  localparam int COL_BIN_BASE = 'h09010;
+
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  logic                                   s_valid = 1'b0;
+  logic [                 `BCP_COL_W-1:0] s_col = '0;
+  logic [            `BCP_EM_PAIRS_W-1:0] s_em_pairs = '0;
+  logic [           `BCP_HAD_CORES_W-1:0] s_had_core = '0;
+  logic [               `BCP_RINGS_W-1:0] s_em_ring = '0;
+  logic [               `BCP_RINGS_W-1:0] s_had_ring = '0;
+  logic [             `BCP_ROI_COL_W-1:0] s_roi_prev = '0;
+  logic [             `BCP_ROI_COL_W-1:0] s_roi_cur = '0;
+  logic [             `BCP_ROI_COL_W-1:0] s_roi_next = '0;
+  logic [           `BCP_WIN_PER_COL-1:0] s_sat = '0;
+  logic [           `BCP_WIN_PER_COL-1:0] s_link_err = '0;
+  logic [               `BCP_BUNCH_W-1:0] s_bunch = '0;
+  logic [                 `BCP_SEQ_W-1:0] s_seq = '0;
+  logic                                   s_token = 1'b0;
+  logic [             `BCP_NUM_LINKS-1:0] s_zeroed = '0;
+  logic                                   commit_pending = 1'b0;
+  wire                                    m_valid;
+  wire  [                 `BCP_COL_W-1:0] m_col;
+  wire  [                `BCP_HITS_W-1:0] m_hits;
+  wire  [           `BCP_WIN_PER_COL-1:0] m_tau;
+  wire  [ `BCP_WIN_PER_COL*`BCP_ET_W-1:0] m_em_et;
+  wire  [ `BCP_WIN_PER_COL*`BCP_ET_W-1:0] m_tau_et;
+  wire  [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] m_roi;
+  wire  [           `BCP_WIN_PER_COL-1:0] m_local_max;
+  wire  [           `BCP_WIN_PER_COL-1:0] m_sat;
+  wire  [           `BCP_WIN_PER_COL-1:0] m_link_err;
+  wire  [               `BCP_BUNCH_W-1:0] m_bunch;
+  wire  [                 `BCP_SEQ_W-1:0] m_seq;
+  wire                                    m_token;
+  wire  [             `BCP_NUM_LINKS-1:0] m_zeroed;
+  logic [            `BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
+  logic [            `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
+  logic                                   s_reg_write = 1'b0;
+  logic                                   s_reg_read = 1'b0;
+  logic                                   s_reg_sel = 1'b0;
+  wire  [            `BCP_REG_DATA_W-1:0] m_reg_rdata;
+  wire                                    m_reg_ack;
+  wire                                    m_reg_err;
+
+  always #1.25 clk = ~clk;
+
+  bcp_decision dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (s_valid),
+      .s_col         (s_col),
+      .s_em_pairs    (s_em_pairs),
+      .s_had_core    (s_had_core),
+      .s_em_ring     (s_em_ring),
+      .s_had_ring    (s_had_ring),
+      .s_roi_prev    (s_roi_prev),
+      .s_roi_cur     (s_roi_cur),
+      .s_roi_next    (s_roi_next),
+      .s_sat         (s_sat),
+      .s_link_err    (s_link_err),
+      .s_bunch       (s_bunch),
+      .s_seq         (s_seq),
+      .s_token       (s_token),
+      .s_zeroed      (s_zeroed),
+      .commit_pending(commit_pending),
+      .m_valid       (m_valid),
+      .m_col         (m_col),
+      .m_hits        (m_hits),
+      .m_tau         (m_tau),
+      .m_em_et       (m_em_et),
+      .m_tau_et      (m_tau_et),
+      .m_roi         (m_roi),
+      .m_local_max   (m_local_max),
+      .m_sat         (m_sat),
+      .m_link_err    (m_link_err),
+      .m_bunch       (m_bunch),
+      .m_seq         (m_seq),
+      .m_token       (m_token),
+      .m_zeroed      (m_zeroed),
+      .s_reg_addr    (s_reg_addr),
+      .s_reg_wdata   (s_reg_wdata),
+      .s_reg_write   (s_reg_write),
+      .s_reg_read    (s_reg_read),
+      .s_reg_sel     (s_reg_sel),
+      .m_reg_rdata   (m_reg_rdata),
+      .m_reg_ack     (m_reg_ack),
+      .m_reg_err     (m_reg_err)
+  );
+
+  typedef struct {
+    int unsigned cluster;
+    int unsigned em_iso;
+    int unsigned had_iso;
+    int unsigned had_core;
+  } thr_t;
+
+  // one crossing of window sums as driven into the unit
+  class xing_c;
+    string       kind;
+    int unsigned pair    [    COLS][  WINS] [4];
+    int unsigned had_core[    COLS][  WINS];
+    int unsigned em_ring [    COLS][  WINS];
+    int unsigned had_ring[    COLS][  WINS];
+    // roi(p', e') at [p' + 1][e' + 1], p' = -1 to 16, e' = -1 to 8
+    int unsigned roi     [ROI_ROWS][COLS+2];
+    bit          sat     [    COLS][  WINS];
+    bit          err     [    COLS][  WINS];
+    int unsigned bunch;
+    int unsigned seq;
+    bit          token;
+    int unsigned zeroed;
+  endclass
+
+  // expected decisions of one column
+  class dec_c;
+    longint      cycle;
+    xing_c       x;
+    int          col;
+    bit          hit      [WINS] [SETS];
+    bit          tau      [WINS];
+    int unsigned em_et    [WINS];
+    int unsigned tau_et   [WINS];
+    int unsigned roi      [WINS];
+    bit          local_max[WINS];
+  endclass
+
+  // register and threshold model
+  thr_t        shadow        [SETS] [BINS];
+  bit          mode_shadow   [SETS];
+  int unsigned col_bin_shadow[COLS];
+  thr_t        active        [COLS] [SETS];
+  bit          active_mode   [SETS];
+  int unsigned active_bin    [COLS];
+
+  function automatic void model_reset();
+    thr_t t = '{4095, 1023, 1023, 1023};
+    for (int k = 0; k < SETS; k++) begin
+      for (int b = 0; b < BINS; b++) shadow[k][b] = t;
+      for (int c = 0; c < COLS; c++) active[c][k] = t;
+      mode_shadow[k] = 0;
+      active_mode[k] = 0;
+    end
+    for (int c = 0; c < COLS; c++) begin
+      col_bin_shadow[c] = c;
+      active_bin[c] = c;
+    end
+  endfunction
+
+  function automatic void model_commit();
+    for (int c = 0; c < COLS; c++)
+    for (int k = 0; k < SETS; k++) active[c][k] = shadow[k][col_bin_shadow[c]];
+    active_mode = mode_shadow;
+    active_bin  = col_bin_shadow;
+  endfunction
+
+  function automatic int unsigned sat_at(int unsigned value, int unsigned limit);
+    return (value > limit) ? limit : value;
+  endfunction
+
+  // the algorithm of the interface specification, window by window
+  function automatic dec_c decide(xing_c x, int c);
+    dec_c d = new();
+    d.x   = x;
+    d.col = c;
+    for (int p = 0; p < WINS; p++) begin
+      int unsigned centre = x.roi[p+1][c+1];
+      int unsigned em_et = 0, tau_et = 0;
+      int unsigned em_iso = sat_at(x.em_ring[c][p], 1023);
+      int unsigned had_iso = sat_at(x.had_ring[c][p], 1023);
+      int unsigned core_iso = sat_at(x.had_core[c][p], 1023);
+      for (int q = 0; q < 4; q++) begin
+        if (x.pair[c][p][q] > em_et) em_et = x.pair[c][p][q];
+        if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > tau_et)
+          tau_et = sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095);
+      end
+      d.em_et[p] = em_et;
+      d.tau_et[p] = tau_et;
+      d.roi[p] = centre;
+      d.local_max[p] = centre > x.roi[p+2][c] && centre > x.roi[p+2][c+1]
+          && centre > x.roi[p+2][c+2] && centre > x.roi[p+1][c+2] && centre >= x.roi[p][c]
+          && centre >= x.roi[p][c+1] && centre >= x.roi[p][c+2] && centre >= x.roi[p+1][c];
+      d.tau[p] = 0;
+      for (int k = 0; k < SETS; k++) begin
+        thr_t t = active[c][k];
+        bit em_test = 0, tau_test = 0, pass;
+        for (int q = 0; q < 4; q++) begin
+          if (x.pair[c][p][q] > t.cluster) em_test = 1;
+          if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > t.cluster) tau_test = 1;
+        end
+        em_test = em_test && em_iso < t.em_iso && had_iso < t.had_iso && core_iso < t.had_core;
+        tau_test = tau_test && em_iso < t.em_iso && had_iso < t.had_iso;
+        pass = (k >= 8 && active_mode[k]) ? tau_test : em_test;
+        d.hit[p][k] = d.local_max[p] && (pass || x.sat[c][p]);
+        if (d.hit[p][k] && k >= 8 && active_mode[k]) d.tau[p] = 1;
+      end
+    end
+    return d;
+  endfunction
+
+  // checks every output cycle
+  dec_c   pending              [   $];
+  int     errors = 0;
+  int     columns = 0;
+  int     added = 0;
+  int     hits_seen = 0;
+  int     tau_seen = 0;
+  int     max_seen = 0;
+  int     sat_hits = 0;
+  int     plain_hits = 0;
+  int     diagonal_checked = 0;
+  int     token_crossings = 0;
+  bit     bin_used             [BINS];
+  int     mode_used            [SETS] [   2];
+  bit     lm_map               [COLS] [WINS];
+  longint cycle = 0;
+  longint watchdog;
+  event   tick;
+
+  function automatic void fail(string what, dec_c d, string detail);
+    errors++;
+    if (errors <= 20)
+      $error(
+          "%s mismatch: crossing %s bunch %0d column %0d: %s",
+          what,
+          d.x.kind,
+          d.x.bunch,
+          d.col,
+          detail
+      );
+  endfunction
+
+  function automatic void check_outputs();
+    if (pending.size() != 0 && pending[0].cycle < cycle) begin
+      errors++;
+      $error("column %0d expected at cycle %0d was never seen", pending[0].col, pending[0].cycle);
+      void'(pending.pop_front());
+    end
+    if (pending.size() != 0 && pending[0].cycle == cycle) begin
+      dec_c d = pending.pop_front();
+      columns++;
+      if (m_valid !== 1'b1 || m_col !== 3'(d.col))
+        fail("valid/column", d, $sformatf("seen valid %b column %0d", m_valid, m_col));
+      for (int p = 0; p < WINS; p++) begin
+        logic [15:0] hits_expected;
+        for (int k = 0; k < SETS; k++) hits_expected[k] = d.hit[p][k];
+        if (m_hits[16*p+:16] !== hits_expected)
+          fail("hits", d, $sformatf(
+               "window %0d em_et %0d tau_et %0d sat %0d: expected %h seen %h",
+               p,
+               d.em_et[p],
+               d.tau_et[p],
+               d.x.sat[d.col][p],
+               hits_expected,
+               m_hits[16*p+:16]
+               ));
+        if (m_tau[p] !== d.tau[p])
+          fail("tau", d, $sformatf("window %0d expected %b seen %b", p, d.tau[p], m_tau[p]));
+        if (m_em_et[12*p+:12] !== 12'(d.em_et[p]))
+          fail("em_et", d, $sformatf(
+               "window %0d expected %0d seen %0d", p, d.em_et[p], m_em_et[12*p+:12]));
+        if (m_tau_et[12*p+:12] !== 12'(d.tau_et[p]))
+          fail("tau_et", d, $sformatf(
+               "window %0d expected %0d seen %0d", p, d.tau_et[p], m_tau_et[12*p+:12]));
+        if (m_roi[14*p+:14] !== 14'(d.roi[p]))
+          fail("roi", d, $sformatf("window %0d expected %0d seen %0d", p, d.roi[p], m_roi[14*p+:14]
+               ));
+        if (m_local_max[p] !== d.local_max[p])
+          fail("local max", d, $sformatf(
+               "window %0d expected %b seen %b", p, d.local_max[p], m_local_max[p]));
+        if (m_sat[p] !== d.x.sat[d.col][p] || m_link_err[p] !== d.x.err[d.col][p])
+          fail("flags", d, $sformatf(
+               "window %0d expected sat %b err %b seen %b %b",
+               p,
+               d.x.sat[d.col][p],
+               d.x.err[d.col][p],
+               m_sat[p],
+               m_link_err[p]
+               ));
+        hits_seen += $countones(hits_expected);
+        tau_seen += d.tau[p];
+        max_seen += d.local_max[p];
+        if (d.x.sat[d.col][p] && d.local_max[p]) sat_hits++;
+        if (!d.x.sat[d.col][p]) plain_hits += $countones(hits_expected);
+        lm_map[d.col][p] = m_local_max[p];
+      end
+      if (m_bunch !== 12'(d.x.bunch) || m_seq !== 10'(d.x.seq) || m_token !== d.x.token
+          || m_zeroed !== 12'(d.x.zeroed))
+        fail("tags", d, $sformatf(
+             "seen bunch %0d seq %0d token %b zeroed %h", m_bunch, m_seq, m_token, m_zeroed));
+      if (d.col == COLS - 1) check_crossing(d.x);
+    end else if (m_valid !== 1'b0) begin
+      errors++;
+      $error("m_valid %b at cycle %0d with no column expected", m_valid, cycle);
+    end
+  endfunction
+
+  // whole-crossing properties taken from the specification directly
+  function automatic void check_crossing(xing_c x);
+    for (int c = 0; c < COLS; c++)
+    for (int p = 0; p < WINS; p++) begin
+      if (!lm_map[c][p]) continue;
+      for (int dc = -1; dc <= 1; dc++)
+      for (int dp = -1; dp <= 1; dp++) begin
+        if ((dc != 0 || dp != 0) && c + dc >= 0 && c + dc < COLS && p + dp >= 0 && p + dp < WINS
+            && lm_map[c+dc][p+dp]) begin
+          errors++;
+          $error("local maxima (%0d,%0d) and (%0d,%0d) are neighbors in crossing %s", p, c, p + dp,
+                 c + dc, x.kind);
+        end
+      end
+    end
+    if (x.kind == "diagonal") begin
+      // equal cores of 100 at (4,3) and (5,2): (5,2) wins on the non-strict side
+      diagonal_checked++;
+      if (lm_map[2][5] !== 1'b1 || lm_map[3][4] !== 1'b0) begin
+        errors++;
+        $error("diagonal plateau: local max (5,2) %b (4,3) %b, expected 1 0", lm_map[2][5],
+               lm_map[3][4]);
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    if (rst_n) check_outputs();
+    ->tick;
+  end
+
+  task automatic step();
+    @(tick);
+  endtask
+
+  // values at and around the edges of a range, or anywhere in it
+  function automatic int unsigned edge_value(int unsigned top, int unsigned knee);
+    case ($urandom % 8)
+      0: return 0;
+      1: return 1;
+      2: return knee - 1;
+      3: return knee;
+      4: return (knee < top) ? knee + 1 : top - 1;
+      5: return top;
+      6: return $urandom % 64;
+      default: return $urandom % (top + 1);
+    endcase
+  endfunction
+
+  // crossings from images through the sum model
+  image_gen_c gen = new();
+  string image_kinds[$] = '{
+      "random",
+      "small",
+      "sparse",
+      "plateau",
+      "blocks",
+      "diagonal",
+      "sat_core",
+      "sat_ring",
+      "edge",
+      "full",
+      "zero",
+      "high"
+  };
+
+  function automatic xing_c from_image(string kind);
+    xing_c   x = new();
+    image_c  img = gen.make(kind);
+    column_c s = new();
+    x.kind = kind;
+    for (int c = 0; c < COLS; c++) begin
+      s.compute(img, c);
+      for (int p = 0; p < WINS; p++) begin
+        for (int q = 0; q < 4; q++) x.pair[c][p][q] = s.pair[p][q];
+        x.had_core[c][p] = s.had_core[p];
+        x.em_ring[c][p]  = s.em_ring[p];
+        x.had_ring[c][p] = s.had_ring[p];
+        x.sat[c][p]      = s.sat[p];
+        x.err[c][p]      = s.err[p];
+      end
+    end
+    for (int r = 0; r < ROI_ROWS; r++)
+    for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = img.roi(r - 1, e - 1);
+    return x;
+  endfunction
+
+  // crossings of free sums, drawn near the thresholds' edges
+  function automatic xing_c from_sums();
+    xing_c x = new();
+    int unsigned roi_range = ($urandom % 3 == 0) ? 8185 : 2 + $urandom % 3;
+    x.kind = "sums";
+    for (int c = 0; c < COLS; c++)
+    for (int p = 0; p < WINS; p++) begin
+      for (int q = 0; q < 4; q++) x.pair[c][p][q] = edge_value(2046, ($urandom % 2) ? 2046 : 300);
+      x.had_core[c][p] = edge_value(4092, 1023);
+      x.em_ring[c][p] = edge_value(12276, 1023);
+      x.had_ring[c][p] = edge_value(12276, 1023);
+      x.sat[c][p] = ($urandom % 16 == 0);
+      x.err[c][p] = ($urandom % 4 == 0);
+    end
+    for (int r = 0; r < ROI_ROWS; r++)
+    for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = $urandom % roi_range;
+    return x;
+  endfunction
+
+  function automatic xing_c make_xing(int sums_share);
+    xing_c x = ($urandom % 100 < sums_share) ? from_sums() : from_image(
+        image_kinds[$urandom%image_kinds.size()]
+    );
+    x.bunch  = $urandom % 3564;
+    x.seq    = $urandom % 1024;
+    x.token  = 0;
+    x.zeroed = $urandom % 4096;
+    return x;
+  endfunction
+
+  task automatic drive_idle();
+    s_valid    = 1'b0;
+    s_col      = 3'($urandom);
+    s_em_pairs = {22{$urandom}};
+    s_roi_cur  = {8{$urandom}};
+    s_token    = 1'($urandom);
+  endtask
+
+  // one crossing: eight columns on consecutive cycles, then idle up to the gap
+  task automatic send(xing_c x, int gap, int columns_sent = COLS);
+    if (x.token && commit_pending) begin
+      model_commit();
+      token_crossings++;
+    end
+    for (int c = 0; c < columns_sent; c++) begin
+      dec_c d;
+      for (int k = 0; k < SETS; k++) mode_used[k][active_mode[k]]++;
+      bin_used[active_bin[c]] = 1;
+      d = decide(x, c);
+      d.cycle = cycle + 3;
+      pending.push_back(d);
+      added++;
+      s_valid = 1'b1;
+      s_col   = 3'(c);
+      for (int p = 0; p < WINS; p++) begin
+        for (int q = 0; q < 4; q++) s_em_pairs[44*p+11*q+:11] = 11'(x.pair[c][p][q]);
+        s_had_core[12*p+:12] = 12'(x.had_core[c][p]);
+        s_em_ring[14*p+:14]  = 14'(x.em_ring[c][p]);
+        s_had_ring[14*p+:14] = 14'(x.had_ring[c][p]);
+        s_sat[p]             = x.sat[c][p];
+        s_link_err[p]        = x.err[c][p];
+      end
+      for (int r = 0; r < ROI_ROWS; r++) begin
+        s_roi_prev[14*r+:14] = 14'(x.roi[r][c]);
+        s_roi_cur[14*r+:14]  = 14'(x.roi[r][c+1]);
+        s_roi_next[14*r+:14] = 14'(x.roi[r][c+2]);
+      end
+      s_bunch  = 12'(x.bunch);
+      s_seq    = 10'(x.seq);
+      s_token  = x.token;
+      s_zeroed = 12'(x.zeroed);
+      step();
+    end
+    for (int i = columns_sent; i < gap; i++) begin
+      drive_idle();
+      step();
+    end
+  endtask
+
+  // register bus, one access at a time as control issues them
+  task automatic reg_access(bit write, int unsigned byte_addr, int unsigned data,
+                            output int unsigned rdata, output bit err);
+    int wait_cycles = 0;
+    s_reg_sel   = 1'b1;
+    s_reg_addr  = 16'(byte_addr >> 2);
+    s_reg_wdata = data;
+    s_reg_write = write;
+    s_reg_read  = !write;
+    step();
+    s_reg_write = 1'b0;
+    s_reg_read  = 1'b0;
+    while (m_reg_ack !== 1'b1) begin
+      wait_cycles++;
+      if (wait_cycles > 8) begin
+        errors++;
+        $error("no register answer for address %h within eight cycles", byte_addr);
+        break;
+      end
+      step();
+    end
+    rdata = m_reg_rdata;
+    err   = m_reg_err;
+    step();
+    s_reg_sel   = 1'b0;
+    s_reg_addr  = 16'($urandom);
+    s_reg_wdata = $urandom;
+    if ($urandom % 2) step();
+  endtask
+
+  function automatic bit thr_address(int unsigned byte_addr, output int k, output int b,
+                                     output bit half_b);
+    int unsigned offset = byte_addr - DEC_BASE;
+    k = offset / 'h100;
+    b = (offset % 'h100) / 8;
+    half_b = (offset % 8) == 4;
+    return byte_addr >= DEC_BASE && offset < 'h1000 && b < BINS;
+  endfunction
+
+  // expected answer of the register model; a refused write changes nothing
+  task automatic reg_check(bit write, int unsigned byte_addr, int unsigned data);
+    int unsigned rdata, expected = 0;
+    bit err, expected_err = 0;
+    int k, b;
+    bit half_b;
+    if (thr_address(byte_addr, k, b, half_b)) begin
+      if (write) begin
+        if (commit_pending) expected_err = 1;
+        else if (half_b) begin
+          shadow[k][b].had_iso  = data & 'h3ff;
+          shadow[k][b].had_core = (data >> 16) & 'h3ff;
+        end else begin
+          shadow[k][b].cluster = data & 'hfff;
+          shadow[k][b].em_iso  = (data >> 16) & 'h3ff;
+        end
+      end else if (half_b) expected = shadow[k][b].had_iso | (shadow[k][b].had_core << 16);
+      else expected = shadow[k][b].cluster | (shadow[k][b].em_iso << 16);
+    end else if (byte_addr == SET_MODE_ADDR) begin
+      if (write) begin
+        if (commit_pending) expected_err = 1;
+        else for (int s = 8; s < SETS; s++) mode_shadow[s] = data[s];
+      end else for (int s = 8; s < SETS; s++) expected[s] = mode_shadow[s];
+    end else if (byte_addr >= COL_BIN_BASE && byte_addr < COL_BIN_BASE + 4 * COLS) begin
+      int c = (byte_addr - COL_BIN_BASE) / 4;
+      if (write) begin
+        if (commit_pending || data > 24) expected_err = 1;
+        else col_bin_shadow[c] = data;
+      end else expected = col_bin_shadow[c];
+    end else expected_err = 1;
+    reg_access(write, byte_addr, data, rdata, err);
+    if (err !== expected_err || (!write && !expected_err && rdata !== expected)) begin
+      errors++;
+      $error("register %s %h data %h: expected err %b data %h, seen err %b data %h",
+             write ? "write" : "read", byte_addr, data, expected_err, expected, err, rdata);
+    end
+  endtask
+
+  function automatic int unsigned thr_addr(int k, int b, bit half_b);
+    return DEC_BASE + 'h100 * k + 8 * b + (half_b ? 4 : 0);
+  endfunction
+
+  function automatic int unsigned random_thr_word(bit half_b);
+    int unsigned low = half_b ? edge_value(
+        1023, 1023
+    ) : edge_value(
+        4095, ($urandom % 2) ? 2046 : 300
+    );
+    int unsigned high = edge_value(1023, ($urandom % 2) ? 1023 : 100);
+    // stray bits outside the fields must be ignored
+    return low | (high << 16) | (($urandom % 4 == 0) ? 32'hfc00f000 & $urandom : 0);
+  endfunction
+
+  task automatic reg_reset_values();
+    for (int k = 0; k < SETS; k++)
+      for (int b = 0; b < BINS; b++) begin
+        reg_check(0, thr_addr(k, b, 0), 0);
+        reg_check(0, thr_addr(k, b, 1), 0);
+      end
+    reg_check(0, SET_MODE_ADDR, 0);
+    for (int c = 0; c < COLS; c++) reg_check(0, COL_BIN_BASE + 4 * c, 0);
+  endtask
+
+  task automatic reg_unlisted();
+    reg_check(0, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7), 0);
+    reg_check(1, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7) + 4, $urandom);
+    reg_check(0, SET_MODE_ADDR + 4 * (1 + $urandom % 3), 0);
+    reg_check(1, COL_BIN_BASE + 4 * COLS + 4 * ($urandom % 8), 0);
+    reg_check(0, DEC_BASE + 'h1ffc, 0);
+  endtask
+
+  task automatic reg_new_config(int writes, int bin_offset);
+    int unsigned chosen_bin[COLS];
+    for (int c = 0; c < COLS; c++)
+      chosen_bin[c] = (bin_offset >= 0) ? (c + bin_offset) % BINS : $urandom % BINS;
+    // every set of the bins about to be used, then scattered others
+    for (int c = 0; c < COLS; c++)
+      for (int k = 0; k < SETS; k++) begin
+        reg_check(1, thr_addr(k, chosen_bin[c], 0), random_thr_word(0));
+        reg_check(1, thr_addr(k, chosen_bin[c], 1), random_thr_word(1));
+      end
+    for (int i = 0; i < writes; i++) begin
+      int k = $urandom % SETS, b = $urandom % BINS;
+      bit half_b = $urandom % 2;
+      reg_check(1, thr_addr(k, b, half_b), random_thr_word(half_b));
+      if ($urandom % 4 == 0) reg_check(0, thr_addr(k, b, half_b), 0);
+    end
+    reg_check(1, SET_MODE_ADDR, $urandom);
+    reg_check(0, SET_MODE_ADDR, 0);
+    for (int c = 0; c < COLS; c++) begin
+      if ($urandom % 5 == 0)
+        reg_check(1, COL_BIN_BASE + 4 * c,
+                  ($urandom % 2) ? 25 + $urandom % 7 : 32'h20 << ($urandom % 27));
+      reg_check(1, COL_BIN_BASE + 4 * c, chosen_bin[c]);
+      reg_check(0, COL_BIN_BASE + 4 * c, 0);
+    end
+  endtask
+
+  // a shadow write while pending must be refused and change nothing
+  task automatic reg_while_pending(int accesses);
+    for (int i = 0; i < accesses; i++) begin
+      int k = $urandom % SETS, b = $urandom % BINS;
+      bit half_b = $urandom % 2;
+      case ($urandom % 4)
+        0: reg_check(1, thr_addr(k, b, half_b), random_thr_word(half_b));
+        1:
+        reg_check(1, ($urandom % 2) ? SET_MODE_ADDR : COL_BIN_BASE + 4 * ($urandom % 8),
+                  $urandom % 25);
+        default: reg_check(0, thr_addr(k, b, half_b), 0);
+      endcase
+    end
+  endtask
+
+  int unsigned seed;
+  int          epochs;
+  int          max_gap;
+  int          sums_share;
+  int          pending_wait;
+  bit          cover_all;
+  bit          xing_stop;
+
+  task automatic xing_stream();
+    while (!xing_stop) send(make_xing(sums_share), 10 + $urandom % (max_gap - 9));
+  endtask
+
+  task automatic commit_epoch(int writes, int bin_offset);
+    // new shadow values while crossings run on the old ones
+    xing_stop = 0;
+    fork
+      begin
+        reg_new_config(writes, bin_offset);
+        xing_stop = 1;
+      end
+      xing_stream();
+    join
+    commit_pending = 1'b1;
+    xing_stop = 0;
+    fork
+      begin
+        reg_while_pending(2 + $urandom % 4);
+        repeat (pending_wait) step();
+        xing_stop = 1;
+      end
+      xing_stream();
+    join
+    // the token crossing, then a few more before the commit completes
+    begin
+      automatic xing_c x = make_xing(sums_share);
+      x.token = 1;
+      send(x, 10 + $urandom % (max_gap - 9));
+    end
+    repeat (1 + $urandom % 3) send(make_xing(sums_share), 10 + $urandom % (max_gap - 9));
+    commit_pending = 1'b0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("epochs=%d", epochs)) epochs = 4;
+    if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 10;
+    if (!$value$plusargs("sums_share=%d", sums_share)) sums_share = 50;
+    if (!$value$plusargs("pending_wait=%d", pending_wait)) pending_wait = 20;
+    cover_all = $test$plusargs("cover_all");
+    void'($urandom(seed));
+    watchdog = 20000 + epochs * 40000;
+    $display("decision bench: seed %0d, %0d commits, gaps 10 to %0d, %0d%% free sums", seed,
+             epochs, max_gap, sums_share);
+
+    model_reset();
+    drive_idle();
+    repeat (3) step();
+    rst_n = 1'b1;
+    step();
+
+    // reset values and unlisted addresses while crossings run
+    xing_stop = 0;
+    fork
+      begin
+        reg_reset_values();
+        reg_unlisted();
+        xing_stop = 1;
+      end
+      xing_stream();
+    join
+
+    // directed crossings: the diagonal plateau and saturation
+    begin
+      automatic xing_c x = from_image("diagonal");
+      x.bunch = 1;
+      send(x, 10);
+      x = from_image("sat_ring");
+      x.bunch = 2;
+      send(x, 10);
+    end
+
+    for (int n = 0; n < epochs; n++)
+    commit_epoch(cover_all ? 200 : 40, cover_all ? 8 * (n % 4) : -1);
+
+    // reset in the middle of a crossing brings back the reset thresholds
+    begin
+      automatic xing_c x = make_xing(sums_share);
+      send(x, 5, 5);
+      rst_n = 1'b0;
+      added -= pending.size();
+      pending.delete();
+      drive_idle();
+      model_reset();
+      step();
+      step();
+      rst_n = 1'b1;
+      step();
+      xing_stop = 0;
+      fork
+        begin
+          repeat (6) reg_check(0, thr_addr($urandom % SETS, $urandom % BINS, $urandom % 2), 0);
+          reg_check(0, SET_MODE_ADDR, 0);
+          xing_stop = 1;
+        end
+        xing_stream();
+      join
+      send(x, 10);
+    end
+    repeat (10) step();
+
+    if (pending.size() != 0) begin
+      errors++;
+      $error("%0d expected columns never seen", pending.size());
+    end
+    $display(
+        "  %0d columns, %0d local maxima, %0d hits (%0d unsaturated), %0d tau windows, %0d saturated maxima",
+        columns, max_seen, hits_seen, plain_hits, tau_seen, sat_hits);
+    $display("  %0d commits at the token, %0d diagonal crossings", token_crossings,
+             diagonal_checked);
+    if (cover_all) begin
+      for (int b = 0; b < BINS; b++)
+      if (!bin_used[b]) begin
+        errors++;
+        $error("eta bin %0d was never active", b);
+      end
+      for (int k = 8; k < SETS; k++)
+      if (mode_used[k][0] == 0 || mode_used[k][1] == 0) begin
+        errors++;
+        $error("set %0d was not used in both modes", k);
+      end
+    end
+    if (errors == 0 && columns == added && token_crossings == epochs && diagonal_checked > 0
+        && plain_hits > 0 && tau_seen > 0 && sat_hits > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors, %0d of %0d columns checked", errors, columns, added);
+    end
+    $finish;
+  end
+
+endmodule
