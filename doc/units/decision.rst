@@ -1,0 +1,111 @@
+Decision engine
+---------------
+
+The decision engine (``bcp_decision``) applies the 16 threshold sets and the
+declustering rule of the *Cluster Processor Chip Specification*, section
+3.3.4, to one window column per cycle, with the declustering and saturation
+rules of the interface specification. Each window column arrives from the
+sum engine and leaves three cycles later, in cycle ``R + 22 + c``.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - stage
+     - work
+   * - 1
+     - Largest of em pairs 0 and 1 and of pairs 2 and 3. Rings and hadronic
+       core saturated at 1023 for the isolation tests. The eight RoI
+       comparisons of the local-maximum test.
+   * - 2
+     - ``em_et`` as the larger of the two pair maxima. ``tau_et`` as that
+       maximum plus the hadronic core, saturated at 4095. Both sums are
+       formed in parallel with the comparison that selects between them.
+   * - 3
+     - For every window and set: cluster test, the isolation tests, the
+       saturation override and the local-maximum gate. ``m_tau`` is set when
+       a hit falls on a set in tau mode.
+
+The pipeline depth is three cycles. An em test with "some pair above the
+threshold" is the same as ``em_et`` above it, and the tau test is the same
+as ``tau_et`` above it because the saturation at 4095 is monotonic, so one
+cluster comparison per window and set is needed for each test.
+
+Thresholds
+~~~~~~~~~~
+
+The shadow table holds 25 rows, one per eta bin, each with the 16 sets of 42
+bits (cluster, em isolation, hadronic isolation, hadronic core). It is placed
+in ``bcp_ram_1p`` with a depth of 64 so that it maps onto three 64x256 RAM
+macros. In flops the table would need 16 800 reset flops and a 400-way read
+select. A row that has not been written since reset reads as the reset
+values (all ones), so the RAM needs no clearing. A 25-bit written flag per
+row gives this.
+
+A register write to THR_A or THR_B reads the row in the request cycle and
+writes it back merged in the next cycle. The answer comes two cycles after
+the request. SET_MODE and COL_BIN are flops and answer after one cycle.
+
+The active thresholds are eight rows, one per window column, each holding the
+16 sets of that column's eta bin. Row 0 always belongs to the column in stage
+3. The rows rotate by one after each column, so eight columns bring them back
+for the next crossing and no read select is needed.
+
+Commit
+~~~~~~
+
+While ``commit_pending`` is high the eight rows for the shadow COL_BIN
+values are read from the shadow table into a pending copy, one row a cycle.
+Register accesses take the RAM first. The copy needs eight free RAM cycles,
+and the token cannot reach the unit sooner than about 35 cycles after
+``commit_pending`` rises. When column 0 of the token crossing arrives
+(``s_token`` with ``s_valid`` and ``s_col`` of 0), the pending rows and the
+shadow SET_MODE become active. Columns of the earlier crossing have all left
+stage 3 by then, so that crossing uses the old thresholds and the token
+crossing uses the new ones from its column 0 on. The active COL_BIN values
+are held only in the bins of the active rows, so there is no separate active
+COL_BIN register.
+
+Registers
+~~~~~~~~~
+
+The registers are those of the interface specification. Bits outside the
+named fields are ignored on writes and read as zero. A COL_BIN write whose
+whole 32-bit value is above 24 is refused. Every write is refused while a
+commit is pending, in addition to the refusal in control. Any other address
+of the region, including bins 25 to 31, answers with an error.
+
+Reset and errors
+~~~~~~~~~~~~~~~~
+
+Reset returns the shadow registers to their reset values through the written
+flags, loads the active rows with the reset thresholds and clears SET_MODE,
+the valid tags and the commit load. The shadow RAM contents are kept but are
+not read before they are written again. If the token arrives before the
+pending copy is complete, the commit is not applied. The schedule rules this
+out, and the checker flags it.
+
+Verification
+~~~~~~~~~~~~
+
+The bench in ``dv/unit/decision`` drives window columns either from images
+through the sum model of the sum engine bench or as free sums drawn at and
+around the edges of every range (0, 1, 1022 to 1024, 2046, 4092, 12276). It
+checks every output of every column against a model that applies the tests
+window by window and set by set, and checks that no two local maxima lie in
+each other's 3x3 neighborhood and that the diagonal plateau of RoI cores of
+100 at windows (4,3) and (5,2) has its maximum at (5,2) only. Registers are
+read back after reset and after every write, including refused COL_BIN
+values, unlisted addresses and writes while a commit is pending. Each run
+makes several commits with random thresholds, modes and bins (thresholds at
+0 and at their maxima among them). The crossing before the token is checked
+against the old thresholds and the token crossing against the new ones, and
+the run fails if no token crossing changes its hits. The ``all_bins_modes``
+run requires every eta bin to be active and every set from 8 to 15 to be used
+in both modes. The checker ``bcp_decision_sva`` asserts column sequencing,
+the three-cycle framing, the 3x3 separation of local maxima (and so one per
+2x2 group), hits only on local maxima, the pending copy at the token and the
+register-bus handshake.
