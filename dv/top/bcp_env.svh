@@ -3,15 +3,402 @@ typedef class bcp_tests_ro;
 
 class bcp_env;
   virtual bcp_dut_if vif;
+  bcp_axil_driver axil;
+  bcp_link_driver links;
+  bcp_timing_driver timing;
+  bcp_result_monitor result_monitor;
+  bcp_rt_model rt_model;
+  bcp_rt_scoreboard rt_scoreboard;
+  bcp_coverage coverage;
   bcp_ro_model ro_model;
   bcp_ro_monitor ro_monitor;
   bcp_ro_scoreboard ro_scoreboard;
 
+  longint unsigned cycle;
+  longint unsigned max_cycles = 400000;
+  int unsigned reset_cycles;
+  bit in_reset;
+  int unsigned min_frames = 1;
+  bit [31:0] scratch;
+  bit check_reads = 1;
+  longint unsigned arm_end_cycle;
+  int unsigned strobes_sent;
+  longint unsigned last_strobe_cycle;
+  bcp_released released_log[$];
+
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
+    axil = new(vif);
+    links = new(vif);
+    timing = new(vif);
+    result_monitor = new(vif);
+    rt_model = new();
+    rt_scoreboard = new(rt_model, result_monitor);
+    coverage = new();
     ro_model = new();
     ro_monitor = new(vif);
     ro_scoreboard = new(ro_model, ro_monitor);
+  endfunction
+
+  // the check frame of the link format, built and sealed by the testbench's own code
+  function void check_crc();
+    bit [9:0] slots[48];
+    bcp_word_t words[10];
+    bcp_word_t spec_words[8] = '{
+        64'h008c1c0540e01c00,
+        64'h0134460fc380c42a,
+        64'h01dc701a46216c54,
+        64'h02849a24c8c2147e,
+        64'h032cc42f4b62bca8,
+        64'h03d4ee39ce0364d2,
+        64'h047d184450a40cfc,
+        64'h0525424ed344b526
+    };
+    foreach (slots[k]) slots[k] = (7 * k) % 1024;
+    bcp_link_driver::build_frame(12'h123, slots, words);
+    for (int w = 1; w <= 8; w++)
+    if (words[w] != spec_words[w-1])
+      bcp_error($sformatf(
+                "check frame word %0d: built %016h, specified %016h", w, words[w], spec_words[w-1]
+                ));
+    if (words[9] != 64'h00000000AF4881B8)
+      bcp_error($sformatf("check frame crc: computed %016h, specified 00000000af4881b8", words[9]));
+  endfunction
+
+  // reset, then the cycle loop in the background
+  task start(int unsigned first_strobe = 20);
+    check_crc();
+    vif.rst_n <= 1'b0;
+    axil.idle();
+    links.idle();
+    timing.idle();
+    vif.m_readout_tready <= 1'b1;
+    in_reset = 1;
+    reset_cycles = 8;
+    timing.reset_model();
+    timing.start(first_strobe);
+    fork
+      cycle_loop();
+      ro_monitor.run();
+      ro_scoreboard.run();
+    join_none
+    wait (!in_reset);
+  endtask
+
+  function void hard_reset(int unsigned cycles);
+    reset_cycles = cycles;
+  endfunction
+
+  task wait_cycles(int unsigned n);
+    longint unsigned limit = cycle + n;
+    while (cycle < limit) @(negedge vif.clk);
+  endtask
+
+  task wait_until(longint unsigned when);
+    while (cycle < when) @(negedge vif.clk);
+  endtask
+
+  task wait_crossings(int unsigned n);
+    wait_cycles(10 * n);
+  endtask
+
+  task cycle_loop();
+    forever begin
+      bcp_word_t data[12];
+      bit [11:0] valid, sof;
+      bit strobe, bcr, ecr, accept;
+      bcp_nominal n;
+      @(posedge vif.clk);
+      cycle++;
+
+      if (reset_cycles > 0) begin
+        if (!in_reset) begin
+          in_reset = 1;
+          axil.flush();
+          rt_model.reset();
+          timing.reset_model();
+          rt_scoreboard.reset();
+          result_monitor.reset();
+          ro_scoreboard.on_reset(cycle);
+        end
+        reset_cycles--;
+        vif.rst_n <= 1'b0;
+      end else begin
+        in_reset = 0;
+        vif.rst_n <= 1'b1;
+      end
+
+      axil.drive(cycle);
+      n = timing.plan(cycle);
+      if (n != null) links.add_crossing(n);
+      strobe = timing.drive(cycle, bcr, ecr, accept);
+      if (strobe) begin
+        strobes_sent++;
+        last_strobe_cycle = cycle;
+      end
+      links.drive(cycle, data, valid, sof);
+
+      if (!in_reset) begin
+        timing.step(cycle, strobe, bcr, ecr, accept);
+        if (timing.resync_seen) rt_model.on_resync(cycle);
+        while (timing.records.size() > 0) on_record(timing.records.pop_front());
+        rt_model.step(cycle, data, valid, sof);
+        while (rt_model.skipped_q.size() > 0) ro_model.on_skipped(rt_model.skipped_q.pop_front());
+        while (rt_model.released_q.size() > 0) begin
+          bcp_released r = rt_model.released_q.pop_front();
+          released_log.push_back(r);
+          if (released_log.size() > 4000) void'(released_log.pop_front());
+          ro_model.on_released(r);
+        end
+        while (rt_model.info_q.size() > 0) coverage.sample(rt_model.info_q.pop_front());
+      end
+
+      @(negedge vif.clk);
+      if (in_reset) check_reset_outputs();
+      else result_monitor.sample(cycle);
+      axil.sample(cycle);
+      while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
+      rt_scoreboard.step(cycle);
+      if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  endtask
+
+  function void check_reset_outputs();
+    if (vif.m_result_valid) bcp_error($sformatf("cycle %0d: result valid during reset", cycle));
+    if (vif.m_readout_tvalid) bcp_error($sformatf("cycle %0d: readout valid during reset", cycle));
+    if (vif.s_axil_awready || vif.s_axil_wready || vif.s_axil_arready || vif.s_axil_bvalid || vif.s_axil_rvalid)
+      bcp_error($sformatf("cycle %0d: register port active during reset", cycle));
+    if (!vif.readout_busy) bcp_error($sformatf("cycle %0d: readout_busy low during reset", cycle));
+  endfunction
+
+  function bcp_ro_settings shadow_ro_settings();
+    bcp_ro_settings s = new();
+    s.tower_offset  = rt_model.shadow.tower_offset;
+    s.result_offset = rt_model.shadow.result_offset;
+    s.tower_slices  = rt_model.shadow.tower_slices;
+    s.result_slices = rt_model.shadow.result_slices;
+    return s;
+  endfunction
+
+  function void on_record(bcp_xing x);
+    if (rt_model.commit_armed && x.bunch == rt_model.commit_target) begin
+      x.is_commit_target = 1;
+      rt_model.commit_armed = 0;
+      ro_model.set_settings(shadow_ro_settings());
+    end
+    rt_model.on_xing(x);
+    ro_model.on_crossing(x);
+  endfunction
+
+  // register model
+
+  function bit is_shadowed(bit [17:0] a);
+    return (a >= 18'h04000 && a < 18'h04000 + 4 * 576) || (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
+        (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
+        (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
+        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020;
+  endfunction
+
+  // 0 refused, 1 accepted, for a write that is not blocked by a pending commit
+  function bit write_allowed(bit [17:0] a, bit [31:0] d);
+    bcp_tables s = rt_model.shadow;
+    if (a >= 18'h04000 && a < 18'h04000 + 4 * 576) begin
+      int slot = (a - 18'h04000) / 4;
+      int phi = d[5:1], eta = d[9:6], layer = d[10];
+      if (!d[0]) return 1;
+      if (phi > 18 || eta > 10) return 0;
+      for (int t = 0; t < 576; t++)
+      if (t != slot && s.slot_enable[t] && s.slot_pos[t] == (layer * 19 + phi) * 11 + eta) return 0;
+      return 1;
+    end
+    if (a >= 18'h09010 && a < 18'h09030) return d <= 24;
+    if (a == 18'h02000) return d >= 8 && d <= 255;
+    if (a == 18'h02004) return d <= 64;
+    if (a == 18'h0A008 || a == 18'h0A00C) return d >= 1 && d <= 5;
+    if (a == 18'h0A100) return d >= 1 && d <= 15;
+    return 1;
+  endfunction
+
+  function void apply_shadow(bit [17:0] a, bit [31:0] d);
+    bcp_tables s = rt_model.shadow;
+    if (a >= 18'h04000 && a < 18'h04000 + 4 * 576) begin
+      int slot = (a - 18'h04000) / 4;
+      s.slot_enable[slot] = d[0];
+      s.slot_pos[slot] = (d[10] * 19 + d[5:1]) * 11 + d[9:6];
+    end else if (a >= 18'h05000 && a < 18'h05000 + 4 * 14) begin
+      int k = (a - 18'h05000) / 4;
+      for (int b = 0; b < 32; b++) if (32 * k + b < 418) s.mask[32*k+b] = d[b];
+    end else if (a >= 18'h08000 && a < 18'h09000) begin
+      int k = (a - 18'h08000) / 256;
+      int b = (a[7:0]) / 8;
+      if (a[2]) begin
+        s.had_iso[k][b]  = d[9:0];
+        s.had_core[k][b] = d[25:16];
+      end else begin
+        s.cluster[k][b] = d[11:0];
+        s.em_iso[k][b]  = d[25:16];
+      end
+    end else if (a == 18'h09000) begin
+      for (int k = 8; k < 16; k++) s.tau_mode[k] = d[k];
+    end else if (a >= 18'h09010 && a < 18'h09030) s.col_bin[(a-18'h09010)/4] = d[4:0];
+    else if (a == 18'h02000) s.latency = d[7:0];
+    else if (a == 18'h02004) s.skew_limit = d[6:0];
+    else if (a == 18'h0A000) s.tower_offset = d[7:0];
+    else if (a == 18'h0A004) s.result_offset = d[7:0];
+    else if (a == 18'h0A008) s.tower_slices = d[2:0];
+    else if (a == 18'h0A00C) s.result_slices = d[2:0];
+    else if (a == 18'h00020) rt_model.commit_target = d[11:0];
+  endfunction
+
+  function bit [31:0] shadow_value(bit [17:0] a, output bit known);
+    bcp_tables s = rt_model.shadow;
+    known = 1;
+    if (a >= 18'h04000 && a < 18'h04000 + 4 * 576) begin
+      int slot = (a - 18'h04000) / 4;
+      int p = s.slot_pos[slot];
+      if (!s.slot_enable[slot]) begin
+        known = 0;
+        return 0;
+      end
+      return bcp_slot_value(1, (p % 209) / 11, p % 11, p / 209);
+    end
+    if (a >= 18'h05000 && a < 18'h05000 + 4 * 14) begin
+      bit [31:0] v = 0;
+      int k = (a - 18'h05000) / 4;
+      for (int b = 0; b < 32; b++) if (32 * k + b < 418) v[b] = s.mask[32*k+b];
+      return v;
+    end
+    if (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) begin
+      int k = (a - 18'h08000) / 256;
+      int b = (a[7:0]) / 8;
+      if (a[2]) return {6'd0, s.had_core[k][b][9:0], 6'd0, s.had_iso[k][b][9:0]};
+      return {6'd0, s.em_iso[k][b][9:0], 4'd0, s.cluster[k][b][11:0]};
+    end
+    if (a == 18'h09000) begin
+      bit [31:0] v = 0;
+      for (int k = 8; k < 16; k++) v[k] = s.tau_mode[k];
+      return v;
+    end
+    if (a >= 18'h09010 && a < 18'h09030) return s.col_bin[(a-18'h09010)/4];
+    if (a == 18'h02000) return s.latency;
+    if (a == 18'h02004) return s.skew_limit;
+    if (a == 18'h0A000) return s.tower_offset;
+    if (a == 18'h0A004) return s.result_offset;
+    if (a == 18'h0A008) return s.tower_slices;
+    if (a == 18'h0A00C) return s.result_slices;
+    if (a == 18'h00000) return 32'h42435031;
+    if (a == 18'h00004) return 32'h00010000;
+    if (a == 18'h0003C) return scratch;
+    if (a == 18'h00020) return rt_model.commit_target;
+    known = 0;
+    return 0;
+  endfunction
+
+  function void on_transfer(bcp_axil_txn t);
+    bit [17:0] a = {t.addr[17:2], 2'b00};
+    bit ok = t.resp == 2'b00;
+    if (t.resp == 2'b11) return;
+    if (!t.write) begin
+      bit known;
+      bit [31:0] v = shadow_value(a, known);
+      if (check_reads && known && (!ok || t.data != v))
+        bcp_error($sformatf(
+                  "read 0x%05h: expected %08h OKAY, seen %08h resp %0d", a, v, t.data, t.resp));
+      return;
+    end
+    if (is_shadowed(a)) begin
+      bit pending_before = rt_model.commit_pending && t.accept_cycle > arm_end_cycle &&
+          (!rt_model.commit_done_due || t.end_cycle < rt_model.commit_done_cycle);
+      bit pending_after = !rt_model.commit_pending && (rt_model.commits_done == 0 ||
+          t.accept_cycle > rt_model.commit_done_cycle + 1);
+      bit allowed = write_allowed(a, t.data);
+      if (ok && (pending_before || !allowed))
+        bcp_error($sformatf(
+                  "write 0x%05h = %08h: accepted, expected SLVERR (%s)",
+                  a,
+                  t.data,
+                  pending_before ? "commit pending" : "value refused"
+                  ));
+      if (!ok && allowed && !rt_model.commit_pending && pending_after)
+        bcp_error($sformatf("write 0x%05h = %08h: refused, expected OKAY", a, t.data));
+      if (ok) apply_shadow(a, t.data);
+      return;
+    end
+    case (a)
+      18'h00008: begin
+        if (!ok) bcp_error("CONTROL write refused");
+        else if (t.data[0]) begin
+          if (last_strobe_cycle >= t.accept_cycle)
+            bcp_error("testbench: a strobe came while the resync write was in flight");
+          timing.arm_resync(t.end_cycle);
+        end
+      end
+      18'h0001C: begin
+        if (ok) for (int i = 0; i < 12; i++) if (t.data[i]) rt_model.link_resync(i, t.end_cycle);
+      end
+      18'h00024: on_commit_ctrl(t, ok);
+      18'h0003C: if (ok) scratch = t.data;
+      18'h0A100: begin
+        bit allowed = write_allowed(a, t.data);
+        if (ok != allowed) bcp_error($sformatf("BUSY_EVENTS = %0d: resp %0d", t.data, t.resp));
+        if (ok) ro_model.set_busy_events(t.data[3:0]);
+      end
+      18'h00000, 18'h00004, 18'h0000C, 18'h00010, 18'h00014, 18'h00028, 18'h00034, 18'h02008, 18'h05100,
+          18'h05104, 18'h0A010, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114:
+      if (ok) bcp_error($sformatf("write to read-only 0x%05h accepted", a));
+      default: ;
+    endcase
+  endfunction
+
+  function void on_commit_ctrl(bcp_axil_txn t, bit ok);
+    bit arm = t.data[0];
+    bit cancel = t.data[1];
+    if (arm && cancel) begin
+      if (ok) bcp_error("COMMIT_CTRL with ARM and CANCEL accepted");
+      return;
+    end
+    if (arm) begin
+      int unsigned ahead = (rt_model.commit_target + 3564 - timing.last_bunch) % 3564;
+      bit refuse = rt_model.commit_pending || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
+      bit boundary = ahead == 2 || ahead == 3 || ahead == 3563;
+      if (ok && refuse)
+        bcp_error($sformatf(
+                  "ARM for bunch %0d at bunch %0d accepted, expected SLVERR",
+                  rt_model.commit_target,
+                  timing.last_bunch
+                  ));
+      if (!ok && !refuse && !boundary)
+        bcp_error(
+            $sformatf(
+            "ARM for bunch %0d at bunch %0d refused", rt_model.commit_target, timing.last_bunch));
+      if (ok) begin
+        rt_model.commit_armed = 1;
+        rt_model.commit_pending = 1;
+        rt_model.commit_done_due = 0;
+        arm_end_cycle = t.end_cycle;
+      end
+    end else if (cancel) begin
+      if (rt_model.commit_armed) begin
+        if (!ok) bcp_error("CANCEL of an armed commit refused");
+        rt_model.commit_armed   = 0;
+        rt_model.commit_pending = 0;
+      end else if (rt_model.commit_pending) begin
+        if (ok) bcp_error("CANCEL after the target crossing began accepted");
+      end else if (!ok) bcp_error("CANCEL with nothing pending refused");
+    end
+  endfunction
+
+  // end of test: enough frames checked and nothing left over
+  function void finish();
+    if (rt_scoreboard.checked < min_frames)
+      bcp_error($sformatf(
+                "only %0d result frames checked, test needs %0d", rt_scoreboard.checked, min_frames
+                ));
+    ro_scoreboard.report();
+    $display(
+        "summary: %0d result frames checked, %0d released, %0d skipped, latency word 8 to word 0 %0d..%0d",
+        rt_scoreboard.checked, rt_model.released_count, rt_model.skipped_count,
+        rt_scoreboard.latency_min, rt_scoreboard.latency_max);
   endfunction
 
   task run(string name);
@@ -24,5 +411,6 @@ class bcp_env;
       tests_rt = new(this);
       tests_rt.run(name);
     end
+    finish();
   endtask
 endclass

@@ -1,2 +1,676 @@
+localparam longint unsigned BCP_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+class bcp_rx_frame;
+  int unsigned tag;
+  bcp_word_t words[10];
+  longint unsigned arrival[10];
+  int count;
+  bit crc_ok;
+  bit bcn_ok;
+  bit complete;
+endclass
+
+class bcp_tables;
+  bit slot_enable[576];
+  int slot_pos[576];
+  bit mask[418];
+  int unsigned cluster[16][25];
+  int unsigned em_iso[16][25];
+  int unsigned had_iso[16][25];
+  int unsigned had_core[16][25];
+  bit tau_mode[16];
+  int unsigned col_bin[8];
+  int unsigned latency;
+  int unsigned skew_limit;
+  int unsigned tower_offset, result_offset, tower_slices, result_slices;
+
+  function new();
+    foreach (slot_enable[s]) begin
+      slot_enable[s] = s < 418;
+      slot_pos[s] = s < 418 ? s : 0;
+    end
+    foreach (mask[p]) mask[p] = 0;
+    foreach (cluster[k, b]) begin
+      cluster[k][b]  = 12'hFFF;
+      em_iso[k][b]   = 10'h3FF;
+      had_iso[k][b]  = 10'h3FF;
+      had_core[k][b] = 10'h3FF;
+    end
+    foreach (tau_mode[k]) tau_mode[k] = 0;
+    foreach (col_bin[c]) col_bin[c] = c;
+    latency = 40;
+    skew_limit = 64;
+    tower_offset = 0;
+    result_offset = 0;
+    tower_slices = 1;
+    result_slices = 1;
+  endfunction
+
+  function bcp_tables copy();
+    bcp_tables t = new();
+    t.slot_enable = slot_enable;
+    t.slot_pos = slot_pos;
+    t.mask = mask;
+    t.cluster = cluster;
+    t.em_iso = em_iso;
+    t.had_iso = had_iso;
+    t.had_core = had_core;
+    t.tau_mode = tau_mode;
+    t.col_bin = col_bin;
+    t.latency = latency;
+    t.skew_limit = skew_limit;
+    t.tower_offset = tower_offset;
+    t.result_offset = result_offset;
+    t.tower_slices = tower_slices;
+    t.result_slices = result_slices;
+    return t;
+  endfunction
+endclass
+
+// what one processed crossing showed, for coverage and the invariant checks
+class bcp_rt_info;
+  int unsigned seq;
+  bit hit_em[16];
+  bit hit_tau[16];
+  bit bin_used[25];
+  bit tie_direction[8];
+  bit key_tie;
+  bit sat_core;
+  bit sat_ring;
+  bit overflow;
+  int objects;
+endclass
+
+class bcp_expected;
+  bcp_released released;
+  longint unsigned word0_cycle;
+  longint unsigned word8_latest;
+  bit all_present;
+  bit token;
+endclass
+
+class bcp_link_state;
+  bit locked;
+  bit hunt_sof;
+  int hunt_count;
+  int position;
+  bcp_rx_frame current;
+  bit expected_valid;
+  int unsigned expected;
+  int mismatch_run;
+  int unsigned crc_errors, bcn_errors, lock_losses;
+  int unsigned tag_errors, underflows, overflows, aborts;
+  bcp_rx_frame buffer[$];
+  bit restart;
+  int probation;
+endclass
+
+class bcp_release;
+  bcp_xing xing;
+  longint unsigned cycle;
+  bit token;
+  bcp_rx_frame head[12];
+  bit [7:0] status[12];
+endclass
+
 class bcp_rt_model;
+  bcp_tables shadow, active;
+  bcp_link_state links[12];
+  bcp_xing waiting[$];
+  bcp_release releasing[$];
+  bcp_expected expected_q[$];
+  bcp_released released_q[$];
+  int unsigned skipped_q[$];
+  bcp_rt_info info_q[$];
+  longint unsigned last_release;
+  bit released_once;
+  longint unsigned flush_cycle;
+  bit flush_due;
+  bit token_due;
+  longint unsigned latency_switch_cycle;
+  int unsigned next_latency;
+  bit latency_switch_due;
+  int unsigned map_version;
+  int unsigned commits_done;
+  bit commit_armed, commit_pending;
+  int unsigned commit_target;
+  longint unsigned commit_done_cycle;
+  bit commit_done_due;
+  bit ro_settings_due;
+  int unsigned released_count, skipped_count;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    shadow = new();
+    active = new();
+    foreach (links[i]) begin
+      links[i] = new();
+      links[i].probation = 2;
+    end
+    waiting.delete();
+    releasing.delete();
+    expected_q.delete();
+    released_q.delete();
+    skipped_q.delete();
+    info_q.delete();
+    released_once = 0;
+    flush_due = 0;
+    token_due = 0;
+    latency_switch_due = 0;
+    map_version = 0;
+    commits_done = 0;
+    commit_armed = 0;
+    commit_pending = 0;
+    commit_done_due = 0;
+    ro_settings_due = 0;
+  endfunction
+
+  // receiver
+
+  function void empty_link(int link, longint unsigned cycle, bit count_restart = 1);
+    bcp_rx_frame keep[$];
+    foreach (links[link].buffer[i])
+    if (links[link].buffer[i].arrival[0] + 2 >= cycle) keep.push_back(links[link].buffer[i]);
+    links[link].buffer = keep;
+    if (count_restart) links[link].restart = 1;
+  endfunction
+
+  function void lose_lock(int link, longint unsigned now, bit counted);
+    bcp_link_state ls = links[link];
+    if (counted && ls.lock_losses < 16'hFFFF) ls.lock_losses++;
+    if (ls.current != null && !ls.current.complete && ls.aborts < 16'hFFFF) ls.aborts++;
+    ls.locked  = 0;
+    ls.current = null;
+    ls.buffer.delete();
+    ls.restart = 1;
+  endfunction
+
+  function void finish_frame(int link);
+    bcp_link_state ls = links[link];
+    bcp_rx_frame f = ls.current;
+    bit [31:0] crc = bcp_crc9(f.words);
+    int unsigned header = f.words[0][11:0];
+    f.complete = 1;
+    f.crc_ok   = crc == f.words[9][31:0];
+    if (!f.crc_ok) begin
+      if (ls.crc_errors < 16'hFFFF) ls.crc_errors++;
+      f.bcn_ok = 0;
+      if (ls.expected_valid) ls.expected = bcp_bunch_add(ls.expected, 1);
+    end else if (!ls.expected_valid) begin
+      ls.expected_valid = 1;
+      ls.expected = bcp_bunch_add(header, 1);
+      ls.mismatch_run = 0;
+      f.bcn_ok = header == f.tag;
+    end else if (header == ls.expected) begin
+      f.bcn_ok = 1;
+      ls.mismatch_run = 0;
+      ls.expected = bcp_bunch_add(ls.expected, 1);
+    end else begin
+      f.bcn_ok = 0;
+      if (ls.bcn_errors < 16'hFFFF) ls.bcn_errors++;
+      ls.mismatch_run++;
+      if (ls.mismatch_run == 2) begin
+        ls.mismatch_run = 0;
+        ls.expected = bcp_bunch_add(header, 1);
+      end else ls.expected = bcp_bunch_add(ls.expected, 1);
+    end
+    ls.current = null;
+  endfunction
+
+  function void start_frame(int link, bcp_word_t data, longint unsigned now);
+    bcp_link_state ls = links[link];
+    bcp_rx_frame   f = new();
+    f.tag = ls.expected_valid ? ls.expected : data[11:0];
+    foreach (f.arrival[w]) f.arrival[w] = BCP_NEVER;
+    f.words[0] = data;
+    f.arrival[0] = now;
+    f.count = 1;
+    ls.current = f;
+    ls.position = 1;
+    ls.buffer.push_back(f);
+  endfunction
+
+  function void receive(int link, bcp_word_t data, bit sof, longint unsigned now);
+    bcp_link_state ls = links[link];
+    if (!ls.locked) begin
+      if (sof) begin
+        if (ls.hunt_sof && ls.hunt_count == 10) begin
+          ls.locked = 1;
+          ls.expected_valid = 0;
+          ls.mismatch_run = 0;
+          start_frame(link, data, now);
+        end else begin
+          ls.hunt_sof   = 1;
+          ls.hunt_count = 1;
+        end
+      end else if (ls.hunt_sof) ls.hunt_count++;
+      return;
+    end
+    if (ls.position == 0) begin
+      if (!sof) begin
+        lose_lock(link, now, 1);
+        ls.hunt_sof = 0;
+      end else start_frame(link, data, now);
+      return;
+    end
+    if (sof) begin
+      lose_lock(link, now, 1);
+      ls.hunt_sof   = 1;
+      ls.hunt_count = 1;
+      return;
+    end
+    ls.current.words[ls.position]   = data;
+    ls.current.arrival[ls.position] = now;
+    ls.current.count++;
+    ls.position++;
+    if (ls.position == 10) begin
+      finish_frame(link);
+      ls.position = 0;
+    end
+  endfunction
+
+  function void link_resync(int link, longint unsigned now);
+    lose_lock(link, now, 0);
+    links[link].hunt_sof = 0;
+  endfunction
+
+  // buffer words presented by cycle now-2 that are not yet read
+  function int occupancy(int link, longint unsigned now);
+    int words = 0;
+    foreach (links[link].buffer[i])
+    foreach (links[link].buffer[i].arrival[w])
+    if (links[link].buffer[i].arrival[w] + 2 <= now) words++;
+    foreach (releasing[r])
+    if (releasing[r].head[link] != null)
+      for (int w = 0; w < 10; w++)
+      if (releasing[r].cycle + w >= now && releasing[r].head[link].arrival[w] + 2 <= now) words++;
+    return words;
+  endfunction
+
+  // timing and schedule
+
+  function void on_xing(bcp_xing x);
+    waiting.push_back(x);
+    if (x.is_commit_target) token_due = 1;
+  endfunction
+
+  function void on_resync(longint unsigned now);
+    while (waiting.size() > 0) begin
+      bcp_xing x = waiting.pop_front();
+      skipped_q.push_back(x.seq);
+      skipped_count++;
+    end
+    flush_cycle = released_once && last_release + 10 > now ? last_release + 10 : now;
+    flush_due   = 1;
+  endfunction
+
+  function int unsigned tag_distance(int unsigned tag, int unsigned bunch);
+    return (tag + 3564 - bunch) % 3564;
+  endfunction
+
+  function void start_release(bcp_xing x, longint unsigned now);
+    bcp_release r = new();
+    r.xing  = x;
+    r.cycle = now;
+    r.token = token_due;
+    if (token_due) begin
+      token_due = 0;
+      if (shadow.latency != active.latency) begin
+        latency_switch_due = 1;
+        latency_switch_cycle = now + 1;
+        next_latency = shadow.latency;
+        flush_cycle = now + 10;
+        flush_due = 1;
+      end
+      begin
+        int unsigned old_latency = active.latency;
+        active = shadow.copy();
+        if (latency_switch_due) active.latency = old_latency;
+      end
+      map_version = (map_version + 1) % 256;
+      commit_done_cycle = now + 43;
+      commit_done_due = 1;
+    end
+    for (int link = 0; link < 12; link++) begin
+      bcp_link_state ls = links[link];
+      bcp_rx_frame head = null;
+      bit [7:0] status = 0;
+      if (ls.buffer.size() > 0 && ls.buffer[0].arrival[0] + 3 <= now) head = ls.buffer[0];
+      if (ls.restart) status[6] = 1;
+      ls.restart = 0;
+      if (head == null) status[4] = 1;
+      else begin
+        int unsigned d = tag_distance(head.tag, x.bunch);
+        if (d == 0) begin
+          status[0] = 1;
+          r.head[link] = head;
+          void'(ls.buffer.pop_front());
+        end else if (d <= 1781) status[4] = 1;
+        else begin
+          status[5] = 1;
+          status[6] = 1;
+          if (ls.tag_errors < 16'hFFFF) ls.tag_errors++;
+          empty_link(link, now, 0);
+        end
+      end
+      if (status[4] && head != null && ls.tag_errors < 16'hFFFF) ls.tag_errors++;
+      r.status[link] = status;
+    end
+    releasing.push_back(r);
+    last_release  = now;
+    released_once = 1;
+    released_count++;
+  endfunction
+
+  function void schedule(longint unsigned now);
+    while (waiting.size() > 0) begin
+      bcp_xing x = waiting[0];
+      longint unsigned due = x.p0_cycle + active.latency;
+      if (due > now) break;
+      void'(waiting.pop_front());
+      if (due < now || (released_once && due < last_release + 10) || (flush_due && due < flush_cycle)) begin
+        skipped_q.push_back(x.seq);
+        skipped_count++;
+      end else start_release(x, now);
+    end
+  endfunction
+
+  // one cycle: link words in, releases, and finished crossings out
+  function void step(longint unsigned now, bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
+    for (int link = 0; link < 12; link++)
+    if (valid[link]) receive(link, data[link], sof[link], now);
+
+    if (latency_switch_due && now >= latency_switch_cycle) begin
+      latency_switch_due = 0;
+      active.latency = next_latency;
+    end
+    if (flush_due && now == flush_cycle) begin
+      for (int link = 0; link < 12; link++) empty_link(link, now);
+    end
+    if (flush_due && now > flush_cycle + 300) flush_due = 0;
+
+    for (int link = 0; link < 12; link++)
+    if (occupancy(link, now) > active.skew_limit + 24) begin
+      empty_link(link, now);
+      if (links[link].overflows < 16'hFFFF) links[link].overflows++;
+    end
+
+    schedule(now);
+
+    while (releasing.size() > 0 && releasing[0].cycle + 9 <= now)
+    finish_release(releasing.pop_front());
+
+    if (commit_done_due && now >= commit_done_cycle) begin
+      commit_done_due = 0;
+      commit_pending = 0;
+      commits_done = (commits_done + 1) % 256;
+    end
+  endfunction
+
+  // processing of one released crossing
+
+  function void finish_release(bcp_release r);
+    bcp_released out = new();
+    bcp_expected e = new();
+    bit [11:0] zeroed = 0;
+    bit [9:0] image[418];
+    bit fed_by_zeroed[418];
+    longint unsigned word8 = 0;
+    bit all_present = 1;
+    out.seq = r.xing.seq;
+    out.bunch = r.xing.bunch;
+    out.release_cycle = r.cycle;
+    out.map_version = map_version;
+    for (int link = 0; link < 12; link++) begin
+      bcp_link_state ls = links[link];
+      bcp_rx_frame f = r.head[link];
+      bit [7:0] status = r.status[link];
+      bit clean = 0;
+      foreach (out.frame[link][w]) out.frame[link][w] = 0;
+      if (f != null) begin
+        int under = 10;
+        for (int w = 0; w < 10; w++)
+        if (f.arrival[w] == BCP_NEVER || f.arrival[w] + 3 > r.cycle + w) begin
+          under = w;
+          break;
+        end
+        for (int w = 0; w < under; w++) out.frame[link][w] = f.words[w];
+        if (under < 10) begin
+          status[3] = 1;
+          status[6] = 1;
+          if (ls.underflows < 16'hFFFF) ls.underflows++;
+          empty_link(link, r.cycle + under, 0);
+          all_present = 0;
+        end else begin
+          status[1] = f.crc_ok;
+          status[2] = f.bcn_ok;
+          clean = f.crc_ok && f.bcn_ok;
+          if (f.arrival[8] > word8) word8 = f.arrival[8];
+        end
+      end else all_present = 0;
+      if (status[6]) ls.probation = 2;
+      if (clean && ls.probation == 0) zeroed[link] = 0;
+      else begin
+        zeroed[link] = 1;
+        if (clean) ls.probation--;
+      end
+      status[7] = zeroed[link];
+      out.status[link] = status;
+      for (int j = 0; j < 48; j++) out.enable[link][j] = active.slot_enable[48*link+j];
+    end
+
+    foreach (image[p]) begin
+      image[p] = 0;
+      fed_by_zeroed[p] = 0;
+    end
+    for (int s = 0; s < 576; s++)
+    if (active.slot_enable[s]) begin
+      int link = s / 48;
+      int j = s % 48;
+      int p = active.slot_pos[s];
+      bit [9:0] tower = out.frame[link][1+j/6][10*(j%6)+:10];
+      if (zeroed[link]) fed_by_zeroed[p] = 1;
+      else if (!active.mask[p]) image[p] = tower;
+    end
+
+    compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.result);
+    e.released = out;
+    e.word0_cycle = r.cycle + 34;
+    e.word8_latest = word8;
+    e.all_present = all_present;
+    e.token = r.token;
+    expected_q.push_back(e);
+    released_q.push_back(out);
+  endfunction
+
+  static function int env_pos(int layer, int phi, int eta);
+    return (layer * 19 + phi) * 11 + eta;
+  endfunction
+
+  function void compute_result(int unsigned bunch, int unsigned seq, bit [9:0] image[418],
+                               bit fed_by_zeroed[418], bit [11:0] zeroed,
+                               output bcp_word_t result[10]);
+    int unsigned roi[-1:16][-1:8];
+    int unsigned em_et[16][8], tau_et[16][8];
+    bit local_max[16][8], sat[16][8], link_err[16][8];
+    bit [15:0] hits[16][8];
+    bit tau_hit[16][8];
+    int unsigned mult[16];
+    int group_obj[32];
+    int order[$];
+    int objects = 0;
+    bcp_word_t word;
+    bit [31:0] crc;
+    bcp_rt_info info = new();
+    info.seq = seq;
+
+    for (int p = -1; p <= 16; p++)
+    for (int e = -1; e <= 8; e++) begin
+      int unsigned sum = 0;
+      for (int dp = 0; dp < 2; dp++)
+      for (int de = 0; de < 2; de++)
+      for (int layer = 0; layer < 2; layer++) sum += image[env_pos(layer, p+1+dp, e+1+de)];
+      roi[p][e] = sum;
+    end
+
+    foreach (mult[k]) mult[k] = 0;
+    for (int p = 0; p < 16; p++)
+    for (int e = 0; e < 8; e++) begin
+      int unsigned em[2][2], had_sum = 0, em_ring = 0, had_ring = 0, pair[4], best = 0;
+      int unsigned had_sat, em_ring_sat, had_ring_sat, tau_sum[4];
+      int bin = active.col_bin[e];
+      bit core_sat = 0, ring_sat = 0;
+      sat[p][e] = 0;
+      link_err[p][e] = 0;
+      for (int dp = -1; dp <= 2; dp++)
+      for (int de = -1; de <= 2; de++) begin
+        bit in_core = dp >= 0 && dp <= 1 && de >= 0 && de <= 1;
+        for (int layer = 0; layer < 2; layer++) begin
+          int pos = env_pos(layer, p + 1 + dp, e + 1 + de);
+          int unsigned t = image[pos];
+          if (t == 1023) begin
+            sat[p][e] = 1;
+            if (in_core) core_sat = 1;
+            else ring_sat = 1;
+          end
+          if (fed_by_zeroed[pos]) link_err[p][e] = 1;
+          if (in_core) begin
+            if (layer == 0) em[dp][de] = t;
+            else had_sum += t;
+          end else if (layer == 0) em_ring += t;
+          else had_ring += t;
+        end
+      end
+      pair[0] = em[0][0] + em[1][0];
+      pair[1] = em[0][1] + em[1][1];
+      pair[2] = em[0][0] + em[0][1];
+      pair[3] = em[1][0] + em[1][1];
+      foreach (pair[q]) if (pair[q] > best) best = pair[q];
+      em_et[p][e] = best;
+      tau_et[p][e] = best + had_sum > 4095 ? 4095 : best + had_sum;
+      had_sat = had_sum > 1023 ? 1023 : had_sum;
+      em_ring_sat = em_ring > 1023 ? 1023 : em_ring;
+      had_ring_sat = had_ring > 1023 ? 1023 : had_ring;
+      foreach (pair[q]) tau_sum[q] = pair[q] + had_sum > 4095 ? 4095 : pair[q] + had_sum;
+
+      local_max[p][e] = roi[p][e] > roi[p+1][e-1] && roi[p][e] > roi[p+1][e] &&
+          roi[p][e] > roi[p+1][e+1] && roi[p][e] > roi[p][e+1] && roi[p][e] >= roi[p-1][e-1] &&
+          roi[p][e] >= roi[p-1][e] && roi[p][e] >= roi[p-1][e+1] && roi[p][e] >= roi[p][e-1];
+
+      hits[p][e] = 0;
+      tau_hit[p][e] = 0;
+      for (int k = 0; k < 16; k++) begin
+        bit tau = k >= 8 && active.tau_mode[k];
+        bit pass = 0;
+        if (tau) begin
+          foreach (tau_sum[q]) if (tau_sum[q] > active.cluster[k][bin]) pass = 1;
+          pass = pass && em_ring_sat < active.em_iso[k][bin] && had_ring_sat < active.had_iso[k][bin];
+        end else begin
+          foreach (pair[q]) if (pair[q] > active.cluster[k][bin]) pass = 1;
+          pass = pass && em_ring_sat < active.em_iso[k][bin] && had_ring_sat < active.had_iso[k][bin] &&
+              had_sat < active.had_core[k][bin];
+        end
+        if (sat[p][e]) pass = 1;
+        if (pass && local_max[p][e]) begin
+          hits[p][e][k] = 1;
+          if (tau) tau_hit[p][e] = 1;
+          if (mult[k] < 7) mult[k]++;
+          if (tau) info.hit_tau[k] = 1;
+          else info.hit_em[k] = 1;
+          info.bin_used[bin] = 1;
+        end
+      end
+      if (hits[p][e] != 0) begin
+        if (core_sat) info.sat_core = 1;
+        if (ring_sat) info.sat_ring = 1;
+      end
+      if (roi[p][e] > 0) begin
+        if (roi[p][e] == roi[p+1][e-1]) info.tie_direction[0] = 1;
+        if (roi[p][e] == roi[p+1][e]) info.tie_direction[1] = 1;
+        if (roi[p][e] == roi[p+1][e+1]) info.tie_direction[2] = 1;
+        if (roi[p][e] == roi[p][e+1]) info.tie_direction[3] = 1;
+        if (roi[p][e] == roi[p-1][e-1]) info.tie_direction[4] = 1;
+        if (roi[p][e] == roi[p-1][e]) info.tie_direction[5] = 1;
+        if (roi[p][e] == roi[p-1][e+1]) info.tie_direction[6] = 1;
+        if (roi[p][e] == roi[p][e-1]) info.tie_direction[7] = 1;
+      end
+    end
+
+    // objects, one per group at most
+    for (int g = 0; g < 32; g++) begin
+      int i = g % 8;
+      int j = g / 8;
+      group_obj[g] = -1;
+      for (int dp = 0; dp < 2; dp++)
+      for (int de = 0; de < 2; de++)
+      if (hits[2*i+dp][2*j+de] != 0) begin
+        if (group_obj[g] >= 0) bcp_error($sformatf("model: two hitting windows in group %0d", g));
+        group_obj[g] = (2 * i + dp) * 8 + 2 * j + de;
+      end
+      if (group_obj[g] >= 0) order.push_back(g);
+    end
+    objects = order.size();
+    // stable sort by key, largest first, lower group first among equals
+    for (int a = 1; a < order.size(); a++) begin
+      int g = order[a];
+      int b = a - 1;
+      while (b >= 0 && sort_key(
+          order[b], group_obj, em_et, tau_et, tau_hit
+      ) < sort_key(
+          g, group_obj, em_et, tau_et, tau_hit
+      )) begin
+        order[b+1] = order[b];
+        b--;
+      end
+      order[b+1] = g;
+    end
+    for (int a = 1; a < order.size(); a++)
+    if (sort_key(
+            order[a], group_obj, em_et, tau_et, tau_hit
+        ) == sort_key(
+            order[a-1], group_obj, em_et, tau_et, tau_hit
+        ))
+      info.key_tie = 1;
+
+    result[0] = 0;
+    result[0][11:0] = bunch;
+    for (int k = 0; k < 16; k++) result[0][12+3*k+:3] = mult[k];
+    for (int n = 0; n < 8; n++) begin
+      result[1+n] = 0;
+      if (n < order.size()) begin
+        int w = group_obj[order[n]];
+        int p = w / 8;
+        int e = w % 8;
+        word = 0;
+        word[0] = 1;
+        word[4:1] = p;
+        word[7:5] = e;
+        word[23:8] = hits[p][e];
+        word[35:24] = em_et[p][e];
+        word[47:36] = tau_et[p][e];
+        word[61:48] = roi[p][e];
+        word[62] = sat[p][e];
+        word[63] = link_err[p][e];
+        result[1+n] = word;
+      end
+    end
+    crc = bcp_crc9(result);
+    result[9] = 0;
+    result[9][31:0] = crc;
+    result[9][32] = objects > 8;
+    result[9][44:33] = zeroed;
+    info.overflow = objects > 8;
+    info.objects = objects;
+    info_q.push_back(info);
+  endfunction
+
+  static function int unsigned sort_key(int g, int group_obj[32], int unsigned em_et[16][8],
+                                        int unsigned tau_et[16][8], bit tau_hit[16][8]);
+    int p = group_obj[g] / 8;
+    int e = group_obj[g] % 8;
+    return tau_hit[p][e] ? tau_et[p][e] : em_et[p][e];
+  endfunction
 endclass

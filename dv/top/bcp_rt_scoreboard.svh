@@ -1,2 +1,159 @@
 class bcp_rt_scoreboard;
+  bcp_rt_model model;
+  bcp_result_monitor monitor;
+  int unsigned checked;
+  int unsigned mismatched;
+  int unsigned max_reports = 20;
+  int latency_min = 1 << 30;
+  int latency_max = -1;
+  int unsigned latency_samples;
+  int unsigned last_seq;
+  bit have_seq;
+
+  function new(bcp_rt_model model, bcp_result_monitor monitor);
+    this.model   = model;
+    this.monitor = monitor;
+  endfunction
+
+  function void reset();
+    have_seq = 0;
+  endfunction
+
+  static function string object_text(bcp_word_t word);
+    if (!word[0]) return "none";
+    return $sformatf(
+        "(p %0d, e %0d) hits %04h em %0d tau %0d roi %0d sat %0d err %0d",
+        word[4:1],
+        word[7:5],
+        word[23:8],
+        word[35:24],
+        word[47:36],
+        word[61:48],
+        word[62],
+        word[63]
+    );
+  endfunction
+
+  function void report(string msg);
+    mismatched++;
+    if (mismatched <= max_reports) bcp_error(msg);
+    else bcp_error_count++;
+  endfunction
+
+  // checks that need only the frame itself
+  function void check_invariants(bcp_result_frame f);
+    bcp_word_t words[10] = f.words;
+    bit [31:0] crc = bcp_crc9(words);
+    int unsigned previous_key = 1 << 20;
+    if (crc != f.words[9][31:0])
+      report(
+          $sformatf(
+          "result frame at %0d: crc %08h, frame carries %08h", f.word0_cycle, crc, f.words[9][31:0]
+          ));
+    for (int a = 1; a <= 8; a++) begin
+      if (!f.words[a][0]) begin
+        for (int b = a + 1; b <= 8; b++)
+        if (f.words[b] != 0)
+          report($sformatf("result frame at %0d: object %0d after an empty word", f.word0_cycle, b
+                 ));
+        break;
+      end
+      if (f.words[a][23:8] == 0)
+        report($sformatf("result frame at %0d: object %0d has no hit", f.word0_cycle, a));
+      for (int b = a + 1; b <= 8; b++) begin
+        int dp = int'(f.words[a][4:1]) - int'(f.words[b][4:1]);
+        int de = int'(f.words[a][7:5]) - int'(f.words[b][7:5]);
+        if (f.words[b][0] && dp >= -1 && dp <= 1 && de >= -1 && de <= 1)
+          report($sformatf(
+                 "result frame at %0d: objects %0d and %0d are neighbors: %s / %s",
+                 f.word0_cycle,
+                 a,
+                 b,
+                 object_text(
+                     f.words[a]
+                 ),
+                 object_text(
+                     f.words[b]
+                 )
+                 ));
+      end
+    end
+  endfunction
+
+  function void compare(bcp_result_frame f, bcp_expected e);
+    bcp_released r = e.released;
+    checked++;
+    if (have_seq && r.seq <= last_seq && r.seq + 512 > last_seq)
+      report($sformatf("result frame of seq %0d after seq %0d", r.seq, last_seq));
+    last_seq = r.seq;
+    have_seq = 1;
+    if (f.word0_cycle != e.word0_cycle)
+      report($sformatf(
+             "bunch %0d (seq %0d): word 0 at cycle %0d, expected R+34 = %0d (R = %0d)",
+             r.bunch,
+             r.seq,
+             f.word0_cycle,
+             e.word0_cycle,
+             r.release_cycle
+             ));
+    if (e.all_present) begin
+      int latency = int'(f.word0_cycle - e.word8_latest);
+      latency_samples++;
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+    end
+    if (f.words[0][11:0] != r.bunch)
+      report($sformatf(
+             "bunch %0d (seq %0d): frame claims bunch %0d", r.bunch, r.seq, f.words[0][11:0]));
+    for (int w = 0; w < 10; w++) begin
+      if (f.words[w] == r.result[w]) continue;
+      if (w >= 1 && w <= 8)
+        report($sformatf(
+               "bunch %0d (seq %0d) word %0d: expected %s, seen %s",
+               r.bunch,
+               r.seq,
+               w,
+               object_text(
+                   r.result[w]
+               ),
+               object_text(
+                   f.words[w]
+               )
+               ));
+      else
+        report($sformatf(
+               "bunch %0d (seq %0d) word %0d: expected %016h, seen %016h",
+               r.bunch,
+               r.seq,
+               w,
+               r.result[w],
+               f.words[w]
+               ));
+    end
+  endfunction
+
+  function void step(longint unsigned now);
+    while (monitor.frames.size() > 0) begin
+      bcp_result_frame f = monitor.frames.pop_front();
+      check_invariants(f);
+      if (model.expected_q.size() == 0) begin
+        report($sformatf(
+               "result frame at cycle %0d (bunch %0d) with no released crossing",
+               f.word0_cycle,
+               f.words[0][11:0]
+               ));
+        continue;
+      end
+      compare(f, model.expected_q.pop_front());
+    end
+    while (model.expected_q.size() > 0 && model.expected_q[0].word0_cycle + 10 < now) begin
+      bcp_expected e = model.expected_q.pop_front();
+      report($sformatf(
+             "bunch %0d (seq %0d): no result frame, expected word 0 at cycle %0d",
+             e.released.bunch,
+             e.released.seq,
+             e.word0_cycle
+             ));
+    end
+  endfunction
 endclass

@@ -1,11 +1,469 @@
 class bcp_tests_rt;
   bcp_env env;
+  int unsigned seed;
 
   function new(bcp_env env);
     this.env = env;
   endfunction
 
+  // register access
+
+  task write(bit [17:0] addr, bit [31:0] data, bit expect_ok = 1);
+    bit [1:0] resp;
+    env.axil.write(addr, data, resp);
+    if (expect_ok && resp != 2'b00)
+      bcp_error($sformatf("write 0x%05h = %08h: resp %0d, expected OKAY", addr, data, resp));
+  endtask
+
+  task read(bit [17:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    env.axil.read(addr, data, resp);
+    if (resp != 2'b00) bcp_error($sformatf("read 0x%05h: resp %0d", addr, resp));
+  endtask
+
+  task set_thresholds(int set, int bin, int cluster, int em_iso, int had_iso, int had_core);
+    write(bcp_thr_a_addr(set, bin), {6'd0, em_iso[9:0], 4'd0, cluster[11:0]});
+    write(bcp_thr_b_addr(set, bin), {6'd0, had_core[9:0], 6'd0, had_iso[9:0]});
+  endtask
+
+  // commit the shadow tables at a crossing a few ahead and wait until it completes
+  task commit(int ahead = 4);
+    int unsigned target = bcp_bunch_add(env.timing.last_bunch, ahead);
+    longint unsigned start = env.cycle;
+    bit [1:0] resp;
+    write(18'h00020, target);
+    env.axil.write(18'h00024, 1, resp);
+    if (resp != 2'b00) begin
+      bcp_error($sformatf("ARM for bunch %0d refused at bunch %0d", target, env.timing.last_bunch));
+      return;
+    end
+    while (env.rt_model.commit_pending && env.cycle < start + 10 * (ahead + 50)) env.wait_cycles(1);
+    if (env.rt_model.commit_pending) bcp_error("commit did not complete in the model");
+    env.wait_cycles(4);
+  endtask
+
+  // every set passes on a modest cluster and no isolation cut
+  task program_loose(int cluster = 20);
+    for (int k = 0; k < 16; k++)
+      for (int c = 0; c < 8; c++) set_thresholds(k, c, cluster + 5 * k, 1023, 1023, 1023);
+  endtask
+
+  task program_random();
+    bit [15:0] mode = $urandom() & 16'hFF00;
+    bit [4:0] column_bins[8];
+    bit used[25];
+    foreach (column_bins[c]) begin
+      column_bins[c] = $urandom_range(24);
+      used[column_bins[c]] = 1;
+      write(bcp_col_bin_addr(c), column_bins[c]);
+    end
+    write(18'h09000, mode);
+    for (int b = 0; b < 25; b++)
+      if (used[b])
+        for (int k = 0; k < 16; k++)
+          set_thresholds(k, b, $urandom_range(300, 5), $urandom_range(99
+                         ) < 50 ? 1023 : $urandom_range(1023, 20), $urandom_range(99
+                         ) < 50 ? 1023 : $urandom_range(1023, 20), $urandom_range(99
+                         ) < 50 ? 1023 : $urandom_range(1023, 5));
+  endtask
+
+  task set_latency(int latency);
+    write(18'h02000, latency);
+  endtask
+
+  task start(int unsigned min_frames);
+    env.min_frames = min_frames;
+    env.start();
+  endtask
+
+  task settle(int crossings = 8);
+    env.wait_crossings(crossings);
+  endtask
+
+  // result word 9 of a released crossing as the model predicted it
+  function bit zeroed_in(bcp_released r, int link);
+    return r.result[9][33+link];
+  endfunction
+
   task run(string name);
-    bcp_error($sformatf("unknown test %s", name));
+    void'($value$plusargs("seed=%d", seed));
+    case (name)
+      "rt_one_crossing": one_crossing();
+      "rt_random", "rt_random_init": random_traffic();
+      "rt_latency": latency();
+      "rt_plateau": plateau();
+      "rt_saturation": saturation();
+      "rt_crc_error": crc_error();
+      "rt_repeat_header": repeat_header();
+      "rt_latency_commit": latency_commit();
+      "rt_strobe": strobe();
+      "rt_commit_edge": commit_edge();
+      "rt_skipped_target": skipped_target();
+      "rt_map_commit": map_commit();
+      "rt_overflow": overflow();
+      "rt_reset": reset_in_traffic();
+      "rt_registers": registers();
+      default: bcp_error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  task one_crossing();
+    start(6);
+    env.links.towers.mode = TOWERS_IMAGE;
+    env.links.towers.clear_image();
+    env.links.towers.set_tower(0, 6, 4, 40);
+    env.links.towers.set_tower(0, 7, 4, 25);
+    env.links.towers.set_tower(1, 6, 4, 3);
+    program_loose();
+    commit();
+    settle(10);
+  endtask
+
+  task random_traffic();
+    int crossings = 600;
+    int base, top;
+    void'($value$plusargs("crossings=%d", crossings));
+    start(crossings / 2);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_random();
+    base = $urandom_range(20);
+    top  = base + $urandom_range(44);
+    set_latency(top + 3 + 6);
+    commit();
+    for (int link = 0; link < 12; link++) begin
+      int s = $urandom_range(top, base);
+      env.links.set_skew(link, s, s + $urandom_range(4), $urandom_range(99) < 50 ? 30 : 0);
+    end
+    for (int phase = 0; phase < 4; phase++) begin
+      env.links.towers.mode = phase % 2 ? TOWERS_RANDOM : TOWERS_CLUSTERED;
+      if (phase == 2) env.links.towers.mode = TOWERS_SATURATED;
+      env.links.towers.max_value = $urandom_range(400, 30);
+      env.timing.accept_per_mille = 100;
+      env.timing.min_accept_spacing = 4;
+      settle(crossings / 4);
+      if (phase == 1) begin
+        program_random();
+        for (int k = 0; k < 14; k++) write(bcp_mask_addr(k), $urandom() & $urandom() & $urandom());
+        commit();
+      end
+    end
+  endtask
+
+  task latency();
+    int patterns[5][12];
+    start(40);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    for (int n = 0; n < 5; n++) begin
+      int latest = 0;
+      for (int link = 0; link < 12; link++) begin
+        case (n)
+          0: patterns[n][link] = 0;
+          1: patterns[n][link] = 64;
+          2: patterns[n][link] = link * 5;
+          3: patterns[n][link] = link == 7 ? 40 : $urandom_range(30);
+          default: patterns[n][link] = $urandom_range(64);
+        endcase
+        if (patterns[n][link] > latest) latest = patterns[n][link];
+      end
+      for (int link = 0; link < 12; link++) env.links.set_skew(link, patterns[n][link]);
+      set_latency(latest + 3 < 8 ? 8 : latest + 3);
+      commit();
+      settle(6);
+      env.rt_scoreboard.latency_min = 1 << 30;
+      env.rt_scoreboard.latency_max = -1;
+      settle(12);
+      $display("skew pattern %0d (latest link %0d, latency %0d): word 8 to word 0 %0d..%0d cycles",
+               n, latest, latest + 3, env.rt_scoreboard.latency_min, env.rt_scoreboard.latency_max);
+      if (latest + 3 >= 8 && (env.rt_scoreboard.latency_min != 29 || env.rt_scoreboard.latency_max != 29))
+        bcp_error($sformatf(
+                  "skew pattern %0d: word 8 to word 0 %0d..%0d cycles, specified 29 (limit 40)",
+                  n,
+                  env.rt_scoreboard.latency_min,
+                  env.rt_scoreboard.latency_max
+                  ));
+    end
+  endtask
+
+  task plateau();
+    start(30);
+    program_loose(60);
+    commit();
+    env.links.towers.mode = TOWERS_IMAGE;
+    env.links.towers.clear_image();
+    env.links.towers.set_tower(0, 6, 4, 50);
+    env.links.towers.set_tower(0, 5, 5, 50);
+    env.links.towers.set_tower(0, 7, 3, 50);
+    settle(10);
+    env.links.towers.clear_image();
+    env.links.towers.add_block(0, 2, 2, 4, 4, 30);
+    env.links.towers.add_block(1, 12, 5, 5, 3, 40);
+    env.links.towers.add_block(0, 9, 0, 3, 11, 20);
+    settle(10);
+    env.links.towers.mode = TOWERS_PLATEAU;
+    settle(40);
+  endtask
+
+  task saturation();
+    start(30);
+    program_loose(3000);
+    commit();
+    env.links.towers.mode = TOWERS_IMAGE;
+    env.links.towers.clear_image();
+    env.links.towers.set_tower(0, 6, 4, 1023);
+    env.links.towers.set_tower(1, 12, 2, 1023);
+    env.links.towers.set_tower(0, 14, 7, 1023);
+    env.links.towers.set_tower(0, 15, 8, 200);
+    settle(10);
+    env.links.towers.mode = TOWERS_SATURATED;
+    env.links.towers.saturated_per_mille = 10;
+    settle(30);
+  endtask
+
+  task crc_error();
+    int unsigned first_fault, second_fault;
+    start(30);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    for (int link = 0; link < 12; link++) env.links.set_skew(link, link == 9 ? 30 : 4);
+    set_latency(36);
+    commit();
+    settle(10);
+    env.links.inject(9, FAULT_HEADER_CORRUPT);
+    first_fault = bcp_bunch_add(env.timing.source_bunch, 1);
+    settle(12);
+    env.links.inject(9, FAULT_CRC, 3);
+    second_fault = bcp_bunch_add(env.timing.source_bunch, 1);
+    settle(12);
+    check_link_used(9, first_fault, first_fault + 20, first_fault, second_fault);
+  endtask
+
+  // adds to the frame-by-frame comparison the property the test is about
+  function void check_link_used(int link, int unsigned from_bunch, int unsigned to_bunch,
+                                int unsigned fault_a, int unsigned fault_b);
+    int seen = 0;
+    foreach (env.released_log[i]) begin
+      bcp_released r = env.released_log[i];
+      if (r.bunch < from_bunch || r.bunch > to_bunch) continue;
+      seen++;
+      if (zeroed_in(r, link) != (r.bunch == fault_a || r.bunch == fault_b))
+        bcp_error($sformatf(
+                  "link %0d in bunch %0d: zeroed %0d, faults in bunches %0d and %0d only",
+                  link,
+                  r.bunch,
+                  zeroed_in(
+                      r, link
+                  ),
+                  fault_a,
+                  fault_b
+                  ));
+    end
+    if (seen < 15)
+      bcp_error($sformatf(
+                "only %0d released crossings in bunches %0d to %0d", seen, from_bunch, to_bunch));
+  endfunction
+
+  task repeat_header();
+    int unsigned first_bunch;
+    start(30);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    env.links.set_skew(3, 10);
+    while (env.timing.source_bunch < 100) env.wait_cycles(1);
+    env.links.inject(3, FAULT_REPEAT_HEADER);
+    settle(20);
+    first_bunch = env.timing.last_bunch;
+    settle(10);
+    if (env.rt_model.links[3].probation != 0)
+      bcp_error($sformatf("model: link 3 still on probation at bunch %0d", first_bunch));
+  endtask
+
+  task latency_commit();
+    int unsigned skipped_before;
+    start(60);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    for (int link = 0; link < 12; link++) env.links.set_skew(link, 2 * link);
+    set_latency(60);
+    commit();
+    settle(8);
+    for (int step = 0; step < 4; step++) begin
+      int next = step == 0 ? 35 : step == 1 ? 80 : step == 2 ? 31 : 45;
+      int previous = env.rt_model.active.latency;
+      skipped_before = env.rt_model.skipped_count;
+      set_latency(next);
+      commit();
+      settle(10);
+      if (next < previous && env.rt_model.skipped_count - skipped_before != (previous - next + 9) / 10)
+        bcp_error($sformatf(
+                  "model: latency %0d to %0d skipped %0d crossings",
+                  previous,
+                  next,
+                  env.rt_model.skipped_count - skipped_before
+                  ));
+    end
+  endtask
+
+  task strobe();
+    bit [31:0] errors;
+    start(40);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    write(18'h00018, 0);
+    settle(2);
+    for (int offset = -4; offset <= 5; offset++) begin
+      if (offset == 0) continue;
+      env.timing.request_accept();
+      env.timing.next_strobe_offset(offset);
+      settle(3);
+    end
+    env.timing.next_strobe_missing();
+    settle(4);
+    read(18'h00018, errors);
+    if (errors[15:0] != env.timing.timing_errors)
+      bcp_error($sformatf("TIMING_ERRORS %0d, expected %0d", errors[15:0], env.timing.timing_errors
+                ));
+    settle(10);
+  endtask
+
+  task commit_edge();
+    bcp_axil_txn txns[$];
+    bit [31:0] status;
+    start(60);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    settle(4);
+    // tighten set 0 at the commit; writes keep coming before, during and after it
+    set_thresholds(0, 0, 100, 1023, 1023, 1023);
+    write(18'h00020, bcp_bunch_add(env.timing.last_bunch, 5));
+    write(18'h00024, 1);
+    for (int i = 0; i < 120; i++)
+      txns.push_back(env.axil.write_nb(bcp_thr_a_addr(1, 3), 32'h03FF0000 | (50 + i)));
+    foreach (txns[i]) wait (txns[i].done);
+    settle(4);
+    // arm too late for this orbit: the target is a whole orbit away
+    set_latency(60);
+    commit();
+    settle(4);
+    while (env.timing.last_bunch != 1000) env.wait_cycles(1);
+    set_thresholds(2, 0, 10, 1023, 1023, 1023);
+    write(18'h00020, 997);
+    write(18'h00024, 1);
+    settle(15);
+    read(18'h00028, status);
+    if (status[1:0] != 2'b11)
+      bcp_error($sformatf(
+                "COMMIT_STATUS %08h: the commit for bunch 997 should still be armed", status));
+    write(18'h00024, 2);
+    settle(6);
+  endtask
+
+  task skipped_target();
+    int unsigned target;
+    bit [31:0] status;
+    start(30);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    settle(4);
+    set_thresholds(0, 0, 200, 1023, 1023, 1023);
+    target = bcp_bunch_add(env.timing.last_bunch, 6);
+    write(18'h00020, target);
+    write(18'h00024, 1);
+    while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
+    env.timing.shift_schedule(25);
+    while (env.timing.source_bunch != target) env.wait_cycles(1);
+    env.timing.request_bcr();
+    while (env.timing.last_bunch != target) env.wait_cycles(1);
+    write(18'h00008, 1);
+    settle(30);
+    if (env.rt_model.commit_pending) bcp_error("model: commit still pending after the resync");
+    read(18'h00028, status);
+    if (status[1:0] != 0 || status[15:8] != env.rt_model.commits_done)
+      bcp_error($sformatf(
+                "COMMIT_STATUS %08h, expected %0d commits done and none pending",
+                status,
+                env.rt_model.commits_done
+                ));
+  endtask
+
+  task map_commit();
+    start(30);
+    program_loose(30);
+    commit();
+    env.links.towers.mode = TOWERS_IMAGE;
+    env.links.towers.clear_image();
+    env.links.towers.set_tower(0, 6, 4, 80);
+    env.links.towers.set_tower(0, 12, 6, 90);
+    env.links.towers.set_tower(1, 3, 2, 70);
+    settle(8);
+    write(bcp_slot_addr(6 * 11 + 4), 0);
+    write(bcp_slot_addr(209 + 3 * 11 + 2), 0);
+    write(bcp_slot_addr(500), bcp_slot_value(1, 6, 4, 0), 0);
+    commit();
+    settle(8);
+  endtask
+
+  task overflow();
+    start(20);
+    program_loose(20);
+    commit();
+    env.links.towers.mode = TOWERS_IMAGE;
+    env.links.towers.clear_image();
+    for (int i = 0; i < 4; i++)
+      for (int j = 0; j < 3; j++)
+        env.links.towers.set_tower(0, 1 + 4 * i, 1 + 3 * j, i == 2 && j == 1 ? 90 : 60);
+    settle(12);
+  endtask
+
+  task reset_in_traffic();
+    bcp_axil_txn txn;
+    bit [31:0] data;
+    start(20);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(30);
+    commit();
+    settle(10);
+    env.wait_cycles(3);
+    env.hard_reset(6);
+    wait (env.in_reset);
+    wait (!env.in_reset);
+    txn = env.axil.write_nb(18'h0003C, 32'h5A5A1234);
+    wait (txn.done);
+    if (txn.resp != 0) bcp_error("SCRATCH write in the first cycle after reset refused");
+    if (txn.accept_cycle > txn.start_cycle)
+      bcp_error($sformatf(
+                "SCRATCH write after reset waited %0d cycles for the handshake",
+                txn.accept_cycle - txn.start_cycle
+                ));
+    read(18'h0003C, data);
+    program_loose(30);
+    commit();
+    settle(15);
+  endtask
+
+  task registers();
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    start(0);
+    read(18'h00000, data);
+    read(18'h00004, data);
+    read(18'h02008, data);
+    if (data != 32'h00402800) bcp_error($sformatf("ALIGN_STATUS %08h after reset", data));
+    read(18'h05104, data);
+    if (data != 32'hFFF) bcp_error($sformatf("PROBATION %08h after reset", data));
+    env.axil.read(18'h00038, data, resp);
+    if (resp != 2'b10) bcp_error("unmapped 0x00038 read not refused");
+    write(18'h02000, 7, 0);
+    write(18'h02000, 256, 0);
+    write(bcp_col_bin_addr(3), 25, 0);
+    write(bcp_slot_addr(420), bcp_slot_value(1, 0, 0, 0), 0);
+    write(bcp_slot_addr(420), bcp_slot_value(1, 19, 0, 0), 0);
+    write(18'h0003C, 32'hCAFE0001);
+    read(18'h0003C, data);
   endtask
 endclass

@@ -47,12 +47,29 @@ module tb;
       .irq             (dut_if.irq)
   );
 
-  bcp_tb_checkers checkers (.clk(clk));
+  bcp_tb_checkers checkers (
+      .clk             (clk),
+      .rst_n           (dut_if.rst_n),
+      .m_result_valid  (dut_if.m_result_valid),
+      .m_result_sof    (dut_if.m_result_sof),
+      .m_readout_tvalid(dut_if.m_readout_tvalid),
+      .m_readout_tready(dut_if.m_readout_tready),
+      .m_readout_tlast (dut_if.m_readout_tlast),
+      .m_readout_tdata (dut_if.m_readout_tdata),
+      .s_axil_bvalid   (dut_if.s_axil_bvalid),
+      .s_axil_bready   (dut_if.s_axil_bready),
+      .s_axil_bresp    (dut_if.s_axil_bresp),
+      .s_axil_rvalid   (dut_if.s_axil_rvalid),
+      .s_axil_rready   (dut_if.s_axil_rready),
+      .s_axil_rdata    (dut_if.s_axil_rdata)
+  );
 
   initial begin
     bcp_env env;
-    string  test_name;
+    string test_name;
+    int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "rt_one_crossing";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     env = new(dut_if);
     env.run(test_name);
     if (bcp_error_count == 0) $display("TEST PASSED");
