@@ -1,0 +1,333 @@
+`include "bcp_defines.vh"
+
+module tb;
+
+  localparam int WORDS = `BCP_WORDS_PER_XING;
+  localparam int OBJECTS = `BCP_NUM_OBJECTS;
+  localparam int CHECK_BUNCH = 'h123;
+  localparam bit [31:0] CHECK_CRC = 32'hAF4881B8;
+
+  // seeded xorshift generator for bulk data
+  class rng_t;
+    bit [63:0] state;
+
+    function new(int unsigned seed);
+      state = {32'h9e3779b9, seed} ^ 64'h2545f4914f6cdd1d;
+      if (state == 0) state = 1;
+      repeat (4) void'(next());
+    endfunction
+
+    function bit [63:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state;
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      return next() % limit;
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // byte-wise reflected crc-32 over the little-endian bytes of the words
+  class crc_model_t;
+    bit [31:0] table_entries[256];
+
+    function new();
+      for (int b = 0; b < 256; b++) begin
+        bit [31:0] value = b;
+        repeat (8) value = value[0] ? (value >> 1) ^ 32'hEDB88320 : value >> 1;
+        table_entries[b] = value;
+      end
+    endfunction
+
+    function bit [31:0] frame_crc(bit [63:0] words[WORDS]);
+      bit [31:0] crc = 32'hFFFFFFFF;
+      for (int w = 0; w < WORDS - 1; w++) begin
+        for (int b = 0; b < 8; b++) begin
+          bit [7:0] data = words[w][8*b+:8];
+          crc = (crc >> 8) ^ table_entries[(crc^data)&8'hFF];
+        end
+      end
+      return ~crc;
+    endfunction
+  endclass
+
+  class frame_t;
+    int number;
+    bit [`BCP_OBJECTS_W-1:0] objects;
+    bit [`BCP_MULTS_W-1:0] mults;
+    bit overflow;
+    bit [`BCP_BUNCH_W-1:0] bunch;
+    bit [`BCP_SEQ_W-1:0] seq;
+    bit token;
+    bit [`BCP_NUM_LINKS-1:0] zeroed;
+    bit [63:0] words[WORDS];
+    bit check_frame;
+  endclass
+
+  // expected frame, from the result frame layout of the interface specification
+  function automatic void predict(frame_t f, crc_model_t crc);
+    f.words[0] = '0;
+    f.words[0][11:0] = f.bunch;
+    f.words[0][59:12] = f.mults;
+    for (int k = 0; k < OBJECTS; k++) f.words[1+k] = f.objects[64*k+:64];
+    f.words[WORDS-1] = '0;
+    f.words[WORDS-1][31:0] = crc.frame_crc(f.words);
+    f.words[WORDS-1][32] = f.overflow;
+    f.words[WORDS-1][44:33] = f.zeroed;
+  endfunction
+
+  // device under test
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic                      s_valid;
+  logic [`BCP_OBJECTS_W-1:0] s_objects;
+  logic [  `BCP_MULTS_W-1:0] s_mults;
+  logic                      s_overflow;
+  logic [  `BCP_BUNCH_W-1:0] s_bunch;
+  logic [    `BCP_SEQ_W-1:0] s_seq;
+  logic                      s_token;
+  logic [`BCP_NUM_LINKS-1:0] s_zeroed;
+  logic [   `BCP_WORD_W-1:0] m_result_data;
+  logic                      m_result_valid;
+  logic                      m_result_sof;
+  logic [    `BCP_SEQ_W-1:0] m_result_seq;
+  logic                      commit_done;
+
+  bcp_out_format dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (s_valid),
+      .s_objects     (s_objects),
+      .s_mults       (s_mults),
+      .s_overflow    (s_overflow),
+      .s_bunch       (s_bunch),
+      .s_seq         (s_seq),
+      .s_token       (s_token),
+      .s_zeroed      (s_zeroed),
+      .m_result_data (m_result_data),
+      .m_result_valid(m_result_valid),
+      .m_result_sof  (m_result_sof),
+      .m_result_seq  (m_result_seq),
+      .commit_done   (commit_done)
+  );
+
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  typedef struct {
+    frame_t frame;
+    int word;
+  } slot_t;
+
+  int unsigned seed = 1;
+  int frames = 2000;
+  int reset_percent = 0;
+  int max_gap = 30;
+  int errors = 0;
+  int words_checked = 0;
+  int frames_checked = 0;
+  int frames_cut = 0;
+  int tokens_done = 0;
+  int tokens_expected = 0;
+  int back_to_back = 0;
+  int ignored_in_reset = 0;
+  int check_frames = 0;
+
+  rng_t rng;
+  crc_model_t crc;
+  slot_t due[longint];
+
+  // check frame of the interface specification, towers (7k) mod 1024
+  function automatic frame_t check_frame(int number);
+    frame_t f = new;
+    bit [63:0] listed[OBJECTS] = '{
+        64'h008c1c0540e01c00,
+        64'h0134460fc380c42a,
+        64'h01dc701a46216c54,
+        64'h02849a24c8c2147e,
+        64'h032cc42f4b62bca8,
+        64'h03d4ee39ce0364d2,
+        64'h047d184450a40cfc,
+        64'h0525424ed344b526
+    };
+    f.number  = number;
+    f.objects = '0;
+    for (int k = 0; k < 48; k++) f.objects[64*(k/6)+10*(k%6)+:10] = (7 * k) % 1024;
+    for (int k = 0; k < OBJECTS; k++) begin
+      if (f.objects[64*k+:64] !== listed[k]) begin
+        $error("check frame word %0d: towers give %h, the specification lists %h", k + 1,
+               f.objects[64*k+:64], listed[k]);
+        errors++;
+      end
+    end
+    f.mults = '0;
+    f.bunch = CHECK_BUNCH;
+    f.overflow = 1'b0;
+    f.zeroed = '0;
+    f.seq = rng.next();
+    f.token = 1'b0;
+    f.check_frame = 1'b1;
+    predict(f, crc);
+    if (f.words[WORDS-1] !== {32'h0, CHECK_CRC}) begin
+      $error("crc model gives %h for the check frame, the specification %h", f.words[WORDS-1],
+             CHECK_CRC);
+      errors++;
+    end
+    return f;
+  endfunction
+
+  function automatic frame_t random_frame(int number);
+    frame_t f = new;
+    int used = rng.below(OBJECTS + 1);
+    f.number  = number;
+    f.objects = '0;
+    for (int k = 0; k < used; k++) f.objects[64*k+:64] = rng.chance(5) ? '1 : rng.next();
+    for (int k = 0; k < 16; k++) f.mults[3*k+:3] = rng.below(8);
+    f.overflow = used == OBJECTS && rng.chance(50);
+    f.bunch = rng.chance(5) ? 3563 : rng.below(3564);
+    f.seq = rng.next();
+    f.token = rng.chance(10);
+    f.zeroed = rng.chance(20) ? rng.next() : 0;
+    f.check_frame = 1'b0;
+    predict(f, crc);
+    return f;
+  endfunction
+
+  task automatic drive(frame_t f, bit valid);
+    s_valid    <= valid;
+    s_objects  <= f.objects;
+    s_mults    <= f.mults;
+    s_overflow <= f.overflow;
+    s_bunch    <= f.bunch;
+    s_seq      <= f.seq;
+    s_token    <= f.token;
+    s_zeroed   <= f.zeroed;
+  endtask
+
+  task automatic check_cycle();
+    slot_t slot;
+    bit [63:0] expected;
+    if (!due.exists(cycle)) begin
+      if (m_result_valid !== 1'b0 || m_result_sof !== 1'b0 || commit_done !== 1'b0) begin
+        $error("cycle %0d: expected idle port, seen valid %b sof %b commit_done %b", cycle,
+               m_result_valid, m_result_sof, commit_done);
+        errors++;
+      end
+      return;
+    end
+    slot = due[cycle];
+    expected = slot.frame.words[slot.word];
+    words_checked++;
+    if (m_result_valid !== 1'b1 || m_result_sof !== (slot.word == 0) ||
+        m_result_data !== expected || m_result_seq !== slot.frame.seq ||
+        commit_done !== (slot.frame.token && slot.word == WORDS - 1)) begin
+      $error({"frame %0d word %0d (bunch %0d, token %0b): expected valid 1 sof %0b data %h ",
+              "seq %0d commit_done %0b, seen valid %b sof %b data %h seq %0d commit_done %b"},
+               slot.frame.number, slot.word, slot.frame.bunch, slot.frame.token, slot.word == 0,
+               expected, slot.frame.seq, slot.frame.token && slot.word == WORDS - 1,
+               m_result_valid, m_result_sof, m_result_data, m_result_seq, commit_done);
+      errors++;
+    end
+    if (slot.word == WORDS - 1) begin
+      frames_checked++;
+      if (slot.frame.token) tokens_expected++;
+      if (slot.frame.check_frame) check_frames++;
+    end
+    if (commit_done === 1'b1) tokens_done++;
+  endtask
+
+  task automatic require(bit condition, string what);
+    if (!condition) begin
+      $error("scenario not reached in this run: %s", what);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    longint reset_until;
+    longint next_start;
+    longint last_start;
+    longint end_cycle;
+    longint reset_at;
+    int number;
+    frame_t f;
+
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("reset_percent=%d", reset_percent));
+    void'($value$plusargs("max_gap=%d", max_gap));
+    rng = new(seed);
+    crc = new;
+
+    s_valid = 1'b0;
+    reset_until = 2 + rng.below(4);
+    next_start = reset_until + 1;
+    last_start = -100;
+    number = 0;
+    end_cycle = -1;
+    reset_at = -1;
+
+    while (end_cycle < 0 || cycle < end_cycle) begin
+      @(negedge clk);
+      check_cycle();
+
+      // a reset in mid-frame takes the port idle from the next cycle
+      if (cycle == reset_at) reset_until = cycle + rng.below(3);
+      rst_n <= cycle > reset_until;
+      if (cycle <= reset_until) begin
+        foreach (due[t])
+        if (t > cycle) begin
+          if (due[t].word == WORDS - 1) frames_cut++;
+          due.delete(t);
+        end
+        next_start = reset_until + 1 + (rng.chance(50) ? 0 : rng.below(4));
+        f = random_frame(-1);
+        drive(f, rng.chance(30));
+        if (s_valid) ignored_in_reset++;
+        continue;
+      end
+
+      if (number < frames && cycle >= next_start) begin
+        f = (number % 200 == 0) ? check_frame(number) : random_frame(number);
+        drive(f, 1'b1);
+        for (int w = 0; w < WORDS; w++) due[cycle+1+w] = '{frame: f, word: w};
+        if (cycle - last_start == WORDS) back_to_back++;
+        last_start = cycle;
+        number++;
+        if (reset_percent > 0 && rng.chance(reset_percent)) reset_at = cycle + 1 + rng.below(12);
+        next_start = cycle + WORDS + (rng.chance(50) ? 0 : rng.below(max_gap + 1));
+        if (number == frames) end_cycle = cycle + WORDS + 4;
+      end else begin
+        f = random_frame(-1);
+        drive(f, 1'b0);
+      end
+    end
+
+    $display("frames %0d: checked %0d (%0d check frames), cut by reset %0d, back to back %0d",
+             frames, frames_checked, check_frames, frames_cut, back_to_back);
+    $display("words checked %0d, commit_done %0d of %0d token frames, inputs during reset %0d",
+             words_checked, tokens_done, tokens_expected, ignored_in_reset);
+    require(frames_checked + frames_cut == frames, "every frame checked or cut by reset");
+    require(check_frames > 0, "check frame");
+    require(tokens_expected > 0 && tokens_done == tokens_expected, "commit_done on token frames");
+    require(back_to_back > 0, "back-to-back frames");
+    if (reset_percent > 0) require(frames_cut > 0, "reset in mid-frame");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (2000000) @(posedge clk);
+    $fatal(1, "watchdog: cycle limit reached in cycle %0d", cycle);
+  end
+
+endmodule
