@@ -1,0 +1,108 @@
+Output formatter
+----------------
+
+The output formatter (``bcp_out_format``) sends the result frame of a
+crossing on ``m_result_*``. It takes everything for the frame from the object
+selector in the cycle of ``s_valid`` (``R + 33``), puts word 0 on the port in
+the next cycle and words 1 to 9 on the nine cycles after it. The port is
+never stalled. The words follow the result frame layout of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - cycle
+     - word
+     - source
+   * - R + 34
+     - 0
+     - bunch number and multiplicities, straight from the inputs
+   * - R + 35 to R + 42
+     - 1 to 8
+     - objects 0 to 7, from the frame register
+   * - R + 43
+     - 9
+     - CRC-32, overflow and zeroed-link mask
+
+The objects, overflow, token and zeroed-link mask are held in a frame register
+loaded with ``s_valid``. The next ``s_valid`` can come in cycle R + 43, the
+cycle of word 9, and word 0 of the next frame follows in R + 44 with no idle
+cycle between the frames.
+
+The CRC is computed over the words as they leave. The CRC register is loaded
+with the seed when word 0 is loaded, and in each cycle with words 0 to 7 on
+the port it takes one step of ``bcp_crc32_d64`` over the word on the port.
+Word 9 is the step over word 8, inverted, so one 64-bit CRC step lies between
+the output register and itself.
+
+``m_result_seq`` holds the crossing's sequence number for the ten words, for
+the readout pipeline. ``commit_done`` pulses with word 9 of a frame whose
+crossing carries the token. ``m_result_valid`` and ``m_result_sof`` are low
+between frames and ``m_result_data`` is zero there.
+
+The formatter has a depth of one cycle from ``s_valid`` to word 0.
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+Reset clears the word counter, the output register and ``commit_done``. A
+frame in progress stops, and the port is idle from the cycle after the first
+reset cycle, so a token frame cut by reset never gives ``commit_done``. A
+``s_valid`` during reset is ignored. The schedule keeps ``s_valid`` at least
+ten cycles apart. If it came earlier, the new frame would cut off the one in
+progress, which keeps the framing intact on the port.
+
+Checker
+~~~~~~~
+
+``bcp_out_format_sva`` is bound to the formatter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - property
+     - rule
+   * - ``a_input_spacing``
+     - ``s_valid`` at least ten cycles after the previous one
+   * - ``a_sof_valid``, ``a_sof_follows_input``
+     - ``m_result_sof`` with ``m_result_valid``, one cycle after ``s_valid``
+   * - ``a_sof_between_frames``, ``a_word_in_frame``, ``a_frame_complete``
+     - valid for exactly ten cycles from ``m_result_sof``
+   * - ``a_seq_stable``
+     - ``m_result_seq`` constant within a frame
+   * - ``a_done_last_word``
+     - ``commit_done`` only with word 9 of a token frame
+
+Verification
+~~~~~~~~~~~~
+
+The testbench (``dv/unit/out_format``) builds each expected frame from the
+layout in the interface specification, with a byte-wise CRC-32 model over the
+72 bytes of words 0 to 8. At start the bench rebuilds the check frame of the
+interface specification from its towers (7k mod 1024) and stops with an error
+unless the towers match the listed words and its own CRC model gives
+0xAF4881B8. Every 200th frame is the check frame, and its word 9 is compared
+with the model, which has itself been checked against the listed value. Every
+cycle is checked: the expected word, ``sof``, sequence number and
+``commit_done`` while a frame is due, an idle port otherwise. Frames are back
+to back or up to 30 cycles apart, and about one in ten carries the token.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - run
+     - stimulus
+   * - ``random_a``, ``random_b``, ``random_c``
+     - 2000 to 5000 frames, ``random_b`` with gaps of at most two cycles
+   * - ``reset``
+     - reset for one to three cycles at random points in one frame of five,
+       with ``s_valid`` pulses during reset that must be ignored
+   * - ``random_init``
+     - Verilator's random initial values, then reset, with occasional resets
+
+All five runs pass under the simulator and under Verilator
+(``make unit U=out_format``). As for the object selector, the simulator runs
+``random_init`` from its default initial values.
