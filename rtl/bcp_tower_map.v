@@ -53,10 +53,13 @@ module bcp_tower_map (
 
   localparam [1:0] PROBATION_START = 2'd2;
 
-  genvar gpos;
   integer                          link;
   integer                          copy;
-  integer                          lane;
+  integer                          copy_lane;
+  integer                          zeroed_index;
+  integer                          pos;
+  integer                          capture_pos;
+  integer                          image_pos;
 
   // active tables
   wire    [    `BCP_NUM_SLOTS-1:0] active_enable;
@@ -67,9 +70,8 @@ module bcp_tower_map (
 
   // released words
   reg     [                   3:0] index_minus_one;
-  reg     [           TOWER_W-1:0] lane_reg         [0:COPIES*LANES-1];
-  reg     [                   3:0] index_reg        [      0:COPIES-1];
-  reg     [       (1<<LANE_W)-1:0] zeroed_lane;
+  reg     [           TOWER_W-1:0] lane_reg           [0:COPIES*LANES-1];
+  reg     [                   3:0] index_reg          [      0:COPIES-1];
   wire                             last_word;
 
   // probation and row record
@@ -95,8 +97,21 @@ module bcp_tower_map (
   reg     [        `BCP_SEQ_W-1:0] image_seq_reg;
   reg                              image_token_reg;
   reg     [         NUM_LINKS-1:0] image_zeroed_reg;
-  wire    [   TOWER_W*NUM_POS-1:0] image_towers;
-  wire    [           NUM_POS-1:0] image_link_err;
+  reg     [   TOWER_W*NUM_POS-1:0] image_towers_reg;
+  reg     [           NUM_POS-1:0] image_link_err_reg;
+
+  // per position
+  reg     [       (1<<LANE_W)-1:0] zeroed_lane;
+  reg     [            LANE_W-1:0] sel_lane;
+  reg     [   TOWER_W*NUM_POS-1:0] pick_next;
+  reg     [   TOWER_W*NUM_POS-1:0] pick_reg;
+  reg     [           NUM_POS-1:0] hit_next;
+  reg     [           NUM_POS-1:0] hit_reg;
+  reg     [   TOWER_W*NUM_POS-1:0] assembled_reg;
+  reg     [           NUM_POS-1:0] keep_next;
+  reg     [           NUM_POS-1:0] keep_reg;
+  reg     [           NUM_POS-1:0] link_err_next;
+  reg     [           NUM_POS-1:0] link_err_reg;
 
   // table switch at word 0 of the token crossing
   assign commit_copy = s_valid && s_index == 4'd0 && s_token;
@@ -112,65 +127,63 @@ module bcp_tower_map (
 
   always @(posedge clk) begin
     for (copy = 0; copy < COPIES; copy = copy + 1) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lane_reg[copy*LANES+lane] <=
-            s_data[(lane/TOWERS)*`BCP_WORD_W+(lane%TOWERS)*TOWER_W+:TOWER_W];
+      for (copy_lane = 0; copy_lane < LANES; copy_lane = copy_lane + 1) begin
+        lane_reg[copy*LANES+copy_lane] <=
+            s_data[(copy_lane/TOWERS)*`BCP_WORD_W+(copy_lane%TOWERS)*TOWER_W+:TOWER_W];
       end
       index_reg[copy] <= index_minus_one;
     end
   end
 
-  // zeroed flag per lane, none for lanes past the last link
+  // zeroed flag per lane, clear for lanes past the last link
   always @(*) begin
     zeroed_lane = {(1 << LANE_W) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      zeroed_lane[lane] = row_zeroed_reg[lane/TOWERS];
+    for (zeroed_index = 0; zeroed_index < LANES; zeroed_index = zeroed_index + 1) begin
+      zeroed_lane[zeroed_index] = row_zeroed_reg[zeroed_index/TOWERS];
     end
   end
 
-  // per position: select, capture, keep, image
-  generate
-    for (gpos = 0; gpos < NUM_POS; gpos = gpos + 1) begin : g_pos
-      localparam COPY = gpos / POS_PER_COPY;
-
-      wire [SEL_W-1:0] sel = active_sel[gpos*SEL_W+:SEL_W];
-      wire [LANE_W-1:0] sel_lane = sel[LANE_W-1:0];
-      wire has_source = sel_lane < LANES;
-      wire [TOWER_W-1:0] pick = has_source ? lane_reg[COPY*LANES+{25'd0, sel_lane}] : 10'd0;
-      wire keep = has_source && !active_mask[gpos] && !zeroed_lane[sel_lane];
-      wire link_err = has_source && !active_mask[gpos] && zeroed_lane[sel_lane];
-      reg [TOWER_W-1:0] pick_reg;
-      reg hit_reg;
-      reg [TOWER_W-1:0] assembled_reg;
-      reg keep_reg;
-      reg link_err_reg;
-      reg [TOWER_W-1:0] image_reg;
-      reg image_link_err_reg;
-
-      // 72-to-1 select, then capture when the word matches
-      always @(posedge clk) begin
-        pick_reg <= pick;
-        hit_reg  <= index_reg[COPY] == {1'b0, sel[SEL_WORD_LSB+:3]};
-        if (hit_reg) begin
-          assembled_reg <= pick_reg;
-        end
+  // 72-to-1 select from the position's copy, word match, keep and link-error flags
+  always @(*) begin
+    for (pos = 0; pos < NUM_POS; pos = pos + 1) begin
+      sel_lane = active_sel[pos*SEL_W+:LANE_W];
+      if (sel_lane < LANES) begin
+        pick_next[pos*TOWER_W+:TOWER_W] = lane_reg[(pos/POS_PER_COPY)*LANES+{25'd0, sel_lane}];
+        keep_next[pos] = !active_mask[pos] && !zeroed_lane[sel_lane];
+        link_err_next[pos] = !active_mask[pos] && zeroed_lane[sel_lane];
+      end else begin
+        pick_next[pos*TOWER_W+:TOWER_W] = {TOWER_W{1'b0}};
+        keep_next[pos] = 1'b0;
+        link_err_next[pos] = 1'b0;
       end
-
-      always @(posedge clk) begin
-        if (row_valid_reg) begin
-          keep_reg <= keep;
-          link_err_reg <= link_err;
-        end
-        if (keep_valid_reg) begin
-          image_reg <= assembled_reg & {TOWER_W{keep_reg}};
-          image_link_err_reg <= link_err_reg;
-        end
-      end
-
-      assign image_towers[gpos*TOWER_W+:TOWER_W] = image_reg;
-      assign image_link_err[gpos] = image_link_err_reg;
+      hit_next[pos] = index_reg[pos/POS_PER_COPY] == {1'b0, active_sel[pos*SEL_W+SEL_WORD_LSB+:3]};
     end
-  endgenerate
+  end
+
+  // capture when the word matches
+  always @(posedge clk) begin
+    pick_reg <= pick_next;
+    hit_reg  <= hit_next;
+    for (capture_pos = 0; capture_pos < NUM_POS; capture_pos = capture_pos + 1) begin
+      if (hit_reg[capture_pos]) begin
+        assembled_reg[capture_pos*TOWER_W+:TOWER_W] <= pick_reg[capture_pos*TOWER_W+:TOWER_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_valid_reg) begin
+      keep_reg <= keep_next;
+      link_err_reg <= link_err_next;
+    end
+    if (keep_valid_reg) begin
+      for (image_pos = 0; image_pos < NUM_POS; image_pos = image_pos + 1) begin
+        image_towers_reg[image_pos*TOWER_W+:TOWER_W] <=
+            assembled_reg[image_pos*TOWER_W+:TOWER_W] & {TOWER_W{keep_reg[image_pos]}};
+      end
+      image_link_err_reg <= link_err_reg;
+    end
+  end
 
   // probation
   assign last_word = s_valid && s_index == 4'd9;
@@ -240,8 +253,8 @@ module bcp_tower_map (
   assign m_row_map_version = version;
 
   assign m_image_valid = image_valid_reg;
-  assign m_image_towers = image_towers;
-  assign m_image_link_err = image_link_err;
+  assign m_image_towers = image_towers_reg;
+  assign m_image_link_err = image_link_err_reg;
   assign m_image_bunch = image_bunch_reg;
   assign m_image_seq = image_seq_reg;
   assign m_image_token = image_token_reg;

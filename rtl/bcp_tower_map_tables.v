@@ -85,7 +85,10 @@ module bcp_tower_map_tables (
   localparam [ENTRY_W*NUM_SLOTS-1:0] ENTRY_RESET = entry_reset(1'b0);
   localparam [NUM_SLOTS-1:0] ENABLE_RESET = {{(NUM_SLOTS - NUM_POS) {1'b0}}, {NUM_POS{1'b1}}};
 
-  integer                          k;
+  integer                          link;
+  integer                          word;
+  integer                          bit_index;
+  integer                          link_index;
 
   // shadow and active tables
   reg     [ ENTRY_W*NUM_SLOTS-1:0] entry_reg;
@@ -203,10 +206,10 @@ module bcp_tower_map_tables (
   always @(*) begin
     slot_link   = 4'd0;
     slot_offset = slot[5:0];
-    for (k = 1; k < NUM_LINKS; k = k + 1) begin
-      if ({22'd0, slot} >= k * SLOTS_PER_LINK) begin
-        slot_link   = k[3:0];
-        slot_offset = slot[5:0] - k[5:0] * SLOTS_PER_LINK[5:0];
+    for (link = 1; link < NUM_LINKS; link = link + 1) begin
+      if ({22'd0, slot} >= link * SLOTS_PER_LINK) begin
+        slot_link   = link[3:0];
+        slot_offset = slot[5:0] - link[5:0] * SLOTS_PER_LINK[5:0];
       end
     end
   end
@@ -239,10 +242,10 @@ module bcp_tower_map_tables (
   always @(*) begin
     slot_word  = 3'd0;
     slot_tower = slot_offset_reg[2:0];
-    for (k = 1; k < SLOTS_PER_LINK / TOWERS; k = k + 1) begin
-      if ({26'd0, slot_offset_reg} >= k * TOWERS) begin
-        slot_word  = k[2:0];
-        slot_tower = slot_offset_reg[2:0] - k[2:0] * TOWERS[2:0];
+    for (word = 1; word < SLOTS_PER_LINK / TOWERS; word = word + 1) begin
+      if ({26'd0, slot_offset_reg} >= word * TOWERS) begin
+        slot_word  = word[2:0];
+        slot_tower = slot_offset_reg[2:0] - word[2:0] * TOWERS[2:0];
       end
     end
   end
@@ -280,9 +283,9 @@ module bcp_tower_map_tables (
 
   always @(*) begin
     mask_next = shadow_mask_reg;
-    for (k = 0; k < NUM_POS; k = k + 1) begin
-      if (k / DATA_W == {28'd0, mask_word}) begin
-        mask_next[k] = wdata_reg[k%DATA_W];
+    for (bit_index = 0; bit_index < NUM_POS; bit_index = bit_index + 1) begin
+      if (bit_index / DATA_W == {28'd0, mask_word}) begin
+        mask_next[bit_index] = wdata_reg[bit_index%DATA_W];
       end
     end
   end
@@ -342,8 +345,8 @@ module bcp_tower_map_tables (
         if (is_version_reg) begin
           answer_rdata = {{(DATA_W - `BCP_MAP_VERSION_W) {1'b0}}, version_reg};
         end else begin
-          for (k = 0; k < NUM_LINKS; k = k + 1) begin
-            answer_rdata[k] = probation[k*2+:2] != 2'd0;
+          for (link_index = 0; link_index < NUM_LINKS; link_index = link_index + 1) begin
+            answer_rdata[link_index] = probation[link_index*2+:2] != 2'd0;
           end
         end
       end else begin
