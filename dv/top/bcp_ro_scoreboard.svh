@@ -15,6 +15,7 @@ class bcp_ro_scoreboard;
   // dut busy by cycle, and the model's value for it
   bit busy_seen[HistoryDepth];
   bit busy_expected[HistoryDepth];
+  int unsigned free_history[HistoryDepth][3];
   longint unsigned config_changes[$];
   longint unsigned last_cycle;
   bit after_reset;
@@ -27,7 +28,7 @@ class bcp_ro_scoreboard;
   // counts
   int unsigned events_compared, events_failed, busy_checked, busy_settling, busy_errors;
   int unsigned waiting_cycles, waiting_ready_cycles, waiting_transfers;
-  int unsigned busy_cycles, truncated_seen, lost_busy_high, unchecked_at_reset;
+  int unsigned busy_cycles, truncated_seen, unchecked_at_reset;
   int unsigned empty_events, accepts_while_busy;
   int unsigned earlier_accepts, earlier_decided, earlier_truncated, earlier_lost;
 
@@ -86,9 +87,9 @@ class bcp_ro_scoreboard;
                   checked,
                   busy_expected[checked%HistoryDepth],
                   busy_seen[checked%HistoryDepth],
-                  model.tower_free,
-                  model.result_free,
-                  model.queue_free
+                  free_history[checked%HistoryDepth][0],
+                  free_history[checked%HistoryDepth][1],
+                  free_history[checked%HistoryDepth][2]
                   ));
     end
     while (config_changes.size() > 0 && config_changes[0] + SettleAfter < checked)
@@ -138,6 +139,7 @@ class bcp_ro_scoreboard;
     // busy from the free entries at the end of the previous cycle
     busy_seen[s.cycle%HistoryDepth] = s.busy;
     busy_expected[s.cycle%HistoryDepth] = model.busy_formula();
+    free_history[s.cycle%HistoryDepth] = '{model.tower_free, model.result_free, model.queue_free};
     if (s.busy) busy_cycles++;
     check_busy(s.cycle);
 

@@ -20,6 +20,7 @@ class bcp_tests_ro;
   localparam bit [17:0] AddrLost = 18'h0A110;
   localparam bit [17:0] AddrCommitTarget = 18'h00020;
   localparam bit [17:0] AddrCommitCtrl = 18'h00024;
+  localparam bit [17:0] AddrCommitStatus = 18'h00028;
   localparam bit [17:0] AddrControl = 18'h00008;
   localparam bit [17:0] AddrScratch = 18'h0003C;
   localparam bit [17:0] AddrAcceptCount = 18'h00034;
@@ -70,6 +71,13 @@ class bcp_tests_ro;
     while (env.rt_model.commit_pending && env.cycle < start + 2000) env.wait_cycles(1);
     if (env.rt_model.commit_pending) bcp_error("commit did not complete in the model");
     env.wait_cycles(4);
+    for (int i = 0; i < 20; i++) begin
+      bit [31:0] status;
+      read(AddrCommitStatus, status);
+      if (!status[1]) return;
+      env.wait_cycles(10);
+    end
+    bcp_error("COMMIT_STATUS still shows the commit pending");
   endtask
 
   task commit_settings(int unsigned tower_offset, int unsigned tower_slices,
