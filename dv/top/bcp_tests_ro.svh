@@ -216,7 +216,7 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, crossings == 0 ? 2000 : crossings);
+    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
@@ -265,7 +265,7 @@ class bcp_tests_ro;
   // the source accepts every crossing and stops while busy, as the specification allows
   task burst();
     int unsigned events[3] = '{2, 1, 4};
-    start(60);
+    start(20);
     commit_settings(1, 3, 1, 2);
     monitor.set_backpressure(30, 5, 20, 100);
     foreach (events[i]) begin
@@ -456,7 +456,7 @@ class bcp_tests_ro;
     bit [31:0] value;
     bit [1:0] resp;
     bcp_axil_txn scratch;
-    start(10);
+    start(8);
     commit_settings(0, 5, 0, 5);
     monitor.set_backpressure(50);
     env.timing.min_accept_spacing = 2;
