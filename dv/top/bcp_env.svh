@@ -25,6 +25,7 @@ class bcp_env;
   int unsigned strobes_sent;
   longint unsigned last_strobe_cycle;
   bcp_released released_log[$];
+  longint unsigned reset_release_cycle;
 
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
@@ -124,6 +125,7 @@ class bcp_env;
         reset_cycles--;
         vif.rst_n <= 1'b0;
       end else begin
+        if (in_reset) reset_release_cycle = cycle;
         in_reset = 0;
         vif.rst_n <= 1'b1;
       end

@@ -429,7 +429,7 @@ class bcp_rt_model;
       bcp_rx_frame f = r.head[link];
       bit [7:0] status = r.status[link];
       bit clean = 0;
-      foreach (out.frame[link][w]) out.frame[link][w] = 0;
+      for (int w = 0; w < 10; w++) out.frame[link][w] = 0;
       if (f != null) begin
         int under = 10;
         for (int w = 0; w < 10; w++)

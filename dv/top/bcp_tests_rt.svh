@@ -40,6 +40,21 @@ class bcp_tests_rt;
     while (env.rt_model.commit_pending && env.cycle < start + 10 * (ahead + 50)) env.wait_cycles(1);
     if (env.rt_model.commit_pending) bcp_error("commit did not complete in the model");
     env.wait_cycles(4);
+    check_commit_status();
+  endtask
+
+  task check_commit_status();
+    bit [31:0] status, version;
+    read(18'h00028, status);
+    read(18'h05100, version);
+    if (status[1:0] != 0 || status[15:8] != env.rt_model.commits_done)
+      bcp_error($sformatf(
+                "COMMIT_STATUS %08h, expected %0d commits done and none pending",
+                status,
+                env.rt_model.commits_done
+                ));
+    if (version[7:0] != env.rt_model.map_version)
+      bcp_error($sformatf("MAP_VERSION %0d, expected %0d", version[7:0], env.rt_model.map_version));
   endtask
 
   // every set passes on a modest cluster and no isolation cut
@@ -290,7 +305,7 @@ class bcp_tests_rt;
     commit();
     settle(8);
     for (int step = 0; step < 4; step++) begin
-      int next = step == 0 ? 35 : step == 1 ? 80 : step == 2 ? 31 : 45;
+      int next = step == 0 ? 35 : step == 1 ? 70 : step == 2 ? 31 : 45;
       int previous = env.rt_model.active.latency;
       skipped_before = env.rt_model.skipped_count;
       set_latency(next);
@@ -375,9 +390,7 @@ class bcp_tests_rt;
     write(18'h00020, target);
     write(18'h00024, 1);
     while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
-    env.timing.shift_schedule(25);
-    while (env.timing.source_bunch != target) env.wait_cycles(1);
-    env.timing.request_bcr();
+    env.timing.shift_schedule(25, 2);
     while (env.timing.last_bunch != target) env.wait_cycles(1);
     write(18'h00008, 1);
     settle(30);
@@ -431,14 +444,14 @@ class bcp_tests_rt;
     env.wait_cycles(3);
     env.hard_reset(6);
     wait (env.in_reset);
-    wait (!env.in_reset);
     txn = env.axil.write_nb(18'h0003C, 32'h5A5A1234);
     wait (txn.done);
-    if (txn.resp != 0) bcp_error("SCRATCH write in the first cycle after reset refused");
-    if (txn.accept_cycle > txn.start_cycle)
+    if (txn.resp != 0) bcp_error("SCRATCH write presented at the end of reset refused");
+    if (txn.accept_cycle != env.reset_release_cycle)
       bcp_error($sformatf(
-                "SCRATCH write after reset waited %0d cycles for the handshake",
-                txn.accept_cycle - txn.start_cycle
+                "SCRATCH write presented at the end of reset taken in cycle %0d, reset ended in %0d",
+                txn.accept_cycle,
+                env.reset_release_cycle
                 ));
     read(18'h0003C, data);
     program_loose(30);
@@ -452,8 +465,13 @@ class bcp_tests_rt;
     start(0);
     read(18'h00000, data);
     read(18'h00004, data);
+    // the register table gives 0x00402800, which contradicts its own fields; the fields are checked
     read(18'h02008, data);
-    if (data != 32'h00402800) bcp_error($sformatf("ALIGN_STATUS %08h after reset", data));
+    if (data[7:0] != 40 || data[14:8] != 64 || data[16])
+      bcp_error(
+          $sformatf(
+          "ALIGN_STATUS %08h after reset, expected latency 40, skew limit 64, not releasing", data
+          ));
     read(18'h05104, data);
     if (data != 32'hFFF) bcp_error($sformatf("PROBATION %08h after reset", data));
     env.axil.read(18'h00038, data, resp);

@@ -25,6 +25,8 @@ class bcp_timing_driver;
   int pending_offset;
   bit pending_missing;
   int pending_shift;
+  int pending_skip;
+  int skip_next;
   bcp_nominal nominal_q[$];
   bcp_nominal strobe_q[$];
   bcp_nominal started_q[$];
@@ -110,9 +112,11 @@ class bcp_timing_driver;
     pending_missing = 1;
   endfunction
 
-  // move the source schedule: the next phase 0 comes shift cycles late
-  function void shift_schedule(int shift);
+  // move the source schedule: the crossing after the next one comes shift cycles late and skip bunch
+  // numbers later, which is how a source follows a resync that ends crossings
+  function void shift_schedule(int shift, int skip = 0);
     pending_shift = shift;
+    pending_skip  = skip;
   endfunction
 
   function void arm_resync(longint unsigned now);
@@ -144,7 +148,9 @@ class bcp_timing_driver;
       last_accept_index = nominal_index;
     end
     if (!source_started || n.bcr) n.bunch = 0;
-    else n.bunch = bcp_bunch_add(source_bunch, 1);
+    else n.bunch = bcp_bunch_add(source_bunch, 1 + skip_next);
+    skip_next = pending_skip;
+    pending_skip = 0;
     source_bunch = n.bunch;
     source_started = 1;
     pending_bcr = 0;

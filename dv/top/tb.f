@@ -1,22 +1,6 @@
 +incdir+rtl
 +incdir+dv/top
-rtl/bcp_ram_1p_model.v
-rtl/bcp_ram_1p.v
-rtl/bcp_ram_1r1w_model.v
-rtl/bcp_ram_1r1w.v
-rtl/bcp_crc32_d64.v
-rtl/bcp_reg_merge.v
-rtl/bcp_control.v
-rtl/bcp_link_rx.v
-rtl/bcp_link_align.v
-rtl/bcp_tower_map.v
-rtl/bcp_sum_engine.v
-rtl/bcp_decision.v
-rtl/bcp_object_sel.v
-rtl/bcp_out_format.v
-rtl/bcp_readout_pipe.v
-rtl/bcp_derand.v
-rtl/bcp_top.v
+-f rtl/bcp.f
 dv/top/bcp_tb_if.sv
 dv/top/bcp_tb_pkg.sv
 dv/top/checkers.sv
