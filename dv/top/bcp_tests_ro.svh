@@ -484,7 +484,7 @@ class bcp_tests_ro;
   // long stalls and random tready
   task backpressure();
     start(30);
-    commit_settings(2, 2, 1, 2);
+    commit_settings(2, 4, 1, 3);
     env.timing.min_accept_spacing = 2;
     env.timing.accept_per_mille = 60;
     monitor.hold_off = 1;
