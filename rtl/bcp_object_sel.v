@@ -178,9 +178,9 @@ module bcp_object_sel (
   end
 
   // compare the new row with the stored rows and with itself
-  // Ties go to the lower group index. Stored rows hold lower indices than the
-  // new row, so a new group beats a stored one only when strictly larger.
-  // Comparisons against rows at or above the new row are ignored.
+  // stored rows hold lower group indices, so a new group must be strictly
+  // larger to win a tie. results against rows at or above the new row are
+  // left unused.
   wire [CROSS_ALL_W-1:0] new_beats;
   wire [    CROSS_W-1:0] pair_beats;
 

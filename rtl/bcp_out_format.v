@@ -80,7 +80,7 @@ module bcp_out_format (
 
     if (valid_reg && index_reg <= LAST_OBJECT_WORD) crc_next = crc_step;
 
-    // a new frame cuts off the one in progress; the schedule keeps them ten cycles apart
+    // an early s_valid cuts off the frame in progress to keep the port framed
     if (s_valid) begin
       data_next  = {{(WORD_W - HEADER_W) {1'b0}}, header};
       valid_next = 1'b1;

@@ -21,7 +21,7 @@ module bcp_object_sel_sva (
   localparam int XING_CYCLES = `BCP_WORDS_PER_XING;
   localparam int LATENCY = 4;
 
-  // input schedule: columns 0 to 7 on consecutive cycles, crossings ten cycles apart
+  // input schedule
   int unsigned since_start;
   logic started;
 

@@ -145,7 +145,7 @@ module tb;
   crc_model_t crc;
   slot_t due[longint];
 
-  // check frame of the interface specification, towers (7k) mod 1024
+  // check frame of the interface specification
   function automatic frame_t check_frame(int number);
     frame_t f = new;
     bit [63:0] listed[OBJECTS] = '{
