@@ -160,5 +160,7 @@ All ten runs pass under the simulator and under Verilator
 (``make unit U=object_sel``). The simulator ignores the Verilator plusarg, so
 its ``random_init`` run starts from its default initial values. A run with
 the simulator's own random start state is not in the list, because the bench
-runner passes no simulator options. Timing at 400.8 MHz has not been measured
+runner passes no simulator options. Columns out of order are not driven,
+because the checker treats them as a broken input contract, so the dropping
+of such a crossing is not exercised. Timing at 400.8 MHz has not been measured
 for this unit.
