@@ -66,7 +66,7 @@ module bcp_tower_map (
   wire    [     SEL_W*NUM_POS-1:0] active_sel;
   wire    [           NUM_POS-1:0] active_mask;
   wire    [`BCP_MAP_VERSION_W-1:0] version;
-  wire                             commit_copy;
+  reg                              commit_copy_reg;
 
   // released words
   reg     [                   3:0] index_minus_one;
@@ -113,8 +113,16 @@ module bcp_tower_map (
   reg     [           NUM_POS-1:0] link_err_next;
   reg     [           NUM_POS-1:0] link_err_reg;
 
-  // table switch at word 0 of the token crossing
-  assign commit_copy = s_valid && s_index == 4'd0 && s_token;
+  // Word 0 of the token crossing is registered before the table copy so that the copy enable,
+  // which reaches every active table bit, starts from a flop. The copy still lands before word 1
+  // is selected.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_copy_reg <= 1'b0;
+    end else begin
+      commit_copy_reg <= s_valid && s_index == 4'd0 && s_token;
+    end
+  end
 
   // tower words 1 to 8 carry their index minus one, everything else never matches
   always @(*) begin
@@ -264,7 +272,7 @@ module bcp_tower_map (
   bcp_tower_map_tables u_tables (
       .clk          (clk),
       .rst_n        (rst_n),
-      .commit_copy  (commit_copy),
+      .commit_copy  (commit_copy_reg),
       .probation    (probation_reg),
       .active_enable(active_enable),
       .active_sel   (active_sel),

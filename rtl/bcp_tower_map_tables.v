@@ -48,7 +48,9 @@ module bcp_tower_map_tables (
   localparam MASK_WORDS = `BCP_MAP_MASK_WORDS;
   localparam MASK_PAD_W = MASK_WORDS * DATA_W;
 
+  // reset tables, evaluated only at elaboration
   /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator coverage_off */
   function [SEL_W*NUM_POS-1:0] selector_reset;
     input unused;
     integer pos;
@@ -79,6 +81,7 @@ module bcp_tower_map_tables (
     end
   endfunction
 
+  /* verilator coverage_on */
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [SEL_W*NUM_POS-1:0] SELECTOR_RESET = selector_reset(1'b0);

@@ -36,10 +36,11 @@ module bcp_tower_map_sva (
   localparam int WORDS = `BCP_WORDS_PER_XING;
 
   // 2-state so that checks stay off until the first reset, even from a random start
-  bit started;
-  bit rst_q;
+  bit started = 1'b0;
+  bit rst_q = 1'b0;
   bit active;
   logic commit_seen;
+  logic commit_applied;
   logic table_write_seen;
   int unsigned since_row;
   logic row_seen;
@@ -133,12 +134,13 @@ module bcp_tower_map_sva (
 
   always_ff @(posedge clk) begin
     commit_seen <= active && s_valid && s_index == 0 && s_token;
+    commit_applied <= active && commit_seen;
     table_write_seen <= active && table_write;
   end
 
   always @(posedge clk) begin
     if (active && table_write_seen) check_shadow();
-    if (active && commit_seen) check_active();
+    if (active && commit_applied) check_active();
   end
 
   always_ff @(posedge clk) begin
@@ -204,14 +206,18 @@ module bcp_tower_map_sva (
 
   a_version_step :
   assert property (@(posedge clk) disable iff (!active)
-      s_valid && s_index == 0 && s_token |=> m_row_map_version == $past(
-      m_row_map_version
+      s_valid && s_index == 0 && s_token |-> ##2
+      m_row_map_version == $past(
+      m_row_map_version, 2
   ) + 8'd1);
 
-  a_version_still :
-  assert property (@(posedge clk) disable iff (!active)
-      !(s_valid && s_index == 0 && s_token) |=> $stable(
+  a_version_cause :
+  assert property (@(posedge clk) disable iff (!active) $changed(
       m_row_map_version
+  ) && $past(
+      rst_n
+  ) |-> $past(
+      s_valid && s_index == 0 && s_token, 2
   ));
 
   // register bus

@@ -242,7 +242,7 @@ class tower_map_bench;
       if (w == 0 && x.token) begin
         model.commit();
         commits_done++;
-        record(version_history, start + 1, model.version);
+        record(version_history, start + 2, model.version);
       end
       if (w == 9) begin
         model.predict(x);
