@@ -68,6 +68,8 @@ class bcp_env;
 
   // reset, then the cycle loop in the background
   task start(int unsigned first_strobe = 20);
+    void'($value$plusargs("max_reports=%d", rt_scoreboard.max_reports));
+    rt_scoreboard.trace = $test$plusargs("trace");
     check_crc();
     vif.rst_n <= 1'b0;
     axil.idle();

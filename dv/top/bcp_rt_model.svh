@@ -83,6 +83,9 @@ endclass
 
 class bcp_expected;
   bcp_released released;
+  bit [9:0] image[418];
+  bit fed_by_zeroed[418];
+  bit [11:0] zeroed;
   longint unsigned word0_cycle;
   longint unsigned word8_latest;
   bit all_present;
@@ -114,7 +117,7 @@ class bcp_release;
 endclass
 
 class bcp_rt_model;
-  bcp_tables shadow, active;
+  bcp_tables shadow, active, previous;
   bcp_link_state links[12];
   bcp_xing waiting[$];
   bcp_release releasing[$];
@@ -327,7 +330,8 @@ class bcp_rt_model;
       end
       begin
         int unsigned old_latency = active.latency;
-        active = shadow.copy();
+        previous = active;
+        active   = shadow.copy();
         if (latency_switch_due) active.latency = old_latency;
       end
       map_version = (map_version + 1) % 256;
@@ -478,12 +482,29 @@ class bcp_rt_model;
 
     compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.result);
     e.released = out;
+    e.image = image;
+    e.fed_by_zeroed = fed_by_zeroed;
+    e.zeroed = zeroed;
     e.word0_cycle = r.cycle + 34;
     e.word8_latest = word8;
     e.all_present = all_present;
     e.token = r.token;
     expected_q.push_back(e);
     released_q.push_back(out);
+  endfunction
+
+  // the same crossing computed with the tables before the last commit, to help triage
+  function bit matches_previous(bcp_expected e, bcp_word_t seen[10]);
+    bcp_tables keep = active;
+    bcp_word_t result[10];
+    int unsigned infos = info_q.size();
+    if (previous == null) return 0;
+    active = previous;
+    compute_result(e.released.bunch, e.released.seq, e.image, e.fed_by_zeroed, e.zeroed, result);
+    active = keep;
+    while (info_q.size() > infos) void'(info_q.pop_back());
+    for (int w = 0; w < 9; w++) if (result[w] != seen[w]) return 0;
+    return 1;
   endfunction
 
   static function int env_pos(int layer, int phi, int eta);

@@ -9,6 +9,8 @@ class bcp_rt_scoreboard;
   int unsigned latency_samples;
   int unsigned last_seq;
   bit have_seq;
+  bcp_result_frame seen_log[$];
+  bit trace;
 
   function new(bcp_rt_model model, bcp_result_monitor monitor);
     this.model   = model;
@@ -83,6 +85,23 @@ class bcp_rt_scoreboard;
   function void compare(bcp_result_frame f, bcp_expected e);
     bcp_released r = e.released;
     checked++;
+    if (trace)
+      $display(
+          "frame bunch %0d seq %0d: seen at %0d zeroed %03h objects %0d, expected at %0d zeroed %03h objects %0d%s",
+          r.bunch,
+          r.seq,
+          f.word0_cycle,
+          f.words[9][44:33],
+          count_objects(
+              f.words
+          ),
+          e.word0_cycle,
+          r.result[9][44:33],
+          count_objects(
+              r.result
+          ),
+          e.token ? " token" : ""
+      );
     if (have_seq && r.seq <= last_seq && r.seq + 512 > last_seq)
       report($sformatf("result frame of seq %0d after seq %0d", r.seq, last_seq));
     last_seq = r.seq;
@@ -105,6 +124,11 @@ class bcp_rt_scoreboard;
     if (f.words[0][11:0] != r.bunch)
       report($sformatf(
              "bunch %0d (seq %0d): frame claims bunch %0d", r.bunch, r.seq, f.words[0][11:0]));
+    if (f.words[1:8] != r.result[1:8] && model.matches_previous(e, f.words))
+      report(
+          $sformatf(
+          "bunch %0d (seq %0d): objects match the tables of before the last commit", r.bunch, r.seq
+          ));
     for (int w = 0; w < 10; w++) begin
       if (f.words[w] == r.result[w]) continue;
       if (w >= 1 && w <= 8)
@@ -132,10 +156,18 @@ class bcp_rt_scoreboard;
     end
   endfunction
 
+  static function int count_objects(bcp_word_t words[10]);
+    int n = 0;
+    for (int w = 1; w <= 8; w++) n += words[w][0];
+    return n;
+  endfunction
+
   function void step(longint unsigned now);
     while (monitor.frames.size() > 0) begin
       bcp_result_frame f = monitor.frames.pop_front();
       check_invariants(f);
+      seen_log.push_back(f);
+      if (seen_log.size() > 4000) void'(seen_log.pop_front());
       if (model.expected_q.size() == 0) begin
         report($sformatf(
                "result frame at cycle %0d (bunch %0d) with no released crossing",

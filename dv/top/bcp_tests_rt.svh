@@ -82,6 +82,34 @@ class bcp_tests_rt;
                          ) < 50 ? 1023 : $urandom_range(1023, 5));
   endtask
 
+  // swap the positions of random slot pairs and disable a few slots, never feeding a position twice
+  task program_random_map(int swaps = 20);
+    bcp_tables t = env.rt_model.shadow;
+    bit enable[576];
+    int pos[576];
+    for (int n = 0; n < swaps; n++) begin
+      int a = $urandom_range(575);
+      int b = $urandom_range(575);
+      int pa = t.slot_pos[a];
+      int pb = t.slot_pos[b];
+      if (a == b || !t.slot_enable[a] || !t.slot_enable[b]) continue;
+      write(bcp_slot_addr(a), 0);
+      write(bcp_slot_addr(b), bcp_slot_value(1, (pa % 209) / 11, pa % 11, pa / 209));
+      write(bcp_slot_addr(a), bcp_slot_value(1, (pb % 209) / 11, pb % 11, pb / 209));
+    end
+    for (int n = 0; n < 4; n++) begin
+      int a = $urandom_range(575);
+      int b = 418 + $urandom_range(157);
+      int pa = t.slot_pos[a];
+      if (!t.slot_enable[a] || t.slot_enable[b]) continue;
+      write(bcp_slot_addr(a), 0);
+      if (n % 2) write(bcp_slot_addr(b), bcp_slot_value(1, (pa % 209) / 11, pa % 11, pa / 209));
+    end
+    enable = t.slot_enable;
+    pos = t.slot_pos;
+    env.links.towers.set_map(enable, pos);
+  endtask
+
   task set_latency(int latency);
     write(18'h02000, latency);
   endtask
@@ -159,6 +187,7 @@ class bcp_tests_rt;
       if (phase == 1) begin
         program_random();
         for (int k = 0; k < 14; k++) write(bcp_mask_addr(k), $urandom() & $urandom() & $urandom());
+        program_random_map();
         commit();
       end
     end
@@ -251,36 +280,34 @@ class bcp_tests_rt;
     env.links.inject(9, FAULT_CRC, 3);
     second_fault = bcp_bunch_add(env.timing.source_bunch, 1);
     settle(12);
-    check_link_used(9, first_fault, first_fault + 20, first_fault, second_fault);
+    check_zeroed(9, first_fault - 5, second_fault + 8, 0, first_fault, second_fault);
   endtask
 
-  // adds to the frame-by-frame comparison the property the test is about
-  function void check_link_used(int link, int unsigned from_bunch, int unsigned to_bunch,
-                                int unsigned fault_a, int unsigned fault_b);
+  // the zeroed-link bit of one link in the result frames the design sent for a range of bunches
+  function void check_zeroed(int link, int unsigned from_bunch, int unsigned to_bunch, bit zeroed,
+                             int unsigned except_a = 5000, int unsigned except_b = 5000);
     int seen = 0;
-    foreach (env.released_log[i]) begin
-      bcp_released r = env.released_log[i];
-      if (r.bunch < from_bunch || r.bunch > to_bunch) continue;
+    foreach (env.rt_scoreboard.seen_log[i]) begin
+      bcp_result_frame f = env.rt_scoreboard.seen_log[i];
+      int unsigned bunch = f.words[0][11:0];
+      bit expected = (bunch == except_a || bunch == except_b) ? !zeroed : zeroed;
+      if (bunch < from_bunch || bunch > to_bunch) continue;
       seen++;
-      if (zeroed_in(r, link) != (r.bunch == fault_a || r.bunch == fault_b))
+      if (f.words[9][33+link] != expected)
         bcp_error($sformatf(
-                  "link %0d in bunch %0d: zeroed %0d, faults in bunches %0d and %0d only",
+                  "result frame of bunch %0d: link %0d zeroed %0d, expected %0d",
+                  bunch,
                   link,
-                  r.bunch,
-                  zeroed_in(
-                      r, link
-                  ),
-                  fault_a,
-                  fault_b
+                  f.words[9][33+link],
+                  expected
                   ));
     end
-    if (seen < 15)
+    if (seen < to_bunch - from_bunch + 1)
       bcp_error($sformatf(
-                "only %0d released crossings in bunches %0d to %0d", seen, from_bunch, to_bunch));
+                "only %0d result frames for bunches %0d to %0d", seen, from_bunch, to_bunch));
   endfunction
 
   task repeat_header();
-    int unsigned first_bunch;
     start(30);
     env.links.towers.mode = TOWERS_CLUSTERED;
     program_loose(40);
@@ -288,11 +315,9 @@ class bcp_tests_rt;
     env.links.set_skew(3, 10);
     while (env.timing.source_bunch < 100) env.wait_cycles(1);
     env.links.inject(3, FAULT_REPEAT_HEADER);
-    settle(20);
-    first_bunch = env.timing.last_bunch;
-    settle(10);
-    if (env.rt_model.links[3].probation != 0)
-      bcp_error($sformatf("model: link 3 still on probation at bunch %0d", first_bunch));
+    settle(30);
+    check_zeroed(3, 101, 104, 1);
+    check_zeroed(3, 110, 125, 0);
   endtask
 
   task latency_commit();
