@@ -5,6 +5,8 @@ rtl/bcp_ram_1r1w_model.v
 rtl/bcp_ram_1r1w.v
 rtl/bcp_crc32_d64.v
 rtl/bcp_reg_merge.v
+rtl/bcp_control_axil.v
+rtl/bcp_control_timing.v
 rtl/bcp_control.v
 rtl/bcp_link_rx.v
 rtl/bcp_link_align.v

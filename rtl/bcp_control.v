@@ -1,59 +1,340 @@
 `include "bcp_defines.vh"
 
 module bcp_control (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [`BCP_AXIL_ADDR_W-1:0]              s_axil_awaddr,
-    input  wire                                     s_axil_awvalid,
-    output wire                                     s_axil_awready,
-    input  wire [`BCP_REG_DATA_W-1:0]               s_axil_wdata,
-    input  wire [3:0]                               s_axil_wstrb,
-    input  wire                                     s_axil_wvalid,
-    output wire                                     s_axil_wready,
-    output wire [1:0]                               s_axil_bresp,
-    output wire                                     s_axil_bvalid,
-    input  wire                                     s_axil_bready,
-    input  wire [`BCP_AXIL_ADDR_W-1:0]              s_axil_araddr,
-    input  wire                                     s_axil_arvalid,
-    output wire                                     s_axil_arready,
-    output wire [`BCP_REG_DATA_W-1:0]               s_axil_rdata,
-    output wire [1:0]                               s_axil_rresp,
-    output wire                                     s_axil_rvalid,
-    input  wire                                     s_axil_rready,
+    input  wire [`BCP_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [ `BCP_REG_DATA_W-1:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    output wire [                 1:0] s_axil_bresp,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    input  wire [`BCP_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    output wire [ `BCP_REG_DATA_W-1:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
 
-    input  wire                                     s_timing_valid,
-    input  wire                                     s_timing_bcr,
-    input  wire                                     s_timing_ecr,
-    input  wire                                     s_timing_accept,
+    input wire s_timing_valid,
+    input wire s_timing_bcr,
+    input wire s_timing_ecr,
+    input wire s_timing_accept,
 
-    output wire [`BCP_REG_ADDR_W-1:0]               m_reg_addr,
-    output wire [`BCP_REG_DATA_W-1:0]               m_reg_wdata,
+    output wire [              `BCP_REG_ADDR_W-1:0] m_reg_addr,
+    output wire [              `BCP_REG_DATA_W-1:0] m_reg_wdata,
     output wire                                     m_reg_write,
     output wire                                     m_reg_read,
-    output wire [`BCP_RB_UNITS-1:0]                 m_reg_sel,
+    output wire [                `BCP_RB_UNITS-1:0] m_reg_sel,
     input  wire [`BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] s_reg_rdata,
-    input  wire [`BCP_RB_UNITS-1:0]                 s_reg_ack,
-    input  wire [`BCP_RB_UNITS-1:0]                 s_reg_err,
+    input  wire [                `BCP_RB_UNITS-1:0] s_reg_ack,
+    input  wire [                `BCP_RB_UNITS-1:0] s_reg_err,
 
-    output wire                                     m_xing_valid,
-    output wire [`BCP_BUNCH_W-1:0]                  m_xing_bunch,
-    output wire [`BCP_SEQ_W-1:0]                    m_xing_seq,
-    output wire                                     m_xing_accept,
-    output wire [`BCP_EVENT_W-1:0]                  m_xing_event,
-    output wire                                     m_xing_commit,
-    output wire                                     m_timing_resync,
-    output wire [`BCP_NUM_LINKS-1:0]                m_link_resync,
-    output wire                                     m_commit_armed,
-    output wire                                     m_commit_pending,
-    input  wire                                     s_commit_done,
+    output wire                      m_xing_valid,
+    output wire [  `BCP_BUNCH_W-1:0] m_xing_bunch,
+    output wire [    `BCP_SEQ_W-1:0] m_xing_seq,
+    output wire                      m_xing_accept,
+    output wire [  `BCP_EVENT_W-1:0] m_xing_event,
+    output wire                      m_xing_commit,
+    output wire                      m_timing_resync,
+    output wire [`BCP_NUM_LINKS-1:0] m_link_resync,
+    output wire                      m_commit_armed,
+    output wire                      m_commit_pending,
+    input  wire                      s_commit_done,
 
-    input  wire [`BCP_NUM_LINKS-1:0]                s_rx_locked,
-    input  wire [`BCP_NUM_LINKS-1:0]                s_rx_error,
-    input  wire [`BCP_NUM_LINKS-1:0]                s_align_error,
-    input  wire [1:0]                               s_readout_error,
-    input  wire                                     s_readout_busy,
-    output wire                                     irq
+    input  wire [`BCP_NUM_LINKS-1:0] s_rx_locked,
+    input  wire [`BCP_NUM_LINKS-1:0] s_rx_error,
+    input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
+    input  wire [               1:0] s_readout_error,
+    input  wire                      s_readout_busy,
+    output wire                      irq
 );
+
+  localparam [31:0] VERSION_VALUE = 32'h00010000;
+  localparam [31:0] ERROR_MASK = 32'h0FFF001F;
+  localparam [15:0] TIMING_ERRORS_MAX = 16'hFFFF;
+
+  localparam ERR_TIMING = 0;
+  localparam ERR_RX = 1;
+  localparam ERR_ALIGN = 2;
+  localparam ERR_TRUNCATED = 3;
+  localparam ERR_LOST = 4;
+  localparam ERR_LINK_LSB = 16;
+
+  localparam CTRL_RESYNC = 0;
+  localparam COMMIT_ARM = 0;
+  localparam COMMIT_CANCEL = 1;
+
+  wire                        local_write;
+  wire [`BCP_AXIL_ADDR_W-1:0] local_addr;
+  wire [ `BCP_REG_DATA_W-1:0] local_wdata;
+  reg  [ `BCP_REG_DATA_W-1:0] local_rdata;
+  reg                         local_err;
+
+  wire                        phase_set;
+  wire                        record_fire;
+  wire [    `BCP_BUNCH_W-1:0] record_bunch;
+  wire                        timing_error;
+  wire [    `BCP_EVENT_W-1:0] event_count;
+  wire [                31:0] accept_count;
+  wire                        record_commit;
+  reg                         resync_request;
+
+  reg  [                15:0] timing_errors_reg;
+  reg  [                15:0] timing_errors_next;
+  reg  [    `BCP_BUNCH_W-1:0] target_reg;
+  reg  [    `BCP_BUNCH_W-1:0] target_next;
+  reg                         armed_reg;
+  reg                         armed_next;
+  reg                         pending_reg;
+  reg                         pending_next;
+  reg  [                 7:0] commits_reg;
+  reg  [                 7:0] commits_next;
+  reg  [                31:0] error_status_reg;
+  reg  [                31:0] error_status_next;
+  reg  [                31:0] irq_enable_reg;
+  reg  [                31:0] irq_enable_next;
+  reg  [                31:0] scratch_reg;
+  reg  [                31:0] scratch_next;
+  reg  [  `BCP_NUM_LINKS-1:0] link_resync_reg;
+  reg  [  `BCP_NUM_LINKS-1:0] link_resync_next;
+
+  bcp_control_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .local_write   (local_write),
+      .local_addr    (local_addr),
+      .local_wdata   (local_wdata),
+      .local_rdata   (local_rdata),
+      .local_err     (local_err),
+      .commit_pending(pending_reg),
+      .m_reg_addr    (m_reg_addr),
+      .m_reg_wdata   (m_reg_wdata),
+      .m_reg_write   (m_reg_write),
+      .m_reg_read    (m_reg_read),
+      .m_reg_sel     (m_reg_sel),
+      .s_reg_rdata   (s_reg_rdata),
+      .s_reg_ack     (s_reg_ack),
+      .s_reg_err     (s_reg_err)
+  );
+
+  bcp_control_timing u_timing (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_timing_valid (s_timing_valid),
+      .s_timing_bcr   (s_timing_bcr),
+      .s_timing_ecr   (s_timing_ecr),
+      .s_timing_accept(s_timing_accept),
+      .resync_request (resync_request),
+      .record_commit  (record_commit),
+      .phase_set      (phase_set),
+      .record_fire    (record_fire),
+      .record_bunch   (record_bunch),
+      .timing_error   (timing_error),
+      .event_count    (event_count),
+      .accept_count   (accept_count),
+      .m_xing_valid   (m_xing_valid),
+      .m_xing_bunch   (m_xing_bunch),
+      .m_xing_seq     (m_xing_seq),
+      .m_xing_accept  (m_xing_accept),
+      .m_xing_event   (m_xing_event),
+      .m_xing_commit  (m_xing_commit),
+      .m_timing_resync(m_timing_resync)
+  );
+
+  // commit state as software sees it
+  wire       target_issued;
+  wire       armed_status;
+  wire [1:0] commit_cmd;
+  wire       target_near;
+  wire       arm_ok;
+  wire       cancel_ok;
+
+  assign target_issued = m_xing_valid && m_xing_commit;
+  assign armed_status = armed_reg && !target_issued;
+  assign commit_cmd = local_wdata[1:0];
+
+  assign target_near = (target_reg == m_xing_bunch)
+      || (target_reg == ((m_xing_bunch == `BCP_BUNCH_LAST) ? {`BCP_BUNCH_W{1'b0}} : m_xing_bunch + 1'b1));
+
+  assign arm_ok = local_write && (local_addr == `BCP_ADDR_COMMIT_CTRL)
+      && (commit_cmd == (2'b01 << COMMIT_ARM))
+      && !pending_reg && phase_set
+      && (target_reg <= `BCP_BUNCH_LAST) && !target_near;
+
+  assign cancel_ok = local_write && (local_addr == `BCP_ADDR_COMMIT_CTRL)
+      && (commit_cmd == (2'b01 << COMMIT_CANCEL))
+      && armed_status;
+
+  // a CANCEL in the closing cycle still wins, an ARM there already counts
+  assign record_commit = record_fire && (record_bunch == target_reg)
+      && ((armed_reg && !cancel_ok) || arm_ok);
+
+  // register reads
+  always @(*) begin
+    local_rdata = {`BCP_REG_DATA_W{1'b0}};
+    local_err   = 1'b0;
+    case (local_addr)
+      `BCP_ADDR_ID: local_rdata = `BCP_ID_VALUE;
+      `BCP_ADDR_VERSION: local_rdata = VERSION_VALUE;
+      `BCP_ADDR_CONTROL: local_rdata = {`BCP_REG_DATA_W{1'b0}};
+      `BCP_ADDR_STATUS: local_rdata = {28'd0, s_readout_busy, pending_reg, armed_status, phase_set};
+      `BCP_ADDR_BUNCH: local_rdata = {20'd0, m_xing_bunch};
+      `BCP_ADDR_EVENT: local_rdata = {8'd0, event_count};
+      `BCP_ADDR_TIMING_ERRORS: local_rdata = {16'd0, timing_errors_reg};
+      `BCP_ADDR_LINK_RESYNC: local_rdata = {`BCP_REG_DATA_W{1'b0}};
+      `BCP_ADDR_COMMIT_TARGET: local_rdata = {20'd0, target_reg};
+      `BCP_ADDR_COMMIT_CTRL: local_rdata = {`BCP_REG_DATA_W{1'b0}};
+      `BCP_ADDR_COMMIT_STATUS: local_rdata = {16'd0, commits_reg, 6'd0, pending_reg, armed_status};
+      `BCP_ADDR_ERROR_STATUS: local_rdata = error_status_reg;
+      `BCP_ADDR_IRQ_ENABLE: local_rdata = irq_enable_reg;
+      `BCP_ADDR_ACCEPT_COUNT: local_rdata = accept_count;
+      `BCP_ADDR_SCRATCH: local_rdata = scratch_reg;
+      default: local_err = 1'b1;
+    endcase
+
+    // refused writes
+    if (local_write) begin
+      case (local_addr)
+        `BCP_ADDR_ID,
+        `BCP_ADDR_VERSION,
+        `BCP_ADDR_STATUS,
+        `BCP_ADDR_BUNCH,
+        `BCP_ADDR_EVENT,
+        `BCP_ADDR_COMMIT_STATUS,
+        `BCP_ADDR_ACCEPT_COUNT:
+        local_err = 1'b1;
+        `BCP_ADDR_COMMIT_TARGET: local_err = pending_reg;
+        `BCP_ADDR_COMMIT_CTRL: begin
+          case (commit_cmd)
+            2'b01:   local_err = !arm_ok;
+            2'b10:   local_err = pending_reg && !cancel_ok;
+            2'b11:   local_err = 1'b1;
+            default: local_err = 1'b0;
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // register writes and status updates
+  reg [31:0] error_set;
+
+  always @(*) begin
+    error_set                               = 32'd0;
+    error_set[ERR_TIMING]                   = timing_error;
+    error_set[ERR_RX]                       = |s_rx_error;
+    error_set[ERR_ALIGN]                    = |s_align_error;
+    error_set[ERR_TRUNCATED]                = s_readout_error[0];
+    error_set[ERR_LOST]                     = s_readout_error[1];
+    error_set[ERR_LINK_LSB+:`BCP_NUM_LINKS] = s_rx_error | s_align_error;
+  end
+
+  always @(*) begin
+    resync_request     = 1'b0;
+    timing_errors_next = timing_errors_reg;
+    target_next        = target_reg;
+    armed_next         = armed_reg;
+    pending_next       = pending_reg;
+    commits_next       = commits_reg;
+    error_status_next  = error_status_reg;
+    irq_enable_next    = irq_enable_reg;
+    scratch_next       = scratch_reg;
+    link_resync_next   = {`BCP_NUM_LINKS{1'b0}};
+
+    if (local_write && !local_err) begin
+      case (local_addr)
+        `BCP_ADDR_CONTROL:       resync_request = local_wdata[CTRL_RESYNC];
+        `BCP_ADDR_TIMING_ERRORS: timing_errors_next = 16'd0;
+        `BCP_ADDR_LINK_RESYNC:   link_resync_next = local_wdata[`BCP_NUM_LINKS-1:0];
+        `BCP_ADDR_COMMIT_TARGET: target_next = local_wdata[`BCP_BUNCH_W-1:0];
+        `BCP_ADDR_ERROR_STATUS:  error_status_next = error_status_reg & ~local_wdata;
+        `BCP_ADDR_IRQ_ENABLE:    irq_enable_next = local_wdata & ERROR_MASK;
+        `BCP_ADDR_SCRATCH:       scratch_next = local_wdata;
+        default:                 ;
+      endcase
+    end
+
+    // counting after a clear in the same cycle leaves 1
+    if (timing_error && (timing_errors_next != TIMING_ERRORS_MAX)) begin
+      timing_errors_next = timing_errors_next + 1'b1;
+    end
+
+    error_status_next = error_status_next | error_set;
+
+    // commit scheduler
+    if (arm_ok) begin
+      armed_next   = 1'b1;
+      pending_next = 1'b1;
+    end
+    if (cancel_ok) begin
+      armed_next   = 1'b0;
+      pending_next = 1'b0;
+    end
+    if (target_issued) begin
+      armed_next = 1'b0;
+    end
+    if (s_commit_done && pending_reg && !armed_reg) begin
+      pending_next = 1'b0;
+      commits_next = commits_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timing_errors_reg <= 16'd0;
+      target_reg        <= {`BCP_BUNCH_W{1'b0}};
+      armed_reg         <= 1'b0;
+      pending_reg       <= 1'b0;
+      commits_reg       <= 8'd0;
+      error_status_reg  <= 32'd0;
+      irq_enable_reg    <= 32'd0;
+      scratch_reg       <= 32'd0;
+      link_resync_reg   <= {`BCP_NUM_LINKS{1'b0}};
+    end else begin
+      timing_errors_reg <= timing_errors_next;
+      target_reg        <= target_next;
+      armed_reg         <= armed_next;
+      pending_reg       <= pending_next;
+      commits_reg       <= commits_next;
+      error_status_reg  <= error_status_next;
+      irq_enable_reg    <= irq_enable_next;
+      scratch_reg       <= scratch_next;
+      link_resync_reg   <= link_resync_next;
+    end
+  end
+
+  assign m_link_resync    = link_resync_reg;
+  assign m_commit_armed   = armed_reg;
+  assign m_commit_pending = pending_reg;
+  assign irq              = |(error_status_reg & irq_enable_reg);
+
+  // byte strobes are ignored and link lock is not reported here
+  wire unused_inputs;
+
+  assign unused_inputs = &{1'b0, s_axil_wstrb, s_rx_locked};
 
 endmodule
