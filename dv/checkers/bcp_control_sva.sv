@@ -1,0 +1,178 @@
+`include "bcp_defines.vh"
+
+module bcp_control_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       s_axil_awvalid,
+    input logic                       s_axil_awready,
+    input logic                       s_axil_wvalid,
+    input logic                       s_axil_wready,
+    input logic [                1:0] s_axil_bresp,
+    input logic                       s_axil_bvalid,
+    input logic                       s_axil_bready,
+    input logic                       s_axil_arvalid,
+    input logic                       s_axil_arready,
+    input logic [`BCP_REG_DATA_W-1:0] s_axil_rdata,
+    input logic [                1:0] s_axil_rresp,
+    input logic                       s_axil_rvalid,
+    input logic                       s_axil_rready,
+
+    input logic s_timing_valid,
+
+    input logic [`BCP_REG_ADDR_W-1:0] m_reg_addr,
+    input logic [`BCP_REG_DATA_W-1:0] m_reg_wdata,
+    input logic                       m_reg_write,
+    input logic                       m_reg_read,
+    input logic [  `BCP_RB_UNITS-1:0] m_reg_sel,
+    input logic [  `BCP_RB_UNITS-1:0] s_reg_ack,
+
+    input logic                    m_xing_valid,
+    input logic [`BCP_BUNCH_W-1:0] m_xing_bunch,
+    input logic                    m_xing_commit,
+    input logic                    m_timing_resync,
+    input logic                    m_commit_armed,
+    input logic                    m_commit_pending,
+
+    input logic [31:0] error_status_reg,
+    input logic [31:0] irq_enable_reg,
+    input logic        irq
+);
+
+  logic unit_answer;
+
+  assign unit_answer = |(s_reg_ack & m_reg_sel);
+
+  // quiet in reset
+  a_reset_handshake :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+                   && !s_axil_bvalid && !s_axil_rvalid);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_reg_write && !m_reg_read && (m_reg_sel == '0)
+                   && !m_xing_valid && !m_commit_armed && !m_commit_pending);
+
+  // slave side of the handshakes
+  a_aw_with_w :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready);
+
+  a_one_address :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_awready && s_axil_arready));
+
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s_axil_bvalid || s_axil_rvalid) |-> !s_axil_awready && !s_axil_arready);
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && s_axil_rvalid));
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rresp
+  ) && $stable(
+      s_axil_rdata
+  ));
+
+  a_resp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s_axil_bvalid |-> (s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10))
+                   and (s_axil_rvalid |-> (s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10)));
+
+  // the master must hold what it presents
+  a_master_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid);
+
+  a_master_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid);
+
+  a_master_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid);
+
+  // register bus requests
+  a_req_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_reg_write && m_reg_read));
+
+  a_req_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_reg_write || m_reg_read) |-> $onehot(
+      m_reg_sel
+  ));
+
+  a_sel_onehot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_reg_sel));
+
+  a_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (m_reg_write || m_reg_read) |=> !m_reg_write && !m_reg_read);
+
+  a_req_from_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_reg_write || m_reg_read) |-> $past(
+      m_reg_sel
+  ) == '0);
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (m_reg_sel != '0) && !unit_answer |=> !m_reg_write && !m_reg_read
+                   && $stable(
+      m_reg_addr
+  ) && $stable(
+      m_reg_wdata
+  ) && ($stable(
+      m_reg_sel
+  ) || (m_reg_sel == '0)));
+
+  a_sel_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_answer |=> m_reg_sel == '0);
+
+  // crossing records
+  a_record_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_xing_valid |=> !m_xing_valid ##1 !m_xing_valid ##1 !m_xing_valid
+                   ##1 !m_xing_valid ##1 !m_xing_valid);
+
+  a_record_bunch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_xing_valid |-> m_xing_bunch <= `BCP_BUNCH_LAST);
+
+  a_commit_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_xing_commit |-> m_xing_valid && m_commit_armed);
+
+  a_armed_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_xing_valid && m_xing_commit |=> !m_commit_armed && m_commit_pending);
+
+  a_armed_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) m_commit_armed |-> m_commit_pending);
+
+  a_resync_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_timing_resync |-> s_timing_valid);
+
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(error_status_reg & irq_enable_reg));
+
+  // coverage
+  c_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  s_axil_awvalid && s_axil_wvalid && s_axil_arvalid && !s_axil_awready
+                  && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  c_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (m_reg_sel != '0) && !unit_answer ##17 (s_axil_bvalid || s_axil_rvalid));
+
+  c_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) m_xing_valid && m_xing_commit);
+
+endmodule
+
+bind bcp_control bcp_control_sva u_control_sva (.*);

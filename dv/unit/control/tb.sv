@@ -1,0 +1,1752 @@
+`include "bcp_defines.vh"
+
+// xorshift generator, so every simulator draws the same sequence from a seed
+class tb_rng;
+  bit [63:0] state;
+
+  function new(bit [63:0] seed);
+    state = seed ^ 64'h9E3779B97F4A7C15;
+    if (state == 0) state = 1;
+    repeat (8) void'(next());
+  endfunction
+
+  function bit [63:0] next();
+    state = state ^ (state << 13);
+    state = state ^ (state >> 7);
+    state = state ^ (state << 17);
+    return state;
+  endfunction
+
+  function int unsigned range(int unsigned low, int unsigned high);
+    return low + int'(next() % 64'(high - low + 1));
+  endfunction
+
+  function bit chance(int unsigned per_mille);
+    return (next() % 1000) < per_mille;
+  endfunction
+endclass
+
+// expected behaviour of the control unit, written from the interface specification
+class control_model;
+  localparam int UNIT_LOCAL = -1;
+  localparam int UNIT_NONE = -2;
+  localparam int BUNCHES = 3564;
+
+  // local timing
+  bit phase_set;
+  int phase;
+  bit resync_wanted;
+  bit [2:0] current_bits;  // {bcr, ecr, accept}
+  bit current_seen;
+  bit [2:0] next_bits;
+  bit next_seen;
+  bit numbered;
+  int last_bunch;
+  int last_seq;
+  int event_counter;
+  bit [31:0] accepts;
+
+  // record of the last closed crossing, as on m_xing_*
+  bit record_valid;
+  int record_bunch;
+  int record_seq;
+  bit record_accept;
+  int record_event;
+  bit record_commit;
+
+  // registers
+  int timing_errors;
+  int target;
+  bit armed;
+  bit pending;
+  int commits;
+  bit [31:0] error_status;
+  bit [31:0] irq_enable;
+  bit [31:0] scratch;
+  bit [11:0] link_resync;
+
+  int cover_count[string];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    phase_set = 0;
+    phase = 0;
+    resync_wanted = 0;
+    current_bits = 0;
+    current_seen = 0;
+    next_bits = 0;
+    next_seen = 0;
+    numbered = 0;
+    last_bunch = 0;
+    last_seq = 0;
+    event_counter = 0;
+    accepts = 0;
+    record_valid = 0;
+    record_bunch = 0;
+    record_seq = 0;
+    record_accept = 0;
+    record_event = 0;
+    record_commit = 0;
+    timing_errors = 0;
+    target = 0;
+    armed = 0;
+    pending = 0;
+    commits = 0;
+    error_status = 0;
+    irq_enable = 0;
+    scratch = 0;
+    link_resync = 0;
+  endfunction
+
+  function void hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  function int seen(string name);
+    return cover_count.exists(name) ? cover_count[name] : 0;
+  endfunction
+
+  function bit irq();
+    return |(error_status & irq_enable);
+  endfunction
+
+  function bit target_begun();
+    return record_valid && record_commit;
+  endfunction
+
+  function bit shadowed(bit [17:0] addr);
+    bit [17:0] a = {addr[17:2], 2'b00};
+    return a == 18'h02000 || a == 18'h02004 || (a >= 18'h04000 && a <= 18'h048FC)
+        || (a >= 18'h05000 && a <= 18'h05034) || (a >= 18'h08000 && a <= 18'h09FFC)
+        || (a >= 18'h0A000 && a <= 18'h0A00C);
+  endfunction
+
+  // which unit a transfer goes to, before any refusal
+  function int region_unit(bit [17:0] addr);
+    case (addr[17:12])
+      6'h00: return UNIT_LOCAL;
+      6'h01: return (addr[11:6] < 12) ? `BCP_RB_RX : UNIT_NONE;
+      6'h02: return `BCP_RB_ALIGN;
+      6'h04, 6'h05: return `BCP_RB_MAP;
+      6'h08, 6'h09: return `BCP_RB_DEC;
+      6'h0A: return (addr[11:8] == 0) ? `BCP_RB_PIPE : `BCP_RB_DERAND;
+      default: return UNIT_NONE;
+    endcase
+  endfunction
+
+  function int route(bit [17:0] addr, bit write);
+    int unit = region_unit(addr);
+    if (unit >= 0 && write && pending && shadowed(addr)) begin
+      hit("shadow_refused");
+      return UNIT_NONE;
+    end
+    if (unit == UNIT_NONE) hit("unmapped");
+    if (addr[17:12] == 6'h01 && addr[11:6] >= 12) hit("rx_link_refused");
+    return unit;
+  endfunction
+
+  // one cycle: the inputs and at most one control register access; returns the access answer
+  function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [11:0] rx_error,
+                     bit [11:0] align_error, bit [1:0] readout_error, bit busy, bit commit_done,
+                     bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata, output bit err,
+                     output bit [31:0] rdata);
+    bit [17:0] addr = {addr_in[17:2], 2'b00};
+    bit restart;
+    int ph;
+    bit timing_error;
+    bit close;
+    bit [2:0] bits;
+    bit arm_now;
+    bit cancel_now;
+    bit clear_errors;
+    bit resync_now;
+    bit [11:0] resync_links;
+    int bunch;
+    int next_target;
+    bit [31:0] next_scratch;
+    bit [31:0] next_status;
+    bit [31:0] next_enable;
+    bit begun = target_begun();
+    bit [31:0] set_bits;
+
+    err = 0;
+    rdata = 0;
+    arm_now = 0;
+    cancel_now = 0;
+    clear_errors = 0;
+    resync_now = 0;
+    resync_links = 0;
+    next_target = target;
+    next_scratch = scratch;
+    next_status = error_status;
+    next_enable = irq_enable;
+
+    // control register access, against the state of this cycle
+    if (access) begin
+      case (addr[11:0])
+        12'h000: begin
+          rdata = 32'h42435031;
+          err   = write;
+        end
+        12'h004: begin
+          rdata = 32'h00010000;
+          err   = write;
+        end
+        12'h008: if (write) resync_now = wdata[0];
+        12'h00C: begin
+          rdata = {28'd0, busy, pending, armed && !target_begun(), phase_set};
+          err   = write;
+        end
+        12'h010: begin
+          rdata = last_bunch;
+          err   = write;
+        end
+        12'h014: begin
+          rdata = event_counter;
+          err   = write;
+        end
+        12'h018: begin
+          rdata = timing_errors;
+          clear_errors = write;
+        end
+        12'h01C: if (write) resync_links = wdata[11:0];
+        12'h020: begin
+          rdata = target;
+          if (write) begin
+            if (pending) err = 1;
+            else next_target = wdata[11:0];
+          end
+        end
+        12'h024: begin
+          if (write) begin
+            case (wdata[1:0])
+              2'b01: begin
+                if (pending) begin
+                  err = 1;
+                  hit("arm_refused_pending");
+                end else if (!phase_set) begin
+                  err = 1;
+                  hit("arm_refused_phase");
+                end else if (target > BUNCHES - 1) begin
+                  err = 1;
+                  hit("arm_refused_range");
+                end else if ((target - last_bunch + BUNCHES) % BUNCHES < 2) begin
+                  err = 1;
+                  hit("arm_refused_near");
+                  if (target < last_bunch) hit("arm_refused_near_wrap");
+                end else begin
+                  arm_now = 1;
+                  hit("arm");
+                  if (target < last_bunch) hit("arm_wrap");
+                end
+              end
+              2'b10: begin
+                if (!pending) hit("cancel_idle");
+                else if (armed && !target_begun()) begin
+                  cancel_now = 1;
+                  hit("cancel");
+                end else begin
+                  err = 1;
+                  hit("cancel_refused");
+                  if (begun) hit("cancel_in_record_cycle");
+                end
+              end
+              2'b11: begin
+                err = 1;
+                hit("commit_both_refused");
+              end
+              default: ;
+            endcase
+          end
+        end
+        12'h028: begin
+          rdata = {16'd0, 8'(commits), 6'd0, pending, armed && !target_begun()};
+          err   = write;
+        end
+        12'h02C: begin
+          rdata = error_status;
+          if (write) next_status = error_status & ~wdata;
+        end
+        12'h030: begin
+          rdata = irq_enable;
+          if (write) next_enable = wdata & 32'h0FFF001F;
+        end
+        12'h034: begin
+          rdata = accepts;
+          err   = write;
+        end
+        12'h03C: begin
+          rdata = scratch;
+          if (write) next_scratch = wdata;
+        end
+        default: err = 1;
+      endcase
+      if (err) rdata = 0;
+      if (write) rdata = 0;
+    end
+
+    // the strobe of this cycle and the crossing it belongs to
+    timing_error = 0;
+    close = 0;
+    restart = strobe && (!phase_set || resync_wanted);
+    if (restart) begin
+      if (phase_set) begin
+        hit($sformatf("resync_phase%0d", phase));
+        if (phase <= 5) hit("resync_ended_crossing");
+        if (phase <= 5 && current_bits != 0) hit("resync_dropped_bits");
+      end
+      ph = 0;
+      current_bits = 0;
+      current_seen = 0;
+      next_bits = 0;
+      next_seen = 0;
+    end else begin
+      ph = phase;
+      if (phase_set && ph == 0) begin
+        current_bits = next_bits;
+        current_seen = next_seen;
+        next_bits = 0;
+        next_seen = 0;
+      end
+    end
+
+    if (phase_set || restart) begin
+      if (strobe) begin
+        if (ph <= 5) begin
+          if (current_seen) hit("two_strobes");
+          current_bits |= {bcr, ecr, accept};
+          current_seen = 1;
+        end else begin
+          if (next_seen) hit("two_strobes");
+          next_bits |= {bcr, ecr, accept};
+          next_seen = 1;
+        end
+        if (!restart && ph != 0) begin
+          timing_error = 1;
+          hit($sformatf("strobe_phase%0d", ph));
+        end
+      end
+      if (ph == 5) begin
+        close = 1;
+        if (!current_seen) begin
+          timing_error = 1;
+          hit("missing_strobe");
+        end
+      end
+    end
+
+    // record of a closed crossing
+    record_valid  = 0;
+    record_commit = 0;
+    if (close) begin
+      bits = current_bits;
+      bunch = bits[2] ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
+      record_valid = 1;
+      record_bunch = bunch;
+      record_seq = numbered ? (last_seq + 1) % 1024 : 0;
+      record_accept = bits[0];
+      if (bits[1]) event_counter = 0;
+      record_event = event_counter;
+      if (bits[0]) begin
+        event_counter = (event_counter + 1) % (1 << 24);
+        accepts = accepts + 1;
+        if (bits[2]) hit("accept_bcr");
+        if (bits[1]) hit("accept_ecr");
+      end
+      if (bunch == 0 && numbered && last_bunch == BUNCHES - 1) hit("bunch_wrap");
+      numbered   = 1;
+      last_bunch = bunch;
+      last_seq   = record_seq;
+      if (cancel_now && bunch == target) hit("cancel_at_close");
+      if (((armed && !cancel_now) || arm_now) && bunch == target) begin
+        record_commit = 1;
+        hit("commit_target");
+      end
+    end
+
+    // phase of the next cycle
+    if (phase_set || restart) begin
+      phase_set = 1;
+      phase = (ph + 1) % 10;
+    end
+    resync_wanted = resync_now || (resync_wanted && !strobe);
+
+    // registers
+    if (clear_errors) begin
+      if (timing_error) hit("clear_and_count");
+      timing_errors = 0;
+    end
+    if (timing_error && timing_errors < 16'hFFFF) timing_errors++;
+    set_bits = {
+      4'd0, rx_error | align_error, 11'd0, readout_error, |align_error, |rx_error, timing_error
+    };
+    next_status |= set_bits;
+    if (access && write && addr[11:0] == 12'h02C && (wdata & set_bits) != 0) hit("clear_and_set");
+    error_status = next_status;
+    irq_enable = next_enable;
+    scratch = next_scratch;
+    target = next_target;
+    link_resync = resync_links;
+
+    if (arm_now) begin
+      armed   = 1;
+      pending = 1;
+    end
+    if (cancel_now) begin
+      armed   = 0;
+      pending = 0;
+    end
+    // armed stays up through the cycle of the target record
+    if (begun) armed = 0;
+    if (commit_done && pending && !armed) begin
+      pending = 0;
+      commits = (commits + 1) % 256;
+      hit("commit_done");
+    end
+  endfunction
+endclass
+
+module tb;
+  localparam int UNIT_LOCAL = -1;
+  localparam int UNIT_NONE = -2;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic                                     clk;
+  logic                                     rst_n;
+  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                                     s_axil_awvalid;
+  logic                                     s_axil_awready;
+  logic [              `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                              3:0] s_axil_wstrb;
+  logic                                     s_axil_wvalid;
+  logic                                     s_axil_wready;
+  logic [                              1:0] s_axil_bresp;
+  logic                                     s_axil_bvalid;
+  logic                                     s_axil_bready;
+  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                                     s_axil_arvalid;
+  logic                                     s_axil_arready;
+  logic [              `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                              1:0] s_axil_rresp;
+  logic                                     s_axil_rvalid;
+  logic                                     s_axil_rready;
+  logic                                     s_timing_valid;
+  logic                                     s_timing_bcr;
+  logic                                     s_timing_ecr;
+  logic                                     s_timing_accept;
+  logic [              `BCP_REG_ADDR_W-1:0] m_reg_addr;
+  logic [              `BCP_REG_DATA_W-1:0] m_reg_wdata;
+  logic                                     m_reg_write;
+  logic                                     m_reg_read;
+  logic [                `BCP_RB_UNITS-1:0] m_reg_sel;
+  logic [`BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] s_reg_rdata;
+  logic [                `BCP_RB_UNITS-1:0] s_reg_ack;
+  logic [                `BCP_RB_UNITS-1:0] s_reg_err;
+  logic                                     m_xing_valid;
+  logic [                 `BCP_BUNCH_W-1:0] m_xing_bunch;
+  logic [                   `BCP_SEQ_W-1:0] m_xing_seq;
+  logic                                     m_xing_accept;
+  logic [                 `BCP_EVENT_W-1:0] m_xing_event;
+  logic                                     m_xing_commit;
+  logic                                     m_timing_resync;
+  logic [               `BCP_NUM_LINKS-1:0] m_link_resync;
+  logic                                     m_commit_armed;
+  logic                                     m_commit_pending;
+  logic                                     s_commit_done;
+  logic [               `BCP_NUM_LINKS-1:0] s_rx_locked;
+  logic [               `BCP_NUM_LINKS-1:0] s_rx_error;
+  logic [               `BCP_NUM_LINKS-1:0] s_align_error;
+  logic [                              1:0] s_readout_error;
+  logic                                     s_readout_busy;
+  logic                                     irq;
+
+  bcp_control dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_timing_valid  (s_timing_valid),
+      .s_timing_bcr    (s_timing_bcr),
+      .s_timing_ecr    (s_timing_ecr),
+      .s_timing_accept (s_timing_accept),
+      .m_reg_addr      (m_reg_addr),
+      .m_reg_wdata     (m_reg_wdata),
+      .m_reg_write     (m_reg_write),
+      .m_reg_read      (m_reg_read),
+      .m_reg_sel       (m_reg_sel),
+      .s_reg_rdata     (s_reg_rdata),
+      .s_reg_ack       (s_reg_ack),
+      .s_reg_err       (s_reg_err),
+      .m_xing_valid    (m_xing_valid),
+      .m_xing_bunch    (m_xing_bunch),
+      .m_xing_seq      (m_xing_seq),
+      .m_xing_accept   (m_xing_accept),
+      .m_xing_event    (m_xing_event),
+      .m_xing_commit   (m_xing_commit),
+      .m_timing_resync (m_timing_resync),
+      .m_link_resync   (m_link_resync),
+      .m_commit_armed  (m_commit_armed),
+      .m_commit_pending(m_commit_pending),
+      .s_commit_done   (s_commit_done),
+      .s_rx_locked     (s_rx_locked),
+      .s_rx_error      (s_rx_error),
+      .s_align_error   (s_align_error),
+      .s_readout_error (s_readout_error),
+      .s_readout_busy  (s_readout_busy),
+      .irq             (irq)
+  );
+
+  // bench state
+  control_model        model;
+  tb_rng               bus_rng;
+  tb_rng               unit_rng;
+  tb_rng               timing_rng;
+  tb_rng               input_rng;
+  tb_rng               test_rng;
+  string               test_name;
+  int unsigned         seed;
+  longint              cycle;
+  bit                  model_ready;
+  bit                  in_reset;
+  int                  mismatches;
+
+  // stimulus settings
+  bit                  strobe_auto;
+  int                  strobe_offset;
+  int                  strobe_ok_per_mille;
+  int                  stray_per_mille;
+  int                  accept_per_mille;
+  int                  bcr_per_mille;
+  int                  ecr_per_mille;
+  int                  error_per_mille;
+  int                  busy_per_mille;
+  int                  silent_per_mille;
+  int                  unit_err_per_mille;
+  int                  late_per_mille;
+  int                  done_delay_min;
+  int                  done_delay_max;
+  bit           [ 2:0] strobe_plan         [longint];
+  bit                  strobe_skip         [longint];
+  bit           [25:0] error_plan          [longint];
+
+  // expected answers
+  typedef struct {
+    bit        write;
+    bit [17:0] addr;
+    bit [1:0]  resp;
+    bit [31:0] data;
+    longint    earliest;
+  } answer_t;
+
+  typedef struct {
+    int        unit;
+    bit        write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+  } request_t;
+
+  typedef struct {
+    bit [17:0]     addr;
+    string         name;
+    string access;
+    bit [31:0]     reset;
+    bit [31:0]     mask;
+  } reg_t;
+
+  typedef struct {
+    bit [17:0] addr;
+    int        unit;
+  } route_t;
+
+  answer_t         answers            [$];
+  request_t        requests           [$];
+
+  // register-bus units
+  bit              unit_busy;
+  int              unit_index;
+  bit              unit_silent;
+  bit              unit_fail;
+  bit              unit_write;
+  bit       [15:0] unit_addr;
+  bit       [31:0] unit_wdata;
+  bit       [31:0] unit_data;
+  longint          unit_request_cycle;
+  longint          unit_ack_cycle;
+  bit       [31:0] unit_memory        [bit [21:0]];
+  int              last_unit;
+  longint          commit_done_cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic bit [31:0] unit_read_value(int unit, bit [15:0] addr);
+    bit [21:0] key = {unit[5:0], addr};
+    if (unit_memory.exists(key)) return unit_memory[key];
+    return {addr, 8'(unit), 8'hA5} ^ 32'h5A00_0000;
+  endfunction
+
+  // timing strobes, error inputs, busy and commit completion
+  always @(posedge clk) begin
+    longint next_cycle;
+    bit valid;
+    bit [2:0] bits;
+    bit [25:0] errors;
+
+    next_cycle = cycle + 1;
+    valid = 0;
+    bits = 0;
+    errors = 0;
+
+    if (strobe_auto && ((next_cycle - strobe_offset) % 10 == 0) && !strobe_skip.exists(
+            next_cycle
+        ) && timing_rng.chance(
+            strobe_ok_per_mille
+        )) begin
+      valid = 1;
+      bits = {
+        timing_rng.chance(bcr_per_mille),
+        timing_rng.chance(ecr_per_mille),
+        timing_rng.chance(accept_per_mille)
+      };
+    end
+    if (strobe_auto && timing_rng.chance(stray_per_mille)) begin
+      valid = 1;
+      bits  = 3'(timing_rng.next());
+    end
+    if (strobe_plan.exists(next_cycle)) begin
+      valid = 1;
+      bits  = strobe_plan[next_cycle];
+      strobe_plan.delete(next_cycle);
+    end
+    if (strobe_skip.exists(next_cycle)) strobe_skip.delete(next_cycle);
+    s_timing_valid  <= valid;
+    s_timing_bcr    <= bits[2];
+    s_timing_ecr    <= bits[1];
+    s_timing_accept <= bits[0];
+
+    for (int i = 0; i < 26; i++) errors[i] = input_rng.chance(error_per_mille);
+    if (error_plan.exists(next_cycle)) begin
+      errors |= error_plan[next_cycle];
+      error_plan.delete(next_cycle);
+    end
+    s_rx_error      <= errors[11:0];
+    s_align_error   <= errors[23:12];
+    s_readout_error <= errors[25:24];
+    s_rx_locked     <= 12'(input_rng.next());
+    if (input_rng.chance(busy_per_mille)) s_readout_busy <= !s_readout_busy;
+
+    // the output formatter finishes a commit some crossings after its record
+    if (rst_n && m_xing_valid && m_xing_commit)
+      commit_done_cycle = cycle + input_rng.range(done_delay_min, done_delay_max);
+    s_commit_done <= rst_n && (next_cycle == commit_done_cycle);
+  end
+
+  // expected-value model, register-bus units and checks
+  always @(posedge clk) begin
+    bit              access;
+    bit              write;
+    bit       [17:0] addr;
+    bit       [31:0] wdata;
+    bit              err;
+    bit       [31:0] rdata;
+    int              unit;
+    answer_t         answer;
+    request_t        request;
+
+    if (!rst_n) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid) begin
+        $error("cycle %0d: handshake signals not low in reset", cycle);
+        mismatches++;
+      end
+      if (in_reset && (m_xing_valid || m_commit_armed || m_commit_pending || m_link_resync != 0
+                       || irq || m_reg_write || m_reg_read)) begin
+        $error("cycle %0d: outputs not idle in reset", cycle);
+        mismatches++;
+      end
+      in_reset = 1;
+      model.reset();
+      model_ready = 1;
+      answers.delete();
+      requests.delete();
+      unit_busy = 0;
+      commit_done_cycle = -1;
+      s_reg_ack   <= '0;
+      s_reg_err   <= '0;
+      s_reg_rdata <= '0;
+    end else if (model_ready) begin
+      in_reset = 0;
+
+      // outputs of the cycle that just ended
+      if (m_xing_valid !== model.record_valid) begin
+        $error("cycle %0d: m_xing_valid %0b, expected %0b (phase %0d)", cycle, m_xing_valid,
+               model.record_valid, model.phase);
+        mismatches++;
+      end else if (model.record_valid) begin
+        if (m_xing_bunch != model.record_bunch || m_xing_seq != model.record_seq
+            || m_xing_accept != model.record_accept || m_xing_commit != model.record_commit
+            || (model.record_accept && m_xing_event != model.record_event)) begin
+          $error(
+              "cycle %0d: record bunch %0d seq %0d accept %0b event %0d commit %0b, expected %0d %0d %0b %0d %0b",
+              cycle, m_xing_bunch, m_xing_seq, m_xing_accept, m_xing_event, m_xing_commit,
+              model.record_bunch, model.record_seq, model.record_accept, model.record_event,
+              model.record_commit);
+          mismatches++;
+        end
+      end
+      if (m_timing_resync !== (s_timing_valid && model.resync_wanted)) begin
+        $error("cycle %0d: m_timing_resync %0b with strobe %0b, resync wanted %0b", cycle,
+               m_timing_resync, s_timing_valid, model.resync_wanted);
+        mismatches++;
+      end
+      if (m_link_resync !== model.link_resync) begin
+        $error("cycle %0d: m_link_resync %03h, expected %03h", cycle, m_link_resync,
+               model.link_resync);
+        mismatches++;
+      end
+      if (m_commit_armed !== model.armed || m_commit_pending !== model.pending) begin
+        $error("cycle %0d: armed %0b pending %0b, expected %0b %0b", cycle, m_commit_armed,
+               m_commit_pending, model.armed, model.pending);
+        mismatches++;
+      end
+      if (irq !== model.irq()) begin
+        $error("cycle %0d: irq %0b, expected %0b (status %08h enable %08h)", cycle, irq,
+               model.irq(), model.error_status, model.irq_enable);
+        mismatches++;
+      end
+
+      // address handshakes
+      access = 0;
+      write  = 0;
+      addr   = 0;
+      wdata  = 0;
+      if ((s_axil_awvalid && s_axil_awready) != (s_axil_wvalid && s_axil_wready)) begin
+        $error("cycle %0d: address and data of a write not accepted together", cycle);
+        mismatches++;
+      end
+      if (s_axil_awvalid && s_axil_awready && s_axil_arvalid && s_axil_arready) begin
+        $error("cycle %0d: write and read accepted in one cycle", cycle);
+        mismatches++;
+      end
+      if ((s_axil_awvalid && s_axil_awready) || (s_axil_arvalid && s_axil_arready)) begin
+        write = s_axil_awvalid && s_axil_awready;
+        addr  = write ? s_axil_awaddr : s_axil_araddr;
+        wdata = s_axil_wdata;
+        if (answers.size() != 0) begin
+          $error("cycle %0d: transfer %05h accepted while one is open", cycle, addr);
+          mismatches++;
+        end
+        unit = model.route(addr, write);
+        if (unit == UNIT_LOCAL) begin
+          access = 1;
+        end else if (unit == UNIT_NONE) begin
+          answer = '{write: write, addr: addr, resp: 2'b10, data: 0, earliest: cycle + 1};
+          answers.push_back(answer);
+        end else begin
+          request = '{unit: unit, write: write, addr: addr[17:2], wdata: wdata};
+          requests.push_back(request);
+        end
+      end
+
+      // register-bus units
+      if (m_reg_write || m_reg_read) begin
+        if (unit_busy) begin
+          $error("cycle %0d: request while unit %0d is still answering", cycle, unit_index);
+          mismatches++;
+        end
+        if (requests.size() == 0) begin
+          $error("cycle %0d: unexpected request sel %b addr %04h write %0b", cycle, m_reg_sel,
+                 m_reg_addr, m_reg_write);
+          mismatches++;
+        end else begin
+          request = requests.pop_front();
+          if (m_reg_sel != (6'd1 << request.unit) || m_reg_addr != request.addr
+              || m_reg_write != request.write || (request.write && m_reg_wdata != request.wdata)) begin
+            $error(
+                "cycle %0d: request sel %b addr %04h write %0b data %08h, expected unit %0d addr %04h write %0b data %08h",
+                cycle, m_reg_sel, m_reg_addr, m_reg_write, m_reg_wdata, request.unit, request.addr,
+                request.write, request.wdata);
+            mismatches++;
+          end
+          unit_busy = 1;
+          unit_index = request.unit;
+          unit_write = request.write;
+          unit_addr = request.addr;
+          unit_wdata = request.wdata;
+          last_unit = request.unit;
+          unit_request_cycle = cycle;
+          unit_silent = unit_rng.chance(silent_per_mille);
+          unit_fail = unit_rng.chance(unit_err_per_mille);
+          unit_ack_cycle = cycle +
+              (unit_rng.chance(late_per_mille) ? unit_rng.range(9, 16) : unit_rng.range(1, 8));
+          unit_data = unit_read_value(request.unit, request.addr);
+          if (unit_silent) begin
+            model.hit("timeout");
+            answer = '{
+                write: request.write,
+                addr: {request.addr, 2'b00},
+                resp: 2'b10,
+                data: 0,
+                earliest: cycle + 17
+            };
+          end else begin
+            if (unit_fail) model.hit("unit_error");
+            if (unit_ack_cycle > cycle + 8) model.hit("late_answer");
+            answer = '{
+                write: request.write,
+                addr: {request.addr, 2'b00},
+                resp: unit_fail ? 2'b10 : 2'b00,
+                data: (unit_fail || request.write) ? 0 : unit_data,
+                earliest: unit_ack_cycle + 1
+            };
+          end
+          answers.push_back(answer);
+        end
+      end else if (unit_busy) begin
+        if (m_reg_sel != (6'd1 << unit_index) || m_reg_addr != unit_addr
+            || (unit_write && m_reg_wdata != unit_wdata)) begin
+          $error("cycle %0d: request to unit %0d changed before its answer (sel %b addr %04h)",
+                 cycle, unit_index, m_reg_sel, m_reg_addr);
+          mismatches++;
+        end
+        if (!unit_silent && cycle == unit_ack_cycle) begin
+          unit_busy = 0;
+          if (unit_write && !unit_fail) unit_memory[{unit_index[5:0], unit_addr}] = unit_wdata;
+        end
+        if (unit_silent && cycle == unit_request_cycle + 16) unit_busy = 0;
+      end
+      if (unit_busy && !unit_silent && cycle + 1 == unit_ack_cycle) begin
+        s_reg_ack   <= 6'd1 << unit_index;
+        s_reg_err   <= unit_fail ? 6'd1 << unit_index : 6'd0;
+        s_reg_rdata <= (unit_write || unit_fail) ? '0 : 192'(unit_data) << (32 * unit_index);
+      end else begin
+        s_reg_ack   <= '0;
+        s_reg_err   <= '0;
+        s_reg_rdata <= '0;
+      end
+
+      model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
+                 s_align_error, s_readout_error, s_readout_busy, s_commit_done, access, write, addr,
+                 wdata, err, rdata);
+      if (access) begin
+        answer = '{
+            write: write,
+            addr: addr,
+            resp: err ? 2'b10 : 2'b00,
+            data: rdata,
+            earliest: cycle + 1
+        };
+        answers.push_back(answer);
+      end
+
+      // responses
+      if ((s_axil_bvalid && s_axil_bready) || (s_axil_rvalid && s_axil_rready)) begin
+        if (answers.size() == 0) begin
+          $error("cycle %0d: response without a transfer", cycle);
+          mismatches++;
+        end else begin
+          answer = answers.pop_front();
+          if (s_axil_bvalid != answer.write) begin
+            $error("cycle %0d: %s response for a %s of %05h", cycle,
+                   s_axil_bvalid ? "write" : "read", answer.write ? "write" : "read", answer.addr);
+            mismatches++;
+          end else if (answer.write && s_axil_bresp != answer.resp) begin
+            $error("cycle %0d: write %05h bresp %0d, expected %0d", cycle, answer.addr,
+                   s_axil_bresp, answer.resp);
+            mismatches++;
+          end else if (!answer.write && (s_axil_rresp != answer.resp
+                       || (answer.resp == 2'b00 && s_axil_rdata != answer.data))) begin
+            $error("cycle %0d: read %05h rresp %0d data %08h, expected %0d %08h", cycle,
+                   answer.addr, s_axil_rresp, s_axil_rdata, answer.resp, answer.data);
+            mismatches++;
+          end
+          if (cycle < answer.earliest) begin
+            $error("cycle %0d: response to %05h before cycle %0d", cycle, answer.addr,
+                   answer.earliest);
+            mismatches++;
+          end
+        end
+      end
+    end
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles in test %s", cycle, test_name);
+  end
+
+  // AXI4-Lite master
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic axi_write(bit [17:0] addr, bit [31:0] data, output bit [1:0] resp);
+    int order = bus_rng.range(0, 2);
+    int delay = bus_rng.range(0, 3);
+    int step = 0;
+    bit done = 0;
+    longint start = cycle;
+
+    // step off the edge so these drives never share a time step with the previous transfer's
+    #1;
+    while (!done) begin
+      s_axil_awaddr  <= addr | 18'(bus_rng.range(0, 3));
+      s_axil_wdata   <= data;
+      s_axil_wstrb   <= 4'(bus_rng.next());
+      s_axil_awvalid <= (order != 2) || (step >= delay);
+      s_axil_wvalid  <= (order != 1) || (step >= delay);
+      @(posedge clk);
+      step++;
+      if (s_axil_awvalid && s_axil_awready) done = 1;
+      if (cycle - start > 200) $fatal(1, "write %05h not accepted", addr);
+    end
+    s_axil_awvalid <= 0;
+    s_axil_wvalid  <= 0;
+    delay = bus_rng.range(0, 3);
+    s_axil_bready <= (delay == 0);
+    do begin
+      @(posedge clk);
+      if (delay > 0) delay--;
+      if (cycle - start > 200) $fatal(1, "write %05h not answered", addr);
+      s_axil_bready <= (delay == 0);
+    end while (!(s_axil_bvalid && s_axil_bready));
+    resp = s_axil_bresp;
+    s_axil_bready <= 0;
+  endtask
+
+  task automatic axi_read(bit [17:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int delay;
+    longint start = cycle;
+
+    #1;
+    s_axil_araddr  <= addr | 18'(bus_rng.range(0, 3));
+    s_axil_arvalid <= 1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 200) $fatal(1, "read %05h not accepted", addr);
+    end while (!(s_axil_arvalid && s_axil_arready));
+    s_axil_arvalid <= 0;
+    delay = bus_rng.range(0, 3);
+    s_axil_rready <= (delay == 0);
+    do begin
+      @(posedge clk);
+      if (delay > 0) delay--;
+      if (cycle - start > 200) $fatal(1, "read %05h not answered", addr);
+      s_axil_rready <= (delay == 0);
+    end while (!(s_axil_rvalid && s_axil_rready));
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    s_axil_rready <= 0;
+  endtask
+
+  // write and read presented in the same cycle; the write must be taken first
+  task automatic axi_write_read(bit [17:0] waddr, bit [31:0] wdata, bit [17:0] raddr,
+                                output bit [31:0] rdata);
+    bit write_taken = 0;
+    bit read_taken = 0;
+    bit got_b = 0;
+    bit got_r = 0;
+    longint start = cycle;
+
+    #1;
+    s_axil_awaddr  <= waddr;
+    s_axil_wdata   <= wdata;
+    s_axil_araddr  <= raddr;
+    s_axil_awvalid <= 1;
+    s_axil_wvalid  <= 1;
+    s_axil_arvalid <= 1;
+    s_axil_bready  <= 1;
+    s_axil_rready  <= 1;
+    model.hit("write_read_same_cycle");
+    while (!(got_b && got_r)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        write_taken = 1;
+        s_axil_awvalid <= 0;
+        s_axil_wvalid  <= 0;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        if (!write_taken) begin
+          $error("cycle %0d: read of %05h taken before the write of %05h", cycle, raddr, waddr);
+          mismatches++;
+        end
+        read_taken = 1;
+        s_axil_arvalid <= 0;
+      end
+      if (s_axil_bvalid) got_b = 1;
+      if (s_axil_rvalid) begin
+        got_r = 1;
+        rdata = s_axil_rdata;
+      end
+      if (cycle - start > 300) $fatal(1, "write and read not finished");
+    end
+    s_axil_bready <= 0;
+    s_axil_rready <= 0;
+  endtask
+
+  task automatic bus_idle();
+    s_axil_awvalid <= 0;
+    s_axil_wvalid  <= 0;
+    s_axil_arvalid <= 0;
+    s_axil_bready  <= 0;
+    s_axil_rready  <= 0;
+  endtask
+
+  task automatic expect_word(string what, bit [31:0] seen, bit [31:0] expected);
+    if (seen !== expected) begin
+      $error("%s: read %08h, expected %08h", what, seen, expected);
+      mismatches++;
+    end
+  endtask
+
+  task automatic expect_resp(string what, bit [1:0] seen, bit [1:0] expected);
+    if (seen !== expected) begin
+      $error("%s: response %0d, expected %0d", what, seen, expected);
+      mismatches++;
+    end
+  endtask
+
+  task automatic apply_reset(int length);
+    bus_idle();
+    rst_n <= 0;
+    wait_cycles(length);
+    rst_n <= 1;
+  endtask
+
+  // return just after the edge before a cycle of the given phase, so that
+  // strobe_plan[cycle + 1] lands on it
+  task automatic wait_phase(int phase);
+    int guard = 0;
+    do begin
+      @(posedge clk);
+      #1;
+      guard++;
+      if (guard > 200) $fatal(1, "phase %0d never reached", phase);
+    end while (!(model.phase_set && model.phase == (phase + 9) % 10));
+  endtask
+
+  task automatic require(string names[]);
+    foreach (names[i]) begin
+      if (model.seen(names[i]) == 0) begin
+        $error("test %s never reached case %s", test_name, names[i]);
+        mismatches++;
+      end
+    end
+  endtask
+
+  task automatic quiet_inputs();
+    strobe_auto = 0;
+    error_per_mille = 0;
+    busy_per_mille = 0;
+    stray_per_mille = 0;
+  endtask
+
+  task automatic regular_strobes();
+    strobe_auto = 1;
+    strobe_ok_per_mille = 1000;
+    stray_per_mille = 0;
+  endtask
+
+  // read back the counters and status so that the model compares them
+  task automatic observe();
+    bit [17:0] addrs[] = '{18'h00C, 18'h010, 18'h014, 18'h018, 18'h028, 18'h02C, 18'h034};
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    foreach (addrs[i]) axi_read(addrs[i], data, resp);
+  endtask
+
+  // random register traffic over the whole map
+  task automatic random_access();
+    bit [17:0] addr;
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    int        pick = test_rng.range(0, 99);
+    int        offset;
+
+    data = 32'(test_rng.next());
+    if (pick < 35) begin
+      addr = 18'(test_rng.range(0, 16) * 4);
+      if (test_rng.chance(100)) addr = 18'(test_rng.range(0, 1023) * 4);
+      if (test_rng.chance(500)) axi_read(addr, data, resp);
+      else begin
+        if (addr == 18'h008 && !test_rng.chance(100)) data[0] = 0;
+        if (addr == 18'h024) data = test_rng.range(0, 3);
+        axi_write(addr, data, resp);
+      end
+    end else if (pick < 50) begin
+      offset = (int'(model.last_bunch) + test_rng.range(0, 12) + 3564 - 2) % 3564;
+      if (test_rng.chance(50)) offset = test_rng.range(3560, 4095);
+      axi_write(18'h020, offset, resp);
+      axi_write(18'h024, test_rng.chance(800) ? 1 : test_rng.range(0, 3), resp);
+    end else if (pick < 55) begin
+      axi_write(18'h024, 2, resp);
+    end else if (pick < 60) begin
+      addr = 18'(test_rng.range(0, 16) * 4);
+      axi_write_read(addr, data, test_rng.chance(500) ? addr : 18'(test_rng.range(0, 16) * 4),
+                     data);
+    end else begin
+      case (test_rng.range(
+          0, 9
+      ))
+        0: addr = 18'h01000 + 18'(test_rng.range(0, 63) * 64) + 18'(test_rng.range(0, 15) * 4);
+        1: addr = 18'h02000 + 18'(test_rng.range(0, 1023) * 4);
+        2: addr = 18'h04000 + 18'(test_rng.range(0, 2047) * 4);
+        3: addr = 18'h08000 + 18'(test_rng.range(0, 2047) * 4);
+        4: addr = 18'h0A000 + 18'(test_rng.range(0, 1023) * 4);
+        5: addr = 18'(test_rng.range(0, 65535) * 4);
+        6: addr = test_rng.chance(500) ? 18'h02000 : 18'h0A00C;
+        7: addr = 18'h048FC + 18'(test_rng.range(0, 2) * 4);
+        8: addr = 18'h05034 + 18'(test_rng.range(0, 2) * 4);
+        default: addr = 18'h0A0FC + 18'(test_rng.range(0, 1) * 4);
+      endcase
+      if (test_rng.chance(500)) axi_read(addr, data, resp);
+      else axi_write(addr, data, resp);
+    end
+    wait_cycles(test_rng.range(0, 4));
+  endtask
+
+  // tests
+  task automatic test_reset_values();
+    reg_t regs[] = '{
+        '{18'h000, "ID", "RO", 32'h42435031, 0},
+        '{18'h004, "VERSION", "RO", 32'h00010000, 0},
+        '{18'h008, "CONTROL", "WO", 0, 0},
+        '{18'h00C, "STATUS", "RO", 0, 0},
+        '{18'h010, "BUNCH", "RO", 0, 0},
+        '{18'h014, "EVENT", "RO", 0, 0},
+        '{18'h018, "TIMING_ERRORS", "CLR", 0, 0},
+        '{18'h01C, "LINK_RESYNC", "WO", 0, 0},
+        '{18'h020, "COMMIT_TARGET", "RW", 0, 32'h00000FFF},
+        '{18'h024, "COMMIT_CTRL", "WO", 0, 0},
+        '{18'h028, "COMMIT_STATUS", "RO", 0, 0},
+        '{18'h02C, "ERROR_STATUS", "W1C", 0, 0},
+        '{18'h030, "IRQ_ENABLE", "RW", 0, 32'h0FFF001F},
+        '{18'h034, "ACCEPT_COUNT", "RO", 0, 0},
+        '{18'h03C, "SCRATCH", "RW", 0, 32'hFFFFFFFF}
+    };
+    bit [17:0] unlisted[] = '{18'h038, 18'h040, 18'h100, 18'h800, 18'hFFC};
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [31:0] pattern;
+
+    quiet_inputs();
+    s_readout_busy <= 0;
+    apply_reset(3);
+    foreach (regs[i]) begin
+      axi_read(regs[i].addr, data, resp);
+      expect_resp({regs[i].name, " reset read"}, resp, 2'b00);
+      expect_word({regs[i].name, " reset value"}, data, regs[i].reset);
+    end
+    foreach (regs[i]) begin
+      pattern = 32'(test_rng.next()) | 32'h1;
+      case (regs[i].access)
+        "RO": begin
+          axi_write(regs[i].addr, pattern, resp);
+          expect_resp({regs[i].name, " write"}, resp, 2'b10);
+          axi_read(regs[i].addr, data, resp);
+          expect_word({regs[i].name, " after refused write"}, data, regs[i].reset);
+        end
+        "WO": begin
+          axi_write(regs[i].addr, 0, resp);
+          expect_resp({regs[i].name, " write"}, resp, 2'b00);
+          axi_read(regs[i].addr, data, resp);
+          expect_word({regs[i].name, " read"}, data, 0);
+        end
+        "RW": begin
+          axi_write(regs[i].addr, pattern, resp);
+          expect_resp({regs[i].name, " write"}, resp, 2'b00);
+          axi_read(regs[i].addr, data, resp);
+          expect_word({regs[i].name, " read back"}, data, pattern & regs[i].mask);
+          axi_write(regs[i].addr, ~pattern, resp);
+          axi_read(regs[i].addr, data, resp);
+          expect_word({regs[i].name, " read back"}, data, ~pattern & regs[i].mask);
+        end
+        default: begin
+          axi_write(regs[i].addr, 32'hFFFFFFFF, resp);
+          expect_resp({regs[i].name, " write"}, resp, 2'b00);
+          axi_read(regs[i].addr, data, resp);
+          expect_word({regs[i].name, " after clear"}, data, 0);
+        end
+      endcase
+    end
+    foreach (unlisted[i]) begin
+      axi_read(unlisted[i], data, resp);
+      expect_resp("unlisted read", resp, 2'b10);
+      axi_write(unlisted[i], 32'hFFFFFFFF, resp);
+      expect_resp("unlisted write", resp, 2'b10);
+    end
+
+    // the error and interrupt path
+    axi_write(18'h030, 32'hFFFFFFFF, resp);
+    error_plan[cycle+3] = 26'h1 << 24;
+    wait_cycles(5);
+    axi_read(18'h02C, data, resp);
+    expect_word("ERROR_STATUS after a truncated event", data, 32'h8);
+    if (!irq) begin
+      $error("irq low with an enabled error");
+      mismatches++;
+    end
+    axi_write(18'h02C, 32'h8, resp);
+    axi_read(18'h02C, data, resp);
+    expect_word("ERROR_STATUS after W1C", data, 0);
+  endtask
+
+  task automatic test_regions();
+    route_t routes[] = '{
+        '{18'h01000, `BCP_RB_RX},
+        '{18'h012FC, `BCP_RB_RX},
+        '{18'h012C0, `BCP_RB_RX},
+        '{18'h01300, UNIT_NONE},
+        '{18'h01FFC, UNIT_NONE},
+        '{18'h02000, `BCP_RB_ALIGN},
+        '{18'h02FFC, `BCP_RB_ALIGN},
+        '{18'h03000, UNIT_NONE},
+        '{18'h03FFC, UNIT_NONE},
+        '{18'h04000, `BCP_RB_MAP},
+        '{18'h05FFC, `BCP_RB_MAP},
+        '{18'h06000, UNIT_NONE},
+        '{18'h07FFC, UNIT_NONE},
+        '{18'h08000, `BCP_RB_DEC},
+        '{18'h09FFC, `BCP_RB_DEC},
+        '{18'h0A000, `BCP_RB_PIPE},
+        '{18'h0A0FC, `BCP_RB_PIPE},
+        '{18'h0A100, `BCP_RB_DERAND},
+        '{18'h0AFFC, `BCP_RB_DERAND},
+        '{18'h0B000, UNIT_NONE},
+        '{18'h10000, UNIT_NONE},
+        '{18'h3FFFC, UNIT_NONE}
+    };
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    regular_strobes();
+    silent_per_mille = 0;
+    unit_err_per_mille = 0;
+    late_per_mille = 0;
+    foreach (routes[i]) begin
+      for (int write = 0; write < 2; write++) begin
+        last_unit = UNIT_NONE;
+        if (write) axi_write(routes[i].addr, 32'(test_rng.next()), resp);
+        else axi_read(routes[i].addr, data, resp);
+        if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
+          $error("%s of %05h went to unit %0d with response %0d, expected unit %0d",
+                 write ? "write" : "read", routes[i].addr, last_unit, resp, routes[i].unit);
+          mismatches++;
+        end
+      end
+    end
+
+    // unit errors, late answers and no answer at all
+    silent_per_mille = 150;
+    unit_err_per_mille = 200;
+    late_per_mille = 200;
+    repeat (300) begin
+      bit [17:0] addr = 18'(test_rng.range(0, 65535) * 4);
+      if (test_rng.chance(500)) axi_read(addr, data, resp);
+      else axi_write(addr, 32'(test_rng.next()), resp);
+    end
+    require('{"timeout", "unit_error", "late_answer", "unmapped", "rx_link_refused"});
+  endtask
+
+  task automatic arm_commit(int distance, int done_delay);
+    bit [1:0] resp;
+    done_delay_min = done_delay;
+    done_delay_max = done_delay;
+    @(posedge clk iff m_xing_valid);
+    axi_write(18'h020, (int'(model.last_bunch) + distance) % 3564, resp);
+    @(posedge clk iff m_xing_valid);
+    axi_write(18'h024, 1, resp);
+    expect_resp("ARM", resp, 2'b00);
+  endtask
+
+  task automatic test_shadow();
+    bit [17:0] shadows[] = '{
+        18'h02000,
+        18'h02004,
+        18'h04000,
+        18'h04480,
+        18'h048FC,
+        18'h05000,
+        18'h05034,
+        18'h08000,
+        18'h08F04,
+        18'h09000,
+        18'h09FFC,
+        18'h0A000,
+        18'h0A00C
+    };
+    bit [17:0] plain[] = '{
+        18'h02008,
+        18'h02100,
+        18'h04900,
+        18'h05038,
+        18'h05100,
+        18'h0A010,
+        18'h0A100,
+        18'h012FC
+    };
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    wait_cycles(30);
+    arm_commit(6, 600);
+    foreach (shadows[i]) begin
+      last_unit = UNIT_NONE;
+      axi_write(shadows[i], 32'(test_rng.next()), resp);
+      expect_resp("shadow write while pending", resp, 2'b10);
+      if (last_unit != UNIT_NONE) begin
+        $error("shadow write to %05h forwarded while pending", shadows[i]);
+        mismatches++;
+      end
+      axi_read(shadows[i], data, resp);
+      expect_resp("shadow read while pending", resp, 2'b00);
+    end
+    foreach (plain[i]) begin
+      axi_write(plain[i], 32'(test_rng.next()), resp);
+      expect_resp("plain write while pending", resp, 2'b00);
+    end
+    axi_write(18'h020, 5, resp);
+    expect_resp("COMMIT_TARGET while pending", resp, 2'b10);
+    @(posedge clk iff !m_commit_pending);
+    foreach (shadows[i]) begin
+      axi_write(shadows[i], 32'(test_rng.next()), resp);
+      expect_resp("shadow write after commit", resp, 2'b00);
+    end
+    require('{"shadow_refused", "commit_target", "commit_done"});
+  endtask
+
+  task automatic test_arm();
+    int        beyond       [] = '{3564, 4095, 3600};
+    bit [ 1:0] resp;
+    bit [31:0] data;
+    bit [31:0] count_before;
+
+    quiet_inputs();
+    axi_write(18'h020, 10, resp);
+    axi_write(18'h024, 1, resp);
+    expect_resp("ARM before the phase is set", resp, 2'b10);
+    axi_write(18'h024, 2, resp);
+    expect_resp("CANCEL with nothing pending", resp, 2'b00);
+    axi_write(18'h024, 3, resp);
+    expect_resp("ARM and CANCEL together", resp, 2'b10);
+    regular_strobes();
+    wait_cycles(40);
+    foreach (beyond[i]) begin
+      axi_write(18'h020, beyond[i], resp);
+      axi_write(18'h024, 1, resp);
+      expect_resp("ARM beyond 3563", resp, 2'b10);
+    end
+    for (int distance = 0; distance < 4; distance++) begin
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        @(posedge clk iff m_xing_valid);
+        axi_write(18'h020, (int'(model.last_bunch) + distance) % 3564, resp);
+        @(posedge clk iff m_xing_valid);
+        axi_write(18'h024, 1, resp);
+        if (resp == 2'b00) begin
+          axi_write(18'h024, 1, resp);
+          expect_resp("ARM while pending", resp, 2'b10);
+          axi_write(18'h024, 2, resp);
+        end
+      end
+    end
+    // the target record, cancel after it and completion
+    @(posedge clk iff !m_commit_pending);
+    axi_read(18'h028, count_before, resp);
+    arm_commit(8, 120);
+    @(posedge clk iff (m_xing_valid && m_xing_commit));
+    axi_write(18'h024, 2, resp);
+    expect_resp("CANCEL after the target crossing", resp, 2'b10);
+    axi_read(18'h028, data, resp);
+    expect_word("COMMIT_STATUS while completing", data & 32'h3, 32'h2);
+    @(posedge clk iff !m_commit_pending);
+    wait_cycles(2);
+    axi_read(18'h028, data, resp);
+    expect_word("COMMIT_STATUS after completion", data, {16'd0, count_before[15:8] + 8'd1, 8'd0});
+    // CANCEL swept across the closing and record cycles of the target crossing
+    done_delay_min = 30;
+    done_delay_max = 40;
+    for (int delay = 0; delay < 16; delay++) begin
+      int target;
+      @(posedge clk iff m_xing_valid);
+      target = (int'(m_xing_bunch) + 4) % 3564;
+      axi_write(18'h020, target, resp);
+      axi_write(18'h024, 1, resp);
+      @(posedge clk iff (m_xing_valid && m_xing_bunch == (target + 3563) % 3564));
+      wait_cycles(delay % 12);
+      axi_write(18'h024, 2, resp);
+      if (m_commit_pending) @(posedge clk iff !m_commit_pending);
+    end
+    require('{"cancel_at_close", "cancel_in_record_cycle"});
+    require('{"arm_refused_phase", "arm_refused_range", "arm_refused_near", "arm_refused_pending",
+            "arm", "cancel", "cancel_idle", "cancel_refused", "commit_both_refused",
+            "commit_target", "commit_done"});
+  endtask
+
+  // the bunch counter runs through 3563 to 0 once
+  task automatic test_wrap();
+    bit [1:0] resp;
+
+    regular_strobes();
+    bcr_per_mille  = 0;
+    done_delay_min = 50;
+    done_delay_max = 90;
+    @(posedge clk iff (m_xing_valid && m_xing_bunch == 3560));
+    axi_write(18'h020, 0, resp);
+    @(posedge clk iff m_xing_valid);
+    axi_write(18'h024, 1, resp);
+    expect_resp("ARM of bunch 0 at 3561", resp, 2'b00);
+    axi_write(18'h024, 2, resp);
+    expect_resp("CANCEL of bunch 0", resp, 2'b00);
+    @(posedge clk iff (m_xing_valid && m_xing_bunch == 3563));
+    axi_write(18'h024, 1, resp);
+    expect_resp("ARM of bunch 0 at 3563", resp, 2'b10);
+    axi_write(18'h020, 5, resp);
+    axi_write(18'h024, 1, resp);
+    expect_resp("ARM of bunch 5 after the wrap", resp, 2'b00);
+    @(posedge clk iff (m_xing_valid && m_xing_commit));
+    if (m_xing_bunch != 5) begin
+      $error("target record at bunch %0d, expected 5", m_xing_bunch);
+      mismatches++;
+    end
+    @(posedge clk iff !m_commit_pending);
+    require('{"arm_refused_near_wrap", "arm_wrap", "bunch_wrap", "commit_target", "commit_done"});
+  endtask
+
+  task automatic test_strobes();
+    bit [1:0] resp;
+
+    regular_strobes();
+    axi_write(18'h030, 32'hFFFFFFFF, resp);
+    accept_per_mille = 500;
+    bcr_per_mille = 200;
+    ecr_per_mille = 200;
+    wait_cycles(25);
+    for (int phase = 1; phase < 10; phase++) begin
+      repeat (3) begin
+        wait_phase(phase);
+        strobe_plan[cycle+1] = 3'(test_rng.next());
+        wait_cycles(12);
+        observe();
+        axi_write(18'h02C, 32'hFFFFFFFF, resp);
+      end
+    end
+    // one strobe late at 4 or 5 or early at 6 or 7 in place of the phase-0 strobe
+    for (int phase = 4; phase < 8; phase++) begin
+      repeat (3) begin
+        wait_phase(1);
+        strobe_skip[cycle+10] = 1;
+        strobe_plan[cycle+((phase<6)?10+phase : phase)] = 3'(test_rng.next());
+        wait_cycles(25);
+        observe();
+      end
+    end
+    repeat (4) begin
+      wait_phase(1);
+      strobe_skip[cycle+10] = 1;
+      wait_cycles(15);
+      observe();
+    end
+    // random strays
+    stray_per_mille = 60;
+    strobe_ok_per_mille = 850;
+    repeat (40) begin
+      wait_cycles(75);
+      observe();
+    end
+    require('{"strobe_phase1", "strobe_phase2", "strobe_phase3", "strobe_phase4", "strobe_phase5",
+            "strobe_phase6", "strobe_phase7", "strobe_phase8", "strobe_phase9", "missing_strobe",
+            "two_strobes", "accept_bcr", "accept_ecr"});
+  endtask
+
+  task automatic test_resync();
+    bit [1:0] resp;
+
+    regular_strobes();
+    bcr_per_mille = 300;
+    ecr_per_mille = 300;
+    axi_write(18'h030, 32'h1, resp);
+    accept_per_mille = 300;
+    wait_cycles(25);
+    for (int phase = 0; phase < 10; phase++) begin
+      repeat (2) begin
+        axi_write(18'h008, 32'h1, resp);
+        expect_resp("CONTROL resync", resp, 2'b00);
+        strobe_auto = 0;
+        wait_phase(phase);
+        strobe_plan[cycle+1] = 3'(test_rng.next());
+        strobe_offset = int'((cycle + 1) % 10);
+        strobe_auto = 1;
+        wait_cycles(30);
+        observe();
+      end
+    end
+    // the bits of a crossing ended by the resync are dropped with it
+    repeat (12) begin
+      wait_phase(0);
+      strobe_plan[cycle+1] = 3'b111;
+      strobe_auto = 0;
+      axi_write(18'h008, 32'h1, resp);
+      strobe_plan[cycle+2] = 3'(test_rng.next());
+      strobe_offset = int'((cycle + 2) % 10);
+      strobe_auto = 1;
+      wait_cycles(30);
+      observe();
+    end
+    // a resync with strobes still arriving at the old phase
+    axi_write(18'h008, 32'h1, resp);
+    wait_cycles(100);
+    require('{"resync_phase0", "resync_phase1", "resync_phase5", "resync_phase6", "resync_phase9",
+            "resync_ended_crossing", "resync_dropped_bits"});
+  endtask
+
+  task automatic test_same_cycle();
+    bit [31:0] data;
+    bit [31:0] value;
+    bit [ 1:0] resp;
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    for (int i = 0; i < 20; i++) begin
+      value = 32'(test_rng.next());
+      axi_write_read(18'h03C, value, 18'h03C, data);
+      expect_word("SCRATCH read with its write", data, value);
+      value = 32'(test_rng.next());
+      axi_write_read(18'h02100 + 18'(i * 4), value, 18'h02100 + 18'(i * 4), data);
+      expect_word("aligner read with its write", data, value);
+      axi_write_read(18'h030, value, 18'h000, data);
+      expect_word("ID read with a write", data, 32'h42435031);
+    end
+  endtask
+
+  // reset while a transfer is at each of its stages
+  task automatic test_reset_mid();
+    bit [31:0] data;
+    bit [ 1:0] resp;
+
+    regular_strobes();
+    silent_per_mille = 0;
+    unit_err_per_mille = 0;
+    late_per_mille = 1000;
+    for (int stage = 0; stage < 4; stage++) begin
+      for (int write = 0; write < 2; write++) begin
+        wait_cycles(test_rng.range(20, 40));
+        if (write) begin
+          s_axil_awaddr  <= 18'h02100;
+          s_axil_wdata   <= 32'(test_rng.next());
+          s_axil_awvalid <= (stage != 3);
+          s_axil_wvalid  <= 1;
+        end else begin
+          s_axil_araddr  <= (stage == 2) ? 18'h0A104 : 18'h0003C;
+          s_axil_arvalid <= 1;
+        end
+        s_axil_bready <= 0;
+        s_axil_rready <= 0;
+        case (stage)
+          0: wait_cycles(1);
+          1: @(posedge clk iff (s_axil_bvalid || s_axil_rvalid));
+          2: @(posedge clk iff (m_reg_write || m_reg_read));
+          default: wait_cycles(2);
+        endcase
+        if (stage == 2) model.hit("reset_while_unit_answers");
+        rst_n <= 0;
+        @(posedge clk);
+        bus_idle();
+        wait_cycles(test_rng.range(1, 4));
+        // a transfer in the first cycle after reset
+        rst_n <= 1;
+        if (write) begin
+          s_axil_awaddr  <= 18'h0003C;
+          s_axil_wdata   <= 32'h600D0000 + stage;
+          s_axil_awvalid <= 1;
+          s_axil_wvalid  <= 1;
+          s_axil_bready  <= 1;
+          @(posedge clk iff (s_axil_awvalid && s_axil_awready));
+          s_axil_awvalid <= 0;
+          s_axil_wvalid  <= 0;
+          @(posedge clk iff s_axil_bvalid);
+          expect_resp("write right after reset", s_axil_bresp, 2'b00);
+          s_axil_bready <= 0;
+          axi_read(18'h0003C, data, resp);
+          expect_word("SCRATCH written right after reset", data, 32'h600D0000 + stage);
+        end else begin
+          s_axil_araddr  <= 18'h00000;
+          s_axil_arvalid <= 1;
+          s_axil_rready  <= 1;
+          @(posedge clk iff (s_axil_arvalid && s_axil_arready));
+          s_axil_arvalid <= 0;
+          @(posedge clk iff s_axil_rvalid);
+          expect_word("ID read right after reset", s_axil_rdata, 32'h42435031);
+          s_axil_rready <= 0;
+        end
+      end
+    end
+    late_per_mille = 0;
+    require('{"reset_while_unit_answers"});
+  endtask
+
+  // clears in the same cycle as a new count or error
+  task automatic test_clear_race();
+    bit [ 1:0] resp;
+    bit [31:0] data;
+
+    regular_strobes();
+    axi_write(18'h030, 32'h0FFF001E, resp);
+    for (int offset = 1; offset < 7; offset++) begin
+      repeat (4) begin
+        wait_cycles(test_rng.range(3, 9));
+        strobe_plan[cycle+offset+1] = 0;
+        axi_write(18'h018, 0, resp);
+        error_plan[cycle+offset+1] = 26'(test_rng.next()) | 26'h1;
+        axi_write(18'h02C, 32'hFFFFFFFF, resp);
+        axi_read(18'h018, data, resp);
+        axi_read(18'h02C, data, resp);
+      end
+    end
+    require('{"clear_and_count", "clear_and_set"});
+  endtask
+
+  // the timing-error count stops at 0xFFFF
+  task automatic test_saturate();
+    bit [31:0] data;
+    bit [ 1:0] resp;
+
+    regular_strobes();
+    stray_per_mille = 1000;
+    wait_cycles(75000);
+    axi_read(18'h018, data, resp);
+    expect_word("TIMING_ERRORS after 75000 cycles of strobes", data, 32'h0000FFFF);
+    stray_per_mille = 0;
+    axi_write(18'h018, 0, resp);
+    axi_read(18'h018, data, resp);
+    if (data > 2) begin
+      $error("TIMING_ERRORS %0d after clear", data);
+      mismatches++;
+    end
+  endtask
+
+  task automatic test_random(int operations);
+    regular_strobes();
+    strobe_ok_per_mille = 950;
+    stray_per_mille = 8;
+    accept_per_mille = 300;
+    bcr_per_mille = 3;
+    ecr_per_mille = 5;
+    error_per_mille = 2;
+    busy_per_mille = 20;
+    silent_per_mille = 20;
+    unit_err_per_mille = 50;
+    late_per_mille = 20;
+    done_delay_min = 40;
+    done_delay_max = 150;
+    repeat (operations) begin
+      random_access();
+      if (test_rng.chance(3)) begin
+        apply_reset(test_rng.range(1, 5));
+        strobe_offset = test_rng.range(0, 9);
+      end
+    end
+    wait_cycles(200);
+  endtask
+
+  initial begin
+    int operations;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("ops=%d", operations)) operations = 1500;
+    bus_rng    = new(64'(seed) * 5 + 1);
+    unit_rng   = new(64'(seed) * 5 + 2);
+    timing_rng = new(64'(seed) * 5 + 3);
+    input_rng  = new(64'(seed) * 5 + 4);
+    test_rng   = new(64'(seed) * 5 + 5);
+    model = new();
+    cycle = 0;
+    model_ready = 0;
+    mismatches = 0;
+    commit_done_cycle = -1;
+    last_unit = UNIT_NONE;
+
+    strobe_auto = 0;
+    strobe_offset = test_rng.range(0, 9);
+    strobe_ok_per_mille = 1000;
+    stray_per_mille = 0;
+    accept_per_mille = 200;
+    bcr_per_mille = 0;
+    ecr_per_mille = 0;
+    error_per_mille = 0;
+    busy_per_mille = 10;
+    silent_per_mille = 0;
+    unit_err_per_mille = 0;
+    late_per_mille = 0;
+    done_delay_min = 40;
+    done_delay_max = 80;
+
+    rst_n = 0;
+    s_axil_awaddr = 0;
+    s_axil_awvalid = 0;
+    s_axil_wdata = 0;
+    s_axil_wstrb = 0;
+    s_axil_wvalid = 0;
+    s_axil_bready = 0;
+    s_axil_araddr = 0;
+    s_axil_arvalid = 0;
+    s_axil_rready = 0;
+    s_readout_busy = 0;
+    s_reg_ack = 0;
+    s_reg_err = 0;
+    s_reg_rdata = 0;
+    wait_cycles(4);
+    rst_n <= 1;
+    wait_cycles(1);
+
+    $display("test %s seed %0d", test_name, seed);
+    case (test_name)
+      "reset_values": test_reset_values();
+      "regions":      test_regions();
+      "shadow":       test_shadow();
+      "arm":          test_arm();
+      "wrap":         test_wrap();
+      "strobes":      test_strobes();
+      "resync":       test_resync();
+      "same_cycle":   test_same_cycle();
+      "reset_mid":    test_reset_mid();
+      "clear_race":   test_clear_race();
+      "saturate":     test_saturate();
+      "random":       test_random(operations);
+      default:        $fatal(1, "unknown test %s", test_name);
+    endcase
+    wait_cycles(20);
+
+    foreach (model.cover_count[name]) $display("  case %s %0d", name, model.cover_count[name]);
+    if (mismatches == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", mismatches);
+    $finish;
+  end
+
+endmodule
