@@ -131,6 +131,18 @@ class bcp_rt_scoreboard;
           ));
     for (int w = 0; w < 10; w++) begin
       if (f.words[w] == r.result[w]) continue;
+      if (w == 9)
+        for (int link = 0; link < 12; link++)
+        if (f.words[9][33+link] != r.result[9][33+link])
+          report($sformatf(
+                 "bunch %0d (seq %0d) link %0d: zeroed %0d, expected %0d from status %08b",
+                 r.bunch,
+                 r.seq,
+                 link,
+                 f.words[9][33+link],
+                 r.result[9][33+link],
+                 r.status[link]
+                 ));
       if (w >= 1 && w <= 8)
         report($sformatf(
                "bunch %0d (seq %0d) word %0d: expected %s, seen %s",

@@ -47,12 +47,21 @@ class bcp_tests_rt;
     bit [31:0] status, version;
     read(18'h00028, status);
     read(18'h05100, version);
-    if (status[1:0] != 0 || status[15:8] != env.rt_model.commits_done)
+    if (status[1:0] != 0 || status[15:8] != env.rt_model.commits_done) begin
+      longint unsigned model_done = env.rt_model.commit_done_cycle;
       bcp_error($sformatf(
                 "COMMIT_STATUS %08h, expected %0d commits done and none pending",
                 status,
                 env.rt_model.commits_done
                 ));
+      for (int n = 0; n < 400 && status[1]; n++) begin
+        env.wait_cycles(10);
+        read(18'h00028, status);
+      end
+      $display(
+          "triage: commit pending until about cycle %0d, word 9 of the token frame left at %0d",
+          env.cycle, model_done);
+    end
     if (version[7:0] != env.rt_model.map_version)
       bcp_error($sformatf("MAP_VERSION %0d, expected %0d", version[7:0], env.rt_model.map_version));
   endtask
@@ -146,6 +155,7 @@ class bcp_tests_rt;
       "rt_overflow": overflow();
       "rt_reset": reset_in_traffic();
       "rt_registers": registers();
+      "rt_link_faults": link_faults();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -482,6 +492,77 @@ class bcp_tests_rt;
     program_loose(30);
     commit();
     settle(15);
+  endtask
+
+  // every receiver and aligner counter against the model, read while the links are quiet
+  task check_link_counters();
+    bit [31:0] data;
+    for (int link = 0; link < 12; link++) begin
+      bcp_link_state ls = env.rt_model.links[link];
+      read(bcp_rx_addr(link, 0), data);
+      if (data[0] != ls.locked || data[1] != ls.expected_valid)
+        bcp_error($sformatf(
+                  "link %0d RX_STATUS %08h, expected locked %0d, expected number valid %0d",
+                  link,
+                  data,
+                  ls.locked,
+                  ls.expected_valid
+                  ));
+      read(bcp_rx_addr(link, 1), data);
+      if (data != ls.crc_errors)
+        bcp_error($sformatf("link %0d CRC_ERRORS %0d, expected %0d", link, data, ls.crc_errors));
+      read(bcp_rx_addr(link, 2), data);
+      if (data != ls.bcn_errors)
+        bcp_error($sformatf("link %0d BCN_ERRORS %0d, expected %0d", link, data, ls.bcn_errors));
+      read(bcp_rx_addr(link, 3), data);
+      if (data != ls.lock_losses)
+        bcp_error($sformatf("link %0d LOCK_LOSSES %0d, expected %0d", link, data, ls.lock_losses));
+      read(bcp_align_link_addr(link, 0), data);
+      if (data != ls.tag_errors)
+        bcp_error($sformatf("link %0d TAG_ERRORS %0d, expected %0d", link, data, ls.tag_errors));
+      read(bcp_align_link_addr(link, 1), data);
+      if (data != ls.underflows)
+        bcp_error($sformatf("link %0d UNDERFLOWS %0d, expected %0d", link, data, ls.underflows));
+      read(bcp_align_link_addr(link, 2), data);
+      if (data != ls.overflows)
+        bcp_error($sformatf("link %0d OVERFLOWS %0d, expected %0d", link, data, ls.overflows));
+      read(bcp_align_link_addr(link, 3), data);
+      if (data != ls.aborts)
+        bcp_error($sformatf("link %0d ABORTS %0d, expected %0d", link, data, ls.aborts));
+    end
+  endtask
+
+  task link_faults();
+    start(100);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    for (int link = 0; link < 12; link++) env.links.set_skew(link, $urandom_range(20));
+    set_latency(30);
+    commit();
+    settle(10);
+    env.links.inject(0, FAULT_CRC, 7);
+    settle(6);
+    env.links.inject(1, FAULT_HEADER_CORRUPT);
+    settle(6);
+    env.links.inject(2, FAULT_WRONG_BUNCH, 5);
+    settle(6);
+    env.links.inject(3, FAULT_WRONG_BUNCH, 9);
+    settle(1);
+    env.links.inject(3, FAULT_WRONG_BUNCH, 9);
+    settle(6);
+    env.links.inject(4, FAULT_SOF_MISPLACED, 4);
+    settle(6);
+    env.links.inject(5, FAULT_SOF_MISSING);
+    settle(6);
+    env.links.inject(6, FAULT_STOP, 3);
+    settle(8);
+    // resync only once the stopped link has nothing left to release, so the cycle it takes effect is moot
+    env.links.inject(7, FAULT_STOP, 20);
+    settle(8);
+    write(18'h0001C, 1 << 7);
+    settle(30);
+    check_link_counters();
+    settle(2);
   endtask
 
   task registers();
