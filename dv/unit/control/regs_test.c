@@ -1,0 +1,54 @@
+/* gcc -Wall -Wextra -Werror -std=c99 -Iinclude dv/unit/control/regs_test.c && ./a.out */
+#include <stdio.h>
+
+#include "bcp_regs.h"
+
+static int failures;
+
+static void check(const char *what, uint32_t seen, uint32_t expected)
+{
+    if (seen != expected) {
+        printf("%s: 0x%05x, expected 0x%05x\n", what, (unsigned)seen, (unsigned)expected);
+        failures++;
+    }
+}
+
+int main(void)
+{
+    unsigned slot;
+
+    check("ID reset", BCP_ID_RESET, 0x42435031u);
+    check("SCRATCH", BCP_SCRATCH, 0x0003Cu);
+    check("ERROR_STATUS link 11", BCP_ERROR_LINK(11), 0x08000000u);
+    check("ERROR_STATUS all", BCP_ERROR_ALL,
+          BCP_ERROR_TIMING | BCP_ERROR_RECEIVER | BCP_ERROR_ALIGNER | BCP_ERROR_TRUNCATED
+              | BCP_ERROR_LOST_ACCEPT | BCP_ERROR_LINK_MASK);
+    check("RX_CLEAR of link 11", bcp_rx_reg(11, BCP_RX_CLEAR_OFFSET), 0x012D0u);
+    check("ABORTS of link 3", bcp_align_link_reg(3, BCP_ABORTS_OFFSET), 0x0216Cu);
+    check("last SLOT", bcp_slot_reg(BCP_NUM_SLOTS - 1), 0x048FCu);
+    check("last MASK", bcp_mask_reg(BCP_NUM_MASK_WORDS - 1), 0x05034u);
+    check("THR_B of set 15 bin 24", bcp_thr_b_reg(15, 24), 0x08FC4u);
+    check("COL_BIN 7", bcp_col_bin_reg(7), 0x0902Cu);
+    check("PIPE_STATUS reset", BCP_PIPE_STATUS_RESET,
+          (BCP_TOWER_SLICES_RESET << BCP_PIPE_STATUS_TOWER_SLICES_SHIFT)
+              | (BCP_RESULT_SLICES_RESET << BCP_PIPE_STATUS_RESULT_SLICES_SHIFT));
+
+    /* slot s < 418 feeds position (layer * 19 + phi) * 11 + eta = s */
+    for (slot = 0; slot < BCP_NUM_SLOTS; slot++) {
+        uint32_t value = bcp_slot_reset(slot);
+        uint32_t phi = (value & BCP_SLOT_PHI_MASK) >> BCP_SLOT_PHI_SHIFT;
+        uint32_t eta = (value & BCP_SLOT_ETA_MASK) >> BCP_SLOT_ETA_SHIFT;
+        uint32_t layer = (value & BCP_SLOT_LAYER) ? 1u : 0u;
+        if (slot < BCP_NUM_POSITIONS) {
+            check("slot position", (layer * 19u + phi) * 11u + eta, slot);
+            check("slot enable", value & BCP_SLOT_ENABLE, BCP_SLOT_ENABLE);
+        } else {
+            check("slot disabled", value, 0u);
+        }
+    }
+
+    if (failures == 0) {
+        printf("TEST PASSED\n");
+    }
+    return failures != 0;
+}

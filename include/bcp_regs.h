@@ -1,0 +1,302 @@
+#ifndef BCP_REGS_H
+#define BCP_REGS_H
+
+#include <stdint.h>
+
+/* byte addresses; every register is 32 bits wide and word aligned */
+
+/* access responses */
+#define BCP_RESP_OKAY 0x0u
+#define BCP_RESP_SLVERR 0x2u
+
+/* control */
+#define BCP_CTRL_BASE 0x00000u
+
+#define BCP_ID 0x00000u
+#define BCP_ID_RESET 0x42435031u
+
+#define BCP_VERSION 0x00004u
+#define BCP_VERSION_RESET 0x00010000u
+
+#define BCP_CONTROL 0x00008u
+#define BCP_CONTROL_RESET 0x0u
+#define BCP_CONTROL_TIMING_RESYNC (1u << 0)
+
+#define BCP_STATUS 0x0000Cu
+#define BCP_STATUS_RESET 0x0u
+#define BCP_STATUS_PHASE_SET (1u << 0)
+#define BCP_STATUS_COMMIT_ARMED (1u << 1)
+#define BCP_STATUS_COMMIT_PENDING (1u << 2)
+#define BCP_STATUS_READOUT_BUSY (1u << 3)
+
+#define BCP_BUNCH 0x00010u
+#define BCP_BUNCH_RESET 0x0u
+#define BCP_BUNCH_MASK 0x00000FFFu
+
+#define BCP_EVENT 0x00014u
+#define BCP_EVENT_RESET 0x0u
+#define BCP_EVENT_MASK 0x00FFFFFFu
+
+#define BCP_TIMING_ERRORS 0x00018u
+#define BCP_TIMING_ERRORS_RESET 0x0u
+#define BCP_TIMING_ERRORS_MASK 0x0000FFFFu
+
+#define BCP_LINK_RESYNC 0x0001Cu
+#define BCP_LINK_RESYNC_RESET 0x0u
+#define BCP_LINK_RESYNC_MASK 0x00000FFFu
+
+#define BCP_COMMIT_TARGET 0x00020u
+#define BCP_COMMIT_TARGET_RESET 0x0u
+#define BCP_COMMIT_TARGET_MASK 0x00000FFFu
+
+#define BCP_COMMIT_CTRL 0x00024u
+#define BCP_COMMIT_CTRL_RESET 0x0u
+#define BCP_COMMIT_CTRL_ARM (1u << 0)
+#define BCP_COMMIT_CTRL_CANCEL (1u << 1)
+
+#define BCP_COMMIT_STATUS 0x00028u
+#define BCP_COMMIT_STATUS_RESET 0x0u
+#define BCP_COMMIT_STATUS_ARMED (1u << 0)
+#define BCP_COMMIT_STATUS_PENDING (1u << 1)
+#define BCP_COMMIT_STATUS_DONE_SHIFT 8u
+#define BCP_COMMIT_STATUS_DONE_MASK 0x0000FF00u
+
+#define BCP_ERROR_STATUS 0x0002Cu
+#define BCP_ERROR_STATUS_RESET 0x0u
+#define BCP_ERROR_TIMING (1u << 0)
+#define BCP_ERROR_RECEIVER (1u << 1)
+#define BCP_ERROR_ALIGNER (1u << 2)
+#define BCP_ERROR_TRUNCATED (1u << 3)
+#define BCP_ERROR_LOST_ACCEPT (1u << 4)
+#define BCP_ERROR_LINK_SHIFT 16u
+#define BCP_ERROR_LINK_MASK 0x0FFF0000u
+#define BCP_ERROR_LINK(i) (1u << (BCP_ERROR_LINK_SHIFT + (unsigned)(i)))
+#define BCP_ERROR_ALL 0x0FFF001Fu
+
+#define BCP_IRQ_ENABLE 0x00030u
+#define BCP_IRQ_ENABLE_RESET 0x0u
+
+#define BCP_ACCEPT_COUNT 0x00034u
+#define BCP_ACCEPT_COUNT_RESET 0x0u
+
+#define BCP_SCRATCH 0x0003Cu
+#define BCP_SCRATCH_RESET 0x0u
+
+/* timing constants */
+#define BCP_NUM_LINKS 12u
+#define BCP_BUNCH_LAST 3563u
+#define BCP_COMMIT_MIN_AHEAD 2u
+
+/* receiver of link i */
+#define BCP_RX_BASE 0x01000u
+#define BCP_RX_STRIDE 0x40u
+
+#define BCP_RX_STATUS_OFFSET 0x00u
+#define BCP_RX_STATUS_RESET 0x0u
+#define BCP_RX_STATUS_LOCKED (1u << 0)
+#define BCP_RX_STATUS_EXPECTED_VALID (1u << 1)
+#define BCP_RX_STATUS_EXPECTED_SHIFT 16u
+#define BCP_RX_STATUS_EXPECTED_MASK 0x0FFF0000u
+
+#define BCP_RX_CRC_ERRORS_OFFSET 0x04u
+#define BCP_RX_CRC_ERRORS_RESET 0x0u
+#define BCP_RX_BCN_ERRORS_OFFSET 0x08u
+#define BCP_RX_BCN_ERRORS_RESET 0x0u
+#define BCP_RX_LOCK_LOSSES_OFFSET 0x0Cu
+#define BCP_RX_LOCK_LOSSES_RESET 0x0u
+#define BCP_RX_COUNTER_MASK 0x0000FFFFu
+#define BCP_RX_CLEAR_OFFSET 0x10u
+#define BCP_RX_CLEAR_RESET 0x0u
+
+static inline uint32_t bcp_rx_reg(unsigned link, uint32_t offset)
+{
+    return BCP_RX_BASE + BCP_RX_STRIDE * link + offset;
+}
+
+/* aligner */
+#define BCP_ALIGN_BASE 0x02000u
+
+#define BCP_LATENCY 0x02000u
+#define BCP_LATENCY_RESET 40u
+#define BCP_LATENCY_MASK 0x000000FFu
+#define BCP_LATENCY_MIN 8u
+#define BCP_LATENCY_MAX 255u
+
+#define BCP_SKEW_LIMIT 0x02004u
+#define BCP_SKEW_LIMIT_RESET 64u
+#define BCP_SKEW_LIMIT_MASK 0x0000007Fu
+#define BCP_SKEW_LIMIT_MAX 64u
+
+#define BCP_ALIGN_STATUS 0x02008u
+/* the register map lists 0x00402800, while the fields at 40 and 64 would read 0x00004028 */
+#define BCP_ALIGN_STATUS_RESET 0x00402800u
+#define BCP_ALIGN_STATUS_LATENCY_MASK 0x000000FFu
+#define BCP_ALIGN_STATUS_SKEW_SHIFT 8u
+#define BCP_ALIGN_STATUS_SKEW_MASK 0x00007F00u
+#define BCP_ALIGN_STATUS_RELEASING (1u << 16)
+
+#define BCP_ALIGN_LINK_BASE 0x02100u
+#define BCP_ALIGN_LINK_STRIDE 0x20u
+#define BCP_TAG_ERRORS_OFFSET 0x00u
+#define BCP_UNDERFLOWS_OFFSET 0x04u
+#define BCP_OVERFLOWS_OFFSET 0x08u
+#define BCP_ABORTS_OFFSET 0x0Cu
+#define BCP_ALIGN_CLEAR_OFFSET 0x10u
+#define BCP_ALIGN_COUNTER_RESET 0x0u
+#define BCP_ALIGN_COUNTER_MASK 0x0000FFFFu
+
+static inline uint32_t bcp_align_link_reg(unsigned link, uint32_t offset)
+{
+    return BCP_ALIGN_LINK_BASE + BCP_ALIGN_LINK_STRIDE * link + offset;
+}
+
+/* tower mapper */
+#define BCP_MAP_BASE 0x04000u
+
+#define BCP_SLOT_BASE 0x04000u
+#define BCP_NUM_SLOTS 576u
+#define BCP_SLOT_ENABLE (1u << 0)
+#define BCP_SLOT_PHI_SHIFT 1u
+#define BCP_SLOT_PHI_MASK 0x0000003Eu
+#define BCP_SLOT_ETA_SHIFT 6u
+#define BCP_SLOT_ETA_MASK 0x000003C0u
+#define BCP_SLOT_LAYER (1u << 10)
+#define BCP_SLOT_PHI_MAX 18u
+#define BCP_SLOT_ETA_MAX 10u
+#define BCP_NUM_POSITIONS 418u
+
+static inline uint32_t bcp_slot_reg(unsigned slot)
+{
+    return BCP_SLOT_BASE + 4u * slot;
+}
+
+static inline uint32_t bcp_slot_value(unsigned enable, unsigned phi, unsigned eta, unsigned layer)
+{
+    return (enable ? BCP_SLOT_ENABLE : 0u) | ((uint32_t)phi << BCP_SLOT_PHI_SHIFT)
+        | ((uint32_t)eta << BCP_SLOT_ETA_SHIFT) | (layer ? BCP_SLOT_LAYER : 0u);
+}
+
+/* reset value of slot s: s < 418 is enabled and feeds position s, the rest are disabled */
+static inline uint32_t bcp_slot_reset(unsigned slot)
+{
+    if (slot >= BCP_NUM_POSITIONS) {
+        return 0u;
+    }
+    return bcp_slot_value(1u, (slot / 11u) % 19u, slot % 11u, slot / 209u);
+}
+
+#define BCP_MASK_BASE 0x05000u
+#define BCP_NUM_MASK_WORDS 14u
+#define BCP_MASK_RESET 0x0u
+
+static inline uint32_t bcp_mask_reg(unsigned word)
+{
+    return BCP_MASK_BASE + 4u * word;
+}
+
+#define BCP_MAP_VERSION 0x05100u
+#define BCP_MAP_VERSION_RESET 0x0u
+#define BCP_MAP_VERSION_MASK 0x000000FFu
+
+#define BCP_PROBATION 0x05104u
+#define BCP_PROBATION_RESET 0x00000FFFu
+
+/* decision engine */
+#define BCP_DEC_BASE 0x08000u
+#define BCP_NUM_SETS 16u
+#define BCP_NUM_ETA_BINS 25u
+
+#define BCP_THR_A_RESET 0x03FF0FFFu
+#define BCP_THR_A_CLUSTER_MASK 0x00000FFFu
+#define BCP_THR_A_EM_ISO_SHIFT 16u
+#define BCP_THR_A_EM_ISO_MASK 0x03FF0000u
+
+#define BCP_THR_B_RESET 0x03FF03FFu
+#define BCP_THR_B_HAD_ISO_MASK 0x000003FFu
+#define BCP_THR_B_HAD_CORE_SHIFT 16u
+#define BCP_THR_B_HAD_CORE_MASK 0x03FF0000u
+
+static inline uint32_t bcp_thr_a_reg(unsigned set, unsigned bin)
+{
+    return BCP_DEC_BASE + 0x100u * set + 8u * bin;
+}
+
+static inline uint32_t bcp_thr_b_reg(unsigned set, unsigned bin)
+{
+    return BCP_DEC_BASE + 0x100u * set + 8u * bin + 4u;
+}
+
+#define BCP_SET_MODE 0x09000u
+#define BCP_SET_MODE_RESET 0x0u
+#define BCP_SET_MODE_TAU(set) (1u << (unsigned)(set))
+#define BCP_SET_MODE_MASK 0x0000FF00u
+
+#define BCP_COL_BIN_BASE 0x09010u
+#define BCP_NUM_COLUMNS 8u
+#define BCP_COL_BIN_MASK 0x0000001Fu
+
+static inline uint32_t bcp_col_bin_reg(unsigned column)
+{
+    return BCP_COL_BIN_BASE + 4u * column;
+}
+
+/* reset value of COL_BIN c is c */
+static inline uint32_t bcp_col_bin_reset(unsigned column)
+{
+    return column;
+}
+
+/* readout */
+#define BCP_READOUT_BASE 0x0A000u
+
+#define BCP_TOWER_OFFSET 0x0A000u
+#define BCP_TOWER_OFFSET_RESET 0x0u
+#define BCP_RESULT_OFFSET 0x0A004u
+#define BCP_RESULT_OFFSET_RESET 0x0u
+#define BCP_OFFSET_MASK 0x000000FFu
+
+#define BCP_TOWER_SLICES 0x0A008u
+#define BCP_TOWER_SLICES_RESET 1u
+#define BCP_RESULT_SLICES 0x0A00Cu
+#define BCP_RESULT_SLICES_RESET 1u
+#define BCP_SLICES_MASK 0x00000007u
+#define BCP_SLICES_MIN 1u
+#define BCP_SLICES_MAX 5u
+
+#define BCP_PIPE_STATUS 0x0A010u
+#define BCP_PIPE_STATUS_RESET 0x00110000u
+#define BCP_PIPE_STATUS_TOWER_OFFSET_MASK 0x000000FFu
+#define BCP_PIPE_STATUS_RESULT_OFFSET_SHIFT 8u
+#define BCP_PIPE_STATUS_RESULT_OFFSET_MASK 0x0000FF00u
+#define BCP_PIPE_STATUS_TOWER_SLICES_SHIFT 16u
+#define BCP_PIPE_STATUS_TOWER_SLICES_MASK 0x00070000u
+#define BCP_PIPE_STATUS_RESULT_SLICES_SHIFT 20u
+#define BCP_PIPE_STATUS_RESULT_SLICES_MASK 0x00700000u
+
+#define BCP_BUSY_EVENTS 0x0A100u
+#define BCP_BUSY_EVENTS_RESET 2u
+#define BCP_BUSY_EVENTS_MASK 0x0000000Fu
+#define BCP_BUSY_EVENTS_MIN 1u
+#define BCP_BUSY_EVENTS_MAX 15u
+
+/* RO_STATUS reads the live state of the derandomizer, so it has no fixed reset value */
+#define BCP_RO_STATUS 0x0A104u
+#define BCP_RO_STATUS_QUEUED_MASK 0x0000007Fu
+#define BCP_RO_STATUS_FREE_TOWER_SHIFT 8u
+#define BCP_RO_STATUS_FREE_TOWER_MASK 0x00007F00u
+#define BCP_RO_STATUS_FREE_RESULT_SHIFT 16u
+#define BCP_RO_STATUS_FREE_RESULT_MASK 0x01FF0000u
+#define BCP_RO_STATUS_BUSY (1u << 31)
+
+#define BCP_RO_EVENTS 0x0A108u
+#define BCP_RO_EVENTS_RESET 0x0u
+#define BCP_RO_TRUNCATED 0x0A10Cu
+#define BCP_RO_TRUNCATED_RESET 0x0u
+#define BCP_RO_LOST 0x0A110u
+#define BCP_RO_LOST_RESET 0x0u
+#define BCP_RO_BUSY_CYCLES 0x0A114u
+#define BCP_RO_BUSY_CYCLES_RESET 0x0u
+#define BCP_RO_CLEAR 0x0A118u
+#define BCP_RO_CLEAR_RESET 0x0u
+
+#endif
