@@ -49,69 +49,71 @@ module bcp_tower_map (
   localparam COPIES = 11;
   localparam POS_PER_COPY = 38;
   localparam LANES = NUM_LINKS * TOWERS;
+  localparam LANE_SLOTS = 1 << LANE_W;
   localparam INDEX_NONE = 4'hF;
 
   localparam [1:0] PROBATION_START = 2'd2;
 
-  integer                          link;
-  integer                          copy;
-  integer                          copy_lane;
-  integer                          zeroed_index;
-  integer                          pos;
-  integer                          capture_pos;
-  integer                          image_pos;
+  integer                                 link;
+  integer                                 copy;
+  integer                                 copy_lane;
+  integer                                 zeroed_index;
+  integer                                 pos;
+  integer                                 capture_pos;
+  integer                                 image_pos;
 
   // active tables
-  wire    [    `BCP_NUM_SLOTS-1:0] active_enable;
-  wire    [     SEL_W*NUM_POS-1:0] active_sel;
-  wire    [           NUM_POS-1:0] active_mask;
-  wire    [`BCP_MAP_VERSION_W-1:0] version;
-  reg                              commit_copy_reg;
+  wire    [           `BCP_NUM_SLOTS-1:0] active_enable;
+  wire    [            SEL_W*NUM_POS-1:0] active_sel;
+  wire    [                  NUM_POS-1:0] active_mask;
+  wire    [       `BCP_MAP_VERSION_W-1:0] version;
+  reg                                     commit_copy_reg;
 
   // released words
-  reg     [                   3:0] index_minus_one;
-  reg     [           TOWER_W-1:0] lane_reg           [0:COPIES*LANES-1];
-  reg     [                   3:0] index_reg          [      0:COPIES-1];
-  wire                             last_word;
+  reg     [                          3:0] index_minus_one;
+  reg     [     TOWER_W*LANES*COPIES-1:0] lane_reg;
+  wire    [TOWER_W*LANE_SLOTS*COPIES-1:0] lane_read;
+  reg     [                          3:0] index_reg          [0:COPIES-1];
+  wire                                    last_word;
 
   // probation and row record
-  reg     [       2*NUM_LINKS-1:0] probation_reg;
-  reg     [       2*NUM_LINKS-1:0] probation_next;
-  reg     [         NUM_LINKS-1:0] zeroed_next;
-  reg                              row_valid_reg;
-  reg     [         NUM_LINKS-1:0] row_zeroed_reg;
-  reg     [      `BCP_BUNCH_W-1:0] row_bunch_reg;
-  reg     [        `BCP_SEQ_W-1:0] row_seq_reg;
-  reg                              row_token_reg;
+  reg     [              2*NUM_LINKS-1:0] probation_reg;
+  reg     [              2*NUM_LINKS-1:0] probation_next;
+  reg     [                NUM_LINKS-1:0] zeroed_next;
+  reg                                     row_valid_reg;
+  reg     [                NUM_LINKS-1:0] row_zeroed_reg;
+  reg     [             `BCP_BUNCH_W-1:0] row_bunch_reg;
+  reg     [               `BCP_SEQ_W-1:0] row_seq_reg;
+  reg                                     row_token_reg;
 
   // keep stage
-  reg                              keep_valid_reg;
-  reg     [      `BCP_BUNCH_W-1:0] keep_bunch_reg;
-  reg     [        `BCP_SEQ_W-1:0] keep_seq_reg;
-  reg                              keep_token_reg;
-  reg     [         NUM_LINKS-1:0] keep_zeroed_reg;
+  reg                                     keep_valid_reg;
+  reg     [             `BCP_BUNCH_W-1:0] keep_bunch_reg;
+  reg     [               `BCP_SEQ_W-1:0] keep_seq_reg;
+  reg                                     keep_token_reg;
+  reg     [                NUM_LINKS-1:0] keep_zeroed_reg;
 
   // processing image
-  reg                              image_valid_reg;
-  reg     [      `BCP_BUNCH_W-1:0] image_bunch_reg;
-  reg     [        `BCP_SEQ_W-1:0] image_seq_reg;
-  reg                              image_token_reg;
-  reg     [         NUM_LINKS-1:0] image_zeroed_reg;
-  reg     [   TOWER_W*NUM_POS-1:0] image_towers_reg;
-  reg     [           NUM_POS-1:0] image_link_err_reg;
+  reg                                     image_valid_reg;
+  reg     [             `BCP_BUNCH_W-1:0] image_bunch_reg;
+  reg     [               `BCP_SEQ_W-1:0] image_seq_reg;
+  reg                                     image_token_reg;
+  reg     [                NUM_LINKS-1:0] image_zeroed_reg;
+  reg     [          TOWER_W*NUM_POS-1:0] image_towers_reg;
+  reg     [                  NUM_POS-1:0] image_link_err_reg;
 
   // per position
-  reg     [       (1<<LANE_W)-1:0] zeroed_lane;
-  reg     [            LANE_W-1:0] sel_lane;
-  reg     [   TOWER_W*NUM_POS-1:0] pick_next;
-  reg     [   TOWER_W*NUM_POS-1:0] pick_reg;
-  reg     [           NUM_POS-1:0] hit_next;
-  reg     [           NUM_POS-1:0] hit_reg;
-  reg     [   TOWER_W*NUM_POS-1:0] assembled_reg;
-  reg     [           NUM_POS-1:0] keep_next;
-  reg     [           NUM_POS-1:0] keep_reg;
-  reg     [           NUM_POS-1:0] link_err_next;
-  reg     [           NUM_POS-1:0] link_err_reg;
+  reg     [              (1<<LANE_W)-1:0] zeroed_lane;
+  reg     [                   LANE_W-1:0] sel_lane;
+  reg     [          TOWER_W*NUM_POS-1:0] pick_next;
+  reg     [          TOWER_W*NUM_POS-1:0] pick_reg;
+  reg     [                  NUM_POS-1:0] hit_next;
+  reg     [                  NUM_POS-1:0] hit_reg;
+  reg     [          TOWER_W*NUM_POS-1:0] assembled_reg;
+  reg     [                  NUM_POS-1:0] keep_next;
+  reg     [                  NUM_POS-1:0] keep_reg;
+  reg     [                  NUM_POS-1:0] link_err_next;
+  reg     [                  NUM_POS-1:0] link_err_reg;
 
   // Word 0 of the token crossing is registered before the table copy so that the copy enable,
   // which reaches every active table bit, starts from a flop. The copy still lands before word 1
@@ -136,12 +138,22 @@ module bcp_tower_map (
   always @(posedge clk) begin
     for (copy = 0; copy < COPIES; copy = copy + 1) begin
       for (copy_lane = 0; copy_lane < LANES; copy_lane = copy_lane + 1) begin
-        lane_reg[copy*LANES+copy_lane] <=
+        lane_reg[(copy*LANES+copy_lane)*TOWER_W+:TOWER_W] <=
             s_data[(copy_lane/TOWERS)*`BCP_WORD_W+(copy_lane%TOWERS)*TOWER_W+:TOWER_W];
       end
       index_reg[copy] <= index_minus_one;
     end
   end
+
+  // each copy is padded to a power of two so that every lane index is defined
+  genvar gcopy;
+  generate
+    for (gcopy = 0; gcopy < COPIES; gcopy = gcopy + 1) begin : g_copy
+      assign lane_read[gcopy*LANE_SLOTS*TOWER_W+:LANE_SLOTS*TOWER_W] = {
+        {((LANE_SLOTS - LANES) * TOWER_W) {1'b0}}, lane_reg[gcopy*LANES*TOWER_W+:LANES*TOWER_W]
+      };
+    end
+  endgenerate
 
   // zeroed flag per lane, clear for lanes past the last link
   always @(*) begin
@@ -156,7 +168,8 @@ module bcp_tower_map (
     for (pos = 0; pos < NUM_POS; pos = pos + 1) begin
       sel_lane = active_sel[pos*SEL_W+:LANE_W];
       if (sel_lane < LANES) begin
-        pick_next[pos*TOWER_W+:TOWER_W] = lane_reg[(pos/POS_PER_COPY)*LANES+{25'd0, sel_lane}];
+        pick_next[pos*TOWER_W+:TOWER_W] =
+            lane_read[((pos/POS_PER_COPY)*LANE_SLOTS+{25'd0, sel_lane})*TOWER_W+:TOWER_W];
         keep_next[pos] = !active_mask[pos] && !zeroed_lane[sel_lane];
         link_err_next[pos] = !active_mask[pos] && zeroed_lane[sel_lane];
       end else begin

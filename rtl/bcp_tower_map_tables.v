@@ -46,7 +46,7 @@ module bcp_tower_map_tables (
   localparam [ADDR_W-1:0] ADDR_VERSION = BYTE_VERSION[`BCP_AXIL_ADDR_W-1:2];
   localparam [ADDR_W-1:0] ADDR_PROBATION = BYTE_PROBATION[`BCP_AXIL_ADDR_W-1:2];
   localparam MASK_WORDS = `BCP_MAP_MASK_WORDS;
-  localparam MASK_PAD_W = MASK_WORDS * DATA_W;
+  localparam MASK_READ_W = 16 * DATA_W;
 
   // reset tables, evaluated only at elaboration
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,6 +116,8 @@ module bcp_tower_map_tables (
 
   // decode, stage 1
   wire    [                   9:0] slot;
+  wire    [      ENTRY_W*1024-1:0] entry_read;
+  wire    [                1023:0] enable_read;
   wire                             is_slot;
   wire                             is_mask;
   wire                             is_version;
@@ -150,12 +152,13 @@ module bcp_tower_map_tables (
 
   // occupant, stage 3
   reg     [             SEL_W-1:0] occupant_reg;
+  wire    [        SEL_W*1024-1:0] sel_read;
 
   // apply and answer
   wire                             slot_apply;
   wire                             refuse;
   reg     [           NUM_POS-1:0] mask_next;
-  wire    [ MASK_PAD_W+DATA_W-1:0] mask_read;
+  wire    [       MASK_READ_W-1:0] mask_read;
   reg                              answer;
   reg                              answer_err;
   reg     [            DATA_W-1:0] answer_rdata;
@@ -195,6 +198,10 @@ module bcp_tower_map_tables (
 
   // address decode and old entry
   assign slot = addr_reg[9:0];
+
+  // reads are padded to a power of two so that every index value is defined
+  assign entry_read = {{(ENTRY_W * (1024 - NUM_SLOTS)) {1'b0}}, entry_reg};
+  assign enable_read = {{(1024 - NUM_SLOTS) {1'b0}}, shadow_enable_reg};
   assign is_slot = addr_reg[ADDR_W-1:10] == ADDR_SLOT[ADDR_W-1:10] && slot < NUM_SLOTS;
   assign is_mask = addr_reg[ADDR_W-1:4] == ADDR_MASK[ADDR_W-1:4] && addr_reg[3:0] < MASK_WORDS;
   assign is_version = addr_reg == ADDR_VERSION;
@@ -227,14 +234,14 @@ module bcp_tower_map_tables (
       slot_link_reg <= slot_link;
       slot_offset_reg <= slot_offset;
       if (is_slot) begin
-        old_entry_reg  <= entry_reg[slot*ENTRY_W+:ENTRY_W];
-        old_enable_reg <= shadow_enable_reg[slot];
+        old_entry_reg  <= entry_read[slot*ENTRY_W+:ENTRY_W];
+        old_enable_reg <= enable_read[slot];
       end else begin
         old_entry_reg  <= {ENTRY_W{1'b0}};
         old_enable_reg <= 1'b0;
       end
-      old_row_reg <= {1'b0, entry_reg[slot*ENTRY_W+:5]} +
-          (entry_reg[slot*ENTRY_W+ENTRY_W-1] ? `BCP_ENV_PHI : 0);
+      old_row_reg <= {1'b0, entry_read[slot*ENTRY_W+:5]} +
+          (entry_read[slot*ENTRY_W+ENTRY_W-1] ? `BCP_ENV_PHI : 0);
       new_row_reg <= {1'b0, new_phi} + (new_layer ? `BCP_ENV_PHI : 0);
       in_range_reg <= new_phi < `BCP_ENV_PHI && new_eta < `BCP_ENV_ETA;
       mask_rdata_reg <= mask_read[mask_word*DATA_W+:DATA_W];
@@ -266,13 +273,11 @@ module bcp_tower_map_tables (
   end
 
   // occupant of the new position
+  assign sel_read = {{(1024 - NUM_POS) {SEL_NONE}}, shadow_sel_reg};
+
   always @(posedge clk) begin
     if (stage3_reg) begin
-      if (new_pos_reg < NUM_POS) begin
-        occupant_reg <= shadow_sel_reg[new_pos_reg*SEL_W+:SEL_W];
-      end else begin
-        occupant_reg <= SEL_NONE;
-      end
+      occupant_reg <= sel_read[new_pos_reg*SEL_W+:SEL_W];
     end
   end
 
@@ -282,7 +287,7 @@ module bcp_tower_map_tables (
   assign slot_apply = stage4_reg && !refuse;
 
   // one spare word keeps the indexed read in range for every decoded word
-  assign mask_read = {{(MASK_PAD_W + DATA_W - NUM_POS) {1'b0}}, shadow_mask_reg};
+  assign mask_read = {{(MASK_READ_W - NUM_POS) {1'b0}}, shadow_mask_reg};
 
   always @(*) begin
     mask_next = shadow_mask_reg;
