@@ -1,4 +1,4 @@
-/* gcc -Wall -Wextra -Werror -std=c99 -Iinclude dv/unit/control/regs_test.c && ./a.out */
+/* gcc -Wall -Wextra -Werror -std=c99 -Iinclude dv/unit/control/header_check.c && ./a.out */
 #include <stdio.h>
 
 #include "bcp_regs.h"

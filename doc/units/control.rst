@@ -1,0 +1,205 @@
+Control
+-------
+
+The control unit (``bcp_control``) holds the register interface, the local
+timing and the commit scheduler. It is split into three modules.
+``bcp_control_axil`` is the AXI4-Lite slave and the register-bus master,
+``bcp_control_timing`` keeps the local phase and issues the crossing records,
+and ``bcp_control`` itself holds the control registers, the commit state and
+the error summary. There are no RAMs in the unit.
+
+Register access
+~~~~~~~~~~~~~~~
+
+The slave takes one transfer at a time. In its idle state all ready outputs
+are low. When it sees ``awvalid`` and ``wvalid`` together it raises
+``awready`` and ``wready`` for the next cycle, so the address and the data
+are always accepted in the same cycle. Otherwise, if ``arvalid`` is high, it
+raises ``arready``. A write that is presented together with a read is
+therefore taken first, and the read is taken after the write response. Byte
+strobes and the two low address bits are ignored.
+
+The cycle of the address handshake is also the cycle in which the transfer is
+decoded. A control register is read or written in that cycle, so a read
+returns the value the register holds in that cycle and a write takes effect
+at its end. The response follows in the next cycle and is held until
+``bready`` or ``rready``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - byte address
+     - destination
+     - note
+   * - 0x00000 to 0x00FFF
+     - control registers
+     - unlisted offsets answer SLVERR
+   * - 0x01000 to 0x01FFF
+     - receivers (``reg_sel`` bit 0)
+     - SLVERR without a request when bits 11:6 are 12 or more
+   * - 0x02000 to 0x02FFF
+     - aligner (bit 1)
+     -
+   * - 0x04000 to 0x05FFF
+     - mapper (bit 2)
+     -
+   * - 0x08000 to 0x09FFF
+     - decision engine (bit 3)
+     -
+   * - 0x0A000 to 0x0A0FF
+     - readout pipeline (bit 4)
+     -
+   * - 0x0A100 to 0x0AFFF
+     - derandomizer (bit 5)
+     -
+   * - anything else
+     - none
+     - SLVERR without a request
+
+While a commit is pending, a write to a shadowed address is refused with
+SLVERR and no request is made. The shadowed addresses are 0x02000 and
+0x02004, 0x04000 to 0x048FC, 0x05000 to 0x05034, all of 0x08000 to 0x09FFF,
+and 0x0A000 to 0x0A00C. Reads of these addresses are always forwarded.
+
+A forwarded transfer is issued on the register bus in the cycle after the
+handshake, with ``reg_write`` or ``reg_read`` high for that one cycle. The
+address, data and select are held until the selected unit acknowledges. Only
+``reg_ack``, ``reg_err`` and ``reg_rdata`` of the selected unit are looked at.
+An acknowledge up to 16 cycles after the request is accepted. When none has
+arrived by then the transfer ends with SLVERR and the select is dropped, so an
+acknowledge that comes later is ignored. Read data is returned as zero with
+SLVERR.
+
+Local timing
+~~~~~~~~~~~~
+
+``bcp_control_timing`` follows the rules of the interface specification,
+section "Crossings and timing". Strobes are collected from phase 6 of one
+crossing to phase 5 of the next and ORed. At the end of phase 5 the crossing
+is closed and its record is issued on ``m_xing_*`` in phase 6, which is cycle
+P0(n) + 6. A crossing closed without any strobe, and every strobe outside
+phase 0, adds one to TIMING_ERRORS and sets ERROR_STATUS bit 0 at the end of
+the strobe cycle (for a missing strobe, at the end of phase 5).
+
+The record carries the bunch number, the sequence number (0 for the first
+crossing after reset), the accept bit, the event number and the commit bit.
+The event field is the counter value after any ``ecr`` of the crossing. It is
+the accept's event number when the accept bit is set, and means nothing
+otherwise. All record fields hold their value until the next record.
+
+BUNCH, EVENT and ACCEPT_COUNT change with the record. BUNCH therefore shows
+the bunch number of the last crossing whose record has been issued, and 0
+before the first record. This value is also the "current local crossing"
+used by the ARM check.
+
+A write of CONTROL bit 0 makes the next strobe restart the phase. That strobe
+is phase 0 of a new crossing and ``m_timing_resync`` is high in the same cycle
+(it is decoded from ``s_timing_valid`` without a register, because the
+aligner acts on the strobe itself). Any bits collected for a crossing that has
+not been closed are dropped, as is a crossing ended before its phase 6, and
+the new crossing is numbered as the successor of the last recorded one. The
+restarting strobe does not count as a timing error, and the ended crossing is
+not counted as missing. A strobe in the same cycle as the CONTROL write is
+not the restarting one.
+
+Commit
+~~~~~~
+
+ARM is checked in the cycle it is performed against COMMIT_TARGET and BUNCH
+as described above. The target is the first crossing whose record is issued
+after that cycle with a bunch number equal to COMMIT_TARGET. Its record has
+``m_xing_commit`` set. ``m_commit_armed`` rises with ARM and falls in the
+cycle after the target record, so it is still high in the record cycle itself.
+COMMIT_STATUS bit 0 and STATUS bit 1 read the armed state without that last
+cycle. ``m_commit_pending`` rises with ARM and falls in the cycle after
+``s_commit_done``, which also increments the completed-commit count.
+``s_commit_done`` is ignored while no commit is pending or while it is still
+armed.
+
+A CANCEL performed while the commit is armed and the target record has not
+been issued is accepted and clears both states. This includes the cycle in
+which the target crossing is closed, so its record then carries no commit.
+From the record cycle of the target crossing until completion a CANCEL is
+refused with SLVERR. COMMIT_CTRL with both bits set is refused, and a write
+with neither bit set does nothing and answers OKAY.
+
+Errors and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+ERROR_STATUS bits are set at the end of any cycle in which their source pulses
+(``s_rx_error`` and ``s_align_error`` per link, ``s_readout_error`` bit 0 for a
+truncated event and bit 1 for a lost accept). A W1C write and a new error in
+the same cycle leave the bit set. ``irq`` is the OR of ERROR_STATUS AND
+IRQ_ENABLE, decoded from the two registers. IRQ_ENABLE keeps only the bits of
+the ERROR_STATUS layout. A TIMING_ERRORS clear in the cycle of a timing error
+leaves 1. LINK_RESYNC drives its bits 11:0 onto ``m_link_resync`` for the one
+cycle after the write. ``s_rx_locked`` is not used.
+
+Reset
+~~~~~
+
+Every control register, counter and state bit is reset. The ready and valid
+outputs of the AXI4-Lite port are gated with ``rst_n``, so they are low in
+every cycle of reset including the first. A transfer in progress is dropped
+without a response, and an outstanding register-bus request is forgotten. A
+transfer presented in the first cycle after reset is accepted by the normal
+handshake in the cycle after.
+
+Verification
+~~~~~~~~~~~~
+
+The bench in ``dv/unit/control`` drives the unit alone. Its expected values
+come from a cycle model written from the interface specification and the
+timing given above: the strobe assignment, crossing numbering, commit rules,
+register access types and region decode. Six register-bus units answer after
+1 to 8 cycles (some after 9 to 16, some never), with random errors and read
+data, and check that each request holds still until its answer. The bound
+checker ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes,
+record spacing and the commit flags. Each directed test lists the cases it
+must reach and fails if one is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - run
+     - content
+   * - reset_values
+     - reset value and access type of every control register against the
+       register map, unlisted offsets, error status and ``irq``
+   * - regions
+     - every region boundary, the receiver link check, unit errors, late
+       answers and the 16-cycle timeout
+   * - shadow
+     - shadowed writes refused while pending, neighbours forwarded, accepted
+       again after completion
+   * - arm
+     - every ARM refusal, CANCEL before, during and after the target crossing,
+       completion count
+   * - wrap
+     - ARM around bunch 3563 to 0, including the refusal across the wrap
+   * - strobes
+     - strobes in every phase 1 to 9, a lone strobe at phases 4 to 7, missing
+       and doubled strobes, ``bcr`` and ``ecr`` with accepts
+   * - resync
+     - timing resync with the strobe in every phase, dropped bits of an ended
+       crossing
+   * - same_cycle
+     - write and read presented in one cycle, local and forwarded
+   * - reset_mid
+     - reset before the handshake, while a unit answers and while the response
+       waits, then a transfer in the first cycle after reset
+   * - clear_race
+     - TIMING_ERRORS clear and ERROR_STATUS W1C in the cycle of a new error
+   * - saturate
+     - TIMING_ERRORS saturation at 0xFFFF
+   * - random
+     - mixed traffic over the whole map with strays, accepts, commits and
+       resets
+
+The runs are made with ``make unit U=control``, which runs every line of
+``dv/unit/control/runs`` under the simulator and under Verilator. The
+register header ``include/bcp_regs.h`` is checked with ``gcc -Wall -Wextra
+-Werror -std=c99 -Iinclude dv/unit/control/header_check.c``, which also compares
+its addresses and slot reset values with the register map.
