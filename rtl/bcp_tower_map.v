@@ -103,7 +103,7 @@ module bcp_tower_map (
   reg     [                  NUM_POS-1:0] image_link_err_reg;
 
   // per position
-  reg     [              (1<<LANE_W)-1:0] zeroed_lane;
+  reg     [               LANE_SLOTS-1:0] zeroed_lane;
   reg     [                   LANE_W-1:0] sel_lane;
   reg     [          TOWER_W*NUM_POS-1:0] pick_next;
   reg     [          TOWER_W*NUM_POS-1:0] pick_reg;
@@ -115,9 +115,8 @@ module bcp_tower_map (
   reg     [                  NUM_POS-1:0] link_err_next;
   reg     [                  NUM_POS-1:0] link_err_reg;
 
-  // Word 0 of the token crossing is registered before the table copy so that the copy enable,
-  // which reaches every active table bit, starts from a flop. The copy still lands before word 1
-  // is selected.
+  // the token at word 0 is registered before the table copy, so the copy enable that reaches
+  // every active table bit starts from a flop. the copy still lands before word 1 is selected.
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_copy_reg <= 1'b0;
@@ -157,7 +156,7 @@ module bcp_tower_map (
 
   // zeroed flag per lane, clear for lanes past the last link
   always @(*) begin
-    zeroed_lane = {(1 << LANE_W) {1'b0}};
+    zeroed_lane = {LANE_SLOTS{1'b0}};
     for (zeroed_index = 0; zeroed_index < LANES; zeroed_index = zeroed_index + 1) begin
       zeroed_lane[zeroed_index] = row_zeroed_reg[zeroed_index/TOWERS];
     end

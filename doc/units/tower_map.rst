@@ -68,15 +68,17 @@ end of the following cycle.
 Select structure
 ~~~~~~~~~~~~~~~~
 
-A position can take any of the 72 towers of a word (12 links of six towers).
-The 720 tower bits of the released word are registered in 11 copies, and copy
-c feeds positions 38c to 38c + 37, so that every register bit drives 38
-select inputs. In the first stage each position decodes its active selector
-entry into a link and a tower, forms a 72-input AND-OR from its copy and
-compares the word field with the copy's word index. The selected tower and the
-match flag are registered (11 bits per position). In the second stage the
-assembled image register of the position loads the tower when the flag is
-set. Neither stage holds more than the AND-OR tree and a 3-bit compare.
+The 72 towers of a word (12 links of six towers) are its lanes, numbered
+6 x link + tower, and a position can take any of them. The 720 tower bits of the released word
+are registered in 11 copies, and copy c feeds positions 38c to 38c + 37, so
+every register bit drives 38 select inputs. The selector entry of a position
+holds its lane and its word. In the first stage the lane picks the tower out
+of the position's copy (a 72-to-1 select, with lanes 72 to 127 reading zero)
+and the word is compared with the copy's word index. The tower and the match
+flag are registered (11 bits per position). In the second stage the assembled
+image register of the position loads the tower when the flag is set. The
+first stage holds the select and a 3-bit compare, the second only the load
+enable.
 
 .. list-table::
    :header-rows: 1
@@ -101,8 +103,8 @@ set. Neither stage holds more than the AND-OR tree and a 3-bit compare.
      - 418 x 11
      - no
 
-Synthesis has not been run on this unit, so no cell count or timing figure is
-given here.
+No cell count or timing figure is given here, because synthesis of the unit
+has not been run.
 
 Tables
 ~~~~~~
@@ -124,8 +126,8 @@ reads back whatever was written to it.
      - enable, phi, eta, layer
    * - selector (shadow and active)
      - 418 x 10
-     - source of each position: link, word minus one and tower, or all ones
-       for no source
+     - source of each position as word minus one (bits 9:7) and lane (bits
+       6:0), or all ones for no source
    * - slot enables (active)
      - 576
      - copied with the selector

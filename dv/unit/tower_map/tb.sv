@@ -34,7 +34,6 @@ interface tower_map_if (
   logic                                     m_reg_ack;
   logic                                     m_reg_err;
 
-
   // cycle count as seen right after a rising edge
   longint unsigned                          cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
@@ -44,8 +43,6 @@ import tower_map_model_pkg::*;
 
 class tower_map_bench;
   virtual tower_map_if vif;
-
-
 
   typedef struct {
     string codes;
@@ -397,7 +394,7 @@ class tower_map_bench;
   endtask
 
   task foreign_request();
-    int quiet = 0;
+    int answers = 0;
     while (resetting || !vif.rst_n) @(posedge vif.clk);
     register_active = 1;
     vif.s_reg_addr  <= 16'($urandom);
@@ -409,9 +406,9 @@ class tower_map_bench;
       @(posedge vif.clk);
       vif.s_reg_write <= 1'b0;
       vif.s_reg_read  <= 1'b0;
-      if (vif.m_reg_ack) quiet++;
+      if (vif.m_reg_ack) answers++;
     end
-    if (quiet != 0) begin
+    if (answers != 0) begin
       $error("request without select answered");
       errors++;
     end
@@ -425,15 +422,15 @@ class tower_map_bench;
     pending = 0;
   endtask
 
+  // a position no slot feeds, kept clear of the positions a commit test expects to read zero
   function int free_position();
-    int tries = 0;
     int pos;
-    do begin
-      pos = $urandom_range(0, NUM_POS - 1);
-      tries++;
-    end while ((model.slot_of_position(
-        pos
-    ) >= 0 || pos inside {zero_checks}) && tries < 40);
+    bit taken;
+    for (int tries = 0; tries < 40; tries++) begin
+      pos   = $urandom_range(0, NUM_POS - 1);
+      taken = model.slot_of_position(pos) >= 0 || pos inside {zero_checks};
+      if (!taken) break;
+    end
     return pos;
   endfunction
 
