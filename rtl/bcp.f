@@ -16,6 +16,8 @@ rtl/bcp_sum_engine.v
 rtl/bcp_decision.v
 rtl/bcp_object_sel.v
 rtl/bcp_out_format.v
+rtl/bcp_readout_pipe_fifo.v
+rtl/bcp_readout_pipe_copy.v
 rtl/bcp_readout_pipe.v
 rtl/bcp_derand.v
 rtl/bcp_top.v
