@@ -906,7 +906,7 @@ Aligner, base 0x02000:
    * - 0x008
      - ALIGN_STATUS
      - RO
-     - 0x00402800
+     - 0x00004028
      - 7:0 active latency, 14:8 active skew limit, bit 16 releasing
    * - 0x100 + 0x20 i
      - TAG_ERRORS

@@ -128,8 +128,7 @@ static inline uint32_t bcp_rx_reg(unsigned link, uint32_t offset)
 #define BCP_SKEW_LIMIT_MAX 64u
 
 #define BCP_ALIGN_STATUS 0x02008u
-/* the register map lists 0x00402800, while the fields at 40 and 64 would read 0x00004028 */
-#define BCP_ALIGN_STATUS_RESET 0x00402800u
+#define BCP_ALIGN_STATUS_RESET 0x00004028u
 #define BCP_ALIGN_STATUS_LATENCY_MASK 0x000000FFu
 #define BCP_ALIGN_STATUS_SKEW_SHIFT 8u
 #define BCP_ALIGN_STATUS_SKEW_MASK 0x00007F00u
