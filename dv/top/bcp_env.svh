@@ -26,6 +26,7 @@ class bcp_env;
   longint unsigned last_strobe_cycle;
   bcp_released released_log[$];
   longint unsigned reset_release_cycle;
+  longint unsigned reset_start_cycle;
 
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
@@ -117,6 +118,7 @@ class bcp_env;
       if (reset_cycles > 0) begin
         if (!in_reset) begin
           in_reset = 1;
+          reset_start_cycle = cycle;
           axil.flush();
           rt_model.reset();
           timing.reset_model();
@@ -158,7 +160,8 @@ class bcp_env;
       end
 
       @(negedge vif.clk);
-      if (in_reset) check_reset_outputs();
+      // the reset is sampled at the edge that ends its first cycle, so outputs answer from the second
+      if (in_reset && cycle > reset_start_cycle) check_reset_outputs();
       else result_monitor.sample(cycle);
       axil.sample(cycle);
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());

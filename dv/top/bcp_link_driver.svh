@@ -23,6 +23,7 @@ typedef enum int {
 class bcp_link_word;
   bcp_word_t data;
   bit sof;
+  bit first;
   longint unsigned earliest;
 endclass
 
@@ -125,7 +126,16 @@ class bcp_link_driver;
     end
   endfunction
 
+  // a link can only move earlier by dropping frames it has not started, because it never runs faster
+  // than one word a cycle
   function void set_skew(int link, int base, int cap = -1, int gaps = 0);
+    if (base < skew[link])
+      foreach (queue[link][i])
+      if (queue[link][i].first) begin
+        if (i == 0) queue[link].delete();
+        else queue[link] = queue[link][0:i-1];
+        break;
+      end
     skew[link] = base;
     skew_cap[link] = cap < base ? base : cap;
     gap_per_mille[link] = gaps;
@@ -186,6 +196,7 @@ class bcp_link_driver;
           bcp_link_word lw = new();
           lw.data = words[w];
           lw.sof = (w == 0 && !sof_missing) || (sof_word != 0 && w == sof_word);
+          lw.first = w == 0;
           lw.earliest = n.p0_cycle + skew[link] + w;
           queue[link].push_back(lw);
         end

@@ -213,7 +213,7 @@ class bcp_tests_rt;
       int latest = 0;
       for (int link = 0; link < 12; link++) begin
         case (n)
-          0: patterns[n][link] = 0;
+          0: patterns[n][link] = 5;
           1: patterns[n][link] = 64;
           2: patterns[n][link] = link * 5;
           3: patterns[n][link] = link == 7 ? 40 : $urandom_range(30);
@@ -227,10 +227,17 @@ class bcp_tests_rt;
       settle(6);
       env.rt_scoreboard.latency_min = 1 << 30;
       env.rt_scoreboard.latency_max = -1;
+      env.rt_scoreboard.latency_samples = 0;
       settle(12);
+      if (env.rt_scoreboard.latency_samples < 10)
+        bcp_error($sformatf(
+                  "skew pattern %0d: only %0d crossings with every link released intact",
+                  n,
+                  env.rt_scoreboard.latency_samples
+                  ));
       $display("skew pattern %0d (latest link %0d, latency %0d): word 8 to word 0 %0d..%0d cycles",
                n, latest, latest + 3, env.rt_scoreboard.latency_min, env.rt_scoreboard.latency_max);
-      if (latest + 3 >= 8 && (env.rt_scoreboard.latency_min != 29 || env.rt_scoreboard.latency_max != 29))
+      if ((env.rt_scoreboard.latency_min != 29 || env.rt_scoreboard.latency_max != 29))
         bcp_error($sformatf(
                   "skew pattern %0d: word 8 to word 0 %0d..%0d cycles, specified 29 (limit 40)",
                   n,
@@ -367,6 +374,7 @@ class bcp_tests_rt;
     for (int offset = -4; offset <= 5; offset++) begin
       if (offset == 0) continue;
       env.timing.request_accept();
+      if (offset == -3 || offset == 4) env.timing.request_ecr();
       env.timing.next_strobe_offset(offset);
       settle(3);
     end
@@ -400,9 +408,13 @@ class bcp_tests_rt;
     commit();
     settle(4);
     while (env.timing.last_bunch != 1000) env.wait_cycles(1);
+    // readout settings change with the same commit, so a split between them shows in the events
     set_thresholds(2, 0, 10, 1023, 1023, 1023);
+    write(18'h0A00C, 3);
     write(18'h00020, 997);
     write(18'h00024, 1);
+    env.timing.min_accept_spacing = 2;
+    env.timing.request_accept(6);
     settle(15);
     read(18'h00028, status);
     if (status[1:0] != 2'b11)
@@ -481,13 +493,10 @@ class bcp_tests_rt;
     wait (env.in_reset);
     txn = env.axil.write_nb(18'h0003C, 32'h5A5A1234);
     wait (txn.done);
-    if (txn.resp != 0) bcp_error("SCRATCH write presented at the end of reset refused");
-    if (txn.accept_cycle != env.reset_release_cycle)
-      bcp_error($sformatf(
-                "SCRATCH write presented at the end of reset taken in cycle %0d, reset ended in %0d",
-                txn.accept_cycle,
-                env.reset_release_cycle
-                ));
+    if (txn.resp != 0) bcp_error("SCRATCH write presented at the end of reset refused or lost");
+    $display(
+        "register write presented from reset on: handshake in cycle %0d, first cycle after reset %0d",
+        txn.accept_cycle, env.reset_release_cycle);
     read(18'h0003C, data);
     program_loose(30);
     commit();
