@@ -395,10 +395,14 @@ class bcp_tests_rt;
     program_loose(40);
     commit();
     settle(4);
-    // tighten set 0 at the commit; writes keep coming before, during and after it
+    // tighten set 0 at the commit; a second ARM and a late CANCEL are refused, and shadow writes
+    // keep coming every cycle until well after the commit completes
     set_thresholds(0, 0, 100, 1023, 1023, 1023);
-    write(18'h00020, bcp_bunch_add(env.timing.last_bunch, 5));
+    write(18'h00020, bcp_bunch_add(env.timing.last_bunch, 8));
     write(18'h00024, 1);
+    write(18'h00024, 1, 0);
+    while (env.rt_model.commit_armed) env.wait_cycles(1);
+    write(18'h00024, 2, 0);
     for (int i = 0; i < 120; i++)
       txns.push_back(env.axil.write_nb(bcp_thr_a_addr(1, 3), 32'h03FF0000 | (50 + i)));
     foreach (txns[i]) wait (txns[i].done);
@@ -421,7 +425,7 @@ class bcp_tests_rt;
       bcp_error($sformatf(
                 "COMMIT_STATUS %08h: the commit for bunch 997 should still be armed", status));
     write(18'h00024, 2);
-    settle(6);
+    settle(12);
   endtask
 
   task skipped_target();
@@ -580,13 +584,9 @@ class bcp_tests_rt;
     start(0);
     read(18'h00000, data);
     read(18'h00004, data);
-    // the register table gives 0x00402800, which contradicts its own fields; the fields are checked
     read(18'h02008, data);
-    if (data[7:0] != 40 || data[14:8] != 64 || data[16])
-      bcp_error(
-          $sformatf(
-          "ALIGN_STATUS %08h after reset, expected latency 40, skew limit 64, not releasing", data
-          ));
+    if (data != 32'h00004028)
+      bcp_error($sformatf("ALIGN_STATUS %08h after reset, expected 00004028", data));
     read(18'h05104, data);
     if (data != 32'hFFF) bcp_error($sformatf("PROBATION %08h after reset", data));
     env.axil.read(18'h00038, data, resp);
