@@ -220,8 +220,8 @@ position by scanning the slots, independently of the selector. The runs are:
    * - ``reset_*``
      - the same with resets at a random word of a crossing
    * - ``random_start``
-     - junk on every input before the first reset, and random initial state
-       under Verilator
+     - the mapper starts from a random state under both simulators and sees
+       junk on every input before the first reset
 
 The bound checker ``bcp_tower_map_sva`` checks the word order of the input,
 the spacing of the row pulses, the image two cycles after the row, the held
