@@ -110,7 +110,7 @@ Tables
 ~~~~~~
 
 The shadow tables are written through the register bus and copied to the
-active tables at word 0 of the token crossing. A slot entry stores the slot's
+active tables one cycle after word 0 of the token crossing arrives. A slot entry stores the slot's
 enable bit and its phi, eta and layer fields as written, so a disabled entry
 reads back whatever was written to it.
 
@@ -188,8 +188,8 @@ Verification
 
 The unit bench is ``dv/unit/tower_map`` (``make unit U=tower_map``). Its
 expected values come from a model of the interface specification in
-``tower_map_model_pkg.sv``, which works on slot entries and finds the source of a
-position by scanning the slots, independently of the selector. The runs are:
+``tower_map_model_pkg.sv``. The model works on slot entries and finds the
+source of a position by scanning the slots, independently of the selector. The runs are:
 
 .. list-table::
    :header-rows: 1
