@@ -28,7 +28,7 @@ class bcp_ro_scoreboard;
   // counts
   int unsigned events_compared, events_failed, busy_checked, busy_settling, busy_errors;
   int unsigned waiting_cycles, waiting_ready_cycles, waiting_transfers;
-  int unsigned busy_cycles, truncated_seen, unchecked_at_reset;
+  int unsigned busy_cycles, busy_cycles_since_reset, truncated_seen, unchecked_at_reset;
   int unsigned empty_events, accepts_while_busy;
   int unsigned earlier_accepts, earlier_decided, earlier_truncated, earlier_lost;
 
@@ -112,6 +112,7 @@ class bcp_ro_scoreboard;
     earlier_lost += model.lost;
     model.reset();
     config_changes.delete();
+    busy_cycles_since_reset = 0;
   endfunction
 
   function void on_cycle(bcp_ro_sample s);
@@ -140,7 +141,10 @@ class bcp_ro_scoreboard;
     busy_seen[s.cycle%HistoryDepth] = s.busy;
     busy_expected[s.cycle%HistoryDepth] = model.busy_formula();
     free_history[s.cycle%HistoryDepth] = '{model.tower_free, model.result_free, model.queue_free};
-    if (s.busy) busy_cycles++;
+    if (s.busy) begin
+      busy_cycles++;
+      busy_cycles_since_reset++;
+    end
     check_busy(s.cycle);
 
     if (model.queued.size() > 0) begin

@@ -18,6 +18,7 @@ class bcp_tests_ro;
   localparam bit [17:0] AddrEvents = 18'h0A108;
   localparam bit [17:0] AddrTruncated = 18'h0A10C;
   localparam bit [17:0] AddrLost = 18'h0A110;
+  localparam bit [17:0] AddrBusyCycles = 18'h0A114;
   localparam bit [17:0] AddrCommitTarget = 18'h00020;
   localparam bit [17:0] AddrCommitCtrl = 18'h00024;
   localparam bit [17:0] AddrCommitStatus = 18'h00028;
@@ -155,6 +156,13 @@ class bcp_tests_ro;
     read(AddrLost, value);
     if (value != model.lost)
       bcp_error($sformatf("LOST reads %0d, expected %0d", value, model.lost));
+    read(AddrBusyCycles, value);
+    if (value != scoreboard.busy_cycles_since_reset)
+      bcp_error($sformatf(
+                "BUSY_CYCLES reads %0d, readout_busy was high in %0d cycles",
+                value,
+                scoreboard.busy_cycles_since_reset
+                ));
     read(AddrAcceptCount, value);
     if (value != model.accepts)
       bcp_error($sformatf("ACCEPT_COUNT reads %0d, expected %0d", value, model.accepts));
