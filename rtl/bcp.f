@@ -9,6 +9,7 @@ rtl/bcp_control_axil.v
 rtl/bcp_control_timing.v
 rtl/bcp_control.v
 rtl/bcp_link_rx.v
+rtl/bcp_link_align_lane.v
 rtl/bcp_link_align.v
 rtl/bcp_tower_map_tables.v
 rtl/bcp_tower_map.v

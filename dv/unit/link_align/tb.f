@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/bcp_ram_1r1w_model.v
+rtl/bcp_ram_1r1w.v
+rtl/bcp_link_align_lane.v
+rtl/bcp_link_align.v
+dv/checkers/bcp_link_align_sva.sv
+dv/unit/link_align/align_model_pkg.sv
+dv/unit/link_align/tb.sv
