@@ -68,3 +68,29 @@ coverage: test
 
 mutants:
 	dv/mutants/run
+
+# every task of every formal/*/*.sby, one line each; anything but PASS fails.
+# sby runs from the repository root, so [files] paths start there.
+FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+
+formal:
+	@command -v sby >/dev/null 2>&1 || { echo "FAIL formal: sby not found"; exit 1; }
+	@[ -n "$(FORMAL_SBY)" ] || { echo "FAIL formal: no formal/*/*.sby files"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal; failed=0; count=0; \
+	for file in $(FORMAL_SBY); do \
+	  name=$$(basename $$(dirname $$file))/$$(basename $$file .sby); \
+	  tasks=$$(sby --dumptasks $$file 2>/dev/null); \
+	  for task in $${tasks:-.}; do \
+	    [ "$$task" = . ] && task=; \
+	    dir=$(BUILD_DIR)/formal/$$(echo $$name | tr / .)$${task:+.$$task}; \
+	    start=$$(date +%s); \
+	    timeout 900 sby -f -d $$dir $$file $$task >$$dir.log 2>&1; \
+	    status=$$(awk '{print $$1; exit}' $$dir/status 2>/dev/null); \
+	    status=$${status:-ERROR}; \
+	    echo "$$status $$name$${task:+ $$task} ($$(( $$(date +%s) - start )) s)"; \
+	    count=$$((count + 1)); \
+	    [ "$$status" = PASS ] || failed=$$((failed + 1)); \
+	  done; \
+	done; \
+	echo "formal: $$((count - failed)) passed, $$failed failed"; \
+	[ $$failed -eq 0 ]

@@ -1,0 +1,35 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 50
+timeout 600
+
+[engines]
+prove: abc pdr
+cover: smtbmc
+
+[script]
+read_slang --top bcp_fv_rt_chain -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_crc32_d64.v bcp_tower_map_tables.v bcp_tower_map.v bcp_sum_engine.v bcp_decision.v bcp_object_sel.v bcp_out_format.v bcp_fv_aligned_stream.sv bcp_fv_rt_chain.sv
+hierarchy -top bcp_fv_rt_chain
+proc
+flatten
+opt_clean
+prep -top bcp_fv_rt_chain
+
+[files]
+rtl/bcp_defines.vh
+rtl/bcp_ram_1p_model.v
+rtl/bcp_ram_1p.v
+rtl/bcp_crc32_d64.v
+rtl/bcp_tower_map_tables.v
+rtl/bcp_tower_map.v
+rtl/bcp_sum_engine.v
+rtl/bcp_decision.v
+rtl/bcp_object_sel.v
+rtl/bcp_out_format.v
+formal/latency/bcp_fv_aligned_stream.sv
+formal/latency/bcp_fv_rt_chain.sv
