@@ -161,8 +161,8 @@ class bcp_env;
 
       @(negedge vif.clk);
       // the reset is sampled at the edge that ends its first cycle, so outputs answer from the second
-      if (in_reset && cycle > reset_start_cycle) check_reset_outputs();
-      else result_monitor.sample(cycle);
+      if (!in_reset) result_monitor.sample(cycle);
+      else if (cycle > reset_start_cycle) check_reset_outputs();
       axil.sample(cycle);
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);

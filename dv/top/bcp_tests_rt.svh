@@ -296,7 +296,7 @@ class bcp_tests_rt;
     settle(12);
     env.links.inject(9, FAULT_CRC, 3);
     second_fault = bcp_bunch_add(env.timing.source_bunch, 1);
-    settle(12);
+    settle(20);
     check_zeroed(9, first_fault - 5, second_fault + 8, 0, first_fault, second_fault);
   endtask
 
@@ -324,15 +324,14 @@ class bcp_tests_rt;
                 "only %0d result frames for bunches %0d to %0d", seen, from_bunch, to_bunch));
   endfunction
 
+  // no commit first, so bunch 100 comes early: the link then sends headers 100, 100, 101, 102, 103
   task repeat_header();
     start(30);
     env.links.towers.mode = TOWERS_CLUSTERED;
-    program_loose(40);
-    commit();
     env.links.set_skew(3, 10);
     while (env.timing.source_bunch < 100) env.wait_cycles(1);
     env.links.inject(3, FAULT_REPEAT_HEADER);
-    settle(30);
+    settle(40);
     check_zeroed(3, 101, 104, 1);
     check_zeroed(3, 110, 125, 0);
   endtask
