@@ -71,6 +71,8 @@ class bcp_env;
   task start(int unsigned first_strobe = 20);
     void'($value$plusargs("max_reports=%d", rt_scoreboard.max_reports));
     rt_scoreboard.trace = $test$plusargs("trace");
+    links.trace = rt_scoreboard.trace;
+    rt_model.trace = rt_scoreboard.trace;
     check_crc();
     vif.rst_n <= 1'b0;
     axil.idle();

@@ -114,6 +114,7 @@ class bcp_link_driver;
   int fault_value[12];
   bit enabled = 1;
   int unsigned frames_sent;
+  bit trace;
 
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
@@ -202,6 +203,15 @@ class bcp_link_driver;
         end
         frames_sent++;
       end
+      if (trace && fault[link] != FAULT_NONE)
+        $display(
+            "link %0d: %s (%0d) on the frame of bunch %0d, header %0d",
+            link,
+            fault[link].name(),
+            fault_value[link],
+            n.bunch,
+            header
+        );
       fault[link] = FAULT_NONE;
     end
   endfunction

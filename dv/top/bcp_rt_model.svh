@@ -141,6 +141,7 @@ class bcp_rt_model;
   bit commit_done_due;
   bit ro_settings_due;
   int unsigned released_count, skipped_count;
+  bit trace;
 
   function new();
     reset();
@@ -183,12 +184,18 @@ class bcp_rt_model;
 
   function void lose_lock(int link, longint unsigned now, bit counted);
     bcp_link_state ls = links[link];
+    if (trace) $display("model: link %0d loses lock at cycle %0d", link, now);
     if (counted && ls.lock_losses < 16'hFFFF) ls.lock_losses++;
     if (ls.current != null && !ls.current.complete && ls.aborts < 16'hFFFF) ls.aborts++;
     ls.locked  = 0;
     ls.current = null;
     ls.buffer.delete();
     ls.restart = 1;
+    // a frame being released loses the words that would be read after the buffer is emptied
+    foreach (releasing[r])
+    if (releasing[r].head[link] != null)
+      for (int w = 0; w < 10; w++)
+      if (releasing[r].cycle + w >= now + 3) releasing[r].head[link].arrival[w] = BCP_NEVER;
   endfunction
 
   function void finish_frame(int link);
@@ -200,7 +207,8 @@ class bcp_rt_model;
     f.crc_ok   = crc == f.words[9][31:0];
     if (!f.crc_ok) begin
       if (ls.crc_errors < 16'hFFFF) ls.crc_errors++;
-      f.bcn_ok = 0;
+      // not compared for the expected number, but BCN_OK still reports whether header and tag agree
+      f.bcn_ok = header == f.tag;
       if (ls.expected_valid) ls.expected = bcp_bunch_add(ls.expected, 1);
     end else if (!ls.expected_valid) begin
       ls.expected_valid = 1;
@@ -463,6 +471,21 @@ class bcp_rt_model;
       end
       status[7] = zeroed[link];
       out.status[link] = status;
+      if (trace && (status != 8'h07 || f == null))
+        $display(
+            "model: bunch %0d (R %0d) link %0d status %08b probation %0d%s",
+            r.xing.bunch,
+            r.cycle,
+            link,
+            status,
+            ls.probation,
+            f == null ? "" : $sformatf(
+                " tag %0d header %0d word 0 at R%0d",
+                f.tag,
+                f.words[0][11:0],
+                longint'(f.arrival[0]) - longint'(r.cycle)
+            )
+        );
       for (int j = 0; j < 48; j++) out.enable[link][j] = active.slot_enable[48*link+j];
     end
 
@@ -476,8 +499,10 @@ class bcp_rt_model;
       int j = s % 48;
       int p = active.slot_pos[s];
       bit [9:0] tower = out.frame[link][1+j/6][10*(j%6)+:10];
+      // a masked position reads zero whatever its link does, so it raises no link error either
+      if (active.mask[p]) continue;
       if (zeroed[link]) fed_by_zeroed[p] = 1;
-      else if (!active.mask[p]) image[p] = tower;
+      else image[p] = tower;
     end
 
     compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.result);

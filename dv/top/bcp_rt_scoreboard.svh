@@ -129,6 +129,9 @@ class bcp_rt_scoreboard;
           $sformatf(
           "bunch %0d (seq %0d): objects match the tables of before the last commit", r.bunch, r.seq
           ));
+    for (int w = 1; w <= 8; w++)
+    if (trace && f.words[w][62:0] == r.result[w][62:0] && f.words[w][63] != r.result[w][63])
+      explain_link_error(e, r.result[w][4:1], r.result[w][7:5]);
     for (int w = 0; w < 10; w++) begin
       if (f.words[w] == r.result[w]) continue;
       if (w == 9)
@@ -165,6 +168,23 @@ class bcp_rt_scoreboard;
                r.result[w],
                f.words[w]
                ));
+    end
+  endfunction
+
+  function void explain_link_error(bcp_expected e, int p, int e_col);
+    for (int layer = 0; layer < 2; layer++)
+    for (int dp = -1; dp <= 2; dp++)
+    for (int de = -1; de <= 2; de++) begin
+      int pos = bcp_rt_model::env_pos(layer, p + 1 + dp, e_col + 1 + de);
+      if (e.fed_by_zeroed[pos]) begin
+        string slots = "";
+        for (int s = 0; s < 576; s++)
+        if (model.active.slot_enable[s] && model.active.slot_pos[s] == pos)
+          slots = $sformatf("%s %0d", slots, s);
+        $display(
+            "triage: window (%0d, %0d) position %0d fed by slot%s of a zeroed link, masked %0d", p,
+            e_col, pos, slots, model.active.mask[pos]);
+      end
     end
   endfunction
 

@@ -193,13 +193,33 @@ class bcp_tests_rt;
       env.links.towers.max_value = $urandom_range(400, 30);
       env.timing.accept_per_mille = 100;
       env.timing.min_accept_spacing = 4;
-      settle(crossings / 4);
+      if (phase == 3) faults(crossings / 4, 15);
+      else settle(crossings / 4);
       if (phase == 1) begin
         program_random();
         for (int k = 0; k < 14; k++) write(bcp_mask_addr(k), $urandom() & $urandom() & $urandom());
         program_random_map();
         commit();
       end
+    end
+  endtask
+
+  // one fault on a random link about every spacing crossings
+  task faults(int crossings, int spacing);
+    for (int n = 0; n < crossings / spacing; n++) begin
+      int link = $urandom_range(11);
+      case ($urandom_range(
+          6
+      ))
+        0: env.links.inject(link, FAULT_CRC, $urandom_range(31));
+        1: env.links.inject(link, FAULT_HEADER_CORRUPT, $urandom_range(4095, 1));
+        2: env.links.inject(link, FAULT_WRONG_BUNCH, $urandom_range(50, 1));
+        3: env.links.inject(link, FAULT_SOF_MISPLACED, $urandom_range(9, 1));
+        4: env.links.inject(link, FAULT_SOF_MISSING);
+        5: env.links.inject(link, FAULT_STOP, $urandom_range(3, 1));
+        default: env.links.inject(link, FAULT_REPEAT_HEADER);
+      endcase
+      settle(spacing);
     end
   endtask
 
