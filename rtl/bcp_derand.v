@@ -101,7 +101,6 @@ module bcp_derand #(
 
   integer i;
 
-  // ------------------------------------------------------------------
   // registers
   reg  [3:0]                    busy_events_reg;
   reg  [31:0]                   events_count_reg;
@@ -155,6 +154,9 @@ module bcp_derand #(
   reg  [7:0]                    busy_tower_need;
   reg  [7:0]                    busy_result_need;
   wire [4:0]                    busy_events_plus;
+  reg  [9:0]                    tower_free_wide;
+  reg  [9:0]                    result_free_wide;
+  reg  [9:0]                    queue_free_wide;
 
   // freeing at the port
   wire                          port_fire;
@@ -295,7 +297,6 @@ module bcp_derand #(
   wire [3:0]                    out_stored;
   wire                          out_full;
 
-  // ------------------------------------------------------------------
   // register access
   assign reg_request      = s_reg_sel && (s_reg_write || s_reg_read);
   assign counters_clear   = reg_request && s_reg_write && (s_reg_addr == ADDR_RO_CLEAR);
@@ -376,7 +377,6 @@ module bcp_derand #(
     end
   end
 
-  // ------------------------------------------------------------------
   // accept decision
   always @(*) begin
     acc_lost      = (queued_reg == EVQ_DEPTH);
@@ -404,9 +404,12 @@ module bcp_derand #(
     end
     busy_tower_need  = busy_events_plus * busy_ntower;
     busy_result_need = busy_events_plus * busy_nresult;
-    busy_next = ({{(8 - TSTORE_ADDR_W - 1) {1'b0}}, tower_free_next} < busy_tower_need) ||
-                ({1'b0, result_free_next} < {{(RSTORE_ADDR_W - 7) {1'b0}}, busy_result_need}) ||
-                ((EVQ_DEPTH - queued_next) < {{(EVQ_ADDR_W - 4) {1'b0}}, busy_events_plus});
+    tower_free_wide  = {{(10 - TSTORE_ADDR_W - 1) {1'b0}}, tower_free_next};
+    result_free_wide = {{(10 - RSTORE_ADDR_W - 1) {1'b0}}, result_free_next};
+    queue_free_wide  = EVQ_DEPTH[9:0] - {{(10 - EVQ_ADDR_W - 1) {1'b0}}, queued_next};
+    busy_next = (tower_free_wide < {2'b00, busy_tower_need}) ||
+                (result_free_wide < {2'b00, busy_result_need}) ||
+                (queue_free_wide < {5'd0, busy_events_plus});
   end
 
   assign alloc_desc = {lost_pending_reg, acc_truncated, acc_nresult, acc_ntower, s_acc_bunch,
@@ -507,7 +510,6 @@ module bcp_derand #(
       .rd_data (desc_rdata)
   );
 
-  // ------------------------------------------------------------------
   // tower copy: towers go straight to the store, the slice header follows
   // two cycles later once the enabled slots are counted
   assign tcopy_slot = s_tcopy_slot[EVQ_ADDR_W-1:0];
@@ -649,7 +651,6 @@ module bcp_derand #(
     end
   endgenerate
 
-  // ------------------------------------------------------------------
   // formatter sequencer
   assign desc_result_base = desc_reg[0+:RSTORE_ADDR_W];
   assign desc_tower_base  = desc_reg[RSTORE_ADDR_W+:TSTORE_ADDR_W];
@@ -858,7 +859,6 @@ module bcp_derand #(
     end
   end
 
-  // ------------------------------------------------------------------
   // s1: read data in, enabled towers of a pair moved to the bottom
   always @(*) begin
     s1_towers       = tile_rdata[s1_tile_reg*TILE_BITS+s1_pair_half_reg*PAIR_BITS+:PAIR_BITS];
@@ -903,7 +903,6 @@ module bcp_derand #(
   assign item_count = item_head[PAIR_BITS+:4];
   assign item_data  = item_head[0+:PAIR_BITS];
 
-  // ------------------------------------------------------------------
   // s2: six towers a word out of the accumulator, other words pass when it is empty
   always @(*) begin
     emit_full      = (acc_count_reg >= 5'd6) && !out_full;

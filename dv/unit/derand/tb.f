@@ -7,4 +7,6 @@ rtl/bcp_readout_pipe_fifo.v
 rtl/bcp_readout_pipe_copy.v
 rtl/bcp_readout_pipe.v
 rtl/bcp_derand.v
+dv/checkers/bcp_readout_pipe_sva.sv
+dv/checkers/bcp_derand_sva.sv
 dv/unit/derand/tb.sv

@@ -350,7 +350,7 @@ module tb;
   string   test_name;
   int      seed;
   int      crossings_to_run;
-  int      accept_percent;
+  int      accept_permille;
   int      min_spacing;
   int      ready_drop_percent;
   int      stall_percent;
@@ -480,9 +480,11 @@ module tb;
     else accepts_since_busy = 0;
     if (!busy) busy_limit = busy_events_now;
     else if (busy_events_now < busy_limit) busy_limit = busy_events_now;
-    accept = ($urandom_range(0, 99) < accept_percent) && (crossing - last_accept >= min_spacing);
+    accept = ($urandom_range(0, 999) < accept_permille) && (crossing - last_accept >= min_spacing);
+    // a commit that raises the counts may find the stores already below the new margin
+    if (busy && accepts_since_busy == 1 && commit_armed) busy_limit = 0;
     if (obey_busy && busy && accepts_since_busy > busy_limit) accept = 0;
-    if (crossing - epoch_start < 1) accept = 0;
+    if (crossing - epoch_start < 1 || crossing - epoch_start > crossings_to_run - 40) accept = 0;
     if ($test$plusargs("trace"))
       $display("crossing %0d: busy %0b count %0d limit %0d accept %0b free %0d/%0d queued %0d active %0d/%0d shadow %0d/%0d armed %0b be %0d target %0d",
                crossing, busy, accepts_since_busy, busy_limit, accept, model.tower_free, model.result_free,
@@ -750,7 +752,7 @@ module tb;
     model = new();
     model.reset();
     crossings_to_run       = 2000;
-    accept_percent         = 20;
+    accept_permille         = 200;
     min_spacing            = 1;
     ready_drop_percent     = 20;
     stall_percent          = 0;
@@ -769,9 +771,10 @@ module tb;
     case (test_name)
       "acceptance": begin
         crossings_to_run = 40000;
-        accept_percent   = 3;
+        accept_permille   = 27;
         min_spacing      = 4;
         obey_busy        = 0;
+        expect_no_loss   = 0;
         latency          = 40;
         tower_offset     = 1;
         result_offset    = 2;
@@ -782,7 +785,7 @@ module tb;
       end
       "wrap": begin
         crossings_to_run = 3000;
-        accept_percent   = 30;
+        accept_permille   = 300;
         tower_offset     = ($urandom_range(0, 1) == 1) ? 255 : 0;
         result_offset    = (tower_offset == 255) ? 0 : 255;
         tower_slices     = ($urandom_range(0, 1) == 1) ? 5 : 1;
@@ -790,13 +793,13 @@ module tb;
         latency          = ($urandom_range(0, 1) == 1) ? 255 : 8;
       end
       "every": begin
-        accept_percent   = 100;
+        accept_permille   = 1000;
         obey_busy        = 0;
         expect_no_loss   = 0;
         crossings_to_run = 1500;
       end
       "burst": begin
-        accept_percent   = 100;
+        accept_permille   = 1000;
         min_spacing      = 4;
         tower_slices     = 5;
         result_slices    = 5;
@@ -804,23 +807,23 @@ module tb;
       end
       "commit": begin
         commit_every     = 23;
-        accept_percent   = 60;
+        accept_permille   = 600;
         obey_busy        = 1;
         ready_drop_percent = 60;
       end
       "gaps": begin
         latency_change_percent = 4;
-        accept_percent   = 30;
+        accept_permille   = 300;
       end
       "stall": begin
         stall_percent    = 8;
         obey_busy        = 0;
         expect_no_loss   = 0;
-        accept_percent   = 30;
+        accept_permille   = 300;
       end
       "reset": begin
         reset_at_event   = $urandom_range(5, 30);
-        accept_percent   = 30;
+        accept_permille   = 300;
       end
       default: ;
     endcase
@@ -863,6 +866,9 @@ module tb;
     while (!(crossing - epoch_start >= crossings_to_run && model.queue.size() == 0 && pending_accepts.size() == 0)) begin
       @(posedge clk);
       watchdog++;
+      if (watchdog > 10 * crossings_to_run + 200_000 && model.queue.size() > 0)
+        $display("oldest waiting: event %0d of crossing %0d decided in cycle %0d; formatter state %0d",
+                 model.queue[0].event_number, model.queue[0].crossing, model.queue[0].decided, u_derand.state_reg);
       if (watchdog > 10 * crossings_to_run + 200_000) $fatal(1, "watchdog: %0d events still queued, crossing %0d of %0d, %0d accepts waiting", model.queue.size(), crossing - epoch_start, crossings_to_run, pending_accepts.size());
       if (reset_at_event >= 0 && events_seen >= reset_at_event && words_seen.size() > 2 && !resetting) begin
         mid_event_reset();

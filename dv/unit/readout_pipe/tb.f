@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/bcp_ram_1p_model.v
+rtl/bcp_ram_1p.v
+rtl/bcp_ram_1r1w_model.v
+rtl/bcp_ram_1r1w.v
+rtl/bcp_readout_pipe_fifo.v
+rtl/bcp_readout_pipe_copy.v
+rtl/bcp_readout_pipe.v
+rtl/bcp_derand.v
+dv/checkers/bcp_readout_pipe_sva.sv
+dv/checkers/bcp_derand_sva.sv
+dv/unit/derand/tb.sv
