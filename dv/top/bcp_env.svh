@@ -195,6 +195,7 @@ class bcp_env;
       rt_model.commit_armed = 0;
       ro_model.set_settings(shadow_ro_settings());
     end
+    if (x.accept && rt_scoreboard.trace) $display("accept in bunch %0d (seq %0d)", x.bunch, x.seq);
     rt_model.on_xing(x);
     ro_model.on_crossing(x);
   endfunction

@@ -105,6 +105,8 @@ class bcp_link_state;
   int unsigned tag_errors, underflows, overflows, aborts;
   bcp_rx_frame buffer[$];
   bit restart;
+  bit empty_due;
+  longint unsigned empty_cycle;
   int probation;
 endclass
 
@@ -130,6 +132,7 @@ class bcp_rt_model;
   longint unsigned flush_cycle;
   bit flush_due;
   bit token_due;
+  int unsigned token_seq;
   longint unsigned latency_switch_cycle;
   int unsigned next_latency;
   bit latency_switch_due;
@@ -187,15 +190,27 @@ class bcp_rt_model;
     if (trace) $display("model: link %0d loses lock at cycle %0d", link, now);
     if (counted && ls.lock_losses < 16'hFFFF) ls.lock_losses++;
     if (ls.current != null && !ls.current.complete && ls.aborts < 16'hFFFF) ls.aborts++;
-    ls.locked  = 0;
+    ls.locked = 0;
     ls.current = null;
+    ls.empty_due = 1;
+    ls.empty_cycle = now + 3;
+  endfunction
+
+  // the emptying reaches the buffer reads three cycles after the word that caused it, like any
+  // word does; a frame being released then is cut and reports the restart itself
+  function void empty_after_lock_loss(int link, longint unsigned now);
+    bcp_link_state ls = links[link];
+    bit cut = 0;
+    ls.empty_due = 0;
     ls.buffer.delete();
-    ls.restart = 1;
-    // a frame being released loses the words that would be read after the buffer is emptied
     foreach (releasing[r])
     if (releasing[r].head[link] != null)
       for (int w = 0; w < 10; w++)
-      if (releasing[r].cycle + w >= now + 3) releasing[r].head[link].arrival[w] = BCP_NEVER;
+      if (releasing[r].cycle + w >= now) begin
+        releasing[r].head[link].arrival[w] = BCP_NEVER;
+        cut = 1;
+      end
+    if (!cut) ls.restart = 1;
   endfunction
 
   function void finish_frame(int link);
@@ -305,7 +320,10 @@ class bcp_rt_model;
 
   function void on_xing(bcp_xing x);
     waiting.push_back(x);
-    if (x.is_commit_target) token_due = 1;
+    if (x.is_commit_target) begin
+      token_due = 1;
+      token_seq = x.seq;
+    end
   endfunction
 
   function void on_resync(longint unsigned now);
@@ -326,8 +344,9 @@ class bcp_rt_model;
     bcp_release r = new();
     r.xing  = x;
     r.cycle = now;
-    r.token = token_due;
-    if (token_due) begin
+    // the token rides the target crossing, or the first one released after it when it was skipped
+    r.token = token_due && x.seq >= token_seq;
+    if (r.token) begin
       token_due = 0;
       if (shadow.latency != active.latency) begin
         latency_switch_due = 1;
@@ -409,6 +428,9 @@ class bcp_rt_model;
       empty_link(link, now);
       if (links[link].overflows < 16'hFFFF) links[link].overflows++;
     end
+
+    for (int link = 0; link < 12; link++)
+    if (links[link].empty_due && now >= links[link].empty_cycle) empty_after_lock_loss(link, now);
 
     schedule(now);
 

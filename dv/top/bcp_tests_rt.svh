@@ -37,6 +37,15 @@ class bcp_tests_rt;
       bcp_error($sformatf("ARM for bunch %0d refused at bunch %0d", target, env.timing.last_bunch));
       return;
     end
+    if (env.rt_scoreboard.trace)
+      $display(
+          "commit: bunch %0d armed in cycle %0d at bunch %0d, latency %0d to %0d",
+          target,
+          env.cycle,
+          env.timing.last_bunch,
+          env.rt_model.active.latency,
+          env.rt_model.shadow.latency
+      );
     while (env.rt_model.commit_pending && env.cycle < start + 10 * (ahead + 50)) env.wait_cycles(1);
     if (env.rt_model.commit_pending) bcp_error("commit did not complete in the model");
     env.wait_cycles(4);
@@ -582,6 +591,10 @@ class bcp_tests_rt;
     settle(1);
     env.links.inject(3, FAULT_WRONG_BUNCH, 9);
     settle(6);
+    // accepts around the framing error put the link status bytes in front of the readout check
+    env.timing.min_accept_spacing = 1;
+    env.timing.request_accept(4);
+    settle(1);
     env.links.inject(4, FAULT_SOF_MISPLACED, 4);
     settle(6);
     env.links.inject(5, FAULT_SOF_MISSING);
