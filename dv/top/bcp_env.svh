@@ -24,9 +24,9 @@ class bcp_env;
   longint unsigned arm_end_cycle;
   int unsigned strobes_sent;
   longint unsigned last_strobe_cycle;
-  bcp_released released_log[$];
   longint unsigned reset_release_cycle;
   longint unsigned reset_start_cycle;
+  longint unsigned quiet_until;
 
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
@@ -121,6 +121,11 @@ class bcp_env;
         if (!in_reset) begin
           in_reset = 1;
           reset_start_cycle = cycle;
+          // the whole system restarts with the block: links go quiet and the source counts bunches
+          // from 0 again at the first crossing the block can see
+          links.flush();
+          quiet_until = cycle + reset_cycles;
+          timing.restart_numbering(quiet_until);
           axil.flush();
           rt_model.reset();
           timing.reset_model();
@@ -138,7 +143,7 @@ class bcp_env;
 
       axil.drive(cycle);
       n = timing.plan(cycle);
-      if (n != null) links.add_crossing(n);
+      if (n != null && n.p0_cycle >= quiet_until) links.add_crossing(n);
       strobe = timing.drive(cycle, bcr, ecr, accept);
       if (strobe) begin
         strobes_sent++;
@@ -152,12 +157,8 @@ class bcp_env;
         while (timing.records.size() > 0) on_record(timing.records.pop_front());
         rt_model.step(cycle, data, valid, sof);
         while (rt_model.skipped_q.size() > 0) ro_model.on_skipped(rt_model.skipped_q.pop_front());
-        while (rt_model.released_q.size() > 0) begin
-          bcp_released r = rt_model.released_q.pop_front();
-          released_log.push_back(r);
-          if (released_log.size() > 4000) void'(released_log.pop_front());
-          ro_model.on_released(r);
-        end
+        while (rt_model.released_q.size() > 0)
+        ro_model.on_released(rt_model.released_q.pop_front());
         while (rt_model.info_q.size() > 0) coverage.sample(rt_model.info_q.pop_front());
       end
 

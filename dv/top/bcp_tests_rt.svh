@@ -1,6 +1,5 @@
 class bcp_tests_rt;
   bcp_env env;
-  int unsigned seed;
 
   function new(bcp_env env);
     this.env = env;
@@ -141,13 +140,7 @@ class bcp_tests_rt;
     env.wait_crossings(crossings);
   endtask
 
-  // result word 9 of a released crossing as the model predicted it
-  function bit zeroed_in(bcp_released r, int link);
-    return r.result[9][33+link];
-  endfunction
-
   task run(string name);
-    void'($value$plusargs("seed=%d", seed));
     case (name)
       "rt_one_crossing": one_crossing();
       "rt_random", "rt_random_init": random_traffic();

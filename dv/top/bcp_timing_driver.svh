@@ -27,6 +27,8 @@ class bcp_timing_driver;
   int pending_shift;
   int pending_skip;
   int skip_next;
+  bit restart_due;
+  longint unsigned restart_cycle;
   bcp_nominal nominal_q[$];
   bcp_nominal strobe_q[$];
   bcp_nominal started_q[$];
@@ -91,6 +93,11 @@ class bcp_timing_driver;
     strobe_q.delete();
   endfunction
 
+  function void restart_numbering(longint unsigned from_cycle);
+    restart_due   = 1;
+    restart_cycle = from_cycle;
+  endfunction
+
   function void request_accept(int unsigned count = 1);
     accept_requests += count;
   endfunction
@@ -146,6 +153,10 @@ class bcp_timing_driver;
       n.accept = 1;
       accepted_once = 1;
       last_accept_index = nominal_index;
+    end
+    if (restart_due && n.p0_cycle >= restart_cycle) begin
+      restart_due = 0;
+      source_started = 0;
     end
     if (!source_started || n.bcr) n.bunch = 0;
     else n.bunch = bcp_bunch_add(source_bunch, 1 + skip_next);
