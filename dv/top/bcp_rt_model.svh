@@ -106,6 +106,8 @@ class bcp_link_state;
   bcp_rx_frame buffer[$];
   bit restart;
   bit empty_due;
+  bit overflow_due;
+  longint unsigned overflow_cycle;
   longint unsigned empty_cycle;
   int probation;
 endclass
@@ -423,10 +425,17 @@ class bcp_rt_model;
     end
     if (flush_due && now > flush_cycle + 300) flush_due = 0;
 
+    // an overflow found when its word is written empties the buffer one cycle later, which is
+    // where a release first sees it
     for (int link = 0; link < 12; link++)
-    if (occupancy(link, now) > active.skew_limit + 24) begin
+    if (links[link].overflow_due && now >= links[link].overflow_cycle) begin
+      if (trace) $display("model: link %0d overflows, emptied in cycle %0d", link, now);
+      links[link].overflow_due = 0;
       empty_link(link, now);
       if (links[link].overflows < 16'hFFFF) links[link].overflows++;
+    end else if (!links[link].overflow_due && occupancy(link, now) > active.skew_limit + 24) begin
+      links[link].overflow_due   = 1;
+      links[link].overflow_cycle = now + 1;
     end
 
     for (int link = 0; link < 12; link++)
