@@ -216,6 +216,7 @@ class bcp_tests_ro;
       "ro_map_version": map_version();
       "ro_reset": reset_in_event();
       "ro_backpressure": backpressure();
+      "ro_bunch_wrap": bunch_wrap();
       default: bcp_error($sformatf("unknown readout test %s", name));
     endcase
   endtask
@@ -504,5 +505,36 @@ class bcp_tests_ro;
     env.wait_crossings(300);
     env.timing.accept_per_mille = 0;
     finish();
+  endtask
+
+  // slices on both sides of the bunch counter wrap from 3563 to 0
+  task bunch_wrap();
+    int unsigned straddling;
+    start(8);
+    commit_settings(2, 5, 2, 5);
+    env.timing.min_accept_spacing = 40;
+    env.timing.accept_per_mille   = 5;
+    wait_seq(3540);
+    env.timing.accept_per_mille   = 0;
+    env.timing.min_accept_spacing = 1;
+    env.wait_crossings(6);
+    for (int k = 0; k < 6; k++) begin
+      accept_at_seq(3558 + 2 * k);
+      wait_seq(3558 + 2 * k);
+    end
+    finish();
+
+    foreach (scoreboard.log[i]) begin
+      bcp_word_t words[$] = scoreboard.log[i].seen.words;
+      int unsigned index = 1;
+      bit old_side = 0, new_side = 0;
+      for (int k = 0; k < words[0][38:36] && index < words.size(); k++) begin
+        if (words[index][11:0] == 3563) old_side = 1;
+        if (words[index][11:0] == 0 && !words[index][20]) new_side = 1;
+        index += 5 + words[index][38:32];
+      end
+      if (old_side && new_side) straddling++;
+    end
+    if (straddling == 0) bcp_error("no event holds slices of bunches 3563 and 0");
   endtask
 endclass
