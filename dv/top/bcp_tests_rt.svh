@@ -528,6 +528,57 @@ class bcp_tests_rt;
     settle(15);
   endtask
 
+  // error summary from the model's counters: a bit is set when its counters moved since the last clear
+  function bit [31:0] expected_error_status(int unsigned base[12][7], int unsigned timing_base);
+    bit [31:0] status = 0;
+    status[0] = env.timing.timing_errors != timing_base;
+    for (int link = 0; link < 12; link++) begin
+      bcp_link_state ls = env.rt_model.links[link];
+      bit rx = ls.crc_errors != base[link][0] || ls.bcn_errors != base[link][1] || ls.lock_losses != base[link][2];
+      bit align = ls.tag_errors != base[link][3] || ls.underflows != base[link][4] || ls.overflows != base[link][5] ||
+          ls.aborts != base[link][6];
+      status[1] |= rx;
+      status[2] |= align;
+      status[16+link] = rx || align;
+    end
+    return status;
+  endfunction
+
+  task check_error_status();
+    int unsigned zero[12][7];
+    int unsigned now [12][7];
+    bit [31:0] data, expected;
+    foreach (zero[i, j]) zero[i][j] = 0;
+    expected = expected_error_status(zero, 0);
+    read(18'h0002C, data);
+    if ((data & 32'h0FFF0007) != expected)
+      bcp_error($sformatf("ERROR_STATUS %08h, expected %08h in bits 27:16 and 2:0", data, expected
+                ));
+    write(18'h00030, 32'h0FFF0007);
+    env.wait_cycles(4);
+    if (env.vif.irq !== (expected != 0))
+      bcp_error($sformatf("irq %b with ERROR_STATUS %08h enabled", env.vif.irq, data));
+    for (int link = 0; link < 12; link++) begin
+      bcp_link_state ls = env.rt_model.links[link];
+      now[link] = '{
+          ls.crc_errors,
+          ls.bcn_errors,
+          ls.lock_losses,
+          ls.tag_errors,
+          ls.underflows,
+          ls.overflows,
+          ls.aborts
+      };
+    end
+    write(18'h0002C, 32'hFFFFFFFF);
+    env.wait_cycles(4);
+    read(18'h0002C, data);
+    expected = expected_error_status(now, env.timing.timing_errors);
+    if ((data & 32'h0FFF0007) != expected)
+      bcp_error($sformatf("ERROR_STATUS %08h after clearing, expected %08h", data, expected));
+    if (env.vif.irq !== (expected != 0)) bcp_error($sformatf("irq %b after clearing", env.vif.irq));
+  endtask
+
   // every receiver and aligner counter against the model, read while the links are quiet
   task check_link_counters();
     bit [31:0] data;
@@ -600,6 +651,7 @@ class bcp_tests_rt;
     write(18'h0001C, 1 << 7);
     settle(30);
     check_link_counters();
+    check_error_status();
     settle(2);
   endtask
 
