@@ -52,7 +52,7 @@ class bcp_tests_rt;
   endtask
 
   task check_commit_status();
-    bit [31:0] status, version;
+    bit [31:0] status, version, align;
     read(18'h00028, status);
     read(18'h05100, version);
     if (status[1:0] != 0 || status[15:8] != env.rt_model.commits_done) begin
@@ -70,6 +70,14 @@ class bcp_tests_rt;
           "triage: commit pending until about cycle %0d, word 9 of the token frame left at %0d",
           env.cycle, model_done);
     end
+    read(18'h02008, align);
+    if (align[7:0] != env.rt_model.active.latency || align[14:8] != env.rt_model.active.skew_limit)
+      bcp_error($sformatf(
+                "ALIGN_STATUS %08h, expected latency %0d and skew limit %0d active",
+                align,
+                env.rt_model.active.latency,
+                env.rt_model.active.skew_limit
+                ));
     if (version[7:0] != env.rt_model.map_version)
       bcp_error($sformatf("MAP_VERSION %0d, expected %0d", version[7:0], env.rt_model.map_version));
   endtask
@@ -158,6 +166,8 @@ class bcp_tests_rt;
       "rt_reset": reset_in_traffic();
       "rt_registers": registers();
       "rt_link_faults": link_faults();
+      "rt_skew_limit": skew_limit();
+      "rt_resync": resync();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -653,6 +663,55 @@ class bcp_tests_rt;
     check_link_counters();
     check_error_status();
     settle(2);
+  endtask
+
+  // links far ahead of the release overflow a tight skew limit again and again
+  task skew_limit();
+    start(40);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    for (int link = 0; link < 12; link++) env.links.set_skew(link, link < 4 ? 2 * link : 12 + link);
+    set_latency(60);
+    write(18'h02004, 20);
+    commit();
+    settle(30);
+    write(18'h02004, 64);
+    commit();
+    settle(20);
+    check_link_counters();
+  endtask
+
+  // timing resyncs that move the phase by different amounts; the source skips the bunch numbers of
+  // the local crossings recorded in the gap, floor((shift + 3) / 10) of them
+  task resync();
+    int shifts[5] = '{8, 14, 25, 47, 11};
+    start(40);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    foreach (shifts[i]) begin
+      int unsigned bunch = env.timing.source_bunch;
+      longint unsigned p0;
+      while (env.timing.source_bunch == bunch) env.wait_cycles(1);
+      env.timing.shift_schedule(shifts[i], (shifts[i] + 3) / 10);
+      bunch = env.timing.source_bunch;
+      while (env.timing.source_bunch == bunch) env.wait_cycles(1);
+      p0 = env.timing.nominal_q[$].p0_cycle;
+      env.wait_until(p0 + 1);
+      write(18'h00008, 1);
+      settle(24);
+      // links and local crossings agree again, so nothing is zeroed
+      for (int n = 1; n <= 3; n++) begin
+        bcp_result_frame f = env.rt_scoreboard.seen_log[$-n+1];
+        if (f.words[9][44:33] != 0)
+          bcp_error($sformatf(
+                    "resync by %0d cycles: bunch %0d still zeroes links %03h",
+                    shifts[i],
+                    f.words[0][11:0],
+                    f.words[9][44:33]
+                    ));
+      end
+    end
   endtask
 
   task registers();
