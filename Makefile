@@ -70,7 +70,9 @@ mutants:
 	dv/mutants/run
 
 # every task of every formal/*/*.sby, one line each; anything but PASS fails.
-# sby runs from the repository root, so [files] paths start there.
+# sby resolves [files] from its working directory, so it runs in the .sby
+# file's own directory when the first listed file is found there, and in the
+# repository root otherwise.
 FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
 
 formal:
@@ -84,8 +86,13 @@ formal:
 	    [ "$$task" = . ] && task=; \
 	    dir=$(BUILD_DIR)/formal/$$(echo $$name | tr / .)$${task:+.$$task}; \
 	    start=$$(date +%s); \
-	    timeout 900 sby -f -d $$dir $$file $$task >$$dir.log 2>&1; \
+	    first=$$(sed -n '/^\[files\]/{n;p;q}' $$file | awk '{print $$NF}'); \
+	    home=.; [ -e "$$(dirname $$file)/$$first" ] && home=$$(dirname $$file); \
+	    (cd $$home && timeout 900 sby -f -d $(abspath $(BUILD_DIR))/formal/$$(basename $$dir) \
+	      $(CURDIR)/$$file $$task) >$$dir.log 2>&1; \
+	    rc=$$?; \
 	    status=$$(awk '{print $$1; exit}' $$dir/status 2>/dev/null); \
+	    [ $$rc -eq 124 ] && status=TIMEOUT; \
 	    status=$${status:-ERROR}; \
 	    echo "$$status $$name$${task:+ $$task} ($$(( $$(date +%s) - start )) s)"; \
 	    count=$$((count + 1)); \
