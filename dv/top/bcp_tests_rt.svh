@@ -411,6 +411,11 @@ class bcp_tests_rt;
     end
     env.timing.next_strobe_missing();
     settle(4);
+    // stray strobes without bits between the real ones
+    env.timing.random_strobe_per_mille = 20;
+    settle(20);
+    env.timing.random_strobe_per_mille = 0;
+    settle(2);
     read(18'h00018, errors);
     if (errors[15:0] != env.timing.timing_errors)
       bcp_error($sformatf("TIMING_ERRORS %0d, expected %0d", errors[15:0], env.timing.timing_errors
