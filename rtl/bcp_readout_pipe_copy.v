@@ -3,25 +3,25 @@
 module bcp_readout_pipe_copy #(
     parameter MEMS = 1
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // row write, wins the ram port
-    input  wire                            wr_valid,
-    input  wire [`BCP_SEQ_W-1:0]           wr_seq,
-    input  wire [MEMS*`BCP_ROW_BITS-1:0]   wr_data,
+    input wire                          wr_valid,
+    input wire [        `BCP_SEQ_W-1:0] wr_seq,
+    input wire [MEMS*`BCP_ROW_BITS-1:0] wr_data,
 
     // slices of one kept accept
-    input  wire                            acc_valid,
-    input  wire [`BCP_EVQ_W-1:0]           acc_slot,
-    input  wire [`BCP_SEQ_W-1:0]           acc_first,
-    input  wire [`BCP_SLICE_CNT_W-1:0]     acc_count,
+    input wire                        acc_valid,
+    input wire [      `BCP_EVQ_W-1:0] acc_slot,
+    input wire [      `BCP_SEQ_W-1:0] acc_first,
+    input wire [`BCP_SLICE_CNT_W-1:0] acc_count,
 
-    output wire                            m_copy_valid,
-    output wire [`BCP_EVQ_W-1:0]           m_copy_slot,
-    output wire [`BCP_SLICE_CNT_W-1:0]     m_copy_index,
-    output wire                            m_copy_empty,
-    output wire [MEMS*`BCP_ROW_BITS-1:0]   m_copy_data
+    output wire                          m_copy_valid,
+    output wire [        `BCP_EVQ_W-1:0] m_copy_slot,
+    output wire [  `BCP_SLICE_CNT_W-1:0] m_copy_index,
+    output wire                          m_copy_empty,
+    output wire [MEMS*`BCP_ROW_BITS-1:0] m_copy_data
 );
 
   localparam ROWS = 1 << `BCP_ROW_W;
@@ -32,77 +32,74 @@ module bcp_readout_pipe_copy #(
   localparam DEF_ADDR_W = `BCP_EVQ_W;
 
   // row state
-  reg  [ROWS-1:0]                written_reg;
-  reg  [ROWS-1:0]                written_next;
-  reg  [`BCP_SEQ_W-1:0]          last_seq_reg;
-  reg  [`BCP_SEQ_W-1:0]          expected_seq_reg;
+  reg     [            ROWS-1:0] written_reg;
+  reg     [            ROWS-1:0] written_next;
+  reg     [      `BCP_SEQ_W-1:0] last_seq_reg;
+  reg     [      `BCP_SEQ_W-1:0] expected_seq_reg;
   reg                            any_written_reg;
   reg                            settle_valid_reg;
-  reg  [`BCP_SEQ_W-1:0]          settle_seq_reg;
-  reg  [`BCP_SEQ_W-1:0]          gap;
-  reg  [`BCP_ROW_W-1:0]          row_distance;
+  reg     [      `BCP_SEQ_W-1:0] settle_seq_reg;
+  reg     [      `BCP_SEQ_W-1:0] gap;
+  reg     [      `BCP_ROW_W-1:0] row_distance;
 
   // accept split into a ready prefix and a deferred rest
-  reg  [`BCP_SEQ_W-1:0]          acc_lag;
-  reg  [`BCP_SLICE_CNT_W-1:0]    ready_count;
+  reg     [      `BCP_SEQ_W-1:0] acc_lag;
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_count;
   reg                            imm_push;
   reg                            def_push;
-  reg  [REC_W-1:0]               imm_rec;
-  reg  [REC_W-1:0]               def_rec;
+  reg     [           REC_W-1:0] imm_rec;
+  reg     [           REC_W-1:0] def_rec;
 
-  wire [REC_W-1:0]               imm_head;
+  wire    [           REC_W-1:0] imm_head;
   wire                           imm_valid;
-  wire                           imm_full;
-  wire [REC_W-1:0]               def_head;
+  wire    [           REC_W-1:0] def_head;
   wire                           def_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           imm_full;
   wire                           def_full;
-  wire [IMM_ADDR_W:0]            imm_stored;
-  wire [DEF_ADDR_W:0]            def_stored;
+  wire    [        IMM_ADDR_W:0] imm_stored;
+  wire    [        DEF_ADDR_W:0] def_stored;
+  reg     [      `BCP_SEQ_W-1:0] def_lag;
+  reg     [      `BCP_SEQ_W-1:0] copy_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      `BCP_EVQ_W-1:0] imm_slot;
+  wire    [      `BCP_SEQ_W-1:0] imm_first;
+  wire    [`BCP_SLICE_CNT_W-1:0] imm_first_index;
+  wire    [`BCP_SLICE_CNT_W-1:0] imm_count;
+  wire    [      `BCP_EVQ_W-1:0] def_slot;
+  wire    [      `BCP_SEQ_W-1:0] def_first;
+  wire    [`BCP_SLICE_CNT_W-1:0] def_first_index;
+  wire    [`BCP_SLICE_CNT_W-1:0] def_count;
 
   // copy selection
-  reg  [`BCP_SLICE_CNT_W-1:0]    imm_cursor_reg;
-  reg  [`BCP_SLICE_CNT_W-1:0]    imm_cursor_next;
-  reg  [`BCP_SLICE_CNT_W-1:0]    def_cursor_reg;
-  reg  [`BCP_SLICE_CNT_W-1:0]    def_cursor_next;
-  reg  [`BCP_SEQ_W-1:0]          imm_seq;
-  reg  [`BCP_SEQ_W-1:0]          def_seq;
-  reg  [`BCP_SEQ_W-1:0]          def_lag;
+  reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_reg;
+  reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_next;
+  reg     [`BCP_SLICE_CNT_W-1:0] def_cursor_reg;
+  reg     [`BCP_SLICE_CNT_W-1:0] def_cursor_next;
+  reg     [      `BCP_SEQ_W-1:0] imm_seq;
+  reg     [      `BCP_SEQ_W-1:0] def_seq;
   reg                            def_ready;
   reg                            take_imm;
   reg                            take_def;
   reg                            imm_pop;
   reg                            def_pop;
-  reg  [`BCP_SEQ_W-1:0]          copy_seq;
-  reg  [`BCP_EVQ_W-1:0]          copy_slot;
-  reg  [`BCP_SLICE_CNT_W-1:0]    copy_index;
+  reg     [      `BCP_EVQ_W-1:0] copy_slot;
+  reg     [`BCP_SLICE_CNT_W-1:0] copy_index;
   reg                            copy_hit;
 
   reg                            copy_valid_reg;
-  reg  [`BCP_EVQ_W-1:0]          copy_slot_reg;
-  reg  [`BCP_SLICE_CNT_W-1:0]    copy_index_reg;
+  reg     [      `BCP_EVQ_W-1:0] copy_slot_reg;
+  reg     [`BCP_SLICE_CNT_W-1:0] copy_index_reg;
   reg                            copy_empty_reg;
 
   reg                            ram_en;
-  reg  [`BCP_ROW_W-1:0]          ram_addr;
+  reg     [      `BCP_ROW_W-1:0] ram_addr;
 
   integer                        row;
 
   // record fields
-  function [`BCP_EVQ_W-1:0] rec_slot(input [REC_W-1:0] rec);
-    rec_slot = rec[REC_W-1-:`BCP_EVQ_W];
-  endfunction
-
-  function [`BCP_SEQ_W-1:0] rec_seq(input [REC_W-1:0] rec);
-    rec_seq = rec[2*`BCP_SLICE_CNT_W+:`BCP_SEQ_W];
-  endfunction
-
-  function [`BCP_SLICE_CNT_W-1:0] rec_first_index(input [REC_W-1:0] rec);
-    rec_first_index = rec[`BCP_SLICE_CNT_W+:`BCP_SLICE_CNT_W];
-  endfunction
-
-  function [`BCP_SLICE_CNT_W-1:0] rec_count(input [REC_W-1:0] rec);
-    rec_count = rec[0+:`BCP_SLICE_CNT_W];
-  endfunction
+  assign {imm_slot, imm_first, imm_first_index, imm_count} = imm_head;
+  assign {def_slot, def_first, def_first_index, def_count} = def_head;
 
   // written flags: set the new row and clear the rows of skipped crossings
   always @(*) begin
@@ -158,58 +155,62 @@ module bcp_readout_pipe_copy #(
     end
     imm_push = acc_valid && (ready_count != 0);
     def_push = acc_valid && (ready_count != acc_count);
-    imm_rec  = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count};
-    def_rec  = {acc_slot, acc_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, ready_count},
-                ready_count, acc_count - ready_count};
+    imm_rec = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count};
+    def_rec = {
+      acc_slot,
+      acc_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, ready_count},
+      ready_count,
+      acc_count - ready_count
+    };
   end
 
   bcp_readout_pipe_fifo #(
-      .WIDTH  (REC_W),
-      .DEPTH  (IMM_DEPTH),
-      .ADDR_W (IMM_ADDR_W)
+      .WIDTH (REC_W),
+      .DEPTH (IMM_DEPTH),
+      .ADDR_W(IMM_ADDR_W)
   ) u_imm_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (imm_push),
-      .push_data  (imm_rec),
-      .pop        (imm_pop),
-      .head       (imm_head),
-      .head_valid (imm_valid),
-      .stored     (imm_stored),
-      .full       (imm_full)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (imm_push),
+      .push_data (imm_rec),
+      .pop       (imm_pop),
+      .head      (imm_head),
+      .head_valid(imm_valid),
+      .stored    (imm_stored),
+      .full      (imm_full)
   );
 
   bcp_readout_pipe_fifo #(
-      .WIDTH  (REC_W),
-      .DEPTH  (DEF_DEPTH),
-      .ADDR_W (DEF_ADDR_W)
+      .WIDTH (REC_W),
+      .DEPTH (DEF_DEPTH),
+      .ADDR_W(DEF_ADDR_W)
   ) u_def_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (def_push),
-      .push_data  (def_rec),
-      .pop        (def_pop),
-      .head       (def_head),
-      .head_valid (def_valid),
-      .stored     (def_stored),
-      .full       (def_full)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (def_push),
+      .push_data (def_rec),
+      .pop       (def_pop),
+      .head      (def_head),
+      .head_valid(def_valid),
+      .stored    (def_stored),
+      .full      (def_full)
   );
 
   // pick one slice a cycle, ready slices of new accepts first
   always @(*) begin
-    imm_seq   = rec_seq(imm_head) + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, imm_cursor_reg};
-    def_seq   = rec_seq(def_head) + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, def_cursor_reg};
-    def_lag   = last_seq_reg - def_seq;
+    imm_seq = imm_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, imm_cursor_reg};
+    def_seq = def_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, def_cursor_reg};
+    def_lag = last_seq_reg - def_seq;
     def_ready = def_valid && any_written_reg && !def_lag[`BCP_SEQ_W-1];
-    take_imm  = !wr_valid && imm_valid;
-    take_def  = !wr_valid && !imm_valid && def_ready;
+    take_imm = !wr_valid && imm_valid;
+    take_def = !wr_valid && !imm_valid && def_ready;
 
     imm_cursor_next = imm_cursor_reg;
     def_cursor_next = def_cursor_reg;
     imm_pop = 1'b0;
     def_pop = 1'b0;
     if (take_imm) begin
-      if (imm_cursor_reg + 1'b1 == rec_count(imm_head)) begin
+      if (imm_cursor_reg + 1'b1 == imm_count) begin
         imm_pop         = 1'b1;
         imm_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
       end else begin
@@ -217,7 +218,7 @@ module bcp_readout_pipe_copy #(
       end
     end
     if (take_def) begin
-      if (def_cursor_reg + 1'b1 == rec_count(def_head)) begin
+      if (def_cursor_reg + 1'b1 == def_count) begin
         def_pop         = 1'b1;
         def_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
       end else begin
@@ -227,12 +228,12 @@ module bcp_readout_pipe_copy #(
 
     if (take_imm) begin
       copy_seq   = imm_seq;
-      copy_slot  = rec_slot(imm_head);
-      copy_index = rec_first_index(imm_head) + imm_cursor_reg;
+      copy_slot  = imm_slot;
+      copy_index = imm_first_index + imm_cursor_reg;
     end else begin
       copy_seq   = def_seq;
-      copy_slot  = rec_slot(def_head);
-      copy_index = rec_first_index(def_head) + def_cursor_reg;
+      copy_slot  = def_slot;
+      copy_index = def_first_index + def_cursor_reg;
     end
     copy_hit = written_reg[copy_seq[`BCP_ROW_W-1:0]];
 
@@ -268,16 +269,16 @@ module bcp_readout_pipe_copy #(
   generate
     for (mem = 0; mem < MEMS; mem = mem + 1) begin : g_mem
       bcp_ram_1p #(
-          .WIDTH  (`BCP_ROW_BITS),
-          .DEPTH  (ROWS),
-          .ADDR_W (`BCP_ROW_W)
+          .WIDTH (`BCP_ROW_BITS),
+          .DEPTH (ROWS),
+          .ADDR_W(`BCP_ROW_W)
       ) u_ram (
-          .clk   (clk),
-          .en    (ram_en),
-          .we    (wr_valid),
-          .addr  (ram_addr),
-          .wdata (wr_data[mem*`BCP_ROW_BITS+:`BCP_ROW_BITS]),
-          .rdata (m_copy_data[mem*`BCP_ROW_BITS+:`BCP_ROW_BITS])
+          .clk  (clk),
+          .en   (ram_en),
+          .we   (wr_valid),
+          .addr (ram_addr),
+          .wdata(wr_data[mem*`BCP_ROW_BITS+:`BCP_ROW_BITS]),
+          .rdata(m_copy_data[mem*`BCP_ROW_BITS+:`BCP_ROW_BITS])
       );
     end
   endgenerate

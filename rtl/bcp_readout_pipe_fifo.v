@@ -7,15 +7,15 @@ module bcp_readout_pipe_fifo #(
     parameter DEPTH  = 64,
     parameter ADDR_W = 6
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
+    input wire clk,
+    input wire rst_n,
 
     input  wire             push,
     input  wire [WIDTH-1:0] push_data,
     input  wire             pop,
     output wire [WIDTH-1:0] head,
     output wire             head_valid,
-    output wire [ADDR_W:0]  stored,
+    output wire [ ADDR_W:0] stored,
     output wire             full
 );
 
@@ -23,15 +23,15 @@ module bcp_readout_pipe_fifo #(
   reg  [ADDR_W-1:0] wr_ptr_next;
   reg  [ADDR_W-1:0] rd_ptr_reg;
   reg  [ADDR_W-1:0] rd_ptr_next;
-  reg  [ADDR_W:0]   ram_count_reg;
-  reg  [ADDR_W:0]   ram_count_next;
+  reg  [  ADDR_W:0] ram_count_reg;
+  reg  [  ADDR_W:0] ram_count_next;
   reg               head_valid_reg;
   reg               head_valid_next;
   reg               fresh_reg;
-  reg  [WIDTH-1:0]  hold_reg;
+  reg  [ WIDTH-1:0] hold_reg;
   reg               read_en;
 
-  wire [WIDTH-1:0]  rd_data;
+  wire [ WIDTH-1:0] rd_data;
 
   assign head       = fresh_reg ? rd_data : hold_reg;
   assign head_valid = head_valid_reg;
@@ -67,17 +67,17 @@ module bcp_readout_pipe_fifo #(
   end
 
   bcp_ram_1r1w #(
-      .WIDTH  (WIDTH),
-      .DEPTH  (DEPTH),
-      .ADDR_W (ADDR_W)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_ram (
-      .clk     (clk),
-      .wr_en   (push),
-      .wr_addr (wr_ptr_reg),
-      .wr_data (push_data),
-      .rd_en   (read_en),
-      .rd_addr (rd_ptr_reg),
-      .rd_data (rd_data)
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(wr_ptr_reg),
+      .wr_data(push_data),
+      .rd_en  (read_en),
+      .rd_addr(rd_ptr_reg),
+      .rd_data(rd_data)
   );
 
 endmodule

@@ -22,7 +22,7 @@ module bcp_derand_sva #(
     input logic        out_full,
     input logic        tc2_valid_reg,
     input logic        s_rcopy_valid,
-    input logic [4:0]  acc_count_reg,
+    input logic [ 4:0] acc_count_reg,
     input logic        busy
 );
 
@@ -44,7 +44,10 @@ module bcp_derand_sva #(
         assert (head != tail)
         else $error("trailer of event %0d with no event queued", m_axis_tdata[39:16]);
         assert (head == tail || m_axis_tdata[39:16] == accepted[head%256])
-        else $error("trailer of event %0d, expected event %0d", m_axis_tdata[39:16], accepted[head%256]);
+        else
+          $error(
+              "trailer of event %0d, expected event %0d", m_axis_tdata[39:16], accepted[head%256]
+          );
         head <= head + 1;
       end
     end
@@ -53,7 +56,11 @@ module bcp_derand_sva #(
   // stream stability
   property stream_holds;
     @(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tlast);
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+        m_axis_tdata
+    ) && $stable(
+        m_axis_tlast
+    );
   endproperty
   assert property (stream_holds);
 

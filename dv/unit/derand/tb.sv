@@ -4,39 +4,39 @@
 class ro_tower_row;
   bit [15:0] header[12];
   bit [47:0] enable[12];
-  bit [9:0]  tower[12][48];
+  bit [9:0] tower[12][48];
   bit [31:0] crc[12];
-  bit [7:0]  status[12];
+  bit [7:0] status[12];
   bit [11:0] bunch;
-  bit [7:0]  version;
+  bit [7:0] version;
 endclass
 
 class ro_event;
-  int          event_number;
-  int          bunch;
-  int          ntower;
-  int          nresult;
-  int          crossing;
-  int          tower_offset;
-  int          result_offset;
-  int          epoch_start;
-  bit          truncated;
-  bit          lost_flag;
-  longint      decided;
+  int     event_number;
+  int     bunch;
+  int     ntower;
+  int     nresult;
+  int     crossing;
+  int     tower_offset;
+  int     result_offset;
+  int     epoch_start;
+  bit     truncated;
+  bit     lost_flag;
+  longint decided;
 endclass
 
 // readout reference model written from the interface specification
 class ro_model;
-  ro_tower_row  tower_rows[int];
-  bit [63:0]    result_rows[int][10];
-  ro_event      queue[$];
-  int           tower_free;
-  int           result_free;
-  bit           lost_pending;
-  int           accepts;
-  int           truncated;
-  int           lost;
-  int           enable_mode;
+  ro_tower_row        tower_rows[int];
+  bit          [63:0] result_rows[int]    [10];
+  ro_event            queue           [$];
+  int                 tower_free;
+  int                 result_free;
+  bit                 lost_pending;
+  int                 accepts;
+  int                 truncated;
+  int                 lost;
+  int                 enable_mode;
 
   function void reset();
     queue.delete();
@@ -61,7 +61,8 @@ class ro_model;
           0: row.enable[link][slot] = (chosen < `BCP_NUM_POS);
           1: row.enable[link][slot] = ($urandom_range(0, 3) != 0);
           2: row.enable[link][slot] = ($urandom_range(0, 9) == 0);
-          default: row.enable[link][slot] = (crossing % 3 == 0) ? 1'b0 : ($urandom_range(0, 1) == 1);
+          default:
+          row.enable[link][slot] = (crossing % 3 == 0) ? 1'b0 : ($urandom_range(0, 1) == 1);
         endcase
       end
     end
@@ -69,10 +70,10 @@ class ro_model;
   endfunction
 
   function void tower_slice(int crossing, int epoch_start, ref bit [63:0] words[$], ref bit empty);
-    ro_tower_row row;
-    bit [9:0]    packed_towers[$];
-    bit [63:0]   word;
-    int          n;
+    ro_tower_row        row;
+    bit          [ 9:0] packed_towers[$];
+    bit          [63:0] word;
+    int                 n;
     empty = (crossing < epoch_start) || !tower_rows.exists(crossing);
     if (empty) begin
       words.push_back({8'hC5, 35'd0, 1'b1, 20'd0});
@@ -90,7 +91,7 @@ class ro_model;
     word[63:56] = 8'hC5;
     word[38:32] = 7'(n);
     word[19:12] = row.version;
-    word[11:0]  = row.bunch;
+    word[11:0] = row.bunch;
     words.push_back(word);
     for (int status_word = 0; status_word < 4; status_word++) begin
       word = 64'd0;
@@ -110,7 +111,7 @@ class ro_model;
   endfunction
 
   function void expected_words(ro_event ev, ref bit [63:0] words[$]);
-    bit [63:0] body[$];
+    bit [63:0] body      [$];
     bit        empty;
     bit        any_empty;
     bit [63:0] header;
@@ -127,9 +128,17 @@ class ro_model;
         for (int w = 0; w < 10; w++) body.push_back(empty ? 64'd0 : result_rows[crossing][w]);
       end
     end
-    header = {8'hB1, 11'd0, any_empty, ev.lost_flag, ev.truncated,
-              3'(ev.truncated ? 0 : ev.nresult), 3'(ev.truncated ? 0 : ev.ntower),
-              12'(ev.bunch), 24'(ev.event_number)};
+    header = {
+      8'hB1,
+      11'd0,
+      any_empty,
+      ev.lost_flag,
+      ev.truncated,
+      3'(ev.truncated ? 0 : ev.nresult),
+      3'(ev.truncated ? 0 : ev.ntower),
+      12'(ev.bunch),
+      24'(ev.event_number)
+    };
     words.push_back(header);
     foreach (body[i]) words.push_back(body[i]);
     words.push_back({8'hE0, 16'd0, 24'(ev.event_number), 16'(body.size() + 2)});
@@ -149,7 +158,7 @@ class ro_model;
     if (ev.truncated) begin
       truncated++;
     end else begin
-      tower_free  -= ev.ntower;
+      tower_free -= ev.ntower;
       result_free -= ev.nresult;
     end
     queue.push_back(ev);
@@ -158,7 +167,7 @@ class ro_model;
   function void trailer_left();
     ro_event ev = queue.pop_front();
     if (!ev.truncated) begin
-      tower_free  += ev.ntower;
+      tower_free += ev.ntower;
       result_free += ev.nresult;
     end
   endfunction
@@ -170,13 +179,13 @@ class ro_model;
 endclass
 
 class ro_release;
-  int        crossing;
-  int        seq;
-  int        bunch;
-  longint    release_cycle;
-  ro_tower_row row;
-  bit [11:0] zeroed;
-  bit [63:0] junk;
+  int                 crossing;
+  int                 seq;
+  int                 bunch;
+  longint             release_cycle;
+  ro_tower_row        row;
+  bit          [11:0] zeroed;
+  bit          [63:0] junk;
 endclass
 
 module tb;
@@ -186,68 +195,68 @@ module tb;
   always #1 clk = ~clk;
 
   // unit inputs
-  logic                          xing_valid = 0;
-  logic [`BCP_BUNCH_W-1:0]       xing_bunch = 0;
-  logic [`BCP_SEQ_W-1:0]         xing_seq = 0;
-  logic                          xing_accept = 0;
-  logic [`BCP_EVENT_W-1:0]       xing_event = 0;
-  logic                          xing_commit = 0;
-  logic                          aligned_valid = 0;
-  logic [3:0]                    aligned_index = 0;
-  logic [`BCP_LINKS_DATA_W-1:0]  aligned_data = 0;
-  logic [`BCP_BUNCH_W-1:0]       aligned_bunch = 0;
-  logic [`BCP_SEQ_W-1:0]         aligned_seq = 0;
-  logic [`BCP_LSTS_W-1:0]        aligned_status = 0;
-  logic                          row_valid = 0;
-  logic [11:0]                   row_zeroed = 0;
-  logic [`BCP_NUM_SLOTS-1:0]     row_enable = 0;
-  logic [7:0]                    row_map_version = 0;
-  logic [63:0]                   result_data = 0;
-  logic                          result_valid = 0;
-  logic                          result_sof = 0;
-  logic [`BCP_SEQ_W-1:0]         result_seq = 0;
-  logic                          commit_armed = 0;
-  logic                          tready = 0;
-  logic [`BCP_REG_ADDR_W-1:0]    reg_addr = 0;
-  logic [31:0]                   reg_wdata = 0;
-  logic                          reg_write = 0;
-  logic                          reg_read = 0;
-  logic [1:0]                    reg_sel = 0;
+  logic                         xing_valid = 0;
+  logic [     `BCP_BUNCH_W-1:0] xing_bunch = 0;
+  logic [       `BCP_SEQ_W-1:0] xing_seq = 0;
+  logic                         xing_accept = 0;
+  logic [     `BCP_EVENT_W-1:0] xing_event = 0;
+  logic                         xing_commit = 0;
+  logic                         aligned_valid = 0;
+  logic [                  3:0] aligned_index = 0;
+  logic [`BCP_LINKS_DATA_W-1:0] aligned_data = 0;
+  logic [     `BCP_BUNCH_W-1:0] aligned_bunch = 0;
+  logic [       `BCP_SEQ_W-1:0] aligned_seq = 0;
+  logic [      `BCP_LSTS_W-1:0] aligned_status = 0;
+  logic                         row_valid = 0;
+  logic [                 11:0] row_zeroed = 0;
+  logic [   `BCP_NUM_SLOTS-1:0] row_enable = 0;
+  logic [                  7:0] row_map_version = 0;
+  logic [                 63:0] result_data = 0;
+  logic                         result_valid = 0;
+  logic                         result_sof = 0;
+  logic [       `BCP_SEQ_W-1:0] result_seq = 0;
+  logic                         commit_armed = 0;
+  logic                         tready = 0;
+  logic [  `BCP_REG_ADDR_W-1:0] reg_addr = 0;
+  logic [                 31:0] reg_wdata = 0;
+  logic                         reg_write = 0;
+  logic                         reg_read = 0;
+  logic [                  1:0] reg_sel = 0;
 
   // unit outputs and the internal interface
-  wire                           acc_valid;
-  wire [`BCP_EVENT_W-1:0]        acc_event;
-  wire [`BCP_BUNCH_W-1:0]        acc_bunch;
-  wire [2:0]                     acc_ntower;
-  wire [2:0]                     acc_nresult;
-  wire                           acc_resp_valid;
-  wire [5:0]                     acc_resp_slot;
-  wire                           acc_resp_keep;
-  wire                           tcopy_valid;
-  wire [5:0]                     tcopy_slot;
-  wire [2:0]                     tcopy_index;
-  wire                           tcopy_empty;
-  wire [`BCP_SLICE_BITS-1:0]     tcopy_data;
-  wire                           rcopy_valid;
-  wire [5:0]                     rcopy_slot;
-  wire [2:0]                     rcopy_index;
-  wire                           rcopy_empty;
-  wire [`BCP_ROW_BITS-1:0]       rcopy_data;
-  wire [2:0]                     cfg_ntower_active;
-  wire [2:0]                     cfg_nresult_active;
-  wire [2:0]                     cfg_ntower_shadow;
-  wire [2:0]                     cfg_nresult_shadow;
-  wire [63:0]                    tdata;
-  wire                           tvalid;
-  wire                           tlast;
-  wire                           busy;
-  wire [1:0]                     error;
-  wire [31:0]                    pipe_rdata;
-  wire                           pipe_ack;
-  wire                           pipe_err;
-  wire [31:0]                    derand_rdata;
-  wire                           derand_ack;
-  wire                           derand_err;
+  wire                          acc_valid;
+  wire  [     `BCP_EVENT_W-1:0] acc_event;
+  wire  [     `BCP_BUNCH_W-1:0] acc_bunch;
+  wire  [                  2:0] acc_ntower;
+  wire  [                  2:0] acc_nresult;
+  wire                          acc_resp_valid;
+  wire  [                  5:0] acc_resp_slot;
+  wire                          acc_resp_keep;
+  wire                          tcopy_valid;
+  wire  [                  5:0] tcopy_slot;
+  wire  [                  2:0] tcopy_index;
+  wire                          tcopy_empty;
+  wire  [  `BCP_SLICE_BITS-1:0] tcopy_data;
+  wire                          rcopy_valid;
+  wire  [                  5:0] rcopy_slot;
+  wire  [                  2:0] rcopy_index;
+  wire                          rcopy_empty;
+  wire  [    `BCP_ROW_BITS-1:0] rcopy_data;
+  wire  [                  2:0] cfg_ntower_active;
+  wire  [                  2:0] cfg_nresult_active;
+  wire  [                  2:0] cfg_ntower_shadow;
+  wire  [                  2:0] cfg_nresult_shadow;
+  wire  [                 63:0] tdata;
+  wire                          tvalid;
+  wire                          tlast;
+  wire                          busy;
+  wire  [                  1:0] error;
+  wire  [                 31:0] pipe_rdata;
+  wire                          pipe_ack;
+  wire                          pipe_err;
+  wire  [                 31:0] derand_rdata;
+  wire                          derand_ack;
+  wire                          derand_err;
 
   bcp_readout_pipe u_pipe (
       .clk                 (clk),
@@ -347,28 +356,28 @@ module tb;
   );
 
   // run settings
-  string   test_name;
-  int      seed;
-  int      crossings_to_run;
-  int      accept_permille;
-  int      min_spacing;
-  int      ready_drop_percent;
-  int      stall_percent;
-  bit      obey_busy;
-  int      latency;
-  int      latency_change_percent;
-  int      tower_offset;
-  int      result_offset;
-  int      tower_slices;
-  int      result_slices;
-  int      busy_events;
-  int      reset_at_event;
-  int      commit_every;
-  bit      expect_no_loss;
+  string     test_name;
+  int        seed;
+  int        crossings_to_run;
+  int        accept_permille;
+  int        min_spacing;
+  int        ready_drop_percent;
+  int        stall_percent;
+  bit        obey_busy;
+  int        latency;
+  int        latency_change_percent;
+  int        tower_offset;
+  int        result_offset;
+  int        tower_slices;
+  int        result_slices;
+  int        busy_events;
+  int        reset_at_event;
+  int        commit_every;
+  bit        expect_no_loss;
 
   // state
   ro_model   model;
-  ro_release releases[$];
+  ro_release releases               [$];
   longint    cycle;
   longint    epoch_cycle;
   int        crossing;
@@ -386,23 +395,23 @@ module tb;
   int        reset_done;
   int        accepts_since_busy;
   int        busy_limit;
-  bit        busy_at_strobe[int];
+  bit        busy_at_strobe         [int];
   // settings in force, as the units hold them
-  int        active_ntower, active_nresult, active_toffset, active_roffset;
-  int        shadow_ntower, shadow_nresult, shadow_toffset, shadow_roffset;
-  int        busy_events_now;
-  int        commit_target;
-  int        commit_armed_from;
+  int active_ntower, active_nresult, active_toffset, active_roffset;
+  int shadow_ntower, shadow_nresult, shadow_toffset, shadow_roffset;
+  int             busy_events_now;
+  int             commit_target;
+  int             commit_armed_from;
   // port
-  bit [63:0] words_seen[$];
-  bit        hold_valid;
-  bit [63:0] hold_data;
-  bit        hold_last;
-  longint    waiting_cycles;
-  longint    ready_waiting_cycles;
-  longint    transfers;
-  int        decisions_pending[longint];
-  ro_event   pending_accepts[longint];
+  bit      [63:0] words_seen           [$];
+  bit             hold_valid;
+  bit      [63:0] hold_data;
+  bit             hold_last;
+  longint         waiting_cycles;
+  longint         ready_waiting_cycles;
+  longint         transfers;
+  int             decisions_pending    [longint];
+  ro_event        pending_accepts      [longint];
 
   function void fail(string what);
     errors++;
@@ -432,7 +441,7 @@ module tb;
       end
     end
     fail($sformatf("no register answer at 0x%05h", byte_addr));
-    err = 1;
+    err   = 1;
     rdata = 0;
   endtask
 
@@ -441,19 +450,30 @@ module tb;
   int shadow_ntower_pending = -1;
   int shadow_nresult_pending = -1;
 
-  task automatic reg_write_check(input bit [17:0] byte_addr, input bit [31:0] data, input bit expect_err);
+  task automatic reg_write_check(input bit [17:0] byte_addr, input bit [31:0] data,
+                                 input bit expect_err);
     bit [31:0] rdata;
     bit        err;
     reg_access(1, byte_addr, data, rdata, err);
-    if (err !== expect_err) fail($sformatf("write 0x%08h to 0x%05h: expected err %0d, seen %0d", data, byte_addr, expect_err, err));
+    if (err !== expect_err)
+      fail($sformatf(
+           "write 0x%08h to 0x%05h: expected err %0d, seen %0d", data, byte_addr, expect_err, err));
   endtask
 
-  task automatic reg_read_check(input bit [17:0] byte_addr, input bit [31:0] expected, input bit [31:0] mask);
+  task automatic reg_read_check(input bit [17:0] byte_addr, input bit [31:0] expected,
+                                input bit [31:0] mask);
     bit [31:0] rdata;
     bit        err;
     reg_access(0, byte_addr, 0, rdata, err);
     if (err || ((rdata & mask) !== (expected & mask)))
-      fail($sformatf("read 0x%05h: expected 0x%08h (mask 0x%08h), seen 0x%08h err %0d", byte_addr, expected, mask, rdata, err));
+      fail($sformatf(
+           "read 0x%05h: expected 0x%08h (mask 0x%08h), seen 0x%08h err %0d",
+           byte_addr,
+           expected,
+           mask,
+           rdata,
+           err
+           ));
   endtask
 
   task automatic program_settings();
@@ -466,12 +486,12 @@ module tb;
 
   // crossing schedule: record at P0+6, release at P0+L
   function automatic void start_crossing();
-    longint p0 = epoch_cycle + 10 * (crossing - epoch_start);
-    int     this_latency = latency;
+    longint    p0 = epoch_cycle + 10 * (crossing - epoch_start);
+    int        this_latency = latency;
     ro_release rel;
-    bit     accept;
-    int     seq = (crossing - epoch_start) % 1024;
-    int     bunch = (crossing - epoch_start) % 3564;
+    bit        accept;
+    int        seq = (crossing - epoch_start) % 1024;
+    int        bunch = (crossing - epoch_start) % 3564;
 
     // accept source
     busy_at_strobe[crossing] = busy;
@@ -486,10 +506,24 @@ module tb;
     if (obey_busy && busy && accepts_since_busy > busy_limit) accept = 0;
     if (crossing - epoch_start < 1 || crossing - epoch_start > crossings_to_run - 40) accept = 0;
     if ($test$plusargs("trace"))
-      $display("crossing %0d: busy %0b count %0d limit %0d accept %0b free %0d/%0d queued %0d active %0d/%0d shadow %0d/%0d armed %0b be %0d target %0d",
-               crossing, busy, accepts_since_busy, busy_limit, accept, model.tower_free, model.result_free,
-               model.queue.size(), active_ntower, active_nresult, shadow_ntower, shadow_nresult, commit_armed,
-               busy_events_now, commit_target);
+      $display(
+          "crossing %0d: busy %0b count %0d limit %0d accept %0b free %0d/%0d queued %0d active %0d/%0d shadow %0d/%0d armed %0b be %0d target %0d",
+          crossing,
+          busy,
+          accepts_since_busy,
+          busy_limit,
+          accept,
+          model.tower_free,
+          model.result_free,
+          model.queue.size(),
+          active_ntower,
+          active_nresult,
+          shadow_ntower,
+          shadow_nresult,
+          commit_armed,
+          busy_events_now,
+          commit_target
+      );
 
     // commit on a chosen crossing, armed two crossings ahead
     if (commit_every > 0 && (crossing - epoch_start) % commit_every == commit_every - 1) begin
@@ -505,10 +539,10 @@ module tb;
     xing_commit <= (crossing == commit_target);
     if (accept) begin
       ro_event ev = new();
-      ev.event_number = event_counter;
-      ev.bunch        = bunch;
-      ev.crossing     = crossing;
-      ev.epoch_start  = epoch_start;
+      ev.event_number       = event_counter;
+      ev.bunch              = bunch;
+      ev.crossing           = crossing;
+      ev.epoch_start        = epoch_start;
       pending_accepts[p0+8] = ev;
       event_counter++;
       last_accept = crossing;
@@ -518,7 +552,7 @@ module tb;
     if (latency_change_percent > 0 && $urandom_range(0, 99) < latency_change_percent)
       latency = $urandom_range(8, 255);
     if (p0 + latency >= last_release + 10) begin
-      rel = new();
+      rel               = new();
       rel.crossing      = crossing;
       rel.seq           = seq;
       rel.bunch         = bunch;
@@ -544,11 +578,12 @@ module tb;
       if (offset >= 2 && offset <= 11) begin
         int w = offset - 2;
         logic [767:0] data = 0;
-        logic [95:0]  status = 0;
+        logic [95:0] status = 0;
         for (int link = 0; link < 12; link++) begin
           logic [63:0] word = rel.junk ^ {link[7:0], 56'd0};
           if (w == 0) word[15:0] = rel.row.header[link];
-          else if (w <= 8) for (int m = 0; m < 6; m++) word[10*m+:10] = rel.row.tower[link][6*(w-1)+m];
+          else if (w <= 8)
+            for (int m = 0; m < 6; m++) word[10*m+:10] = rel.row.tower[link][6*(w-1)+m];
           else word[31:0] = rel.row.crc[link];
           data[64*link+:64] = word;
           status[8*link+:8] = {1'b0, rel.row.status[link][6:0]};
@@ -585,12 +620,13 @@ module tb;
       result_valid <= 0;
       result_sof   <= 0;
     end
-    while (releases.size() > 0 && next_cycle > releases[0].release_cycle + 43) void'(releases.pop_front());
+    while (releases.size() > 0 && next_cycle > releases[0].release_cycle + 43)
+    void'(releases.pop_front());
   endfunction
 
   function automatic void check_event();
     bit [63:0] expected[$];
-    ro_event   ev;
+    ro_event ev;
     if (model.queue.size() == 0) begin
       fail($sformatf("event of %0d words with no accept waiting", words_seen.size()));
       return;
@@ -598,16 +634,39 @@ module tb;
     ev = model.queue[0];
     model.expected_words(ev, expected);
     if (expected.size() != words_seen.size() && $test$plusargs("dump"))
-      foreach (words_seen[i]) $display("  word %0d seen %016h expected %016h", i, words_seen[i], i < expected.size() ? expected[i] : 64'hx);
+      foreach (words_seen[i])
+      $display(
+          "  word %0d seen %016h expected %016h",
+          i,
+          words_seen[i],
+          i < expected.size() ? expected[i] : 64'hx
+      );
     if (expected.size() != words_seen.size())
-      fail($sformatf("event %0d (crossing %0d, offsets %0d/%0d, slices %0d/%0d): expected %0d words, seen %0d",
-                     ev.event_number, ev.crossing, ev.tower_offset, ev.result_offset, ev.ntower,
-                     ev.nresult, expected.size(), words_seen.size()));
+      fail($sformatf(
+           "event %0d (crossing %0d, offsets %0d/%0d, slices %0d/%0d): expected %0d words, seen %0d",
+           ev.event_number,
+           ev.crossing,
+           ev.tower_offset,
+           ev.result_offset,
+           ev.ntower,
+           ev.nresult,
+           expected.size(),
+           words_seen.size()
+           ));
     for (int i = 0; i < expected.size() && i < words_seen.size(); i++) begin
       if (expected[i] !== words_seen[i]) begin
-        fail($sformatf("event %0d (crossing %0d, offsets %0d/%0d, slices %0d/%0d) word %0d: expected %016h, seen %016h",
-                       ev.event_number, ev.crossing, ev.tower_offset, ev.result_offset, ev.ntower,
-                       ev.nresult, i, expected[i], words_seen[i]));
+        fail($sformatf(
+             "event %0d (crossing %0d, offsets %0d/%0d, slices %0d/%0d) word %0d: expected %016h, seen %016h",
+             ev.event_number,
+             ev.crossing,
+             ev.tower_offset,
+             ev.result_offset,
+             ev.ntower,
+             ev.nresult,
+             i,
+             expected[i],
+             words_seen[i]
+             ));
         break;
       end
     end
@@ -621,8 +680,14 @@ module tb;
     if (rst_n && !resetting) begin
       // busy from the state at the end of the previous cycle
       if (busy !== busy_expected)
-        fail($sformatf("busy %0b, expected %0b (tower free %0d, result free %0d, queued %0d)",
-                       busy, busy_expected, model.tower_free, model.result_free, model.queue.size()));
+        fail($sformatf(
+             "busy %0b, expected %0b (tower free %0d, result free %0d, queued %0d)",
+             busy,
+             busy_expected,
+             model.tower_free,
+             model.result_free,
+             model.queue.size()
+             ));
 
       // stream rules
       if (hold_valid && (!tvalid || tdata !== hold_data || tlast !== hold_last))
@@ -639,7 +704,7 @@ module tb;
       if (acc_valid !== pending_accepts.exists(cycle)) fail("accept decision not in P0 + 8");
       if (pending_accepts.exists(cycle)) begin
         ro_event ev;
-        ev = pending_accepts[cycle];
+        ev               = pending_accepts[cycle];
         ev.ntower        = active_ntower;
         ev.nresult       = active_nresult;
         ev.tower_offset  = active_toffset;
@@ -647,13 +712,27 @@ module tb;
         ev.decided       = cycle;
         if (acc_event !== ev.event_number[23:0] || acc_bunch !== ev.bunch[11:0] ||
             acc_ntower !== ev.ntower[2:0] || acc_nresult !== ev.nresult[2:0])
-          fail($sformatf("accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d",
-                         ev.event_number, acc_event, acc_bunch, acc_ntower, acc_nresult));
+          fail($sformatf(
+               "accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d",
+               ev.event_number,
+               acc_event,
+               acc_bunch,
+               acc_ntower,
+               acc_nresult
+               ));
         model.decide(ev);
         if (ev.truncated)
-          $display("cycle %0d: event %0d of crossing %0d truncated, slices %0d/%0d, busy at strobe %0b, busy events %0d, accepts in busy %0d",
-                   cycle, ev.event_number, ev.crossing, ev.ntower, ev.nresult, busy_at_strobe[ev.crossing],
-                   busy_events_now, accepts_since_busy);
+          $display(
+              "cycle %0d: event %0d of crossing %0d truncated, slices %0d/%0d, busy at strobe %0b, busy events %0d, accepts in busy %0d",
+              cycle,
+              ev.event_number,
+              ev.crossing,
+              ev.ntower,
+              ev.nresult,
+              busy_at_strobe[ev.crossing],
+              busy_events_now,
+              accepts_since_busy
+          );
         pending_accepts.delete(cycle);
       end
 
@@ -682,18 +761,25 @@ module tb;
       shadow_nresult_pending = -1;
       commit_seen = xing_valid && xing_commit;
       if (reg_write && |reg_sel) begin
-        case ({reg_addr, 2'b00})
-          `BCP_ADDR_RO_BUSY_EVENTS: if (reg_wdata >= 1 && reg_wdata <= 15) busy_events_pending = reg_wdata;
-          `BCP_ADDR_RO_TOWER_SLICES: if (reg_wdata >= 1 && reg_wdata <= 5) shadow_ntower_pending = reg_wdata;
-          `BCP_ADDR_RO_RESULT_SLICES: if (reg_wdata >= 1 && reg_wdata <= 5) shadow_nresult_pending = reg_wdata;
+        case ({
+          reg_addr, 2'b00
+        })
+          `BCP_ADDR_RO_BUSY_EVENTS:
+          if (reg_wdata >= 1 && reg_wdata <= 15) busy_events_pending = reg_wdata;
+          `BCP_ADDR_RO_TOWER_SLICES:
+          if (reg_wdata >= 1 && reg_wdata <= 5) shadow_ntower_pending = reg_wdata;
+          `BCP_ADDR_RO_RESULT_SLICES:
+          if (reg_wdata >= 1 && reg_wdata <= 5) shadow_nresult_pending = reg_wdata;
           `BCP_ADDR_RO_TOWER_OFFSET: shadow_toffset = reg_wdata[7:0];
           `BCP_ADDR_RO_RESULT_OFFSET: shadow_roffset = reg_wdata[7:0];
           default: ;
         endcase
       end
-      busy_expected = model.busy(busy_events_now,
-                                 commit_armed ? (shadow_ntower > active_ntower ? shadow_ntower : active_ntower) : active_ntower,
-                                 commit_armed ? (shadow_nresult > active_nresult ? shadow_nresult : active_nresult) : active_nresult);
+      busy_expected = model.busy(
+        busy_events_now,
+        commit_armed ? (shadow_ntower > active_ntower ? shadow_ntower : active_ntower) : active_ntower,
+        commit_armed ? (shadow_nresult > active_nresult ? shadow_nresult : active_nresult) : active_nresult
+      );
     end else if (!rst_n) begin
       if (tvalid) fail("tvalid high in reset");
       if (!busy) fail("busy low in reset");
@@ -743,16 +829,16 @@ module tb;
   endfunction
 
   initial begin
-    bit [31:0] rdata;
-    bit        err;
-    longint    watchdog;
+    bit     [31:0] rdata;
+    bit            err;
+    longint        watchdog;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     model = new();
     model.reset();
     crossings_to_run       = 2000;
-    accept_permille         = 200;
+    accept_permille        = 200;
     min_spacing            = 1;
     ready_drop_percent     = 20;
     stall_percent          = 0;
@@ -770,22 +856,22 @@ module tb;
     model.enable_mode      = $urandom_range(0, 3);
     case (test_name)
       "acceptance": begin
-        crossings_to_run = 40000;
+        crossings_to_run  = 40000;
         accept_permille   = 27;
-        min_spacing      = 4;
-        obey_busy        = 0;
-        expect_no_loss   = 0;
-        latency          = 40;
-        tower_offset     = 1;
-        result_offset    = 2;
-        tower_slices     = 3;
-        result_slices    = 5;
-        busy_events      = 2;
+        min_spacing       = 4;
+        obey_busy         = 0;
+        expect_no_loss    = 0;
+        latency           = 40;
+        tower_offset      = 1;
+        result_offset     = 2;
+        tower_slices      = 3;
+        result_slices     = 5;
+        busy_events       = 2;
         model.enable_mode = 0;
       end
       "wrap": begin
         crossings_to_run = 3000;
-        accept_permille   = 300;
+        accept_permille  = 300;
         tower_offset     = ($urandom_range(0, 1) == 1) ? 255 : 0;
         result_offset    = (tower_offset == 255) ? 0 : 255;
         tower_slices     = ($urandom_range(0, 1) == 1) ? 5 : 1;
@@ -793,37 +879,37 @@ module tb;
         latency          = ($urandom_range(0, 1) == 1) ? 255 : 8;
       end
       "every": begin
-        accept_permille   = 1000;
+        accept_permille  = 1000;
         obey_busy        = 0;
         expect_no_loss   = 0;
         crossings_to_run = 1500;
       end
       "burst": begin
-        accept_permille   = 1000;
-        min_spacing      = 4;
-        tower_slices     = 5;
-        result_slices    = 5;
+        accept_permille    = 1000;
+        min_spacing        = 4;
+        tower_slices       = 5;
+        result_slices      = 5;
         ready_drop_percent = 50;
       end
       "commit": begin
-        commit_every     = 23;
-        accept_permille   = 600;
-        obey_busy        = 1;
+        commit_every       = 23;
+        accept_permille    = 600;
+        obey_busy          = 1;
         ready_drop_percent = 60;
       end
       "gaps": begin
         latency_change_percent = 4;
-        accept_permille   = 300;
+        accept_permille = 300;
       end
       "stall": begin
-        stall_percent    = 8;
-        obey_busy        = 0;
-        expect_no_loss   = 0;
-        accept_permille   = 300;
+        stall_percent   = 8;
+        obey_busy       = 0;
+        expect_no_loss  = 0;
+        accept_permille = 300;
       end
       "reset": begin
-        reset_at_event   = $urandom_range(5, 30);
-        accept_permille   = 300;
+        reset_at_event  = $urandom_range(5, 30);
+        accept_permille = 300;
       end
       default: ;
     endcase
@@ -833,9 +919,10 @@ module tb;
     void'($value$plusargs("result_slices=%d", result_slices));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("crossings=%d", crossings_to_run));
-    $display("test %s seed %0d: offsets %0d/%0d slices %0d/%0d latency %0d busy events %0d enables %0d",
-             test_name, seed, tower_offset, result_offset, tower_slices, result_slices, latency,
-             busy_events, model.enable_mode);
+    $display(
+        "test %s seed %0d: offsets %0d/%0d slices %0d/%0d latency %0d busy events %0d enables %0d",
+        test_name, seed, tower_offset, result_offset, tower_slices, result_slices, latency,
+        busy_events, model.enable_mode);
 
     resetting = 1;
     repeat (5) @(posedge clk);
@@ -860,16 +947,32 @@ module tb;
     reg_read_check(`BCP_ADDR_RO_RESULT_OFFSET, result_offset, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 32'hffffffff);
     start_traffic();
-    if (commit_every > 0) fork shadow_writer(); join_none
+    if (commit_every > 0)
+      fork
+        shadow_writer();
+      join_none
 
     watchdog = 0;
     while (!(crossing - epoch_start >= crossings_to_run && model.queue.size() == 0 && pending_accepts.size() == 0)) begin
       @(posedge clk);
       watchdog++;
       if (watchdog > 10 * crossings_to_run + 200_000 && model.queue.size() > 0)
-        $display("oldest waiting: event %0d of crossing %0d decided in cycle %0d; formatter state %0d",
-                 model.queue[0].event_number, model.queue[0].crossing, model.queue[0].decided, u_derand.state_reg);
-      if (watchdog > 10 * crossings_to_run + 200_000) $fatal(1, "watchdog: %0d events still queued, crossing %0d of %0d, %0d accepts waiting", model.queue.size(), crossing - epoch_start, crossings_to_run, pending_accepts.size());
+        $display(
+            "oldest waiting: event %0d of crossing %0d decided in cycle %0d; formatter state %0d",
+            model.queue[0].event_number,
+            model.queue[0].crossing,
+            model.queue[0].decided,
+            u_derand.state_reg
+        );
+      if (watchdog > 10 * crossings_to_run + 200_000)
+        $fatal(
+            1,
+            "watchdog: %0d events still queued, crossing %0d of %0d, %0d accepts waiting",
+            model.queue.size(),
+            crossing - epoch_start,
+            crossings_to_run,
+            pending_accepts.size()
+        );
       if (reset_at_event >= 0 && events_seen >= reset_at_event && words_seen.size() > 2 && !resetting) begin
         mid_event_reset();
         reset_at_event = -1;
@@ -882,22 +985,27 @@ module tb;
     reg_read_check(`BCP_ADDR_RO_TRUNCATED, model.truncated, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_LOST, model.lost, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_STATUS, 32'h01004000, 32'h7fffffff);
-    reg_read_check(`BCP_ADDR_RO_PIPE_STATUS,
-                   {9'd0, 3'(active_nresult), 1'b0, 3'(active_ntower), 8'(active_roffset), 8'(active_toffset)},
-                   32'hffffffff);
+    reg_read_check(
+        `BCP_ADDR_RO_PIPE_STATUS, {
+        9'd0, 3'(active_nresult), 1'b0, 3'(active_ntower), 8'(active_roffset), 8'(active_toffset)},
+        32'hffffffff);
     reg_write_check(`BCP_ADDR_RO_CLEAR, 0, 0);
     reg_read_check(`BCP_ADDR_RO_EVENTS, 0, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_LOST, 0, 32'hffffffff);
 
     if (expect_no_loss && (model.truncated != 0 || model.lost != 0))
-      fail($sformatf("%0d truncated and %0d lost with a source that obeys busy", model.truncated, model.lost));
-    $display("accepts %0d, events %0d, truncated %0d, lost %0d", model.accepts, events_seen, model.truncated, model.lost);
+      fail($sformatf(
+           "%0d truncated and %0d lost with a source that obeys busy", model.truncated, model.lost
+           ));
+    $display("accepts %0d, events %0d, truncated %0d, lost %0d", model.accepts, events_seen,
+             model.truncated, model.lost);
     $display("port: %0d transfers in %0d cycles with events waiting (%0d with tready high)",
              transfers, waiting_cycles, ready_waiting_cycles);
-    $display("utilization %0.3f of waiting cycles, %0.3f of waiting cycles with tready; truncated fraction %0.4f",
-             real'(transfers) / real'(waiting_cycles > 0 ? waiting_cycles : 1),
-             real'(transfers) / real'(ready_waiting_cycles > 0 ? ready_waiting_cycles : 1),
-             real'(model.truncated) / real'(model.accepts > 0 ? model.accepts : 1));
+    $display(
+        "utilization %0.3f of waiting cycles, %0.3f of waiting cycles with tready; truncated fraction %0.4f",
+        real'(transfers) / real'(waiting_cycles > 0 ? waiting_cycles : 1),
+        real'(transfers) / real'(ready_waiting_cycles > 0 ? ready_waiting_cycles : 1),
+        real'(model.truncated) / real'(model.accepts > 0 ? model.accepts : 1));
     if (events_seen == 0) fail("no events seen");
     if (errors == 0) $display("TEST PASSED");
     $finish;
@@ -909,9 +1017,9 @@ module tb;
   endfunction
 
   function void begin_epoch();
-    epoch_cycle  = cycle + 2000;
-    epoch_start  = crossing;
-    last_accept  = crossing - 100;
+    epoch_cycle = cycle + 2000;
+    epoch_start = crossing;
+    last_accept = crossing - 100;
     last_release = -1000;
     event_counter = 0;
     commit_target = -1;
@@ -948,7 +1056,8 @@ module tb;
         reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, $urandom_range(1, 5), 0);
         reg_write_check(`BCP_ADDR_RO_TOWER_OFFSET, $urandom_range(0, 255), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_OFFSET, $urandom_range(0, 255), 0);
-        if ($urandom_range(0, 3) == 0) reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, $urandom_range(1, 3), 0);
+        if ($urandom_range(0, 3) == 0)
+          reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, $urandom_range(1, 3), 0);
         repeat (20) @(posedge clk);
       end
     end
