@@ -23,9 +23,12 @@ tools-check:
 	  command -v $$command >/dev/null 2>&1 || { echo "missing tool: $$command"; exit 1; }; \
 	done
 
+# both shipped builds: behavioral memories, and the ASAP7 macros behind the wrappers
 lint: header-check
 	verilator --lint-only -Wall -Irtl rtl/bcp_lint.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -Irtl rtl/bcp_lint.vlt -DBCP_ASAP7_MACROS syn/bcp_macros_bb.v -f $(RTL_F) --top-module $(TOP)
 	slang --quiet --top $(TOP) -f $(RTL_F)
+	slang --quiet --top $(TOP) -DBCP_ASAP7_MACROS syn/bcp_macros_bb.v -f $(RTL_F)
 
 header-check:
 	@mkdir -p $(BUILD_DIR)

@@ -1,1 +1,6 @@
 `verilator_config
+// the macro pin lists exist only to lint the macro build; one file holds all four and nothing drives their inputs
+lint_off -rule DECLFILENAME -file "*syn/bcp_macros_bb.v"
+lint_off -rule UNUSEDSIGNAL -file "*syn/bcp_macros_bb.v"
+// a row narrower than its macros leaves the top columns of the last macro unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_ram_1p.v" -match "*rdata_pad*"

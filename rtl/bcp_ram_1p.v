@@ -10,8 +10,8 @@ module bcp_ram_1p #(
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output wire [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
 `ifdef BCP_ASAP7_MACROS
@@ -19,87 +19,72 @@ module bcp_ram_1p #(
   localparam TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam PAD_W = TILES * MACRO_W;
 
-  wire [PAD_W-1:0] wdata_pad;
-  wire [PAD_W-1:0] rdata_pad;
-
-  assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
-  assign rdata = rdata_pad[WIDTH-1:0];
-
   genvar tile;
   generate
-    if (WIDTH * DEPTH <= 4096) begin : g_flops
+    if (WIDTH * DEPTH <= 4096 || !(DEPTH == 256 || DEPTH == 64)) begin : g_flops
       bcp_ram_1p_model #(
-          .WIDTH  (WIDTH),
-          .DEPTH  (DEPTH),
-          .ADDR_W (ADDR_W)
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
       ) u_model (
-          .clk   (clk),
-          .en    (en),
-          .we    (we),
-          .addr  (addr),
-          .wdata (wdata),
-          .rdata (rdata)
+          .clk  (clk),
+          .en   (en),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(rdata)
       );
-    end else if (DEPTH == 256 && MACRO_W == 64) begin : g_256x64
+    end else begin : g_macros
+      wire [PAD_W-1:0] wdata_pad;
+      wire [PAD_W-1:0] rdata_pad;
+
+      assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+      assign rdata = rdata_pad[WIDTH-1:0];
+
       for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
-        fakeram_256x64 u_macro (
-            .clk    (clk),
-            .ce_in  (en),
-            .we_in  (we),
-            .addr_in(addr),
-            .wd_in  (wdata_pad[tile*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_pad[tile*MACRO_W+:MACRO_W])
-        );
+        if (MACRO_W == 64) begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (en),
+              .we_in  (we),
+              .addr_in(addr),
+              .wd_in  (wdata_pad[tile*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_pad[tile*MACRO_W+:MACRO_W])
+          );
+        end else if (DEPTH == 256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (en),
+              .we_in  (we),
+              .addr_in(addr),
+              .wd_in  (wdata_pad[tile*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_pad[tile*MACRO_W+:MACRO_W])
+          );
+        end else begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (en),
+              .we_in  (we),
+              .addr_in(addr),
+              .wd_in  (wdata_pad[tile*MACRO_W+:MACRO_W]),
+              .rd_out (rdata_pad[tile*MACRO_W+:MACRO_W])
+          );
+        end
       end
-    end else if (DEPTH == 256) begin : g_256x256
-      for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
-        fakeram7_256x256 u_macro (
-            .clk    (clk),
-            .ce_in  (en),
-            .we_in  (we),
-            .addr_in(addr),
-            .wd_in  (wdata_pad[tile*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_pad[tile*MACRO_W+:MACRO_W])
-        );
-      end
-    end else if (DEPTH == 64) begin : g_64x256
-      for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
-        fakeram7_64x256 u_macro (
-            .clk    (clk),
-            .ce_in  (en),
-            .we_in  (we),
-            .addr_in(addr),
-            .wd_in  (wdata_pad[tile*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_pad[tile*MACRO_W+:MACRO_W])
-        );
-      end
-    end else begin : g_model
-      bcp_ram_1p_model #(
-          .WIDTH  (WIDTH),
-          .DEPTH  (DEPTH),
-          .ADDR_W (ADDR_W)
-      ) u_model (
-          .clk   (clk),
-          .en    (en),
-          .we    (we),
-          .addr  (addr),
-          .wdata (wdata),
-          .rdata (rdata)
-      );
     end
   endgenerate
 `else
   bcp_ram_1p_model #(
-      .WIDTH  (WIDTH),
-      .DEPTH  (DEPTH),
-      .ADDR_W (ADDR_W)
+      .WIDTH (WIDTH),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
   ) u_model (
-      .clk   (clk),
-      .en    (en),
-      .we    (we),
-      .addr  (addr),
-      .wdata (wdata),
-      .rdata (rdata)
+      .clk  (clk),
+      .en   (en),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
   );
 `endif
 
