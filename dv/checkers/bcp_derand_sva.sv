@@ -41,17 +41,13 @@ module bcp_derand_sva #(
         tail <= tail + 1;
       end
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
-        assert (head != tail)
-        else $error("trailer of event %0d with no event queued", m_axis_tdata[39:16]);
-        assert (head == tail || m_axis_tdata[39:16] == accepted[head%256])
-        else
-          $error(
-              "trailer of event %0d, expected event %0d", m_axis_tdata[39:16], accepted[head%256]
-          );
         head <= head + 1;
       end
     end
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && m_axis_tlast |-> head != tail && m_axis_tdata[39:16] == accepted[head%256]);
 
   // stream stability
   property stream_holds;

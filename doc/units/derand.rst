@@ -1,0 +1,172 @@
+Derandomizer
+------------
+
+The derandomizer stores the copied slices of accepted events and sends every
+event on the AXI4-Stream readout port in accept order. It contains the event
+queue of 64 descriptors, a tower store of 64 slices, a result store of 256
+slices and the readout formatter.
+
+Stores
+~~~~~~
+
+Both stores are allocated as rings in accept order and freed in the same
+order, so free counts and one allocation pointer per store describe them. The
+tower store is built from one-port memories of 64 entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - memory
+     - width
+     - content
+   * - tower tiles (24)
+     - 240
+     - towers of one half link, words 1 to 4 or 5 to 8
+   * - slice information
+     - 832
+     - the four link status words, then the 576 slot enables
+   * - slice header
+     - 64
+     - slice header word 0, with the tower word count n
+
+The result store is ten one-port memories of 256 by 64 bits, one per frame
+word. A copy writes all memories of its store at ``base + index``, where base
+is the slot's allocation. The slice header is written two cycles after the
+rest, because n = ceil(enabled / 6) needs the count of enabled slots. The
+division is done as ``(count + 5) * 683 >> 12``, which is exact for counts
+below 2043. An empty slice is stored with the empty flag set and zero status
+words, and an empty result slice as ten zero words.
+
+Accept decision and busy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accept is decided in the cycle of ``s_acc_valid`` (P0 + 8) from the
+registered free counts, which include every event whose trailer left in
+P0 + 7 or earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - condition
+     - outcome
+   * - queue holds 64 events
+     - lost: LOST counts it, ``error[1]`` pulses, the next queued event has
+       header bit 43
+   * - fewer than Nt free tower or Nr free result entries
+     - truncated: a queue entry with no slices, TRUNCATED counts it,
+       ``error[0]`` pulses
+   * - otherwise
+     - Nt tower and Nr result entries are allocated
+
+``readout_busy`` is a register computed from the free counts after the
+allocations and frees of the previous cycle, with the rule of the interface
+specification. While ``commit_armed`` is high the larger of the active and
+shadow counts is used. The active counts switch in P0 + 7 of the target
+crossing, the cycle in which ``commit_armed`` falls, so there is no cycle
+without the larger counts. ``readout_busy`` is also forced high while
+``rst_n`` is low and falls in the first cycle after reset.
+
+Formatter
+~~~~~~~~~
+
+The formatter takes events from the queue in order. It waits until every
+slice of the event has been copied, because header bit 44 (slices from empty
+rows) is known only then. Words are produced by a sequencer that issues one
+request a cycle, a stage that takes the memory read data, an eight-entry item
+queue and a packing stage ahead of an eight-entry output queue. The port
+drives ``tdata`` and ``tlast`` from the head of the output queue, so they hold
+while ``tready`` is low.
+
+For each tower slice the header and information memories are read once. The
+slice header and the four status words are then issued, followed by one
+request per pair of tower words with at least one enabled slot (two link
+words, twelve towers). Pairs without enabled slots and links without enabled
+slots are skipped. The packing stage moves the enabled towers of a pair to
+the bottom and appends them to an accumulator of 18 towers, which sends a
+word whenever it holds six. The last word of a slice is padded with zeros.
+Result slices are read one word a cycle. The trailer carries the word count
+kept by the sequencer, and the free counts and the queue count are released
+when the trailer is transferred.
+
+A store read is held off for one cycle when a copy writes the same memory,
+and the pairs of a sparse map can bring fewer than six towers a cycle. In
+both cases ``tvalid`` can drop inside an event for a few cycles. No word is
+dropped.
+
+Registers, errors and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+BUSY_EVENTS refuses any 32-bit value outside 1 to 15 and takes effect in the
+next cycle. RO_STATUS shows the queue count, the free counts and busy. The
+four counters wrap, and RO_CLEAR clears them, leaving 1 in a counter that
+counts in the cycle of the clear. Reset clears the queue, the stores'
+pointers and counts, the formatter and the output queue. An event on the
+port when reset begins is cut off.
+
+Verification
+~~~~~~~~~~~~
+
+The bench in ``dv/unit/derand`` drives the readout pipeline and the
+derandomizer together: crossing records, aligned words, row records and
+result frames on the internal schedule, a release schedule that skips
+crossings after latency changes, commits, register accesses and a consumer
+that withdraws ``tready`` at random and in long stalls. Its model, written
+from the interface specification, holds rows by crossing number, decides
+each accept in P0 + 8 from the trailers it has seen leave, builds every
+expected word and checks ``readout_busy`` in every cycle. The run list covers
+offsets 0 and 255 with 1 and 5 slices across the row wrap, latency 8 and 255,
+an accept on every crossing, bursts at a spacing of four crossings with a
+source that stops within BUSY_EVENTS accepts after busy, commits of new
+slice counts with the stores nearly full, release gaps, reset in mid-event
+and long stalls. Both simulators pass every run.
+
+The acceptance load (3 tower and 5 result slices, offsets 1 and 2, accepts
+with a mean spacing of 40 crossings and a minimum of 4, a source that does
+not look at busy, ``tready`` low in a random 20% of cycles, all 418
+positions enabled, 40,000 crossings) is the run ``acceptance`` of
+``dv/run_suite vl dv/unit/derand/runs`` (seed 11), which prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - Verilator
+     - the simulator
+   * - accepts
+     - 976
+     - 945
+   * - port transfers per cycle with an event queued
+     - 0.762
+     - 0.758
+   * - the same, counting only cycles with ``tready`` high
+     - 0.953
+     - 0.949
+   * - truncated fraction
+     - 0
+     - 0
+
+The second column is the same run under ``dv/run_suite sim``. The two
+simulators draw different random streams from one seed. An earlier version
+of the run with a mean spacing of 37 crossings truncated 33 of 1160 accepts
+under the simulator, so the result depends on the draw.
+
+The bound checker asserts that the stream holds while stalled, that events
+leave in accept order and once each (against its own list of queued event
+numbers), the queue and store occupancy limits, that neither internal queue
+overruns, and that an accept is lost only with the queue full and busy high.
+
+Formal
+~~~~~~
+
+``formal/derand/derand.sby`` runs a bounded check of a derandomizer with a
+4-entry queue and stores of 4 entries, driven by a copy source that serves
+every kept accept in any order, with 1 or 2 slices per accept. It asserts at
+every trailer that an event was queued and that the trailer carries the
+oldest queued event number, and that the port holds while stalled. The
+bounded depth is 20 cycles. The first trailer cannot occur before about 25
+cycles (the copies, the slice header pipeline, the header and at least 17
+words), so at this depth the ordering assertion is never reached and only the
+stall assertion is exercised. The check is therefore incomplete. Ordering
+and single delivery are checked by the bound checker in simulation.
