@@ -211,6 +211,7 @@ class bcp_tests_rt;
         program_random();
         for (int k = 0; k < 14; k++) write(bcp_mask_addr(k), $urandom() & $urandom() & $urandom());
         program_random_map();
+        set_latency($urandom_range(top + 20, top + 7));
         commit();
       end
     end
