@@ -623,7 +623,11 @@ when the event has left the port.
 
 So an accept that arrives while busy is low is never truncated, and an
 accept source that stops within BUSY_EVENTS accepts after busy rises never
-truncates or loses one.
+truncates or loses one. That promise holds while the slice counts and
+BUSY_EVENTS stay as they are. A commit that raises the counts raises busy at
+ARM, but stores that already hold less than the new margin can truncate the
+accepts that follow, so an accept source must stop at once when busy rises
+while a commit is armed.
 
 The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
 whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
@@ -635,8 +639,9 @@ Event format
 ~~~~~~~~~~~~
 
 Events leave in accept order, each exactly once, with ``m_readout_tlast`` on
-the trailer. ``m_readout_tvalid`` may drop inside an event while a slice is
-not yet copied, and never drops words. An event is
+the trailer. ``m_readout_tvalid`` may drop inside an event, for example while a slice is
+not yet copied, and no word is ever lost. The header leaves once every slice
+of its event has been copied. An event is
 
 1. the header,
 2. Nt tower slices (none if truncated), in order k = 0 ..,
@@ -749,7 +754,8 @@ nothing pending does nothing and answers OKAY.
 Register map
 ------------
 
-Access types: RW read and write, RO read only (writes are refused with
+A range check applies to the whole written word, so bits above a checked
+field must be zero. Access types: RW read and write, RO read only (writes are refused with
 SLVERR), WO write only (reads return 0), W1C write one to clear, CLR any write
 clears. An address not listed answers SLVERR to reads and writes. Shadowed
 registers are marked S.
