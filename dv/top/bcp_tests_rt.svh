@@ -702,13 +702,13 @@ class bcp_tests_rt;
       env.timing.shift_schedule(shifts[i], (shifts[i] + 3) / 10);
       bunch = env.timing.source_bunch;
       while (env.timing.source_bunch == bunch) env.wait_cycles(1);
-      p0 = env.timing.nominal_q[$].p0_cycle;
+      p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
       env.wait_until(p0 + 1);
       write(18'h00008, 1);
       settle(24);
       // links and local crossings agree again, so nothing is zeroed
       for (int n = 1; n <= 3; n++) begin
-        bcp_result_frame f = env.rt_scoreboard.seen_log[$-n+1];
+        bcp_result_frame f = env.rt_scoreboard.seen_log[env.rt_scoreboard.seen_log.size()-n];
         if (f.words[9][44:33] != 0)
           bcp_error($sformatf(
                     "resync by %0d cycles: bunch %0d still zeroes links %03h",

@@ -31,7 +31,6 @@ class bcp_timing_driver;
   longint unsigned restart_cycle;
   bcp_nominal nominal_q[$];
   bcp_nominal strobe_q[$];
-  bcp_nominal started_q[$];
 
   // local timing as specified
   bit phase_set;
@@ -83,7 +82,6 @@ class bcp_timing_driver;
     source_started = 0;
     nominal_q.delete();
     strobe_q.delete();
-    started_q.delete();
     accepted_once = 0;
     nominal_index = 0;
   endfunction
@@ -173,6 +171,7 @@ class bcp_timing_driver;
     pending_shift = 0;
     if (!n.missing) strobe_q.push_back(n);
     nominal_q.push_back(n);
+    if (nominal_q.size() > 64) void'(nominal_q.pop_front());
     return n;
   endfunction
 
