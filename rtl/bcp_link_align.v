@@ -1,10 +1,11 @@
 `include "bcp_defines.vh"
 
 module bcp_link_align #(
-    parameter LINKS      = `BCP_NUM_LINKS,
-    parameter DEPTH      = 128,
-    parameter DESC_DEPTH = 16,
-    parameter RECORDS    = 32
+    parameter LINKS         = `BCP_NUM_LINKS,
+    parameter DEPTH         = 128,
+    parameter DESC_DEPTH    = 16,
+    parameter RECORDS       = 32,
+    parameter LATENCY_RESET = 40
 ) (
     input wire clk,
     input wire rst_n,
@@ -52,7 +53,7 @@ module bcp_link_align #(
   localparam LATENCY_W = 8;
   localparam SKEW_W = 7;
   localparam SINCE_W = 4;
-  localparam [LATENCY_W-1:0] LATENCY_RESET = 8'd40;
+  localparam [LATENCY_W-1:0] LATENCY_INIT = LATENCY_RESET;
   localparam [LATENCY_W-1:0] LATENCY_MIN = 8'd8;
   localparam [SKEW_W-1:0] SKEW_RESET = 7'd64;
   localparam [SKEW_W-1:0] SKEW_MAX = 7'd64;
@@ -229,7 +230,7 @@ module bcp_link_align #(
       release_active_reg <= 1'b0;
       release_word_reg   <= {`BCP_WORD_INDEX_W{1'b0}};
       releasing_reg      <= 1'b0;
-      latency_active_reg <= LATENCY_RESET;
+      latency_active_reg <= LATENCY_INIT;
       skew_active_reg    <= SKEW_RESET;
     end else begin
       due_valid_reg <= due_found && !timing_resync;
@@ -410,7 +411,7 @@ module bcp_link_align #(
       reg_ack_reg        <= 1'b0;
       reg_err_reg        <= 1'b0;
       reg_rdata_reg      <= {`BCP_REG_DATA_W{1'b0}};
-      latency_shadow_reg <= LATENCY_RESET;
+      latency_shadow_reg <= LATENCY_INIT;
       skew_shadow_reg    <= SKEW_RESET;
     end else begin
       reg_ack_reg   <= reg_request;

@@ -49,6 +49,8 @@ module bcp_link_align_lane #(
   reg         [      ADDR_W-1:0] rd_ptr_next;
   reg                            discard_reg;
   reg                            discard_next;
+  reg         [      ADDR_W-1:0] occupancy_reg;
+  reg         [      ADDR_W-1:0] occupancy_next;
 
   // frame descriptors
   reg         [`BCP_BUNCH_W-1:0] desc_tag        [0:DESC_DEPTH-1];
@@ -60,6 +62,8 @@ module bcp_link_align_lane #(
   reg         [      DESC_W-1:0] desc_tail_next;
   reg         [        DESC_W:0] desc_count_reg;
   reg         [        DESC_W:0] desc_count_next;
+  reg         [`BCP_BUNCH_W-1:0] head_tag_reg;
+  reg         [`BCP_BUNCH_W-1:0] head_tag_next;
 
   // release state
   reg                            active_reg;
@@ -77,9 +81,7 @@ module bcp_link_align_lane #(
   reg         [     COUNT_W-1:0] aborts_reg;
   reg                            error_reg;
 
-  wire        [`BCP_BUNCH_W-1:0] head_tag;
   wire signed [  `BCP_BUNCH_W:0] tag_delta;
-  wire        [      ADDR_W-1:0] occupancy;
   wire        [ `BCP_WORD_W-1:0] ram_rd_data;
   wire        [`BCP_BUNCH_W-1:0] tag_reduced;
 
@@ -113,9 +115,7 @@ module bcp_link_align_lane #(
     end
   endfunction
 
-  assign head_tag    = desc_tag[desc_head_reg];
-  assign tag_delta   = $signed({1'b0, head_tag}) - $signed({1'b0, release_bunch});
-  assign occupancy   = wr_ptr_reg - rd_ptr_reg;
+  assign tag_delta   = $signed({1'b0, head_tag_reg}) - $signed({1'b0, release_bunch});
   assign tag_reduced = (s_tag >= BUNCHES) ? s_tag - BUNCHES : s_tag;
 
   // release decision and reads
@@ -129,7 +129,7 @@ module bcp_link_align_lane #(
     tag_error     = release_start && head_valid && !head_equal;
 
     read_now      = match || active_reg;
-    word_ok       = read_now && (rd_ptr_reg != wr_ptr_reg);
+    word_ok       = read_now && (occupancy_reg != {ADDR_W{1'b0}});
     underflow     = read_now && !word_ok;
     continuing    = match || (active_reg && !release_last);
   end
@@ -137,7 +137,7 @@ module bcp_link_align_lane #(
   // emptying and writes
   always @(*) begin
     overflow       = s_valid && (s_first || !discard_reg) && !flush && !start_dropped && !underflow &&
-                     (occupancy >= occupancy_limit);
+                     (occupancy_reg >= occupancy_limit);
     external_empty = flush || s_lock_lost || s_abort || overflow;
     cut = continuing && word_ok && external_empty;
     empty_now = external_empty || start_dropped || underflow;
@@ -148,6 +148,7 @@ module bcp_link_align_lane #(
     discard_next = (discard_reg || empty_now) && !write;
     wr_ptr_next = wr_ptr_reg + write;
     rd_ptr_next = empty_now ? wr_ptr_reg : rd_ptr_reg + word_ok;
+    occupancy_next = empty_now ? {{(ADDR_W - 1) {1'b0}}, write} : occupancy_reg + write - word_ok;
 
     if (empty_now) begin
       desc_head_next  = desc_tail_reg;
@@ -158,6 +159,10 @@ module bcp_link_align_lane #(
       desc_tail_next  = desc_tail_reg + push;
       desc_count_next = desc_count_reg + push - pop;
     end
+
+    // tag of the next head, so the release compares two registers
+    if (push && desc_head_next == desc_tail_reg) head_tag_next = tag_reduced;
+    else head_tag_next = desc_tag[desc_head_next];
 
     active_next  = continuing && word_ok && !cut;
 
@@ -188,6 +193,7 @@ module bcp_link_align_lane #(
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg     <= {ADDR_W{1'b0}};
+      occupancy_reg  <= {ADDR_W{1'b0}};
       rd_ptr_reg     <= {ADDR_W{1'b0}};
       discard_reg    <= 1'b1;
       desc_head_reg  <= {DESC_W{1'b0}};
@@ -204,6 +210,7 @@ module bcp_link_align_lane #(
       error_reg      <= 1'b0;
     end else begin
       wr_ptr_reg     <= wr_ptr_next;
+      occupancy_reg  <= occupancy_next;
       rd_ptr_reg     <= rd_ptr_next;
       discard_reg    <= discard_next;
       desc_head_reg  <= desc_head_next;
@@ -223,6 +230,7 @@ module bcp_link_align_lane #(
 
   // descriptor entries, written before they are read
   always @(posedge clk) begin
+    head_tag_reg <= head_tag_next;
     if (push) begin
       desc_tag[desc_tail_reg]    <= tag_reduced;
       desc_crc_ok[desc_tail_reg] <= 1'b0;

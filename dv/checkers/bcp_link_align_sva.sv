@@ -88,8 +88,9 @@ module bcp_link_align_sva #(
 endmodule
 
 module bcp_link_align_lane_sva #(
-    parameter ADDR_W = 7,
-    parameter DESC_W = 4
+    parameter ADDR_W     = 7,
+    parameter DESC_DEPTH = 16,
+    parameter DESC_W     = 4
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -97,6 +98,12 @@ module bcp_link_align_lane_sva #(
     input logic [ADDR_W-1:0] rd_ptr_reg,
     input logic [ADDR_W-1:0] occupancy_limit,
     input logic [  DESC_W:0] desc_count_reg,
+    input logic [DESC_W-1:0] desc_head_reg,
+    input logic [DESC_W-1:0] desc_tail_reg,
+    input logic [ADDR_W-1:0] occupancy_reg,
+    input logic [      11:0] head_tag_reg,
+    input logic [      11:0] head_entry_tag,
+    input logic              match,
     input logic              active_reg,
     input logic              write,
     input logic              push,
@@ -113,6 +120,10 @@ module bcp_link_align_lane_sva #(
   default disable iff (!rst_n);
 
   // buffer pointers against the frame descriptors
+  a_occupancy_tracks :
+  assert property (occupancy_reg == occupancy);
+  a_head_tag_tracks :
+  assert property (desc_count_reg != '0 |-> head_tag_reg == head_entry_tag);
   a_no_words_without_frame :
   assert property (desc_count_reg == '0 |-> occupancy == '0);
   a_frame_has_words :
@@ -131,6 +142,27 @@ module bcp_link_align_lane_sva #(
   assert property (empty_now && !write |=> occupancy == '0 && desc_count_reg == '0);
   a_push_after_empty :
   assert property (empty_now && push |=> occupancy == 1 && desc_count_reg == 1);
+
+  // frames leave in the order they were written
+  logic [31:0] frame_number  [DESC_DEPTH];
+  logic [31:0] frames_pushed;
+  logic [31:0] last_released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frames_pushed <= 0;
+      last_released <= 0;
+    end else begin
+      if (push) begin
+        frame_number[desc_tail_reg] <= frames_pushed + 1;
+        frames_pushed <= frames_pushed + 1;
+      end
+      if (match) last_released <= frame_number[desc_head_reg];
+    end
+  end
+
+  a_release_order :
+  assert property (match |-> frame_number[desc_head_reg] > last_released);
 
 endmodule
 
@@ -162,6 +194,12 @@ bind bcp_link_align_lane bcp_link_align_lane_sva #(
     .rd_ptr_reg     (rd_ptr_reg),
     .occupancy_limit(occupancy_limit),
     .desc_count_reg (desc_count_reg),
+    .desc_head_reg  (desc_head_reg),
+    .desc_tail_reg  (desc_tail_reg),
+    .occupancy_reg  (occupancy_reg),
+    .head_tag_reg   (head_tag_reg),
+    .head_entry_tag (desc_tag[desc_head_reg]),
+    .match          (match),
     .active_reg     (active_reg),
     .write          (write),
     .push           (push),
