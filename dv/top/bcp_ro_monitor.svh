@@ -2,6 +2,7 @@ typedef class bcp_ro_scoreboard;
 
 class bcp_ro_seen_event;
   bcp_word_t words[$];
+  longint unsigned header_cycle;
   longint unsigned trailer_cycle;
 endclass
 
@@ -31,6 +32,7 @@ class bcp_ro_monitor;
   // port state, cycle numbered like the environment's loop
   longint unsigned cycle;
   bcp_word_t current[$];
+  longint unsigned header_cycle;
   bit stalled;
   bcp_word_t stalled_data;
   bit stalled_last;
@@ -116,11 +118,13 @@ class bcp_ro_monitor;
         s.transfer = s.valid && s.ready;
         if (s.transfer) begin
           words_seen++;
+          if (current.size() == 0) header_cycle = cycle;
           current.push_back(vif.m_readout_tdata);
           if (vif.m_readout_tlast === 1'b1) begin
             s.trailer = 1;
             s.finished = new();
             s.finished.words = current;
+            s.finished.header_cycle = header_cycle;
             s.finished.trailer_cycle = cycle;
             current.delete();
             events_seen++;

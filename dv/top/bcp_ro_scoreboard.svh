@@ -11,6 +11,9 @@ class bcp_ro_scoreboard;
   localparam int unsigned SettleBefore = 24;
   localparam int unsigned SettleAfter = 12;
   localparam int unsigned MaxWordReports = 4;
+  // word 9 of a frame is read at R + 9 and word 9 of its result frame leaves at R + 43
+  localparam int unsigned TowerRowDone = 10;
+  localparam int unsigned ResultRowDone = 43;
 
   // dut busy by cycle, and the model's value for it
   bit busy_seen[HistoryDepth];
@@ -272,6 +275,30 @@ class bcp_ro_scoreboard;
                 "%s: slices end at word %0d, trailer is word %0d", tag, index, s.words.size() - 1));
   endfunction
 
+  // the header may leave only after every slice row of its event can be complete
+  function void check_header_time(bcp_ro_seen_event s, bcp_ro_event e);
+    longint unsigned earliest = 0;
+    if (e.truncated) return;
+    for (int k = 0; k < e.tower_slices; k++) begin
+      longint seq = longint'(e.seq) - e.tower_offset + k;
+      if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + TowerRowDone > earliest)
+        earliest = model.rows[seq].release_cycle + TowerRowDone;
+    end
+    for (int k = 0; k < e.result_slices; k++) begin
+      longint seq = longint'(e.seq) - e.result_offset + k;
+      if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + ResultRowDone > earliest)
+        earliest = model.rows[seq].release_cycle + ResultRowDone;
+    end
+    if (s.header_cycle < earliest)
+      bcp_error($sformatf(
+                "event %0d (crossing %0d): header left in cycle %0d, before its last slice row (cycle %0d)",
+                e.event_number,
+                e.seq,
+                s.header_cycle,
+                earliest
+                ));
+  endfunction
+
   function void compare_next();
     bcp_ro_seen_event s = seen.pop_front();
     bcp_ro_event e = model.expected.pop_front();
@@ -292,6 +319,7 @@ class bcp_ro_scoreboard;
         e.truncated ? ", truncated" : ""
     );
     check_structure(s, e);
+    check_header_time(s, e);
     if (s.words.size() != e.words.size())
       bcp_error($sformatf("%s: %0d words expected, %0d seen", tag, e.words.size(), s.words.size()));
     length = s.words.size() < e.words.size() ? s.words.size() : e.words.size();
