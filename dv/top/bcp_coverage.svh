@@ -8,11 +8,8 @@ class bcp_coverage;
   int unsigned samples;
 
   covergroup cg_sets;
-    cp_set: coverpoint set_index {bins set[] = {[0 : 15]};}
-    cp_mode: coverpoint tau_mode;
-    x_set_mode: cross cp_set, cp_mode{
-      ignore_bins em_only = binsof (cp_set) intersect {[0 : 7]} && binsof (cp_mode) intersect {1};
-    }
+    cp_em_set: coverpoint set_index iff (!tau_mode) {bins set[] = {[0 : 15]};}
+    cp_tau_set: coverpoint set_index iff (tau_mode) {bins set[] = {[8 : 15]};}
   endgroup
 
   covergroup cg_bins;
