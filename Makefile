@@ -73,34 +73,28 @@ mutants:
 	dv/mutants/run
 
 # every task of every formal/*/*.sby, one line each; anything but PASS fails.
-# sby resolves [files] from its working directory, so it runs in the .sby
-# file's own directory when the first listed file is found there, and in the
-# repository root otherwise.
-FORMAL_SBY := $(sort $(wildcard formal/*/*.sby))
+# make -j runs the tasks side by side. sby resolves [files] from its working
+# directory, so it runs in the .sby file's own directory when the first listed
+# file is found there, and in the repository root otherwise.
+FORMAL_SBY  := $(sort $(wildcard formal/*/*.sby))
+FORMAL_RUNS  = $(foreach f,$(FORMAL_SBY),$(foreach t,$(or $(shell sby --dumptasks $(f) 2>/dev/null),-), \
+               $(BUILD_DIR)/formal/$(subst /,.,$(patsubst formal/%.sby,%,$(f))).$(t).result))
 
-formal:
+formal: $(FORMAL_RUNS)
 	@command -v sby >/dev/null 2>&1 || { echo "FAIL formal: sby not found"; exit 1; }
 	@[ -n "$(FORMAL_SBY)" ] || { echo "FAIL formal: no formal/*/*.sby files"; exit 1; }
-	@mkdir -p $(BUILD_DIR)/formal; failed=0; count=0; \
-	for file in $(FORMAL_SBY); do \
-	  name=$$(basename $$(dirname $$file))/$$(basename $$file .sby); \
-	  tasks=$$(sby --dumptasks $$file 2>/dev/null); \
-	  for task in $${tasks:-.}; do \
-	    [ "$$task" = . ] && task=; \
-	    dir=$(BUILD_DIR)/formal/$$(echo $$name | tr / .)$${task:+.$$task}; \
-	    start=$$(date +%s); \
-	    first=$$(sed -n '/^\[files\]/{n;p;q}' $$file | awk '{print $$NF}'); \
-	    home=.; [ -e "$$(dirname $$file)/$$first" ] && home=$$(dirname $$file); \
-	    (cd $$home && timeout 900 sby -f -d $(abspath $(BUILD_DIR))/formal/$$(basename $$dir) \
-	      $(CURDIR)/$$file $$task) >$$dir.log 2>&1; \
-	    rc=$$?; \
-	    status=$$(awk '{print $$1; exit}' $$dir/status 2>/dev/null); \
-	    [ $$rc -eq 124 ] && status=TIMEOUT; \
-	    status=$${status:-ERROR}; \
-	    echo "$$status $$name$${task:+ $$task} ($$(( $$(date +%s) - start )) s)"; \
-	    count=$$((count + 1)); \
-	    [ "$$status" = PASS ] || failed=$$((failed + 1)); \
-	  done; \
-	done; \
-	echo "formal: $$((count - failed)) passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@cat $(FORMAL_RUNS); \
+	count=$$(cat $(FORMAL_RUNS) | wc -l); passed=$$(cat $(FORMAL_RUNS) | grep -c '^PASS '); \
+	echo "formal: $$passed passed, $$((count - passed)) failed"; \
+	[ $$passed -eq $$count ]
+
+$(BUILD_DIR)/formal/%.result: FORCE
+	@mkdir -p $(BUILD_DIR)/formal
+	@set -- $(subst ., ,$*); file=formal/$$1/$$2.sby; task=$${3#-}; \
+	work=$(abspath $(BUILD_DIR))/formal/$*; start=$$(date +%s); \
+	first=$$(sed -n '/^\[files\]/{n;p;q}' $$file | awk '{print $$NF}'); \
+	home=.; [ -e "$$(dirname $$file)/$$first" ] && home=$$(dirname $$file); \
+	(cd $$home && timeout 900 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; \
+	rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
+	[ $$rc -eq 124 ] && status=TIMEOUT; \
+	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
