@@ -256,16 +256,18 @@ module tb;
     end
   endtask
 
-  task automatic run_directed();
-    bit [63:0] words[WORDS];
-
-    // check frame of the interface specification
+  // check frame of the interface specification
+  function automatic void build_check_frame(ref bit [63:0] words[WORDS]);
     words[0] = 64'h0000000000000123;
     for (int k = 0; k < 48; k++) words[1+k/6][10*(k%6)+:10] = 10'((7 * k) % 1024);
     for (int w = 1; w < 9; w++) words[w][63:60] = 0;
     words[9] = 64'h00000000af4881b8;
+  endfunction
+
+  task automatic check_crc_step();
+    bit [63:0] words[WORDS];
+    build_check_frame(words);
     for (int w = 0; w < 10; w++) check_words[w] = words[w];
-    #0;
     if (words[1] != 64'h008c1c0540e01c00 || words[8] != 64'h0525424ed344b526)
       fail("check frame towers differ from the specification");
     if (frame_crc(words) != 32'haf4881b8)
@@ -275,6 +277,12 @@ module tb;
       fail($sformatf(
            "crc step gives %h for the check frame, expected af4881b8", crc_chain[9] ^ 32'hffffffff
            ));
+  endtask
+
+  task automatic run_directed();
+    bit [63:0] words[WORDS];
+
+    build_check_frame(words);
     push_resync();
     push_frame(words);
     push_frame(words);
@@ -458,6 +466,7 @@ module tb;
 
     fork
       begin
+        check_crc_step();
         if (directed) run_directed();
         for (frames_done = 0; frames_done < frames; frames_done++) begin
           push_random_frame();
