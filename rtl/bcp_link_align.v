@@ -171,6 +171,7 @@ module bcp_link_align #(
     commit_cancelled = due_valid_reg && due_commit_reg;
     stale_commit     = 1'b0;
     for (record = 0; record < RECORDS; record = record + 1) begin
+      // after a latency decrease these would never match again; they are dropped at the change
       record_stale[record] = record_valid_reg[record] && (now_reg - record_time[record] >= stale_age);
       if (latency_change && record_stale[record] && record_commit[record]) stale_commit = 1'b1;
       if (record_valid_reg[record] && record_time[record] == due_time) begin

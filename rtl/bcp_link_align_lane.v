@@ -135,6 +135,8 @@ module bcp_link_align_lane #(
   end
 
   // emptying and writes
+  // A word 0 arriving in the cycle the buffer is emptied is kept, so a frame that starts at
+  // the flush is not lost. Reads in that cycle still see the buffer as it was.
   always @(*) begin
     overflow       = s_valid && (s_first || !discard_reg) && !flush && !start_dropped && !underflow &&
                      (occupancy_reg >= occupancy_limit);
