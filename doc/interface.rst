@@ -116,7 +116,9 @@ bits are ignored.
 Reset
 -----
 
-While ``rst_n`` is low the block accepts no transfer: ``s_axil_awready``,
+From the first clock edge at which ``rst_n`` is sampled low until it is
+sampled high again, the block accepts no transfer. Outputs take
+their reset values no later than the cycle after that edge: ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
 ``s_axil_rvalid``, ``m_result_valid`` and ``m_readout_tvalid`` are low, link
 words and timing strobes are ignored, and ``readout_busy`` is high. Reset
