@@ -223,10 +223,10 @@ module bcp_link_align_lane #(
       status_reg     <= status_next;
       word_ok_reg    <= word_ok;
       tag_errors_reg <= count_next(tag_errors_reg, tag_error, counters_clear);
-      underflows_reg <= count_next(underflows_reg, underflow, counters_clear);
+      underflows_reg <= count_next(underflows_reg, underflow || cut, counters_clear);
       overflows_reg  <= count_next(overflows_reg, overflow, counters_clear);
       aborts_reg     <= count_next(aborts_reg, s_abort, counters_clear);
-      error_reg      <= tag_error | underflow | overflow | s_abort;
+      error_reg      <= tag_error | underflow | cut | overflow | s_abort;
     end
   end
 

@@ -105,8 +105,8 @@ open. The aligner uses the following rules, and the bench checks them.
 - A lock loss, abort or overflow in cycles R to R + 8 of a lane that is
   reading a matching frame cuts the frame. The remaining words are zeros and
   the status is PRESENT, UNDERFLOW and RESTART. This covers a frame aborted
-  while it is being released. The cut is counted only as the abort or
-  overflow that caused it, not as an underflow.
+  while it is being released. The cut is counted as an underflow, in
+  addition to the abort or overflow that caused it.
 - Any other lock loss, abort, overflow or flush sets RESTART for the next
   release of the lane. An older head and an underflow report RESTART in
   their own release only.

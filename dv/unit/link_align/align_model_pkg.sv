@@ -460,6 +460,8 @@ package align_model_pkg;
         lane.status[UNDERFLOW] = 1;
         lane.status[RESTART] = 1;
         lane.reading = 0;
+        lane.underflows = bump(lane.underflows);
+        error = 1;
         note("cut");
       end
       if (external && !cut && !(go && flush)) lane.restart = 1;
