@@ -1,7 +1,13 @@
 # gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR [KEEP_MODULE...]
+# SYNTH_THREADS sets the thread count (4 if unset); SYNTH_REFERENCE=1 also
+# writes the equivalence reference and the stage hints beside the netlist.
 lassign $argv top file_list out_dir
 set keep [lrange $argv 3 end]
 file mkdir $out_dir
+
+set threads 4
+if {[info exists ::env(SYNTH_THREADS)]} { set threads $::env(SYNTH_THREADS) }
+set reference [expr {[info exists ::env(SYNTH_REFERENCE)] && $::env(SYNTH_REFERENCE)}]
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach group {INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz
@@ -19,13 +25,37 @@ foreach line [split [read [open $file_list]] "\n"] {
   lappend sources $line
 }
 read_rtl -top $top -include rtl -define BCP_ASAP7_MACROS {*}$sources
+set_design_rules -same_polarity
+foreach module $keep { set_keep_hierarchy $module }
 read_sdc syn/bcp.sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-foreach module $keep { set_keep_hierarchy $module }
-set_thread_count 8
-synthesize
+set_thread_count $threads
+
+if {$reference} {
+  file mkdir $out_dir/ref
+  write_reference -findings $out_dir/findings.txt $out_dir/ref/$top.ref.v
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 report_results > $out_dir/results.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
-report_checks -path_count 5 > $out_dir/paths.txt
+report_design_area > $out_dir/area.txt
+report_checks -path_count 20 -group_path_count 5 > $out_dir/paths.txt
+report_checks -path_delay min -path_count 5 > $out_dir/hold.txt
+report_wns > $out_dir/wns.txt
+
+# worst path ending in each kept unit
+foreach instance [get_cells -quiet -filter "is_hierarchical == true" *] {
+  set name [get_full_name $instance]
+  set file $out_dir/unit_path.[string map {/ . [ _ ] _} $name].txt
+  if {[catch {report_checks -path_count 1 -to [get_pins $name/*/D] > $file} message]} {
+    set handle [open $file w]
+    puts $handle "report failed: $message"
+    close $handle
+  }
+}
+
 write_netlist $out_dir/$top.v

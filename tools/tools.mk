@@ -16,3 +16,5 @@ TOOL_COMMANDS  := poppy gatesyn eqcheck laypnr
 SYNTH_RUN       = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
 SIM_RANDOM_FLAGS := --two-state=random:SEED --two-state-module MODULE
 export SIM_RANDOM_FLAGS
+
+include tools/impl.mk

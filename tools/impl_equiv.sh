@@ -1,0 +1,36 @@
+#!/bin/bash
+# tools/impl_equiv.sh UNIT NETLIST WORK_DIR LIB... : eqcheck of one netlist against the unit's reference
+unit=$1 netlist=$2 work=$3
+shift 3
+synth=$(dirname "$work")/synth
+
+rm -rf "$work" && mkdir -p "$work/in"
+if [ ! -f "$netlist" ] || [ ! -f "$synth/ref/$unit.ref.v" ]; then
+  echo 5 > "$work/exit_code"
+  echo "missing input: $netlist or $synth/ref/$unit.ref.v" > "$work/out.txt"
+  exit 1
+fi
+cp "$synth/ref/$unit.ref.v" "$synth/ref/$unit.ref.v.boxes" "$work/in/"
+cp "$netlist" "$work/in/net.v"
+cp -r "$synth/stages" "$work/in/stages"
+
+libs=$(printf "'%s', " "$@")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/$unit.ref.v', 'in/$unit.ref.v.boxes']
+  - ['in/net.v', 'in/$unit.ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [${libs%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: 1800
+JOB
+
+cd "$work" && eqcheck --config job.yaml > out.txt 2>&1
+code=$?
+echo $code > exit_code
+exit $code

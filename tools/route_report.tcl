@@ -1,0 +1,24 @@
+# per-corner slack and routing completeness, read by make pnr
+
+set out [open $::env(REPORTS_DIR)/bcp_route.rpt w]
+
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  puts $out "setup_slack $corner [format %.1f $setup]"
+  puts $out "hold_slack $corner [format %.1f $hold]"
+}
+
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} { continue }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} { continue }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} { incr unrouted }
+}
+puts $out "signal_nets $signal_nets"
+puts $out "unrouted_nets $unrouted"
+close $out
