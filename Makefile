@@ -98,3 +98,9 @@ $(BUILD_DIR)/formal/%.result: FORCE
 	rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
 	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
+
+# full design with the hierarchy kept per unit, then each unit under 40,000
+# cells through layout and both equivalence checks
+synth: impl-synth
+
+pnr: impl-pnr
