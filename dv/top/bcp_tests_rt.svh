@@ -88,12 +88,13 @@ class bcp_tests_rt;
       for (int c = 0; c < 8; c++) set_thresholds(k, c, cluster + 5 * k, 1023, 1023, 1023);
   endtask
 
-  task program_random();
+  // column bins are random, or consecutive from first_bin so that a few runs together use every bin
+  task program_random(int first_bin = -1);
     bit [15:0] mode = $urandom() & 16'hFF00;
     bit [4:0] column_bins[8];
     bit used[25];
     foreach (column_bins[c]) begin
-      column_bins[c] = $urandom_range(24);
+      column_bins[c] = first_bin < 0 ? $urandom_range(24) : (first_bin + c) % 25;
       used[column_bins[c]] = 1;
       write(bcp_col_bin_addr(c), column_bins[c]);
     end
@@ -187,10 +188,12 @@ class bcp_tests_rt;
   task random_traffic();
     int crossings = 600;
     int base, top;
+    int first_bin = -1;
     void'($value$plusargs("crossings=%d", crossings));
+    void'($value$plusargs("bin_start=%d", first_bin));
     start(crossings / 2);
     env.links.towers.mode = TOWERS_CLUSTERED;
-    program_random();
+    program_random(first_bin);
     base = $urandom_range(20);
     top  = base + $urandom_range(44);
     set_latency(top + 3 + 6);
