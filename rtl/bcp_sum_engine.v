@@ -48,8 +48,8 @@ module bcp_sum_engine (
   genvar y;
 
   // column read select
-  // Column 0 has a fixed path of its own, so the swept read covers columns 1
-  // to 10 in ten cycles and finishes while the image is still held.
+  // column 0 has a fixed path of its own, so the swept read covers columns 1
+  // to 10 in ten cycles and finishes while the image is still held
   reg  [LAST_COL:1] read_sel_reg;
   reg  [LAST_COL:1] read_sel_next;
   reg  [    XW-1:0] read_col_reg;
@@ -257,8 +257,8 @@ module bcp_sum_engine (
   end
 
   // sliding window of earlier columns
-  // While column 1 is in the first stage, the slot of the column before it
-  // takes the fixed column 0 path instead of the previous image's column 10.
+  // while column 1 is in the first stage, the slot of the column before it
+  // takes the fixed column 0 path instead of the previous image's column 10
   wire                    inject_c0;
   reg  [     WINS*PW-1:0] ve_d1_reg;
   reg  [     WINS*PW-1:0] ve_d2_reg;
@@ -345,7 +345,7 @@ module bcp_sum_engine (
       assign sat_next[y] = sat4_s1_reg[y] | sat4_d1_reg[y] | sat4_d2_reg[y] | sat4_d3_reg[y];
       assign err_next[y] = err4_s1_reg[y] | err4_d1_reg[y] | err4_d2_reg[y] | err4_d3_reg[y];
       // pairs 0 and 1 are phi pairs of the two core columns, 2 and 3 the eta
-      // pairs of the two core rows; the delays line them up with the rings
+      // pairs of the two core rows
       assign em_pairs_next[y*4*PW+:PW] = ve_d2_reg[y*PW+:PW];
       assign em_pairs_next[y*4*PW+PW+:PW] = ve_d1_reg[y*PW+:PW];
       assign em_pairs_next[y*4*PW+2*PW+:PW] = hp_d1_reg[y*PW+:PW];

@@ -113,6 +113,8 @@ towers of 50 at (5,3), (4,4) and (6,2), single towers of 1023 in the core and
 in the isolation ring, hot towers on the environment border, and random link
 error flags. Runs use back-to-back images, irregular gaps and a reset in the
 middle of a sweep, and the image is replaced with random data once its ten
-cycles are over. The checker ``bcp_sum_engine_sva`` asserts the image
+cycles are over. The ``random_start_state`` run gives every register of
+the unit a random value before reset under the simulator. Verilator runs it
+from its own default start state. The checker ``bcp_sum_engine_sva`` asserts the image
 spacing, the column schedule, the RoI shift between columns and stable
 crossing tags.

@@ -23,7 +23,7 @@ module bcp_sum_engine_sva (
   a_image_spacing :
   assert property (s_image_valid |=> !s_image_valid [* 9]);
 
-  // fixed schedule: column c five plus c cycles after the image
+  // column c five plus c cycles after the image
   a_first_column :
   assert property (s_image_valid |-> ##5 (m_valid && m_col == 3'd0));
 

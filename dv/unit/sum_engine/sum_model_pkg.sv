@@ -1,5 +1,3 @@
-// window sums written from the algorithm of the interface specification,
-// one window at a time, without sharing anything between windows
 package sum_model_pkg;
 
   localparam int ENV_PHI = 19;
@@ -58,6 +56,7 @@ package sum_model_pkg;
     endfunction
   endclass
 
+  // every window summed on its own, nothing shared between windows
   class column_c;
     int          col;
     int unsigned pair    [WINS] [       4];

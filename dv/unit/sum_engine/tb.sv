@@ -147,7 +147,7 @@ module tb;
   string       kinds     [$];
   string       kind_arg;
 
-  // one cycle: check the outputs of this cycle, then drive this cycle's inputs
+  // check this cycle's outputs, then drive its inputs
   task automatic step();
     @(negedge clk);
     cycle++;
@@ -174,7 +174,7 @@ module tb;
     sb.add(img, cycle);
     step();
     s_image_valid = 1'b0;
-    // the image is held for ten cycles; past that it may change
+    // the image is held for ten cycles and may change after that
     for (int i = 1; i < gap; i++) begin
       if (i >= 10) scramble();
       step();
