@@ -289,7 +289,8 @@ older):
      - released; words read in cycles R(B) to R(B)+9
      - PRESENT, CRC_OK and BCN_OK as the receiver found them
    * - tag newer than B, or no head
-     - kept for a later release; the link releases zeros
+     - kept for a later release; the link releases zeros; a newer head is
+       counted as a tag error
      - MISSING
    * - tag older than B
      - the buffer is emptied; the link releases zeros; counted as a tag
