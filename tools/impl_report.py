@@ -50,13 +50,17 @@ def synth_report(folder):
     figures = synth_figures(folder, folder + ".log")
     print(" ".join(f"{k}={v}" for k, v in figures.items()))
     cells = read(f"{folder}/cells.txt")
+    modules = re.findall(r"^=== (\S+) ===\n(?:.*\n)*?\s+(\d+)\s+([\d.]+) cells", cells, re.M)
     print(f"{'module':32} {'cells':>8} {'area':>12}")
-    for module, count, area in re.findall(r"^=== (\S+) ===\n(?:.*\n)*?\s+(\d+)\s+([\d.]+) cells", cells, re.M):
+    for module, count, area in modules:
         print(f"{module:32} {count:>8} {area:>12}")
-    print(f"{'unit path end':48} {'slack':>10}")
-    for path in sorted(glob.glob(f"{folder}/unit_path.*.txt")):
+    paths = sorted(glob.glob(f"{folder}/unit_path.*.txt"))
+    if not modules or len(paths) != len(modules) - 1:
+        problems.append(f"{len(paths)} unit path reports for {len(modules) - 1} kept units")
+    print(f"{'worst path into unit (ideal clocks, no repair)':48} {'slack':>10}")
+    for path in paths:
         slack = number(read(path), r"^Endpoint .*, slack (-?[\d.]+)", f"slack in {path}")
-        print(f"{os.path.basename(path)[10:-4]:48} {slack:>10}")
+        print(f"{os.path.basename(path)[10:-4]:48} {slack}")
     return figures["estimate_slack"] is not None and figures["estimate_slack"] >= 0
 
 

@@ -47,11 +47,17 @@ report_checks -path_count 20 -group_path_count 5 > $out_dir/paths.txt
 report_checks -path_delay min -path_count 5 > $out_dir/hold.txt
 report_wns > $out_dir/wns.txt
 
-# worst path ending in each kept unit
-foreach instance [get_cells -quiet -filter "is_hierarchical == true" *] {
-  set name [get_full_name $instance]
-  set file $out_dir/unit_path.[string map {/ . [ _ ] _} $name].txt
-  if {[catch {report_checks -path_count 1 -to [get_pins $name/*/D] > $file} message]} {
+# worst path ending in each kept unit, grouped by the instance prefix of the data pin
+array set unit_pins {}
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  set slash [string first / $name]
+  if {$slash < 0 || [string first / $name [expr {$slash + 1}]] < 0} { continue }
+  lappend unit_pins([string range $name 0 [expr {$slash - 1}]]) $pin
+}
+foreach instance [array names unit_pins] {
+  set file $out_dir/unit_path.[string map {[ _ ] _} $instance].txt
+  if {[catch {report_checks -path_count 1 -to $unit_pins($instance) > $file} message]} {
     set handle [open $file w]
     puts $handle "report failed: $message"
     close $handle
