@@ -61,7 +61,7 @@ module bcp_decision (
   localparam DW = `BCP_REG_DATA_W;
   localparam META_W = `BCP_BUNCH_W + `BCP_SEQ_W + 1 + `BCP_NUM_LINKS;
 
-  // one threshold set: cluster, em isolation, hadronic isolation, hadronic core
+  // threshold set fields
   localparam SET_W = CW + 3 * IW;
   localparam ROW_W = SETS * SET_W;
   localparam EM_ISO_LSB = CW;
@@ -69,7 +69,7 @@ module bcp_decision (
   localparam HAD_CORE_LSB = CW + 2 * IW;
   localparam TAU_SETS = SETS - `BCP_NUM_EM_ONLY_SETS;
 
-  // shadow table rows, one per eta bin; rows past the last bin are unused
+  // shadow table, one row per eta bin
   localparam RAM_DEPTH = 64;
   localparam RAM_AW = 6;
 
@@ -137,20 +137,36 @@ module bcp_decision (
       && !(s_reg_write && commit_pending);
   assign reg_ram_write = (reg_state_reg == REG_THR) && reg_write_op_reg;
 
+  // padded to the full bin index range so no read falls off the end
+  wire [(1<<BW)-1:0] written_wide;
+
+  assign written_wide = {{((1 << BW) - BINS) {1'b0}}, written_reg};
+
   // a row never written since reset reads as the reset thresholds, all ones
-  assign reg_row = written_reg[thr_bin] ? ram_rdata : {ROW_W{1'b1}};
-  assign reg_set = reg_row[thr_set*SET_W+:SET_W];
+  assign reg_row = written_wide[thr_bin] ? ram_rdata : {ROW_W{1'b1}};
+
+  // set select and merge, one fixed slice per set
+  reg     [SET_W-1:0] reg_set_sel;
+  integer             set_index;
 
   always @(*) begin
-    merged_row = reg_row;
-    if (thr_b_half) begin
-      merged_row[thr_set*SET_W+HAD_ISO_LSB+:IW]  = s_reg_wdata[IW-1:0];
-      merged_row[thr_set*SET_W+HAD_CORE_LSB+:IW] = s_reg_wdata[16+:IW];
-    end else begin
-      merged_row[thr_set*SET_W+:CW]            = s_reg_wdata[CW-1:0];
-      merged_row[thr_set*SET_W+EM_ISO_LSB+:IW] = s_reg_wdata[16+:IW];
+    reg_set_sel = {SET_W{1'b0}};
+    merged_row  = reg_row;
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+      if ({28'd0, thr_set} == set_index) begin
+        reg_set_sel = reg_row[set_index*SET_W+:SET_W];
+        if (thr_b_half) begin
+          merged_row[set_index*SET_W+HAD_ISO_LSB+:IW]  = s_reg_wdata[IW-1:0];
+          merged_row[set_index*SET_W+HAD_CORE_LSB+:IW] = s_reg_wdata[16+:IW];
+        end else begin
+          merged_row[set_index*SET_W+:CW]            = s_reg_wdata[CW-1:0];
+          merged_row[set_index*SET_W+EM_ISO_LSB+:IW] = s_reg_wdata[16+:IW];
+        end
+      end
     end
   end
+
+  assign reg_set = reg_set_sel;
 
   always @(*) begin
     reg_state_next    = reg_state_reg;
@@ -239,17 +255,17 @@ module bcp_decision (
   assign m_reg_rdata = rdata_reg;
 
   // pending copy, one column row a cycle while the commit is pending
-  // Register accesses take the table first; the load has well over the
-  // eight cycles it needs before the token can reach this unit.
+  // register accesses take the table first, because the load has far more
+  // than its eight cycles before the token can reach this unit
 
-  reg  [      3:0] load_row_reg;
-  reg              load_done_reg;
-  reg              capture_reg;
-  reg  [      2:0] capture_row_reg;
-  reg  [ROW_W-1:0] pending_row_reg [0:COLS-1];
-  wire             load_issue;
-  wire [   BW-1:0] load_bin;
-  wire [   BW-1:0] capture_bin;
+  reg  [           3:0] load_row_reg;
+  reg                   load_done_reg;
+  reg                   capture_reg;
+  reg  [           2:0] capture_row_reg;
+  reg  [COLS*ROW_W-1:0] pending_rows_reg;
+  wire                  load_issue;
+  wire [        BW-1:0] load_bin;
+  wire [        BW-1:0] capture_bin;
 
   assign load_bin = col_bin_reg[load_row_reg[2:0]*BW+:BW];
   assign capture_bin = col_bin_reg[capture_row_reg*BW+:BW];
@@ -278,11 +294,19 @@ module bcp_decision (
     end
   end
 
-  always @(posedge clk) begin
-    if (capture_reg) begin
-      pending_row_reg[capture_row_reg] <= written_reg[capture_bin] ? ram_rdata : {ROW_W{1'b1}};
+  wire [ROW_W-1:0] capture_row;
+
+  assign capture_row = written_wide[capture_bin] ? ram_rdata : {ROW_W{1'b1}};
+
+  generate
+    for (p = 0; p < COLS; p = p + 1) begin : g_pending
+      always @(posedge clk) begin
+        if (capture_reg && capture_row_reg == p) begin
+          pending_rows_reg[p*ROW_W+:ROW_W] <= capture_row;
+        end
+      end
     end
-  end
+  endgenerate
 
   assign ram_en = reg_ram_read || reg_ram_write || load_issue;
   assign ram_we = reg_ram_write;
@@ -303,37 +327,29 @@ module bcp_decision (
   );
 
   // active thresholds
-  // Row 0 always holds the column in the compare stage: the rows rotate by
-  // one per column and eight columns bring them back for the next crossing.
+  // row 0 always holds the column in the compare stage. the rows rotate by
+  // one per column, so eight columns bring them back for the next crossing.
 
-  reg     [   ROW_W-1:0] active_row_reg  [0:COLS-1];
-  reg     [TAU_SETS-1:0] active_mode_reg;
-  wire                   token_start;
-  reg                    s2_valid_reg;
-  integer                row;
+  reg  [COLS*ROW_W-1:0] active_rows_reg;
+  reg  [  TAU_SETS-1:0] active_mode_reg;
+  wire                  token_start;
+  reg                   s2_valid_reg;
 
   assign token_start = s_valid && (s_col == 3'd0) && s_token && load_done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (row = 0; row < COLS; row = row + 1) begin
-        active_row_reg[row] <= {ROW_W{1'b1}};
-      end
+      active_rows_reg <= {COLS * ROW_W{1'b1}};
       active_mode_reg <= {TAU_SETS{1'b0}};
     end else if (token_start) begin
-      for (row = 0; row < COLS; row = row + 1) begin
-        active_row_reg[row] <= pending_row_reg[row];
-      end
+      active_rows_reg <= pending_rows_reg;
       active_mode_reg <= mode_shadow_reg;
     end else if (s2_valid_reg) begin
-      for (row = 0; row < COLS - 1; row = row + 1) begin
-        active_row_reg[row] <= active_row_reg[row+1];
-      end
-      active_row_reg[COLS-1] <= active_row_reg[0];
+      active_rows_reg <= {active_rows_reg[ROW_W-1:0], active_rows_reg[COLS*ROW_W-1:ROW_W]};
     end
   end
 
-  // stage 1: pair maxima, isolation saturation, declustering
+  // stage 1, pair maxima and declustering
 
   wire [  WINS*PW-1:0] max01_next;
   wire [  WINS*PW-1:0] max23_next;
@@ -403,7 +419,7 @@ module bcp_decision (
     col_s1_reg       <= s_col;
   end
 
-  // stage 2: cluster sums
+  // stage 2, cluster sums
 
   wire [WINS*ETW-1:0] em_et_next;
   wire [WINS*ETW-1:0] tau_et_next;
@@ -449,14 +465,14 @@ module bcp_decision (
     col_s2_reg       <= col_s1_reg;
   end
 
-  // stage 3: threshold tests against the head row
+  // stage 3, threshold tests
 
   wire [    ROW_W-1:0] head_row;
   wire [     SETS-1:0] tau_mode;
   wire [WINS*SETS-1:0] hits_next;
   wire [     WINS-1:0] tau_next;
 
-  assign head_row = active_row_reg[0];
+  assign head_row = active_rows_reg[ROW_W-1:0];
   assign tau_mode = {active_mode_reg, {`BCP_NUM_EM_ONLY_SETS{1'b0}}};
 
   generate

@@ -59,8 +59,9 @@ Commit
 
 While ``commit_pending`` is high the eight rows for the shadow COL_BIN
 values are read from the shadow table into a pending copy, one row a cycle.
-Register accesses take the RAM first. The copy needs eight free RAM cycles,
-and the token cannot reach the unit sooner than about 35 cycles after
+Register accesses take the RAM first. The copy needs eight free RAM cycles.
+ARM needs a target at least two crossings ahead and the release latency is at
+least eight cycles, so the token reaches the unit more than 30 cycles after
 ``commit_pending`` rises. When column 0 of the token crossing arrives
 (``s_token`` with ``s_valid`` and ``s_col`` of 0), the pending rows and the
 shadow SET_MODE become active. Columns of the earlier crossing have all left
@@ -93,19 +94,23 @@ Verification
 
 The bench in ``dv/unit/decision`` drives window columns either from images
 through the sum model of the sum engine bench or as free sums drawn at and
-around the edges of every range (0, 1, 1022 to 1024, 2046, 4092, 12276). It
-checks every output of every column against a model that applies the tests
-window by window and set by set, and checks that no two local maxima lie in
-each other's 3x3 neighborhood and that the diagonal plateau of RoI cores of
-100 at windows (4,3) and (5,2) has its maximum at (5,2) only. Registers are
-read back after reset and after every write, including refused COL_BIN
-values, unlisted addresses and writes while a commit is pending. Each run
-makes several commits with random thresholds, modes and bins (thresholds at
-0 and at their maxima among them). The crossing before the token is checked
-against the old thresholds and the token crossing against the new ones, and
-the run fails if no token crossing changes its hits. The ``all_bins_modes``
-run requires every eta bin to be active and every set from 8 to 15 to be used
-in both modes. The checker ``bcp_decision_sva`` asserts column sequencing,
-the three-cycle framing, the 3x3 separation of local maxima (and so one per
-2x2 group), hits only on local maxima, the pending copy at the token and the
+around the edges of every range (0, 1, 1022 to 1024, 2046, 4092, 12276). With
+``+chain`` (the ``chained`` runs) the images go through the sum engine itself,
+which then feeds the decision engine on the internal schedule. It checks every
+output of every column against a model that applies the tests window by window
+and set by set, and checks that no two local maxima lie in each other's 3x3
+neighborhood and that the diagonal plateau of RoI cores of 100 at windows
+(4,3) and (5,2) has its maximum at (5,2) only. Registers are read back after
+reset and after every write, including refused COL_BIN values, unlisted
+addresses and writes while a commit is pending. Each run makes several commits
+with random thresholds, modes and bins (thresholds at 0 and at their maxima
+among them). The crossing before the token is checked against the old
+thresholds and the token crossing against the new ones, and the run fails if
+no token crossing changes its hits. The ``all_bins_modes`` run requires every
+eta bin to be active and every set from 8 to 15 to be used in both modes. The
+``random_start_state`` run gives every register of the unit a random value
+before reset under the simulator. Verilator runs it from its own default start
+state. The checker ``bcp_decision_sva`` asserts column sequencing, the
+three-cycle framing, the 3x3 separation of local maxima (and so one per 2x2
+group), hits only on local maxima, the pending copy at the token and the
 register-bus handshake.

@@ -47,8 +47,7 @@ module bcp_decision_sva (
   a_no_stray_valid :
   assert property (!s_valid |-> ##3 !m_valid);
 
-  // declustering: no two maxima in each other's 3x3 neighborhood, which
-  // also keeps every 2x2 group to one
+  // no two maxima in each other's 3x3 neighborhood, and so one per 2x2 group
   a_max_apart_in_column :
   assert property (m_valid |-> (m_local_max & (m_local_max >> 1)) == '0);
 

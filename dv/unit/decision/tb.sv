@@ -11,22 +11,62 @@ module tb;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
-  logic                                   s_valid = 1'b0;
-  logic [                 `BCP_COL_W-1:0] s_col = '0;
-  logic [            `BCP_EM_PAIRS_W-1:0] s_em_pairs = '0;
-  logic [           `BCP_HAD_CORES_W-1:0] s_had_core = '0;
-  logic [               `BCP_RINGS_W-1:0] s_em_ring = '0;
-  logic [               `BCP_RINGS_W-1:0] s_had_ring = '0;
-  logic [             `BCP_ROI_COL_W-1:0] s_roi_prev = '0;
-  logic [             `BCP_ROI_COL_W-1:0] s_roi_cur = '0;
-  logic [             `BCP_ROI_COL_W-1:0] s_roi_next = '0;
-  logic [           `BCP_WIN_PER_COL-1:0] s_sat = '0;
-  logic [           `BCP_WIN_PER_COL-1:0] s_link_err = '0;
-  logic [               `BCP_BUNCH_W-1:0] s_bunch = '0;
-  logic [                 `BCP_SEQ_W-1:0] s_seq = '0;
-  logic                                   s_token = 1'b0;
-  logic [             `BCP_NUM_LINKS-1:0] s_zeroed = '0;
+  logic                                   drv_valid = 1'b0;
+  logic [                 `BCP_COL_W-1:0] drv_col = '0;
+  logic [            `BCP_EM_PAIRS_W-1:0] drv_em_pairs = '0;
+  logic [           `BCP_HAD_CORES_W-1:0] drv_had_core = '0;
+  logic [               `BCP_RINGS_W-1:0] drv_em_ring = '0;
+  logic [               `BCP_RINGS_W-1:0] drv_had_ring = '0;
+  logic [             `BCP_ROI_COL_W-1:0] drv_roi_prev = '0;
+  logic [             `BCP_ROI_COL_W-1:0] drv_roi_cur = '0;
+  logic [             `BCP_ROI_COL_W-1:0] drv_roi_next = '0;
+  logic [           `BCP_WIN_PER_COL-1:0] drv_sat = '0;
+  logic [           `BCP_WIN_PER_COL-1:0] drv_link_err = '0;
+  logic [               `BCP_BUNCH_W-1:0] drv_bunch = '0;
+  logic [                 `BCP_SEQ_W-1:0] drv_seq = '0;
+  logic                                   drv_token = 1'b0;
+  logic [             `BCP_NUM_LINKS-1:0] drv_zeroed = '0;
   logic                                   commit_pending = 1'b0;
+  logic                                   img_valid = 1'b0;
+  logic [               `BCP_IMAGE_W-1:0] img_towers = '0;
+  logic [               `BCP_NUM_POS-1:0] img_link_err = '0;
+  logic [               `BCP_BUNCH_W-1:0] img_bunch = '0;
+  logic [                 `BCP_SEQ_W-1:0] img_seq = '0;
+  logic                                   img_token = 1'b0;
+  logic [             `BCP_NUM_LINKS-1:0] img_zeroed = '0;
+  wire                                    se_valid;
+  wire  [                 `BCP_COL_W-1:0] se_col;
+  wire  [            `BCP_EM_PAIRS_W-1:0] se_em_pairs;
+  wire  [           `BCP_HAD_CORES_W-1:0] se_had_core;
+  wire  [               `BCP_RINGS_W-1:0] se_em_ring;
+  wire  [               `BCP_RINGS_W-1:0] se_had_ring;
+  wire  [             `BCP_ROI_COL_W-1:0] se_roi_prev;
+  wire  [             `BCP_ROI_COL_W-1:0] se_roi_cur;
+  wire  [             `BCP_ROI_COL_W-1:0] se_roi_next;
+  wire  [           `BCP_WIN_PER_COL-1:0] se_sat;
+  wire  [           `BCP_WIN_PER_COL-1:0] se_link_err;
+  wire  [               `BCP_BUNCH_W-1:0] se_bunch;
+  wire  [                 `BCP_SEQ_W-1:0] se_seq;
+  wire                                    se_token;
+  wire  [             `BCP_NUM_LINKS-1:0] se_zeroed;
+  bit                                     chain = 1'b0;
+
+  // with +chain the sum engine feeds the decision engine
+  wire                                    s_valid = chain ? se_valid : drv_valid;
+  wire  [                 `BCP_COL_W-1:0] s_col = chain ? se_col : drv_col;
+  wire  [            `BCP_EM_PAIRS_W-1:0] s_em_pairs = chain ? se_em_pairs : drv_em_pairs;
+  wire  [           `BCP_HAD_CORES_W-1:0] s_had_core = chain ? se_had_core : drv_had_core;
+  wire  [               `BCP_RINGS_W-1:0] s_em_ring = chain ? se_em_ring : drv_em_ring;
+  wire  [               `BCP_RINGS_W-1:0] s_had_ring = chain ? se_had_ring : drv_had_ring;
+  wire  [             `BCP_ROI_COL_W-1:0] s_roi_prev = chain ? se_roi_prev : drv_roi_prev;
+  wire  [             `BCP_ROI_COL_W-1:0] s_roi_cur = chain ? se_roi_cur : drv_roi_cur;
+  wire  [             `BCP_ROI_COL_W-1:0] s_roi_next = chain ? se_roi_next : drv_roi_next;
+  wire  [           `BCP_WIN_PER_COL-1:0] s_sat = chain ? se_sat : drv_sat;
+  wire  [           `BCP_WIN_PER_COL-1:0] s_link_err = chain ? se_link_err : drv_link_err;
+  wire  [               `BCP_BUNCH_W-1:0] s_bunch = chain ? se_bunch : drv_bunch;
+  wire  [                 `BCP_SEQ_W-1:0] s_seq = chain ? se_seq : drv_seq;
+  wire                                    s_token = chain ? se_token : drv_token;
+  wire  [             `BCP_NUM_LINKS-1:0] s_zeroed = chain ? se_zeroed : drv_zeroed;
   wire                                    m_valid;
   wire  [                 `BCP_COL_W-1:0] m_col;
   wire  [                `BCP_HITS_W-1:0] m_hits;
@@ -51,6 +91,33 @@ module tb;
   wire                                    m_reg_err;
 
   always #1.25 clk = ~clk;
+
+  bcp_sum_engine u_sum_engine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_image_valid   (img_valid),
+      .s_image_towers  (img_towers),
+      .s_image_link_err(img_link_err),
+      .s_image_bunch   (img_bunch),
+      .s_image_seq     (img_seq),
+      .s_image_token   (img_token),
+      .s_image_zeroed  (img_zeroed),
+      .m_valid         (se_valid),
+      .m_col           (se_col),
+      .m_em_pairs      (se_em_pairs),
+      .m_had_core      (se_had_core),
+      .m_em_ring       (se_em_ring),
+      .m_had_ring      (se_had_ring),
+      .m_roi_prev      (se_roi_prev),
+      .m_roi_cur       (se_roi_cur),
+      .m_roi_next      (se_roi_next),
+      .m_sat           (se_sat),
+      .m_link_err      (se_link_err),
+      .m_bunch         (se_bunch),
+      .m_seq           (se_seq),
+      .m_token         (se_token),
+      .m_zeroed        (se_zeroed)
+  );
 
   bcp_decision dut (
       .clk           (clk),
@@ -105,18 +172,45 @@ module tb;
   // one crossing of window sums as driven into the unit
   class xing_c;
     string       kind;
-    int unsigned pair    [    COLS][  WINS] [4];
-    int unsigned had_core[    COLS][  WINS];
-    int unsigned em_ring [    COLS][  WINS];
-    int unsigned had_ring[    COLS][  WINS];
+    int unsigned pair         [    COLS][  WINS] [4];
+    int unsigned had_core     [    COLS][  WINS];
+    int unsigned em_ring      [    COLS][  WINS];
+    int unsigned had_ring     [    COLS][  WINS];
     // roi(p', e') at [p' + 1][e' + 1], p' = -1 to 16, e' = -1 to 8
-    int unsigned roi     [ROI_ROWS][COLS+2];
-    bit          sat     [    COLS][  WINS];
-    bit          err     [    COLS][  WINS];
+    int unsigned roi          [ROI_ROWS][COLS+2];
+    bit          sat          [    COLS][  WINS];
+    bit          err          [    COLS][  WINS];
     int unsigned bunch;
     int unsigned seq;
     bit          token;
     int unsigned zeroed;
+    image_c      img;
+    int          gap;
+    int          columns_sent;
+    bit          reset_after;
+
+    // bus images of column c, laid out as the internal buses
+    function logic [703:0] pairs_bits(int c);
+      for (int p = 0; p < WINS; p++)
+      for (int q = 0; q < 4; q++) pairs_bits[44*p+11*q+:11] = pair[c][p][q][10:0];
+    endfunction
+
+    function logic [191:0] had_core_bits(int c);
+      for (int p = 0; p < WINS; p++) had_core_bits[12*p+:12] = had_core[c][p][11:0];
+    endfunction
+
+    function logic [223:0] ring_bits(int c, bit hadronic);
+      for (int p = 0; p < WINS; p++)
+      ring_bits[14*p+:14] = hadronic ? had_ring[c][p][13:0] : em_ring[c][p][13:0];
+    endfunction
+
+    function logic [251:0] roi_bits(int e);
+      for (int r = 0; r < ROI_ROWS; r++) roi_bits[14*r+:14] = roi[r][e][13:0];
+    endfunction
+
+    function logic [15:0] flag_bits(int c, bit link_error);
+      for (int p = 0; p < WINS; p++) flag_bits[p] = link_error ? err[c][p] : sat[c][p];
+    endfunction
   endclass
 
   // expected decisions of one column
@@ -133,77 +227,118 @@ module tb;
   endclass
 
   // register and threshold model
-  thr_t        shadow        [SETS] [BINS];
-  bit          mode_shadow   [SETS];
-  int unsigned col_bin_shadow[COLS];
-  thr_t        active        [COLS] [SETS];
-  bit          active_mode   [SETS];
-  int unsigned active_bin    [COLS];
+  class model_c;
+    thr_t        shadow        [SETS] [BINS];
+    bit          mode_shadow   [SETS];
+    int unsigned col_bin_shadow[COLS];
+    thr_t        active        [COLS] [SETS];
+    bit          active_mode   [SETS];
+    int unsigned active_bin    [COLS];
 
-  function automatic void model_reset();
-    thr_t t = '{4095, 1023, 1023, 1023};
-    for (int k = 0; k < SETS; k++) begin
-      for (int b = 0; b < BINS; b++) shadow[k][b] = t;
-      for (int c = 0; c < COLS; c++) active[c][k] = t;
-      mode_shadow[k] = 0;
-      active_mode[k] = 0;
-    end
-    for (int c = 0; c < COLS; c++) begin
-      col_bin_shadow[c] = c;
-      active_bin[c] = c;
-    end
-  endfunction
-
-  function automatic void model_commit();
-    for (int c = 0; c < COLS; c++)
-    for (int k = 0; k < SETS; k++) active[c][k] = shadow[k][col_bin_shadow[c]];
-    active_mode = mode_shadow;
-    active_bin  = col_bin_shadow;
-  endfunction
-
-  function automatic int unsigned sat_at(int unsigned value, int unsigned limit);
-    return (value > limit) ? limit : value;
-  endfunction
-
-  // the algorithm of the interface specification, window by window
-  function automatic dec_c decide(xing_c x, int c);
-    dec_c d = new();
-    d.x   = x;
-    d.col = c;
-    for (int p = 0; p < WINS; p++) begin
-      int unsigned centre = x.roi[p+1][c+1];
-      int unsigned em_et = 0, tau_et = 0;
-      int unsigned em_iso = sat_at(x.em_ring[c][p], 1023);
-      int unsigned had_iso = sat_at(x.had_ring[c][p], 1023);
-      int unsigned core_iso = sat_at(x.had_core[c][p], 1023);
-      for (int q = 0; q < 4; q++) begin
-        if (x.pair[c][p][q] > em_et) em_et = x.pair[c][p][q];
-        if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > tau_et)
-          tau_et = sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095);
-      end
-      d.em_et[p] = em_et;
-      d.tau_et[p] = tau_et;
-      d.roi[p] = centre;
-      d.local_max[p] = centre > x.roi[p+2][c] && centre > x.roi[p+2][c+1]
-          && centre > x.roi[p+2][c+2] && centre > x.roi[p+1][c+2] && centre >= x.roi[p][c]
-          && centre >= x.roi[p][c+1] && centre >= x.roi[p][c+2] && centre >= x.roi[p+1][c];
-      d.tau[p] = 0;
+    function void reset();
+      thr_t t = '{4095, 1023, 1023, 1023};
       for (int k = 0; k < SETS; k++) begin
-        thr_t t = active[c][k];
-        bit em_test = 0, tau_test = 0, pass;
-        for (int q = 0; q < 4; q++) begin
-          if (x.pair[c][p][q] > t.cluster) em_test = 1;
-          if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > t.cluster) tau_test = 1;
-        end
-        em_test = em_test && em_iso < t.em_iso && had_iso < t.had_iso && core_iso < t.had_core;
-        tau_test = tau_test && em_iso < t.em_iso && had_iso < t.had_iso;
-        pass = (k >= 8 && active_mode[k]) ? tau_test : em_test;
-        d.hit[p][k] = d.local_max[p] && (pass || x.sat[c][p]);
-        if (d.hit[p][k] && k >= 8 && active_mode[k]) d.tau[p] = 1;
+        for (int b = 0; b < BINS; b++) shadow[k][b] = t;
+        for (int c = 0; c < COLS; c++) active[c][k] = t;
+        mode_shadow[k] = 0;
+        active_mode[k] = 0;
       end
-    end
-    return d;
-  endfunction
+      for (int c = 0; c < COLS; c++) begin
+        col_bin_shadow[c] = c;
+        active_bin[c] = c;
+      end
+    endfunction
+
+    function void commit();
+      for (int c = 0; c < COLS; c++)
+      for (int k = 0; k < SETS; k++) active[c][k] = shadow[k][col_bin_shadow[c]];
+      active_mode = mode_shadow;
+      active_bin  = col_bin_shadow;
+    endfunction
+
+    function int unsigned sat_at(int unsigned value, int unsigned limit);
+      return (value > limit) ? limit : value;
+    endfunction
+
+    // the algorithm of the interface specification, window by window
+    function dec_c decide(xing_c x, int c);
+      dec_c d = new();
+      d.x   = x;
+      d.col = c;
+      for (int p = 0; p < WINS; p++) begin
+        int unsigned centre = x.roi[p+1][c+1];
+        int unsigned em_et = 0, tau_et = 0;
+        int unsigned em_iso = sat_at(x.em_ring[c][p], 1023);
+        int unsigned had_iso = sat_at(x.had_ring[c][p], 1023);
+        int unsigned core_iso = sat_at(x.had_core[c][p], 1023);
+        for (int q = 0; q < 4; q++) begin
+          if (x.pair[c][p][q] > em_et) em_et = x.pair[c][p][q];
+          if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > tau_et)
+            tau_et = sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095);
+        end
+        d.em_et[p] = em_et;
+        d.tau_et[p] = tau_et;
+        d.roi[p] = centre;
+        d.local_max[p] = centre > x.roi[p+2][c] && centre > x.roi[p+2][c+1]
+            && centre > x.roi[p+2][c+2] && centre > x.roi[p+1][c+2] && centre >= x.roi[p][c]
+            && centre >= x.roi[p][c+1] && centre >= x.roi[p][c+2] && centre >= x.roi[p+1][c];
+        d.tau[p] = 0;
+        for (int k = 0; k < SETS; k++) begin
+          thr_t t = active[c][k];
+          bit em_test = 0, tau_test = 0, pass;
+          for (int q = 0; q < 4; q++) begin
+            if (x.pair[c][p][q] > t.cluster) em_test = 1;
+            if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > t.cluster) tau_test = 1;
+          end
+          em_test = em_test && em_iso < t.em_iso && had_iso < t.had_iso && core_iso < t.had_core;
+          tau_test = tau_test && em_iso < t.em_iso && had_iso < t.had_iso;
+          pass = (k >= 8 && active_mode[k]) ? tau_test : em_test;
+          d.hit[p][k] = d.local_max[p] && (pass || x.sat[c][p]);
+          if (d.hit[p][k] && k >= 8 && active_mode[k]) d.tau[p] = 1;
+        end
+      end
+      return d;
+    endfunction
+
+    // expected answer to a register access, where a refused write changes nothing
+    function void reg_expect(bit write, int unsigned byte_addr, int unsigned data, bit pending,
+                             output int unsigned expected, output bit expected_err);
+      int k, b;
+      bit half_b;
+      int unsigned offset = byte_addr - DEC_BASE;
+      expected = 0;
+      expected_err = 0;
+      k = offset / 'h100;
+      b = (offset % 'h100) / 8;
+      half_b = (offset % 8) == 4;
+      if (byte_addr >= DEC_BASE && offset < 'h1000 && b < BINS) begin
+        if (write) begin
+          if (pending) expected_err = 1;
+          else if (half_b) begin
+            shadow[k][b].had_iso  = data & 'h3ff;
+            shadow[k][b].had_core = (data >> 16) & 'h3ff;
+          end else begin
+            shadow[k][b].cluster = data & 'hfff;
+            shadow[k][b].em_iso  = (data >> 16) & 'h3ff;
+          end
+        end else if (half_b) expected = shadow[k][b].had_iso | (shadow[k][b].had_core << 16);
+        else expected = shadow[k][b].cluster | (shadow[k][b].em_iso << 16);
+      end else if (byte_addr == SET_MODE_ADDR) begin
+        if (write) begin
+          if (pending) expected_err = 1;
+          else for (int s = 8; s < SETS; s++) mode_shadow[s] = data[s];
+        end else for (int s = 8; s < SETS; s++) expected[s] = mode_shadow[s];
+      end else if (byte_addr >= COL_BIN_BASE && byte_addr < COL_BIN_BASE + 4 * COLS) begin
+        int c = (byte_addr - COL_BIN_BASE) / 4;
+        if (write) begin
+          if (pending || data > 24) expected_err = 1;
+          else col_bin_shadow[c] = data;
+        end else expected = col_bin_shadow[c];
+      end else expected_err = 1;
+    endfunction
+  endclass
+
+  model_c m = new();
 
   // checks every output cycle
   dec_c   pending              [   $];
@@ -217,6 +352,7 @@ module tb;
   int     plain_hits = 0;
   int     diagonal_checked = 0;
   int     token_crossings = 0;
+  int     commits_visible = 0;
   bit     bin_used             [BINS];
   int     mode_used            [SETS] [   2];
   bit     lm_map               [COLS] [WINS];
@@ -318,7 +454,7 @@ module tb;
       end
     end
     if (x.kind == "diagonal") begin
-      // equal cores of 100 at (4,3) and (5,2): (5,2) wins on the non-strict side
+      // equal cores of 100 at (4,3) and (5,2), and (5,2) wins on its non-strict side
       diagonal_checked++;
       if (lm_map[2][5] !== 1'b1 || lm_map[3][4] !== 1'b0) begin
         errors++;
@@ -339,22 +475,68 @@ module tb;
     @(tick);
   endtask
 
-  // values at and around the edges of a range, or anywhere in it
-  function automatic int unsigned edge_value(int unsigned top, int unsigned knee);
-    case ($urandom % 8)
-      0: return 0;
-      1: return 1;
-      2: return knee - 1;
-      3: return knee;
-      4: return (knee < top) ? knee + 1 : top - 1;
-      5: return top;
-      6: return $urandom % 64;
-      default: return $urandom % (top + 1);
-    endcase
-  endfunction
+  // crossings from images through the sum model, or of free sums
+  class stim_c;
+    image_gen_c gen = new();
 
-  // crossings from images through the sum model
-  image_gen_c gen = new();
+    // values at and around the edges of a range, or anywhere in it
+    function int unsigned edge_value(int unsigned top, int unsigned knee);
+      case ($urandom % 8)
+        0: return 0;
+        1: return 1;
+        2: return knee - 1;
+        3: return knee;
+        4: return (knee < top) ? knee + 1 : top - 1;
+        5: return top;
+        6: return $urandom % 64;
+        default: return $urandom % (top + 1);
+      endcase
+    endfunction
+
+
+    function xing_c from_image(string kind);
+      xing_c   x = new();
+      image_c  img = gen.make(kind);
+      column_c s = new();
+      x.kind = kind;
+      x.img  = img;
+      for (int c = 0; c < COLS; c++) begin
+        s.compute(img, c);
+        for (int p = 0; p < WINS; p++) begin
+          for (int q = 0; q < 4; q++) x.pair[c][p][q] = s.pair[p][q];
+          x.had_core[c][p] = s.had_core[p];
+          x.em_ring[c][p]  = s.em_ring[p];
+          x.had_ring[c][p] = s.had_ring[p];
+          x.sat[c][p]      = s.sat[p];
+          x.err[c][p]      = s.err[p];
+        end
+      end
+      for (int r = 0; r < ROI_ROWS; r++)
+      for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = img.roi(r - 1, e - 1);
+      return x;
+    endfunction
+
+    // crossings of free sums, drawn near the thresholds' edges
+    function xing_c from_sums();
+      xing_c x = new();
+      int unsigned roi_range = ($urandom % 3 == 0) ? 8185 : 2 + $urandom % 3;
+      x.kind = "sums";
+      for (int c = 0; c < COLS; c++)
+      for (int p = 0; p < WINS; p++) begin
+        for (int q = 0; q < 4; q++) x.pair[c][p][q] = edge_value(2046, ($urandom % 2) ? 2046 : 300);
+        x.had_core[c][p] = edge_value(4092, 1023);
+        x.em_ring[c][p] = edge_value(12276, 1023);
+        x.had_ring[c][p] = edge_value(12276, 1023);
+        x.sat[c][p] = ($urandom % 16 == 0);
+        x.err[c][p] = ($urandom % 4 == 0);
+      end
+      for (int r = 0; r < ROI_ROWS; r++)
+      for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = $urandom % roi_range;
+      return x;
+    endfunction
+  endclass
+
+  stim_c stim = new();
   string image_kinds[$] = '{
       "random",
       "small",
@@ -370,48 +552,8 @@ module tb;
       "high"
   };
 
-  function automatic xing_c from_image(string kind);
-    xing_c   x = new();
-    image_c  img = gen.make(kind);
-    column_c s = new();
-    x.kind = kind;
-    for (int c = 0; c < COLS; c++) begin
-      s.compute(img, c);
-      for (int p = 0; p < WINS; p++) begin
-        for (int q = 0; q < 4; q++) x.pair[c][p][q] = s.pair[p][q];
-        x.had_core[c][p] = s.had_core[p];
-        x.em_ring[c][p]  = s.em_ring[p];
-        x.had_ring[c][p] = s.had_ring[p];
-        x.sat[c][p]      = s.sat[p];
-        x.err[c][p]      = s.err[p];
-      end
-    end
-    for (int r = 0; r < ROI_ROWS; r++)
-    for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = img.roi(r - 1, e - 1);
-    return x;
-  endfunction
-
-  // crossings of free sums, drawn near the thresholds' edges
-  function automatic xing_c from_sums();
-    xing_c x = new();
-    int unsigned roi_range = ($urandom % 3 == 0) ? 8185 : 2 + $urandom % 3;
-    x.kind = "sums";
-    for (int c = 0; c < COLS; c++)
-    for (int p = 0; p < WINS; p++) begin
-      for (int q = 0; q < 4; q++) x.pair[c][p][q] = edge_value(2046, ($urandom % 2) ? 2046 : 300);
-      x.had_core[c][p] = edge_value(4092, 1023);
-      x.em_ring[c][p] = edge_value(12276, 1023);
-      x.had_ring[c][p] = edge_value(12276, 1023);
-      x.sat[c][p] = ($urandom % 16 == 0);
-      x.err[c][p] = ($urandom % 4 == 0);
-    end
-    for (int r = 0; r < ROI_ROWS; r++)
-    for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = $urandom % roi_range;
-    return x;
-  endfunction
-
   function automatic xing_c make_xing(int sums_share);
-    xing_c x = ($urandom % 100 < sums_share) ? from_sums() : from_image(
+    xing_c x = (!chain && $urandom % 100 < sums_share) ? stim.from_sums() : stim.from_image(
         image_kinds[$urandom%image_kinds.size()]
     );
     x.bunch  = $urandom % 3564;
@@ -422,46 +564,85 @@ module tb;
   endfunction
 
   task automatic drive_idle();
-    s_valid    = 1'b0;
-    s_col      = 3'($urandom);
-    s_em_pairs = {22{$urandom}};
-    s_roi_cur  = {8{$urandom}};
-    s_token    = 1'($urandom);
+    drv_valid    = 1'b0;
+    drv_col      = 3'($urandom);
+    drv_em_pairs = {22{$urandom}};
+    drv_roi_cur  = {8{$urandom}};
+    drv_token    = 1'($urandom);
+  endtask
+
+  // an image into the sum engine, whose columns reach this unit five cycles on
+  task automatic send_image(xing_c x, int gap);
+    for (int c = 0; c < COLS; c++) begin
+      dec_c d;
+      for (int k = 0; k < SETS; k++) mode_used[k][m.active_mode[k]]++;
+      bin_used[m.active_bin[c]] = 1;
+      d = m.decide(x, c);
+      d.cycle = cycle + 8 + c;
+      pending.push_back(d);
+      added++;
+    end
+    img_valid    = 1'b1;
+    img_towers   = x.img.towers_bits();
+    img_link_err = x.img.err_bits();
+    img_bunch    = 12'(x.bunch);
+    img_seq      = 10'(x.seq);
+    img_token    = x.token;
+    img_zeroed   = 12'(x.zeroed);
+    step();
+    img_valid = 1'b0;
+    for (int i = 1; i < gap; i++) begin
+      if (i >= 10) begin
+        img_towers   = {131{$urandom}};
+        img_link_err = {14{$urandom}};
+        img_token    = 1'($urandom);
+      end
+      step();
+    end
   endtask
 
   // one crossing: eight columns on consecutive cycles, then idle up to the gap
   task automatic send(xing_c x, int gap, int columns_sent = COLS);
     if (x.token && commit_pending) begin
-      model_commit();
+      // count token crossings whose hits would differ under the old thresholds
+      bit changed = 0;
+      dec_c old_dec[COLS];
+      for (int c = 0; c < COLS; c++) old_dec[c] = m.decide(x, c);
+      m.commit();
       token_crossings++;
+      for (int c = 0; c < COLS; c++) begin
+        dec_c after = m.decide(x, c);
+        if (after.hit != old_dec[c].hit || after.tau != old_dec[c].tau) changed = 1;
+      end
+      commits_visible += changed;
+    end
+    if (chain) begin
+      send_image(x, gap);
+      return;
     end
     for (int c = 0; c < columns_sent; c++) begin
       dec_c d;
-      for (int k = 0; k < SETS; k++) mode_used[k][active_mode[k]]++;
-      bin_used[active_bin[c]] = 1;
-      d = decide(x, c);
+      for (int k = 0; k < SETS; k++) mode_used[k][m.active_mode[k]]++;
+      bin_used[m.active_bin[c]] = 1;
+      d = m.decide(x, c);
       d.cycle = cycle + 3;
       pending.push_back(d);
       added++;
-      s_valid = 1'b1;
-      s_col   = 3'(c);
-      for (int p = 0; p < WINS; p++) begin
-        for (int q = 0; q < 4; q++) s_em_pairs[44*p+11*q+:11] = 11'(x.pair[c][p][q]);
-        s_had_core[12*p+:12] = 12'(x.had_core[c][p]);
-        s_em_ring[14*p+:14]  = 14'(x.em_ring[c][p]);
-        s_had_ring[14*p+:14] = 14'(x.had_ring[c][p]);
-        s_sat[p]             = x.sat[c][p];
-        s_link_err[p]        = x.err[c][p];
-      end
-      for (int r = 0; r < ROI_ROWS; r++) begin
-        s_roi_prev[14*r+:14] = 14'(x.roi[r][c]);
-        s_roi_cur[14*r+:14]  = 14'(x.roi[r][c+1]);
-        s_roi_next[14*r+:14] = 14'(x.roi[r][c+2]);
-      end
-      s_bunch  = 12'(x.bunch);
-      s_seq    = 10'(x.seq);
-      s_token  = x.token;
-      s_zeroed = 12'(x.zeroed);
+      drv_valid    = 1'b1;
+      drv_col      = 3'(c);
+      drv_em_pairs = x.pairs_bits(c);
+      drv_had_core = x.had_core_bits(c);
+      drv_em_ring  = x.ring_bits(c, 0);
+      drv_had_ring = x.ring_bits(c, 1);
+      drv_sat      = x.flag_bits(c, 0);
+      drv_link_err = x.flag_bits(c, 1);
+      drv_roi_prev = x.roi_bits(c);
+      drv_roi_cur  = x.roi_bits(c + 1);
+      drv_roi_next = x.roi_bits(c + 2);
+      drv_bunch    = 12'(x.bunch);
+      drv_seq      = 10'(x.seq);
+      drv_token    = x.token;
+      drv_zeroed   = 12'(x.zeroed);
       step();
     end
     for (int i = columns_sent; i < gap; i++) begin
@@ -500,45 +681,10 @@ module tb;
     if ($urandom % 2) step();
   endtask
 
-  function automatic bit thr_address(int unsigned byte_addr, output int k, output int b,
-                                     output bit half_b);
-    int unsigned offset = byte_addr - DEC_BASE;
-    k = offset / 'h100;
-    b = (offset % 'h100) / 8;
-    half_b = (offset % 8) == 4;
-    return byte_addr >= DEC_BASE && offset < 'h1000 && b < BINS;
-  endfunction
-
-  // expected answer of the register model; a refused write changes nothing
   task automatic reg_check(bit write, int unsigned byte_addr, int unsigned data);
-    int unsigned rdata, expected = 0;
-    bit err, expected_err = 0;
-    int k, b;
-    bit half_b;
-    if (thr_address(byte_addr, k, b, half_b)) begin
-      if (write) begin
-        if (commit_pending) expected_err = 1;
-        else if (half_b) begin
-          shadow[k][b].had_iso  = data & 'h3ff;
-          shadow[k][b].had_core = (data >> 16) & 'h3ff;
-        end else begin
-          shadow[k][b].cluster = data & 'hfff;
-          shadow[k][b].em_iso  = (data >> 16) & 'h3ff;
-        end
-      end else if (half_b) expected = shadow[k][b].had_iso | (shadow[k][b].had_core << 16);
-      else expected = shadow[k][b].cluster | (shadow[k][b].em_iso << 16);
-    end else if (byte_addr == SET_MODE_ADDR) begin
-      if (write) begin
-        if (commit_pending) expected_err = 1;
-        else for (int s = 8; s < SETS; s++) mode_shadow[s] = data[s];
-      end else for (int s = 8; s < SETS; s++) expected[s] = mode_shadow[s];
-    end else if (byte_addr >= COL_BIN_BASE && byte_addr < COL_BIN_BASE + 4 * COLS) begin
-      int c = (byte_addr - COL_BIN_BASE) / 4;
-      if (write) begin
-        if (commit_pending || data > 24) expected_err = 1;
-        else col_bin_shadow[c] = data;
-      end else expected = col_bin_shadow[c];
-    end else expected_err = 1;
+    int unsigned rdata, expected;
+    bit err, expected_err;
+    m.reg_expect(write, byte_addr, data, commit_pending, expected, expected_err);
     reg_access(write, byte_addr, data, rdata, err);
     if (err !== expected_err || (!write && !expected_err && rdata !== expected)) begin
       errors++;
@@ -552,75 +698,99 @@ module tb;
   endfunction
 
   function automatic int unsigned random_thr_word(bit half_b);
-    int unsigned low = half_b ? edge_value(
+    int unsigned low = half_b ? stim.edge_value(
         1023, 1023
-    ) : edge_value(
+    ) : stim.edge_value(
         4095, ($urandom % 2) ? 2046 : 300
     );
-    int unsigned high = edge_value(1023, ($urandom % 2) ? 1023 : 100);
+    int unsigned high = stim.edge_value(1023, ($urandom % 2) ? 1023 : 100);
     // stray bits outside the fields must be ignored
     return low | (high << 16) | (($urandom % 4 == 0) ? 32'hfc00f000 & $urandom : 0);
   endfunction
 
-  task automatic reg_reset_values();
+  // register accesses queued by the sequences and run by one task
+  typedef struct {
+    bit          write;
+    int unsigned addr;
+    int unsigned data;
+  } reg_op_t;
+
+  reg_op_t reg_ops[$];
+
+  function automatic void reg_op(bit write, int unsigned byte_addr, int unsigned data);
+    reg_op_t op;
+    op.write = write;
+    op.addr  = byte_addr;
+    op.data  = data;
+    reg_ops.push_back(op);
+  endfunction
+
+  task automatic reg_run();
+    while (reg_ops.size() != 0) begin
+      reg_op_t op = reg_ops.pop_front();
+      reg_check(op.write, op.addr, op.data);
+    end
+  endtask
+
+  function automatic void reg_reset_values();
     for (int k = 0; k < SETS; k++)
-      for (int b = 0; b < BINS; b++) begin
-        reg_check(0, thr_addr(k, b, 0), 0);
-        reg_check(0, thr_addr(k, b, 1), 0);
-      end
-    reg_check(0, SET_MODE_ADDR, 0);
-    for (int c = 0; c < COLS; c++) reg_check(0, COL_BIN_BASE + 4 * c, 0);
-  endtask
+    for (int b = 0; b < BINS; b++) begin
+      reg_op(0, thr_addr(k, b, 0), 0);
+      reg_op(0, thr_addr(k, b, 1), 0);
+    end
+    reg_op(0, SET_MODE_ADDR, 0);
+    for (int c = 0; c < COLS; c++) reg_op(0, COL_BIN_BASE + 4 * c, 0);
+  endfunction
 
-  task automatic reg_unlisted();
-    reg_check(0, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7), 0);
-    reg_check(1, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7) + 4, $urandom);
-    reg_check(0, SET_MODE_ADDR + 4 * (1 + $urandom % 3), 0);
-    reg_check(1, COL_BIN_BASE + 4 * COLS + 4 * ($urandom % 8), 0);
-    reg_check(0, DEC_BASE + 'h1ffc, 0);
-  endtask
+  function automatic void reg_unlisted();
+    reg_op(0, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7), 0);
+    reg_op(1, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7) + 4, $urandom);
+    reg_op(0, SET_MODE_ADDR + 4 * (1 + $urandom % 3), 0);
+    reg_op(1, COL_BIN_BASE + 4 * COLS + 4 * ($urandom % 8), 0);
+    reg_op(0, DEC_BASE + 'h1ffc, 0);
+  endfunction
 
-  task automatic reg_new_config(int writes, int bin_offset);
+  function automatic void reg_new_config(int writes, int bin_offset);
     int unsigned chosen_bin[COLS];
     for (int c = 0; c < COLS; c++)
-      chosen_bin[c] = (bin_offset >= 0) ? (c + bin_offset) % BINS : $urandom % BINS;
+    chosen_bin[c] = (bin_offset >= 0) ? (c + bin_offset) % BINS : $urandom % BINS;
     // every set of the bins about to be used, then scattered others
     for (int c = 0; c < COLS; c++)
-      for (int k = 0; k < SETS; k++) begin
-        reg_check(1, thr_addr(k, chosen_bin[c], 0), random_thr_word(0));
-        reg_check(1, thr_addr(k, chosen_bin[c], 1), random_thr_word(1));
-      end
+    for (int k = 0; k < SETS; k++) begin
+      reg_op(1, thr_addr(k, chosen_bin[c], 0), random_thr_word(0));
+      reg_op(1, thr_addr(k, chosen_bin[c], 1), random_thr_word(1));
+    end
     for (int i = 0; i < writes; i++) begin
       int k = $urandom % SETS, b = $urandom % BINS;
       bit half_b = $urandom % 2;
-      reg_check(1, thr_addr(k, b, half_b), random_thr_word(half_b));
-      if ($urandom % 4 == 0) reg_check(0, thr_addr(k, b, half_b), 0);
+      reg_op(1, thr_addr(k, b, half_b), random_thr_word(half_b));
+      if ($urandom % 4 == 0) reg_op(0, thr_addr(k, b, half_b), 0);
     end
-    reg_check(1, SET_MODE_ADDR, $urandom);
-    reg_check(0, SET_MODE_ADDR, 0);
+    reg_op(1, SET_MODE_ADDR, $urandom);
+    reg_op(0, SET_MODE_ADDR, 0);
     for (int c = 0; c < COLS; c++) begin
       if ($urandom % 5 == 0)
-        reg_check(1, COL_BIN_BASE + 4 * c,
-                  ($urandom % 2) ? 25 + $urandom % 7 : 32'h20 << ($urandom % 27));
-      reg_check(1, COL_BIN_BASE + 4 * c, chosen_bin[c]);
-      reg_check(0, COL_BIN_BASE + 4 * c, 0);
+        reg_op(1, COL_BIN_BASE + 4 * c,
+               ($urandom % 2) ? 25 + $urandom % 7 : 32'h20 << ($urandom % 27));
+      reg_op(1, COL_BIN_BASE + 4 * c, chosen_bin[c]);
+      reg_op(0, COL_BIN_BASE + 4 * c, 0);
     end
-  endtask
+  endfunction
 
   // a shadow write while pending must be refused and change nothing
-  task automatic reg_while_pending(int accesses);
+  function automatic void reg_while_pending(int accesses);
     for (int i = 0; i < accesses; i++) begin
       int k = $urandom % SETS, b = $urandom % BINS;
       bit half_b = $urandom % 2;
       case ($urandom % 4)
-        0: reg_check(1, thr_addr(k, b, half_b), random_thr_word(half_b));
+        0: reg_op(1, thr_addr(k, b, half_b), random_thr_word(half_b));
         1:
-        reg_check(1, ($urandom % 2) ? SET_MODE_ADDR : COL_BIN_BASE + 4 * ($urandom % 8),
-                  $urandom % 25);
-        default: reg_check(0, thr_addr(k, b, half_b), 0);
+        reg_op(1, ($urandom % 2) ? SET_MODE_ADDR : COL_BIN_BASE + 4 * ($urandom % 8),
+               $urandom % 25);
+        default: reg_op(0, thr_addr(k, b, half_b), 0);
       endcase
     end
-  endtask
+  endfunction
 
   int unsigned seed;
   int          epochs;
@@ -628,39 +798,64 @@ module tb;
   int          sums_share;
   int          pending_wait;
   bit          cover_all;
-  bit          xing_stop;
+  bit          xing_run;
+  bit          xing_busy;
+  xing_c       xing_queue   [$];
 
-  task automatic xing_stream();
-    while (!xing_stop) send(make_xing(sums_share), 10 + $urandom % (max_gap - 9));
+  // one worker sends every crossing, queued ones first, random ones while running
+  task automatic xing_worker();
+    forever begin
+      xing_c x = null;
+      if (xing_queue.size() != 0) x = xing_queue.pop_front();
+      else if (xing_run) begin
+        x = make_xing(sums_share);
+        x.gap = 10 + $urandom % (max_gap - 9);
+        x.columns_sent = COLS;
+      end
+      if (x == null) step();
+      else begin
+        xing_busy = 1;
+        send(x, x.gap, x.columns_sent);
+        // a reset that cuts a crossing short must come right after its last column
+        if (x.reset_after) begin
+          rst_n = 1'b0;
+          drive_idle();
+        end
+        xing_busy = 0;
+      end
+    end
   endtask
+
+  task automatic xing_drain();
+    while (xing_queue.size() != 0 || xing_busy) step();
+  endtask
+
+  function automatic void queue_xing(xing_c x, int gap, int columns_sent = COLS);
+    x.gap = gap;
+    x.columns_sent = columns_sent;
+    xing_queue.push_back(x);
+  endfunction
 
   task automatic commit_epoch(int writes, int bin_offset);
     // new shadow values while crossings run on the old ones
-    xing_stop = 0;
-    fork
-      begin
-        reg_new_config(writes, bin_offset);
-        xing_stop = 1;
-      end
-      xing_stream();
-    join
+    xing_run = 1;
+    reg_new_config(writes, bin_offset);
+    reg_run();
     commit_pending = 1'b1;
-    xing_stop = 0;
-    fork
-      begin
-        reg_while_pending(2 + $urandom % 4);
-        repeat (pending_wait) step();
-        xing_stop = 1;
-      end
-      xing_stream();
-    join
+    reg_while_pending(2 + $urandom % 4);
+    reg_run();
+    repeat (pending_wait) step();
+    xing_run = 0;
+    xing_drain();
     // the token crossing, then a few more before the commit completes
     begin
-      automatic xing_c x = make_xing(sums_share);
+      // free sums give the token crossing many windows near the thresholds
+      xing_c x = make_xing(100);
       x.token = 1;
-      send(x, 10 + $urandom % (max_gap - 9));
+      queue_xing(x, 10 + $urandom % (max_gap - 9));
     end
-    repeat (1 + $urandom % 3) send(make_xing(sums_share), 10 + $urandom % (max_gap - 9));
+    repeat (1 + $urandom % 3) queue_xing(make_xing(sums_share), 10 + $urandom % (max_gap - 9));
+    xing_drain();
     commit_pending = 1'b0;
   endtask
 
@@ -671,36 +866,39 @@ module tb;
     if (!$value$plusargs("sums_share=%d", sums_share)) sums_share = 50;
     if (!$value$plusargs("pending_wait=%d", pending_wait)) pending_wait = 20;
     cover_all = $test$plusargs("cover_all");
+    chain = $test$plusargs("chain");
     void'($urandom(seed));
     watchdog = 20000 + epochs * 40000;
-    $display("decision bench: seed %0d, %0d commits, gaps 10 to %0d, %0d%% free sums", seed,
-             epochs, max_gap, sums_share);
+    $display("decision bench: seed %0d, %0d commits, gaps 10 to %0d, %0d%% free sums%s", seed,
+             epochs, max_gap, chain ? 0 : sums_share, chain ? ", fed by the sum engine" : "");
 
-    model_reset();
+    m.reset();
     drive_idle();
     repeat (3) step();
     rst_n = 1'b1;
     step();
 
-    // reset values and unlisted addresses while crossings run
-    xing_stop = 0;
     fork
-      begin
-        reg_reset_values();
-        reg_unlisted();
-        xing_stop = 1;
-      end
-      xing_stream();
-    join
+      xing_worker();
+    join_none
 
-    // directed crossings: the diagonal plateau and saturation
+    // reset values and unlisted addresses while crossings run
+    xing_run = 1;
+    reg_reset_values();
+    reg_unlisted();
+    reg_run();
+    xing_run = 0;
+    xing_drain();
+
+    // diagonal plateau and saturation
     begin
-      automatic xing_c x = from_image("diagonal");
+      automatic xing_c x = stim.from_image("diagonal");
       x.bunch = 1;
-      send(x, 10);
-      x = from_image("sat_ring");
+      queue_xing(x, 10);
+      x = stim.from_image("sat_ring");
       x.bunch = 2;
-      send(x, 10);
+      queue_xing(x, 10);
+      xing_drain();
     end
 
     for (int n = 0; n < epochs; n++)
@@ -709,26 +907,26 @@ module tb;
     // reset in the middle of a crossing brings back the reset thresholds
     begin
       automatic xing_c x = make_xing(sums_share);
-      send(x, 5, 5);
-      rst_n = 1'b0;
+      x.reset_after = 1;
+      queue_xing(x, 5, 5);
+      xing_drain();
+      x.reset_after = 0;
       added -= pending.size();
       pending.delete();
       drive_idle();
-      model_reset();
+      m.reset();
       step();
       step();
       rst_n = 1'b1;
       step();
-      xing_stop = 0;
-      fork
-        begin
-          repeat (6) reg_check(0, thr_addr($urandom % SETS, $urandom % BINS, $urandom % 2), 0);
-          reg_check(0, SET_MODE_ADDR, 0);
-          xing_stop = 1;
-        end
-        xing_stream();
-      join
-      send(x, 10);
+      xing_run = 1;
+      repeat (6) reg_op(0, thr_addr($urandom % SETS, $urandom % BINS, $urandom % 2), 0);
+      reg_op(0, SET_MODE_ADDR, 0);
+      reg_run();
+      xing_run = 0;
+      xing_drain();
+      queue_xing(x, 10);
+      xing_drain();
     end
     repeat (10) step();
 
@@ -739,8 +937,9 @@ module tb;
     $display(
         "  %0d columns, %0d local maxima, %0d hits (%0d unsaturated), %0d tau windows, %0d saturated maxima",
         columns, max_seen, hits_seen, plain_hits, tau_seen, sat_hits);
-    $display("  %0d commits at the token, %0d diagonal crossings", token_crossings,
-             diagonal_checked);
+    $display(
+        "  %0d commits at the token (%0d changing the token crossing's hits), %0d diagonal crossings",
+        token_crossings, commits_visible, diagonal_checked);
     if (cover_all) begin
       for (int b = 0; b < BINS; b++)
       if (!bin_used[b]) begin
@@ -754,7 +953,8 @@ module tb;
       end
     end
     if (errors == 0 && columns == added && token_crossings == epochs && diagonal_checked > 0
-        && plain_hits > 0 && tau_seen > 0 && sat_hits > 0) begin
+        && plain_hits > 0 && tau_seen > 0 && sat_hits > 0
+        && commits_visible > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d errors, %0d of %0d columns checked", errors, columns, added);
