@@ -23,7 +23,7 @@ impl-synth:
 	  $(IMPL_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
 	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(TOP)
 
-impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt)
+impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt
 	@cat $^; passed=$$(grep -c '^PASS' $^ | awk -F: '{s+=$$NF} END {print s}'); \
 	echo "pnr: $$passed passed, $$(( $(words $^) - passed )) failed"; \
 	[ $$passed -eq $(words $^) ]
@@ -45,3 +45,32 @@ $(IMPL_DIR)/unit/%/result.txt: FORCE
 	-tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/layout/results/asap7/$*/base/6_final.v \
 	  $(IMPL_DIR)/unit/$*/eq_route $(ASAP7_LIBS)
 	python3 tools/impl_report.py unit $(IMPL_DIR)/unit/$* > $@.tmp; mv $@.tmp $@
+
+# netlist of make synth in the simulator: reset from unknown state, and one top-level test
+GATE_NETLIST  = $(IMPL_DIR)/synth/$(TOP)/$(TOP).v
+GATE_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+GATE_TOP_TEST ?= rt_one_crossing
+
+.PHONY: impl-gate
+
+impl-gate: $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt
+	@cat $^
+
+$(IMPL_DIR)/gate/files.f: FORCE
+	@mkdir -p $(IMPL_DIR)/gate
+	@printf '%s\n' +incdir+rtl +incdir+dv/top $(GATE_NETLIST) $(GATE_CELLS) syn/bcp_macros_model.v > $@
+
+$(IMPL_DIR)/gate/reset.txt: $(IMPL_DIR)/gate/files.f FORCE
+	-poppy sim -f $< syn/bcp_gate_reset_tb.sv --top bcp_gate_reset_tb --seed 1 -nospecify \
+	  --timescale 1ns/1ps > $(IMPL_DIR)/gate/reset.log 2>&1; echo $$? > $(IMPL_DIR)/gate/reset.rc
+	@if [ -f $(GATE_NETLIST) ] && [ "$$(cat $(IMPL_DIR)/gate/reset.rc)" = 0 ] && grep -q '^TEST PASSED' $(IMPL_DIR)/gate/reset.log; \
+	then echo "PASS gate reset from unknown state" > $@; \
+	else echo "FAIL gate reset from unknown state (exit $$(cat $(IMPL_DIR)/gate/reset.rc), see $(IMPL_DIR)/gate/reset.log)" > $@; fi
+
+$(IMPL_DIR)/gate/top.txt: $(IMPL_DIR)/gate/files.f FORCE
+	-poppy sim -f $< dv/top/bcp_tb_if.sv dv/top/bcp_tb_pkg.sv dv/top/checkers.sv dv/top/tb.sv --top tb \
+	  --seed 1 -nospecify --timescale 1ns/1ps +seed=1 +test=$(GATE_TOP_TEST) \
+	  > $(IMPL_DIR)/gate/top.log 2>&1; echo $$? > $(IMPL_DIR)/gate/top.rc
+	@if [ -f $(GATE_NETLIST) ] && [ "$$(cat $(IMPL_DIR)/gate/top.rc)" = 0 ] && grep -q '^TEST PASSED' $(IMPL_DIR)/gate/top.log; \
+	then echo "PASS gate top test $(GATE_TOP_TEST)" > $@; \
+	else echo "FAIL gate top test $(GATE_TOP_TEST) (exit $$(cat $(IMPL_DIR)/gate/top.rc), see $(IMPL_DIR)/gate/top.log)" > $@; fi
