@@ -3,6 +3,7 @@
 SIM_RUN        := poppy sim
 SIM_RANDOM      = --two-state=random:$(1) --two-state-module $(2)
 SIM_LINT       := poppy elab --lint-only
+export SIM_LINT
 
 SYNTH          := gatesyn
 SYNTH_LINT      = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
