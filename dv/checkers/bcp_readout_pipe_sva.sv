@@ -4,8 +4,13 @@ module bcp_readout_pipe_sva (
     input logic m_acc_valid,
     input logic s_acc_resp_valid,
     input logic s_row_valid,
-    input logic result_last
+    input logic result_last,
+    input logic s_xing_valid,
+    input logic s_xing_commit
 );
+
+  // the commit flag only ever rides a crossing record
+  assert property (@(posedge clk) disable iff (!rst_n) s_xing_commit |-> s_xing_valid);
 
   // the derandomizer answers every accept in the next cycle
   assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |=> s_acc_resp_valid);
@@ -52,7 +57,9 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .m_acc_valid     (m_acc_valid),
     .s_acc_resp_valid(s_acc_resp_valid),
     .s_row_valid     (s_row_valid),
-    .result_last     (result_last)
+    .result_last     (result_last),
+    .s_xing_valid    (s_xing_valid),
+    .s_xing_commit   (s_xing_commit)
 );
 
 bind bcp_readout_pipe_copy bcp_readout_pipe_copy_sva u_sva (

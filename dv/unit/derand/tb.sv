@@ -536,7 +536,7 @@ module tb;
     xing_bunch  <= bunch[11:0];
     xing_seq    <= seq[9:0];
     xing_event  <= event_counter[23:0];
-    xing_commit <= (crossing == commit_target);
+    xing_commit <= 0;
     if (accept) begin
       ro_event ev = new();
       ev.event_number       = event_counter;
@@ -794,10 +794,12 @@ module tb;
       if (next_phase >= 0 && next_phase % 10 == 0 && crossing - epoch_start < crossings_to_run) begin
         start_crossing();
       end else if (next_phase >= 0 && next_phase % 10 == 6 && crossing - epoch_start < crossings_to_run) begin
-        xing_valid <= 1;
+        xing_valid  <= 1;
+        xing_commit <= (crossing == commit_target);
         crossing_recorded();
       end else begin
-        xing_valid <= 0;
+        xing_valid  <= 0;
+        xing_commit <= 0;
       end
       commit_armed <= (commit_target >= 0) &&
                       (cycle >= epoch_cycle + 10 * (commit_armed_from - epoch_start) - 20) &&
