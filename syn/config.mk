@@ -12,7 +12,7 @@ MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 
 # slow corner for synthesis and repair, both corners for timing
 export CORNER  = WC
@@ -21,6 +21,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION  ?= 40
+
+# Units with macros are laid out at lower density, because at 40% the macro
+# pins that face the die edge or a neighbouring macro could not be routed clean.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_decision bcp_readout_pipe bcp_derand),)
+export CORE_UTILIZATION = 25
+endif
+
+# The sum engine has 6,807 port bits, which need a die perimeter of about
+# 650 um at one pin every second track.
+ifeq ($(UNIT),bcp_sum_engine)
+export CORE_UTILIZATION = 12
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.55
