@@ -22,8 +22,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION  ?= 40
 
-# Units with macros are laid out at lower density, because at 40% the macro
-# pins that face the die edge or a neighbouring macro could not be routed clean.
+# units with macros get more room around the macro pins
 ifneq ($(filter $(UNIT),bcp_link_align bcp_decision bcp_readout_pipe bcp_derand),)
 export CORE_UTILIZATION = 25
 endif
