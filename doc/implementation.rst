@@ -1,0 +1,294 @@
+Implementation
+==============
+
+The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
+behind the memory wrappers and the hierarchy kept at every unit. Each unit
+under 40,000 cells is then synthesized alone, placed and routed from one
+layout configuration (``syn/config.mk``) and one constraint file
+(``syn/bcp.sdc``), and both its synthesized and its routed netlist are proved
+equal to its RTL by the equivalence check. The synthesized full netlist also
+runs one top-level test and a reset check in the simulator.
+
+``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
+the equivalence checks and the two netlist simulations, and prints one PASS or
+FAIL line for each. A missing report, figure or exit code is a failure. Build
+output goes to ``build/impl/``.
+
+Constraints
+-----------
+
+Every port has a maximum and a minimum delay. There are no false paths,
+multicycle paths or other timing exceptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk``
+     - 2,495 ps
+   * - clock uncertainty
+     - 50 ps setup, 20 ps hold
+   * - input delay
+     - 748.5 ps maximum (30% of the period), 100 ps minimum
+   * - output delay
+     - 748.5 ps maximum, -20 ps minimum
+   * - output load
+     - 2 fF
+
+The minimum input delay stands for a register in a neighbouring unit on the
+same clock tree, whose data leaves after that tree's insertion delay and its
+own clock-to-output delay. With an ideal source clock at 20 ps the router
+padded every unit input with hold buffers and still missed hold.
+
+The layout runs at the slow corner (WC) for repair and reports both WC and the
+fast corner (BC). Units with macros are laid out at 25% core utilization and
+the sum engine at 12%, because its 6,807 port bits need a die perimeter of
+about 650 um. The other units use 40%.
+
+Full-design synthesis
+---------------------
+
+Measured by ``make synth``. The slack is the synthesis estimate of the layout
+(wires, clock tree and port buffers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cells
+     - registers
+     - area (um\ :sup:`2`)
+     - worst setup slack, WC
+     - latest path
+   * - 533,284
+     - 88,703
+     - 240,813
+     - +8 ps
+     - ``rst_n`` to ``s_axil_awready``
+
+The per-unit figures below come from the same run. The last column is the
+worst path ending at a register or macro pin of the unit, timed with ideal
+clocks and wires by fan-out alone, before any buffering. It is pessimistic on
+nets of high fan-out, which synthesis buffers later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um\ :sup:`2`)
+     - worst path into the unit, unbuffered
+   * - ``bcp_tower_map``
+     - 288,604
+     - 40,599
+     - +754 ps
+   * - ``bcp_decision``
+     - 60,772
+     - 13,414
+     - +874 ps
+   * - ``bcp_derand``
+     - 42,694
+     - 55,547
+     - -498 ps
+   * - ``bcp_readout_pipe``
+     - 40,030
+     - 113,141
+     - -466 ps
+   * - ``bcp_object_sel``
+     - 27,314
+     - 3,872
+     - +822 ps
+   * - ``bcp_link_align``
+     - 26,845
+     - 7,068
+     - +39 ps
+   * - ``bcp_sum_engine``
+     - 21,743
+     - 3,514
+     - +1,112 ps
+   * - ``bcp_out_format``
+     - 2,777
+     - 411
+     - +314 ps
+   * - ``bcp_control``
+     - 1,751
+     - 233
+     - -128 ps
+   * - ``bcp_link_rx`` (each of 12)
+     - 1,679 to 1,749
+     - 243 to 254
+     - -7 ps (link 3), +42 to +267 ps (others)
+   * - top-level logic
+     - 112
+     - 15
+     -
+
+The mapper (``bcp_tower_map``) has 288,604 cells, nearly twice the 150,000
+that the design review expected. Its worst path runs from ``rst_n`` through
+fan-outs of 154, 213 and 470 to a shadow table entry register, with 754 ps to
+spare before buffering. The decision engine has an area of 13,414 um\ :sup:`2`
+(60,772 cells).
+
+Four units show negative slack before buffering. The synthesis estimate meets
+the clock for the whole design, and the routed layouts of the control unit
+and the link receiver meet it with margin (below), so those two are fan-out
+effects. The derandomizer and readout pipeline paths are not confirmed by a
+layout. Both end at macro pins. In the readout pipeline, the mapper's row
+valid register reaches the ``ce_in`` pins of the tower copy memories through
+fan-outs of 25, 215, 28, 21 and 36. In the derandomizer, the tower copy's
+valid register reaches the ``addr_in`` pins of the tile memories through
+fan-outs of 39, 36 and 28. These are the paths to watch when those units are
+laid out.
+
+Unit layouts
+------------
+
+Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
+differs a little from the full-design figure. Slack is in ps after routing.
+Routed nets counts signal nets with two or more pins, and every one of them
+has a wire. The equivalence columns give the check's exit code, where only 0
+is a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um\ :sup:`2`)
+     - synthesis slack, WC
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - router DRC
+     - routed nets
+     - equivalence, synthesized
+     - equivalence, routed
+   * - ``bcp_control``
+     - 1,607
+     - 221
+     - +111
+     - +486
+     - +28
+     - +808
+     - +13
+     - 0
+     - 2,399
+     - 0
+     - 0
+   * - ``bcp_link_rx``
+     - 1,630
+     - 240
+     - +8
+     - +271
+     - +28
+     - +1,009
+     - +13
+     - 0
+     - 2,012
+     - 0
+     - 0
+   * - ``bcp_out_format``
+     - 2,731
+     - 405
+     - +6
+     - +609
+     - +23
+     - +1,375
+     - +12
+     - 0
+     - 4,104
+     - 0
+     - 0
+   * - ``bcp_sum_engine``
+     - 21,566
+     - 3,500
+     - +1,104
+     - +1,159
+     - +31
+     - +1,453
+     - +7
+     - 0
+     - 43,439
+     - 0
+     - 0
+   * - ``bcp_object_sel``
+     - 27,111
+     - 3,878
+     - +83
+     - +757
+     - +28
+     - +1,254
+     - +16
+     - 0
+     - 33,878
+     - 0
+     - 0
+   * - ``bcp_link_align``
+     - 27,342
+     - 7,078
+     - +42
+     - none
+     - none
+     - none
+     - none
+     - 2,874
+     - none
+     - 0
+     - 0
+
+The link receiver is laid out with its default parameters. Its twelve
+instances in the top level differ only in parameters.
+
+The link aligner fails. Detailed routing leaves 2,874 violations, nearly all
+on M4 at the pin edges of its twelve 128x64 register-file macros (metal
+spacing, end-of-line and shorts against the power nets). At 40% utilization
+with a 2 um halo it left 2,634. Extraction then refuses the layout, so the
+final timing report and the net count are missing and the unit fails. The
+routed netlist is still written and is equivalent to the RTL, but the layout
+is not clean. The cause has not been found.
+
+Units not laid out
+------------------
+
+The mapper (288,604 cells), the decision engine (60,772), the derandomizer
+(42,694) and the readout pipeline (40,030) are over 40,000 cells. Their RTL
+has no size parameters for a reduced build, and no unit-by-unit split below
+them was made, so none of them has a layout, post-route timing or
+equivalence result.
+
+Netlist simulation
+------------------
+
+``make pnr`` simulates the full netlist of ``make synth`` with the standard
+cell models of the PDK and behavioral models of the four macro types
+(``syn/bcp_macros_model.v``), without timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - top-level test ``rt_one_crossing``, seed 1
+     - passes, 167 result frames checked against the reference model
+   * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
+     - fails, ``m_readout_tlast`` stays unknown
+
+The reset check holds ``rst_n`` low for four cycles with every other input
+unknown, checks the reset values of the Burnisher-CP interface specification (Reset
+section) from the second edge on, then releases reset with idle inputs and
+checks that every control output is known for 40 cycles. All control outputs
+but one pass. ``m_readout_tlast`` is unknown during and after reset while
+``m_readout_tvalid`` is low, because it is read from the head of the
+derandomizer's output queue, which has no reset. The RTL gives the same
+result in the simulator, so it is a known issue of the derandomizer and not
+of synthesis.
+
+Not run
+-------
+
+- Layouts of the four units over 40,000 cells (above).
+- An equivalence check of the full netlist. Only unit netlists are checked.
+- Simulation of routed netlists, and simulation with timing.
+- DRC and LVS with KLayout. The router's own DRC count is the only layout
+  check.
