@@ -23,7 +23,12 @@ impl-synth:
 	  $(IMPL_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
 	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(TOP)
 
-impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt
+# units without a layout still get their synthesized netlist checked
+EQUIV_UNITS ?= $(filter-out $(PNR_UNITS),$(IMPL_UNITS))
+
+impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) \
+          $(foreach u,$(EQUIV_UNITS),$(IMPL_DIR)/equiv/$(u)/result.txt) \
+          $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt
 	@cat $^; passed=$$(grep -c '^PASS' $^ | awk -F: '{s+=$$NF} END {print s}'); \
 	echo "pnr: $$passed passed, $$(( $(words $^) - passed )) failed"; \
 	[ $$passed -eq $(words $^) ]
@@ -45,6 +50,15 @@ $(IMPL_DIR)/unit/%/result.txt: FORCE
 	-tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/layout/results/asap7/$*/base/6_final.v \
 	  $(IMPL_DIR)/unit/$*/eq_route $(ASAP7_LIBS)
 	python3 tools/impl_report.py unit $(IMPL_DIR)/unit/$* > $@.tmp; mv $@.tmp $@
+
+$(IMPL_DIR)/equiv/%/result.txt: FORCE
+	@rm -rf $(IMPL_DIR)/equiv/$* && mkdir -p $(IMPL_DIR)/equiv/$*
+	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 gatesyn tools/synth.tcl $* $(RTL_F) \
+	  $(IMPL_DIR)/equiv/$*/synth > $(IMPL_DIR)/equiv/$*/synth.log 2>&1
+	-tools/impl_equiv.sh $* $(IMPL_DIR)/equiv/$*/synth/$*.v $(IMPL_DIR)/equiv/$*/eq_synth $(ASAP7_LIBS)
+	@if [ "$$(cat $(IMPL_DIR)/equiv/$*/eq_synth/exit_code 2>/dev/null)" = 0 ]; \
+	then echo "PASS $* synthesized netlist equivalent, no layout" > $@; \
+	else echo "FAIL $* synthesized netlist equivalence (exit $$(cat $(IMPL_DIR)/equiv/$*/eq_synth/exit_code 2>/dev/null || echo none)), no layout" > $@; fi
 
 # netlist of make synth in the simulator: reset from unknown state, and one top-level test
 GATE_NETLIST  = $(IMPL_DIR)/synth/$(TOP)/$(TOP).v
