@@ -57,40 +57,13 @@ module bcp_derand #(
   localparam CNT = `BCP_SLICE_CNT_W;
   localparam WORD = `BCP_WORD_W;
   localparam TOWER_BITS = `BCP_TOWERS_PER_WORD * `BCP_TOWER_W;
-  localparam PAIR_BITS = 2 * TOWER_BITS;
   localparam TILE_BITS = 4 * TOWER_BITS;
   localparam TILES = 2 * `BCP_NUM_LINKS;
-  localparam PAIRS = 2 * TILES;
-  localparam PAIR_IDX_W = 6;
   localparam STATUS_BITS = 4 * WORD;
   localparam INFO_BITS = STATUS_BITS + `BCP_NUM_SLOTS;
-  localparam ACC_TOWERS = 18;
-  localparam ACC_BITS = ACC_TOWERS * `BCP_TOWER_W;
   localparam DESC_W = 2 + 2 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
-  localparam ITEM_W = 2 + 1 + 2 * CNT + 4 + PAIR_BITS;
-  localparam OUT_W = WORD + 1 + 2 * CNT;
-  localparam ITEM_DEPTH = 8;
-  localparam OUT_DEPTH = 8;
 
-  localparam [1:0] ITEM_WORD = 2'd0;
-  localparam [1:0] ITEM_PAIR = 2'd1;
-  localparam [1:0] ITEM_FLUSH = 2'd2;
-
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_DESC = 4'd1;
-  localparam [3:0] ST_WAIT = 4'd2;
-  localparam [3:0] ST_META = 4'd3;
-  localparam [3:0] ST_META_WAIT = 4'd4;
-  localparam [3:0] ST_HEADER = 4'd5;
-  localparam [3:0] ST_SLICE_WORDS = 4'd6;
-  localparam [3:0] ST_PACK = 4'd7;
-  localparam [3:0] ST_FLUSH = 4'd8;
-  localparam [3:0] ST_RESULT = 4'd9;
-  localparam [3:0] ST_TRAILER = 4'd10;
-
-  localparam [7:0] HEADER_MARK = 8'hB1;
   localparam [7:0] SLICE_MARK = 8'hC5;
-  localparam [7:0] TRAILER_MARK = 8'hE0;
 
   integer                                i;
 
@@ -152,7 +125,6 @@ module bcp_derand #(
   reg     [                         9:0] queue_free_wide;
 
   // freeing at the port
-  wire                                   port_fire;
   wire                                   port_free;
   wire    [                     CNT-1:0] port_free_ntower;
   wire    [                     CNT-1:0] port_free_nresult;
@@ -180,8 +152,6 @@ module bcp_derand #(
   reg     [                         9:0] tc1_towers;
   /* verilator lint_off UNUSEDSIGNAL */
   reg     [                        19:0] tc2_scaled;
-  wire    [                         3:0] out_stored;
-  wire                                   item_full;
   /* verilator lint_on UNUSEDSIGNAL */
   reg     [                         6:0] tc2_words;
   reg     [                    WORD-1:0] tc2_header;
@@ -190,108 +160,37 @@ module bcp_derand #(
   wire    [              EVQ_ADDR_W-1:0] rcopy_slot;
   wire    [           RSTORE_ADDR_W-1:0] rcopy_addr;
 
-  // formatter state
-  reg     [                         3:0] state_reg;
-  reg     [                         3:0] state_next;
-  reg     [                     CNT-1:0] slice_reg;
-  reg     [                     CNT-1:0] slice_next;
-  reg     [                         3:0] word_reg;
-  reg     [                         3:0] word_next;
-  reg     [                        15:0] count_reg;
-  reg     [                        15:0] count_next;
-  reg     [                   PAIRS-1:0] pairs_left_reg;
-  reg     [                   PAIRS-1:0] pairs_left_next;
-  reg     [                  DESC_W-1:0] desc_reg;
-  reg                                    desc_read;
-
+  // event queue read
+  wire                                   desc_read;
   wire    [                  DESC_W-1:0] desc_rdata;
-  wire    [            `BCP_EVENT_W-1:0] desc_event;
-  wire    [            `BCP_BUNCH_W-1:0] desc_bunch;
-  wire    [                     CNT-1:0] desc_ntower;
-  wire    [                     CNT-1:0] desc_nresult;
-  wire                                   desc_truncated;
-  wire                                   desc_lost;
-  wire    [           TSTORE_ADDR_W-1:0] desc_tower_base;
-  wire    [           RSTORE_ADDR_W-1:0] desc_result_base;
   wire    [                  DESC_W-1:0] alloc_desc;
+  wire                                   event_done;
+  wire                                   event_waiting;
+  wire                                   event_copied;
+  wire                                   event_empty;
 
-  reg     [                    WORD-1:0] meta_header_reg;
-  reg     [             STATUS_BITS-1:0] meta_status_reg;
-  reg     [          `BCP_NUM_SLOTS-1:0] meta_enable_reg;
-  wire    [                         6:0] meta_words;
-  wire                                   meta_empty;
-  reg     [                   PAIRS-1:0] meta_pairs;
-
-  wire                                   credit;
-  wire    [                         1:0] status_pick;
-  reg     [              PAIR_IDX_W-1:0] pair_pick;
-  reg     [                   PAIRS-1:0] pair_pick_onehot;
-
-  // issue into s1
-  reg                                    issue;
-  reg                                    issue_meta;
-  reg                                    issue_result;
-  reg     [                         1:0] issue_type;
-  reg     [                    WORD-1:0] issue_word;
-  reg                                    issue_last;
-  reg     [                        11:0] issue_mask;
-  reg                                    issue_pair_half;
-  reg     [                         4:0] issue_tile;
-  reg     [                         3:0] issue_result_word;
-  reg                                    meta_read;
-  reg                                    tile_read;
-  reg                                    result_read;
+  // store reads of the formatter
+  wire                                   meta_read;
+  wire                                   tile_read;
+  wire    [                         4:0] issue_tile;
   wire    [           TSTORE_ADDR_W-1:0] slice_tower_addr;
+  wire                                   result_read;
+  wire    [                         3:0] issue_result_word;
   wire    [           RSTORE_ADDR_W-1:0] slice_result_addr;
-
-  reg                                    s1_valid_reg;
-  reg                                    s1_meta_reg;
-  reg                                    s1_result_reg;
-  reg     [                         1:0] s1_type_reg;
-  reg     [                    WORD-1:0] s1_word_reg;
-  reg                                    s1_last_reg;
-  reg     [                   2*CNT-1:0] s1_free_reg;
-  reg     [                        11:0] s1_mask_reg;
-  reg                                    s1_pair_half_reg;
-  reg     [                         4:0] s1_tile_reg;
-  reg     [                         3:0] s1_result_word_reg;
-  reg     [               PAIR_BITS-1:0] s1_towers;
-  reg     [               PAIR_BITS-1:0] s1_packed;
-  reg     [                         3:0] s1_packed_count;
-  reg     [                         3:0] s1_rank;
-  reg     [                    WORD-1:0] s1_data_word;
-  reg                                    s1_push;
-  reg     [                  ITEM_W-1:0] s1_item;
-
   wire    [         TILES*TILE_BITS-1:0] tile_rdata;
   wire    [               INFO_BITS-1:0] info_rdata;
   wire    [                    WORD-1:0] header_rdata;
   wire    [`BCP_WORDS_PER_XING*WORD-1:0] result_rdata;
 
-  // item fifo and accumulator
-  wire    [                  ITEM_W-1:0] item_head;
-  wire                                   item_valid;
-  wire    [                         3:0] item_stored;
-  wire    [                         1:0] item_type;
-  wire                                   item_last;
-  wire    [                   2*CNT-1:0] item_free;
-  wire    [                         3:0] item_count;
-  wire    [               PAIR_BITS-1:0] item_data;
-  reg                                    item_pop;
-
-  reg     [                ACC_BITS-1:0] acc_reg;
-  reg     [                ACC_BITS-1:0] acc_next;
-  reg     [                         4:0] acc_count_reg;
-  reg     [                         4:0] acc_count_next;
-  reg     [                         4:0] acc_after_emit;
-  reg     [                ACC_BITS-1:0] acc_shifted;
-  reg                                    emit_full;
-  reg                                    out_push;
-  reg     [                   OUT_W-1:0] out_data;
-
-  wire    [                   OUT_W-1:0] out_head;
-  wire                                   out_valid;
+  // formatter internals, read by the bound checker and the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                   s1_push;
+  wire                                   item_full;
+  wire                                   out_push;
   wire                                   out_full;
+  wire    [                         4:0] acc_count_reg;
+  wire    [                         3:0] state_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // register access
   assign reg_request = s_reg_sel && (s_reg_write || s_reg_read);
@@ -426,6 +325,7 @@ module bcp_derand #(
       queued_reg       <= {(EVQ_ADDR_W + 1) {1'b0}};
       unstarted_reg    <= {(EVQ_ADDR_W + 1) {1'b0}};
       alloc_slot_reg   <= {EVQ_ADDR_W{1'b0}};
+      start_slot_reg   <= {EVQ_ADDR_W{1'b0}};
       tower_free_reg   <= TSTORE_DEPTH;
       result_free_reg  <= RSTORE_DEPTH;
       tower_alloc_reg  <= {TSTORE_ADDR_W{1'b0}};
@@ -452,6 +352,9 @@ module bcp_derand #(
         lost_pending_reg <= 1'b0;
       end else if (s_acc_valid) begin
         lost_pending_reg <= 1'b1;
+      end
+      if (event_done) begin
+        start_slot_reg <= start_slot_reg + 1'b1;
       end
     end
   end
@@ -665,342 +568,52 @@ module bcp_derand #(
     end
   endgenerate
 
-  // formatter sequencer
-  assign desc_result_base  = desc_reg[0+:RSTORE_ADDR_W];
-  assign desc_tower_base   = desc_reg[RSTORE_ADDR_W+:TSTORE_ADDR_W];
-  assign desc_event        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+:`BCP_EVENT_W];
-  assign desc_bunch        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+`BCP_EVENT_W+:`BCP_BUNCH_W];
-  assign desc_ntower       = desc_reg[DESC_W-2-2*CNT+:CNT];
-  assign desc_nresult      = desc_reg[DESC_W-2-CNT+:CNT];
-  assign desc_truncated    = desc_reg[DESC_W-2];
-  assign desc_lost         = desc_reg[DESC_W-1];
+  // oldest event, ready once every slice is copied
+  assign event_waiting = (unstarted_reg != 0);
+  assign event_empty = slot_empty_reg[start_slot_reg];
+  assign event_copied = (slot_towers_due_reg[start_slot_reg] == 0) &&
+      (slot_results_due_reg[start_slot_reg] == 0);
 
-  assign slice_tower_addr  = desc_tower_base + {{(TSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
-  assign slice_result_addr = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
-
-  assign meta_words        = meta_header_reg[38:32];
-  assign status_pick       = word_reg[1:0] - 2'd1;
-  assign meta_empty        = meta_header_reg[20];
-  assign credit            = ({1'b0, item_stored} + {4'd0, s1_valid_reg}) < ITEM_DEPTH;
-
-  always @(*) begin
-    pair_pick        = {PAIR_IDX_W{1'b0}};
-    pair_pick_onehot = {PAIRS{1'b0}};
-    for (i = PAIRS - 1; i >= 0; i = i - 1) begin
-      if (pairs_left_reg[i]) begin
-        pair_pick = i[PAIR_IDX_W-1:0];
-      end
-    end
-    pair_pick_onehot[pair_pick] = 1'b1;
-  end
-
-  always @(*) begin
-    state_next        = state_reg;
-    slice_next        = slice_reg;
-    word_next         = word_reg;
-    count_next        = count_reg;
-    pairs_left_next   = pairs_left_reg;
-    desc_read         = 1'b0;
-    issue             = 1'b0;
-    issue_meta        = 1'b0;
-    issue_result      = 1'b0;
-    issue_type        = ITEM_WORD;
-    issue_word        = {WORD{1'b0}};
-    issue_last        = 1'b0;
-    issue_mask        = meta_enable_reg[pair_pick*12+:12];
-    issue_pair_half   = pair_pick[0];
-    issue_tile        = pair_pick[PAIR_IDX_W-1:1];
-    issue_result_word = word_reg;
-    meta_read         = 1'b0;
-    tile_read         = 1'b0;
-    result_read       = 1'b0;
-
-    case (state_reg)
-      ST_IDLE: begin
-        if (unstarted_reg != 0) begin
-          desc_read  = 1'b1;
-          state_next = ST_DESC;
-        end
-      end
-      ST_DESC:      state_next = ST_WAIT;
-      ST_WAIT: begin
-        if ((slot_towers_due_reg[start_slot_reg] == 0) && (slot_results_due_reg[start_slot_reg] == 0)) begin
-          slice_next = {CNT{1'b0}};
-          word_next  = 4'd0;
-          state_next = (desc_ntower != 0) ? ST_META : ST_HEADER;
-        end
-      end
-      ST_META: begin
-        if (!s_tcopy_valid && !tc2_valid_reg) begin
-          meta_read  = 1'b1;
-          issue      = 1'b1;
-          issue_meta = 1'b1;
-          state_next = ST_META_WAIT;
-        end
-      end
-      ST_META_WAIT: state_next = (slice_reg == 0) ? ST_HEADER : ST_SLICE_WORDS;
-      ST_HEADER: begin
-        if (credit) begin
-          issue = 1'b1;
-          issue_word = {
-            HEADER_MARK,
-            11'd0,
-            slot_empty_reg[start_slot_reg],
-            desc_lost,
-            desc_truncated,
-            desc_nresult,
-            desc_ntower,
-            desc_bunch,
-            desc_event
-          };
-          count_next = 16'd1;
-          if (desc_ntower != 0) begin
-            state_next = ST_SLICE_WORDS;
-          end else if (desc_nresult != 0) begin
-            state_next = ST_RESULT;
-          end else begin
-            state_next = ST_TRAILER;
-          end
-        end
-      end
-      ST_SLICE_WORDS: begin
-        if (credit) begin
-          issue      = 1'b1;
-          issue_word = (word_reg == 0) ? meta_header_reg : meta_status_reg[status_pick*WORD+:WORD];
-          if (word_reg == 0) begin
-            count_next = count_reg + 16'd5 + {9'd0, meta_words};
-          end
-          if (word_reg == 4) begin
-            word_next = 4'd0;
-            if (meta_empty || (pairs_left_reg == 0)) begin
-              state_next = ST_FLUSH;
-            end else begin
-              state_next = ST_PACK;
-            end
-          end else begin
-            word_next = word_reg + 1'b1;
-          end
-        end
-      end
-      ST_PACK: begin
-        if (pairs_left_reg == 0) begin
-          state_next = ST_FLUSH;
-        end else if (credit && !s_tcopy_valid) begin
-          issue           = 1'b1;
-          issue_type      = ITEM_PAIR;
-          tile_read       = 1'b1;
-          pairs_left_next = pairs_left_reg & ~pair_pick_onehot;
-        end
-      end
-      ST_FLUSH: begin
-        if (credit) begin
-          issue      = 1'b1;
-          issue_type = ITEM_FLUSH;
-          word_next  = 4'd0;
-          if (slice_reg + 1'b1 != desc_ntower) begin
-            slice_next = slice_reg + 1'b1;
-            state_next = ST_META;
-          end else begin
-            slice_next = {CNT{1'b0}};
-            state_next = (desc_nresult != 0) ? ST_RESULT : ST_TRAILER;
-          end
-        end
-      end
-      ST_RESULT: begin
-        if (credit && !s_rcopy_valid) begin
-          issue        = 1'b1;
-          issue_result = 1'b1;
-          result_read  = 1'b1;
-          count_next   = count_reg + 16'd1;
-          if (word_reg == `BCP_WORDS_PER_XING - 1) begin
-            word_next = 4'd0;
-            if (slice_reg + 1'b1 != desc_nresult) begin
-              slice_next = slice_reg + 1'b1;
-            end else begin
-              state_next = ST_TRAILER;
-            end
-          end else begin
-            word_next = word_reg + 1'b1;
-          end
-        end
-      end
-      ST_TRAILER: begin
-        if (credit) begin
-          issue      = 1'b1;
-          issue_last = 1'b1;
-          issue_word = {TRAILER_MARK, 16'd0, desc_event, count_reg + 16'd1};
-          state_next = ST_IDLE;
-        end
-      end
-      default:      state_next = ST_IDLE;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg      <= ST_IDLE;
-      start_slot_reg <= {EVQ_ADDR_W{1'b0}};
-      s1_valid_reg   <= 1'b0;
-    end else begin
-      state_reg    <= state_next;
-      s1_valid_reg <= issue;
-      if (state_reg == ST_TRAILER && state_next == ST_IDLE) begin
-        start_slot_reg <= start_slot_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    slice_reg          <= slice_next;
-    word_reg           <= word_next;
-    count_reg          <= count_next;
-    s1_meta_reg        <= issue_meta;
-    s1_result_reg      <= issue_result;
-    s1_type_reg        <= issue_type;
-    s1_word_reg        <= issue_word;
-    s1_last_reg        <= issue_last;
-    s1_free_reg        <= {desc_nresult, desc_ntower};
-    s1_mask_reg        <= issue_mask;
-    s1_pair_half_reg   <= issue_pair_half;
-    s1_tile_reg        <= issue_tile;
-    s1_result_word_reg <= issue_result_word;
-    if (state_reg == ST_DESC) begin
-      desc_reg <= desc_rdata;
-    end
-    if (s1_valid_reg && s1_meta_reg) begin
-      meta_header_reg <= header_rdata;
-      meta_status_reg <= info_rdata[0+:STATUS_BITS];
-      meta_enable_reg <= info_rdata[STATUS_BITS+:`BCP_NUM_SLOTS];
-      pairs_left_reg  <= meta_pairs;
-    end else begin
-      pairs_left_reg <= pairs_left_next;
-    end
-  end
-
-  always @(*) begin
-    for (i = 0; i < PAIRS; i = i + 1) begin
-      meta_pairs[i] = |info_rdata[STATUS_BITS+12*i+:12];
-    end
-  end
-
-  // s1: read data in, enabled towers of a pair moved to the bottom
-  always @(*) begin
-    s1_towers       = tile_rdata[s1_tile_reg*TILE_BITS+s1_pair_half_reg*PAIR_BITS+:PAIR_BITS];
-    s1_packed       = {PAIR_BITS{1'b0}};
-    s1_packed_count = 4'd0;
-    s1_rank         = 4'd0;
-    for (i = 0; i < 12; i = i + 1) begin
-      if (s1_mask_reg[i]) begin
-        s1_packed[s1_rank*`BCP_TOWER_W+:`BCP_TOWER_W] = s1_towers[i*`BCP_TOWER_W+:`BCP_TOWER_W];
-        s1_rank = s1_rank + 1'b1;
-      end
-    end
-    s1_packed_count = s1_rank;
-    s1_data_word = s1_result_reg ? result_rdata[s1_result_word_reg*WORD+:WORD] : s1_word_reg;
-    s1_push = s1_valid_reg && !s1_meta_reg;
-    if (s1_type_reg == ITEM_PAIR) begin
-      s1_item = {s1_type_reg, 1'b0, s1_free_reg, s1_packed_count, s1_packed};
-    end else begin
-      s1_item = {
-        s1_type_reg, s1_last_reg, s1_free_reg, 4'd0, {(PAIR_BITS - WORD) {1'b0}}, s1_data_word
-      };
-    end
-  end
-
-  bcp_readout_pipe_fifo #(
-      .WIDTH (ITEM_W),
-      .DEPTH (ITEM_DEPTH),
-      .ADDR_W(3)
-  ) u_item_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (s1_push),
-      .push_data (s1_item),
-      .pop       (item_pop),
-      .head      (item_head),
-      .head_valid(item_valid),
-      .stored    (item_stored),
-      .full      (item_full)
+  // readout formatter
+  bcp_derand_format #(
+      .TSTORE_ADDR_W(TSTORE_ADDR_W),
+      .RSTORE_ADDR_W(RSTORE_ADDR_W)
+  ) u_format (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .event_waiting    (event_waiting),
+      .event_copied     (event_copied),
+      .event_empty      (event_empty),
+      .desc_read        (desc_read),
+      .desc_rdata       (desc_rdata),
+      .event_done       (event_done),
+      .tower_write      (s_tcopy_valid),
+      .header_write     (tc2_valid_reg),
+      .result_write     (s_rcopy_valid),
+      .meta_read        (meta_read),
+      .tile_read        (tile_read),
+      .issue_tile       (issue_tile),
+      .slice_tower_addr (slice_tower_addr),
+      .tile_rdata       (tile_rdata),
+      .info_rdata       (info_rdata),
+      .header_rdata     (header_rdata),
+      .result_read      (result_read),
+      .issue_result_word(issue_result_word),
+      .slice_result_addr(slice_result_addr),
+      .result_rdata     (result_rdata),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .m_axis_tlast     (m_axis_tlast),
+      .port_free        (port_free),
+      .port_free_ntower (port_free_ntower),
+      .port_free_nresult(port_free_nresult),
+      .s1_push          (s1_push),
+      .item_full        (item_full),
+      .out_push         (out_push),
+      .out_full         (out_full),
+      .acc_count        (acc_count_reg),
+      .state            (state_reg)
   );
-
-  assign item_type  = item_head[ITEM_W-1-:2];
-  assign item_last  = item_head[ITEM_W-3];
-  assign item_free  = item_head[PAIR_BITS+4+:2*CNT];
-  assign item_count = item_head[PAIR_BITS+:4];
-  assign item_data  = item_head[0+:PAIR_BITS];
-
-  // s2: six towers a word out of the accumulator, other words pass when it is empty
-  always @(*) begin
-    emit_full      = (acc_count_reg >= 5'd6) && !out_full;
-    acc_after_emit = emit_full ? acc_count_reg - 5'd6 : acc_count_reg;
-    acc_shifted    = emit_full ? (acc_reg >> TOWER_BITS) : acc_reg;
-    acc_next       = acc_shifted;
-    acc_count_next = acc_after_emit;
-    item_pop       = 1'b0;
-    out_push       = emit_full;
-    out_data       = {{(2 * CNT + 1) {1'b0}}, {(WORD - TOWER_BITS) {1'b0}}, acc_reg[0+:TOWER_BITS]};
-    if (item_valid) begin
-      case (item_type)
-        ITEM_PAIR: begin
-          if (acc_after_emit <= 5'd6) begin
-            item_pop = 1'b1;
-            acc_next       = acc_shifted | ({{(ACC_BITS - PAIR_BITS) {1'b0}}, item_data} << (acc_after_emit * `BCP_TOWER_W));
-            acc_count_next = acc_after_emit + {1'b0, item_count};
-          end
-        end
-        ITEM_FLUSH: begin
-          if (acc_count_reg == 0) begin
-            item_pop = 1'b1;
-          end else if ((acc_count_reg < 5'd6) && !out_full) begin
-            item_pop       = 1'b1;
-            out_push       = 1'b1;
-            acc_next       = {ACC_BITS{1'b0}};
-            acc_count_next = 5'd0;
-          end
-        end
-        default: begin
-          if ((acc_count_reg == 0) && !out_full) begin
-            item_pop = 1'b1;
-            out_push = 1'b1;
-            out_data = {item_free, item_last, item_data[0+:WORD]};
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      acc_reg       <= {ACC_BITS{1'b0}};
-      acc_count_reg <= 5'd0;
-    end else begin
-      acc_reg       <= acc_next;
-      acc_count_reg <= acc_count_next;
-    end
-  end
-
-  bcp_readout_pipe_fifo #(
-      .WIDTH (OUT_W),
-      .DEPTH (OUT_DEPTH),
-      .ADDR_W(3)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (out_push),
-      .push_data (out_data),
-      .pop       (port_fire),
-      .head      (out_head),
-      .head_valid(out_valid),
-      .stored    (out_stored),
-      .full      (out_full)
-  );
-
-  assign m_axis_tvalid     = out_valid && rst_n;
-  assign m_axis_tdata      = out_head[0+:WORD];
-  assign m_axis_tlast      = out_head[WORD];
-  assign port_fire         = out_valid && m_axis_tready;
-  assign port_free         = port_fire && out_head[WORD];
-  assign port_free_ntower  = port_free ? out_head[WORD+1+:CNT] : {CNT{1'b0}};
-  assign port_free_nresult = port_free ? out_head[WORD+1+CNT+:CNT] : {CNT{1'b0}};
 
 endmodule

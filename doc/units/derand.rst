@@ -79,6 +79,11 @@ queue and a packing stage ahead of an eight-entry output queue. The port
 drives ``tdata`` and ``tlast`` from the head of the output queue, so they hold
 while ``tready`` is low.
 
+The formatter is the module ``bcp_derand_format``, instantiated in
+``bcp_derand``, which keeps the queue, the stores, the accept decision, busy
+and the registers. The formatter reads the stores through their memory ports
+and returns the slice counts of each transferred trailer to be freed.
+
 For each tower slice the header and information memories are read once. The
 slice header and the four status words are then issued, followed by one
 request per pair of tower words with at least one enabled slot (two link
