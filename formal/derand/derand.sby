@@ -1,12 +1,43 @@
+[tasks]
+order
+hold
+progress
+cover
+
 [options]
-mode bmc
-depth 20
+# hold is unbounded; order and progress are bounded checks of 34 and 50 cycles
+order: mode bmc
+order: depth 34
+hold: mode prove
+progress: mode bmc
+progress: depth 50
+cover: mode cover
+cover: depth 34
 
 [engines]
-smtbmc bitwuzla
+order: abc bmc3
+hold: abc pdr
+progress: abc bmc3
+cover: smtbmc --syn --nomem yices
 
 [script]
-read -formal -D FORMAL -I rtl bcp_defines.vh bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand.v derand_formal.sv
+read_verilog -formal -I. bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_format.v bcp_derand.v
+order: read_verilog -sv -formal -I. -DCHECK_ORDER -DSHORT_EVENTS derand_formal.sv
+hold: read_verilog -sv -formal -I. -DCHECK_HOLD derand_formal.sv
+progress: read_verilog -sv -formal -I. -DCHECK_PROGRESS -DSHORT_EVENTS derand_formal.sv
+cover: read_verilog -sv -formal -I. -DCHECK_COVER -DSHORT_EVENTS derand_formal.sv
+hierarchy -top derand_formal
+proc
+# stored towers and results are free values, because no check reads them
+cutpoint */t:*bcp_ram_1p* */w:acc_reg */w:s1_packed
+flatten
+opt_clean
+techmap t:$shiftx
+setundef -anyseq
+# outside hold, every store read returns zero: slices without enabled towers
+~hold: cutpoint -undef w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata
+~hold: setundef -zero
+opt_clean
 prep -top derand_formal
 
 [files]
@@ -16,5 +47,6 @@ rtl/bcp_ram_1p.v
 rtl/bcp_ram_1r1w_model.v
 rtl/bcp_ram_1r1w.v
 rtl/bcp_readout_pipe_fifo.v
+rtl/bcp_derand_format.v
 rtl/bcp_derand.v
 formal/derand/derand_formal.sv
