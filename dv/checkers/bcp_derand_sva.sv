@@ -11,6 +11,14 @@ module bcp_derand_sva #(
     input logic [63:0] m_axis_tdata,
     input logic        s_acc_valid,
     input logic [23:0] s_acc_event,
+    input logic [ 2:0] s_acc_ntower,
+    input logic [ 2:0] s_acc_nresult,
+    input logic        m_acc_resp_valid,
+    input logic [ 5:0] m_acc_resp_slot,
+    input logic        m_acc_resp_keep,
+    input logic        s_tcopy_valid,
+    input logic [ 5:0] s_tcopy_slot,
+    input logic [ 5:0] s_rcopy_slot,
     input logic        acc_lost,
     input logic        acc_alloc,
     input logic [31:0] queued_reg,
@@ -49,6 +57,88 @@ module bcp_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tready && m_axis_tlast |-> head != tail && m_axis_tdata[39:16] == accepted[head%256]);
 
+  // the header that opens an event names the same oldest event
+  logic in_event;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_event <= 1'b0;
+    end else if (m_axis_tvalid && m_axis_tready) begin
+      in_event <= !m_axis_tlast;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && !in_event |->
+      head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
+
+  // every accept is answered in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n) s_acc_valid |=> m_acc_resp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !s_acc_valid |=> !m_acc_resp_valid);
+
+  // progress: once every slice of the oldest event is copied, its trailer
+  // leaves within WAIT_LIMIT cycles that have tready high and no copy in
+  // flight. The limit is more than twice the longest event (five tower slices
+  // of 101 words, five result slices, header and trailer).
+  localparam WAIT_LIMIT = 2048;
+
+  logic       announced    [0:63];
+  logic [2:0] towers_due   [0:63];
+  logic [2:0] results_due  [0:63];
+  logic       alloc_q;
+  logic [2:0] ntower_q;
+  logic [2:0] nresult_q;
+  logic [5:0] head_slot;
+  logic [1:0] copy_history;
+  int         wait_cycles;
+  logic       head_ready;
+  logic       quiet;
+
+  assign head_ready = head != tail && announced[head_slot] &&
+                      towers_due[head_slot] == 0 && results_due[head_slot] == 0;
+  assign quiet = m_axis_tready && !s_tcopy_valid && !s_rcopy_valid && copy_history == 2'b00;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_q      <= 1'b0;
+      head_slot    <= 6'd0;
+      copy_history <= 2'b00;
+      wait_cycles  <= 0;
+      for (int slot = 0; slot < 64; slot++) begin
+        announced[slot]   <= 1'b0;
+        towers_due[slot]  <= 3'd0;
+        results_due[slot] <= 3'd0;
+      end
+    end else begin
+      alloc_q   <= acc_alloc;
+      ntower_q  <= s_acc_ntower;
+      nresult_q <= s_acc_nresult;
+      if (m_acc_resp_valid && alloc_q) begin
+        announced[m_acc_resp_slot]   <= 1'b1;
+        towers_due[m_acc_resp_slot]  <= m_acc_resp_keep ? ntower_q : 3'd0;
+        results_due[m_acc_resp_slot] <= m_acc_resp_keep ? nresult_q : 3'd0;
+      end
+      if (s_tcopy_valid) begin
+        towers_due[s_tcopy_slot] <= towers_due[s_tcopy_slot] - 3'd1;
+      end
+      if (s_rcopy_valid) begin
+        results_due[s_rcopy_slot] <= results_due[s_rcopy_slot] - 3'd1;
+      end
+      copy_history <= {copy_history[0], s_tcopy_valid || s_rcopy_valid};
+      if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
+        announced[head_slot] <= 1'b0;
+        head_slot <= 6'((head_slot + 1) % EVQ_DEPTH);
+        wait_cycles <= 0;
+      end else if (head_ready && quiet) begin
+        wait_cycles <= wait_cycles + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < WAIT_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) s_tcopy_valid |-> towers_due[s_tcopy_slot] != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) s_rcopy_valid |-> results_due[s_rcopy_slot] != 0);
+
   // stream stability
   property stream_holds;
     @(posedge clk) disable iff (!rst_n)
@@ -82,25 +172,33 @@ bind bcp_derand bcp_derand_sva #(
     .TSTORE_DEPTH(TSTORE_DEPTH),
     .RSTORE_DEPTH(RSTORE_DEPTH)
 ) u_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .m_axis_tvalid  (m_axis_tvalid),
-    .m_axis_tready  (m_axis_tready),
-    .m_axis_tlast   (m_axis_tlast),
-    .m_axis_tdata   (m_axis_tdata),
-    .s_acc_valid    (s_acc_valid),
-    .s_acc_event    (s_acc_event),
-    .acc_lost       (acc_lost),
-    .acc_alloc      (acc_alloc),
-    .queued_reg     (32'(queued_reg)),
-    .tower_free_reg (32'(tower_free_reg)),
-    .result_free_reg(32'(result_free_reg)),
-    .s1_push        (s1_push),
-    .item_full      (item_full),
-    .out_push       (out_push),
-    .out_full       (out_full),
-    .tc2_valid_reg  (tc2_valid_reg),
-    .s_rcopy_valid  (s_rcopy_valid),
-    .acc_count_reg  (acc_count_reg),
-    .busy           (busy)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tlast    (m_axis_tlast),
+    .m_axis_tdata    (m_axis_tdata),
+    .s_acc_valid     (s_acc_valid),
+    .s_acc_event     (s_acc_event),
+    .s_acc_ntower    (s_acc_ntower),
+    .s_acc_nresult   (s_acc_nresult),
+    .m_acc_resp_valid(m_acc_resp_valid),
+    .m_acc_resp_slot (m_acc_resp_slot),
+    .m_acc_resp_keep (m_acc_resp_keep),
+    .s_tcopy_valid   (s_tcopy_valid),
+    .s_tcopy_slot    (s_tcopy_slot),
+    .s_rcopy_slot    (s_rcopy_slot),
+    .acc_lost        (acc_lost),
+    .acc_alloc       (acc_alloc),
+    .queued_reg      (32'(queued_reg)),
+    .tower_free_reg  (32'(tower_free_reg)),
+    .result_free_reg (32'(result_free_reg)),
+    .s1_push         (s1_push),
+    .item_full       (item_full),
+    .out_push        (out_push),
+    .out_full        (out_full),
+    .tc2_valid_reg   (tc2_valid_reg),
+    .s_rcopy_valid   (s_rcopy_valid),
+    .acc_count_reg   (acc_count_reg),
+    .busy            (busy)
 );
