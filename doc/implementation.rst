@@ -38,8 +38,8 @@ multicycle paths or other timing exceptions.
 
 The minimum input delay stands for a register in a neighbouring unit on the
 same clock tree, whose data leaves after that tree's insertion delay and its
-own clock-to-output delay. With an ideal source clock at 20 ps the router
-padded every unit input with hold buffers and still missed hold.
+own clock-to-output delay. With 20 ps the output formatter took 753 hold
+buffers at its inputs and still missed hold by 86 ps.
 
 The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). Units with macros are laid out at 25% core utilization and
@@ -132,8 +132,9 @@ spare before buffering. The decision engine has an area of 13,414 um\ :sup:`2`
 Four units show negative slack before buffering. The synthesis estimate meets
 the clock for the whole design, and the routed layouts of the control unit
 and the link receiver meet it with margin (below), so those two are fan-out
-effects. The derandomizer and readout pipeline paths are not confirmed by a
-layout. Both end at macro pins. In the readout pipeline, the mapper's row
+effects. The derandomizer's layout (below) meets setup inside the unit, and
+its worst setup path is a port path. The readout pipeline's path is not
+confirmed by a layout. Both end at macro pins. In the readout pipeline, the mapper's row
 valid register reaches the ``ce_in`` pins of the tower copy memories through
 fan-outs of 25, 215, 28, 21 and 36. In the derandomizer, the tower copy's
 valid register reaches the ``addr_in`` pins of the tile memories through
@@ -232,30 +233,60 @@ is a pass.
      - none
      - none
      - none
-     - 2,874
+     - 574
      - none
      - 0
      - 0
+   * - ``bcp_derand``
+     - 43,631
+     - 55,590
+     - +17
+     - -36
+     - -535
+     - +506
+     - -295
+     - 0
+     - 105,573
+     - running
+     - running
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
 
-The link aligner fails. Detailed routing leaves 2,874 violations, nearly all
-on M4 at the pin edges of its twelve 128x64 register-file macros (metal
-spacing, end-of-line and shorts against the power nets). At 40% utilization
-with a 2 um halo it left 2,634. Extraction then refuses the layout, so the
-final timing report and the net count are missing and the unit fails. The
-routed netlist is still written and is equivalent to the RTL, but the layout
-is not clean. The cause has not been found.
+The link aligner fails. Detailed routing leaves 574 violations, nearly all on
+M4 at the pin edges of its twelve 128x64 register-file macros (metal spacing,
+end-of-line and shorts against the power nets). The macro placer puts the
+macros with their pin edges facing the die edge or a neighbouring macro, and
+the count falls with the room left there: 2,634 at 40% utilization with a
+2 um halo, 2,874 at 25% with 5 um, and 574 at 25% with 10 um. Extraction then
+refuses the layout, so the final timing report and the net count are missing.
+The routed netlist is still written and is equivalent to the RTL, but the
+layout is not clean. Placing the macros with their pins toward the core is
+the next step.
+
+The derandomizer is just over 40,000 cells and is laid out whole. Its figures
+were taken with a 5 um macro halo, before the halo was raised to 10 um for
+the link aligner. It routes with no violation,
+but it fails timing. Its 25 macros need a core of 227,000 um\ :sup:`2`, and
+the clock tree reaches about 860 ps of insertion delay at WC. The 100 ps
+minimum input budget does not cover that, so 13,048 endpoints missed hold.
+Hold repair stopped at its limit of 16,000 buffers, which left -535 ps of
+hold slack at its inputs (``s_tcopy_index`` to ``tc1_addr_reg``) and took
+setup slack from the input path of ``s_tcopy_empty`` to ``tc1_counts_reg``
+(-36 ps). These are failures of the unit's port budget against its own clock
+tree, not paths inside the RTL, and they must be settled in a layout of the
+readout units together. The equivalence checks of the derandomizer were
+still running when these figures were taken.
 
 Units not laid out
 ------------------
 
-The mapper (288,604 cells), the decision engine (60,772), the derandomizer
-(42,694) and the readout pipeline (40,030) are over 40,000 cells. Their RTL
-has no size parameters for a reduced build, and no unit-by-unit split below
-them was made, so none of them has a layout, post-route timing or
-equivalence result.
+The mapper (288,604 cells), the decision engine (60,772) and the readout
+pipeline (40,030) are over 40,000 cells. Their RTL has no size parameters for
+a reduced build, and no split below them was made, so none of them has a
+layout or post-route timing. ``make pnr`` synthesizes each alone and checks
+that netlist against its RTL. All three are equivalent (exit code 0). The
+mapper's check took about nine minutes.
 
 Netlist simulation
 ------------------
@@ -287,8 +318,9 @@ of synthesis.
 Not run
 -------
 
-- Layouts of the four units over 40,000 cells (above).
+- Layouts of the mapper, the decision engine and the readout pipeline.
 - An equivalence check of the full netlist. Only unit netlists are checked.
+- The derandomizer's equivalence checks, which had not finished.
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
   check.
