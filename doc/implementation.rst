@@ -3,10 +3,10 @@ Implementation
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Each unit
-under 40,000 cells is then synthesized alone, placed and routed from one
-layout configuration (``syn/config.mk``) and one constraint file
-(``syn/bcp.sdc``), and both its synthesized and its routed netlist are proved
-equal to its RTL by the equivalence check. The synthesized full netlist also
+under 40,000 cells, and the derandomizer, is then synthesized alone, placed
+and routed from one layout configuration (``syn/config.mk``) and one
+constraint file (``syn/bcp.sdc``), and both its synthesized and its routed
+netlist are checked against its RTL by the equivalence check. The synthesized full netlist also
 runs one top-level test and a reset check in the simulator.
 
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
@@ -44,7 +44,7 @@ buffers at its inputs and still missed hold by 86 ps.
 The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). Units with macros are laid out at 25% core utilization and
 the sum engine at 12%, because its 6,807 port bits need a die perimeter of
-about 650 um. The other units use 40%.
+about 650 um. The other units use 40%. Macros are placed with a 10 um halo.
 
 Full-design synthesis
 ---------------------
