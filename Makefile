@@ -16,7 +16,7 @@ RESULTS   := $(BUILD_DIR)/results
 
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 tools-check:
 	@for command in $(TOOL_COMMANDS); do \

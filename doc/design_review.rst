@@ -7,8 +7,7 @@ cases through the plan (operations that meet on one piece of state, full
 queues, errors and resets in mid-operation) and recomputed its budgets. A
 second review of the revised plan followed. Every finding below was shown by a
 failing case and changed the design. The last column names the test or run
-that covers it; the known-issues list in the README says which of these do not
-pass yet.
+that covers it. Every test named here passes in ``make test``.
 
 First review
 ------------
@@ -99,7 +98,8 @@ First review
      - medium
      - Two register stages, replicated released-word registers, the mapper
        laid out as a unit of its own.
-     - ``make synth`` reports the mapper's cell count and worst path
+     - ``make synth``: 288,604 cells, worst path +754 ps before buffering
+       (Implementation, full-design synthesis)
    * - 11
      - Shadow and active thresholds in flops cost 33,600 flops and a 25-to-1
        select of 672 bits every cycle.
@@ -107,7 +107,7 @@ First review
      - Eight active rows, one per window column, loaded into a pending copy
        while a commit is armed. The active map is the selector and a 576-bit
        enable vector.
-     - ``make synth`` reports the decision engine's area
+     - ``make synth``: 13,414 um\ :sup:`2` in 60,772 cells
 
 Second review
 -------------

@@ -509,7 +509,7 @@ module bcp_derand_format #(
 
   assign m_axis_tvalid     = out_valid && rst_n;
   assign m_axis_tdata      = out_head[0+:WORD];
-  assign m_axis_tlast      = out_head[WORD];
+  assign m_axis_tlast      = m_axis_tvalid && out_head[WORD];
   assign port_fire         = out_valid && m_axis_tready;
   assign port_free         = port_fire && out_head[WORD];
   assign port_free_ntower  = port_free ? out_head[WORD+1+:CNT] : {CNT{1'b0}};
