@@ -165,13 +165,12 @@ overruns, and that an accept is lost only with the queue full and busy high.
 Formal
 ~~~~~~
 
-``formal/derand/derand.sby`` runs a bounded check of a derandomizer with a
-4-entry queue and stores of 4 entries, driven by a copy source that serves
-every kept accept in any order, with 1 or 2 slices per accept. It asserts at
-every trailer that an event was queued and that the trailer carries the
-oldest queued event number, and that the port holds while stalled. The
-bounded depth is 20 cycles. The first trailer cannot occur before about 25
-cycles (the copies, the slice header pipeline, the header and at least 17
-words), so at this depth the ordering assertion is never reached and only the
-stall assertion is exercised. The check is therefore incomplete. Ordering
-and single delivery are checked by the bound checker in simulation.
+``formal/derand/derand.sby`` checks a derandomizer with a 4-entry queue and
+stores of 8 entries against a harness model of the queue and the free
+entries. The port holds while stalled (unbounded). The accept response, the
+header of the oldest queued event and the trailer are checked to a depth of
+34 cycles, in which only the first event can leave, so the order of later
+events is not covered by the proof. A trailer leaves within 40 ready cycles
+of a one-slice event (bounded at 50 cycles). Ordering and single delivery of
+every event are checked by the bound checker in simulation. The formal
+description lists what each task leaves out.

@@ -84,8 +84,10 @@ check are kept in `tools/` (see `tools/README.rst`).
   40,000 cells and have no layout. The derandomizer and readout pipeline show
   negative slack into macro pins before buffering; no layout confirms or
   clears it.
-- The aligner's release-order proof is bounded at 24 cycles; its release
-  spacing proof is unbounded.
+- The aligner's release-order proof is bounded at 24 cycles (its release
+  spacing proof is unbounded). The derandomizer's ordering proof is bounded
+  at 34 cycles, in which only the first event leaves, so the order of later
+  events is checked only by the bound checker in simulation.
 - A bunch-counter reset anywhere but at the end of the orbit leaves the
   receivers' tags newer than the local bunch number, so the links release
   zeros until their buffers overflow and realign them.
