@@ -247,8 +247,8 @@ is a pass.
      - -295
      - 0
      - 105,573
-     - running
-     - running
+     - 2
+     - not finished
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
@@ -275,8 +275,11 @@ hold slack at its inputs (``s_tcopy_index`` to ``tc1_addr_reg``) and took
 setup slack from the input path of ``s_tcopy_empty`` to ``tc1_counts_reg``
 (-36 ps). These are failures of the unit's port budget against its own clock
 tree, not paths inside the RTL, and they must be settled in a layout of the
-readout units together. The equivalence checks of the derandomizer were
-still running when these figures were taken.
+readout units together. The equivalence check of its synthesized netlist
+ended with no answer (exit code 2), finding no relation between the
+registers, so it counts as a failure. The check suggests naming the reset
+(``rst_n`` low) in the job, which has not been tried. The check of its routed
+netlist was stopped unfinished.
 
 Units not laid out
 ------------------
@@ -320,7 +323,7 @@ Not run
 
 - Layouts of the mapper, the decision engine and the readout pipeline.
 - An equivalence check of the full netlist. Only unit netlists are checked.
-- The derandomizer's equivalence checks, which had not finished.
+- A passing equivalence check of the derandomizer (above).
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
   check.
