@@ -60,11 +60,11 @@ Measured by ``make synth``. The slack is the synthesis estimate of the layout
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 533,284
+   * - 535,351
      - 88,703
-     - 240,813
-     - +8 ps
-     - ``rst_n`` to ``s_axil_awready``
+     - 240,764
+     - +32 ps
+     - link receiver 6, ``locked_reg`` to ``crc_reg``
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -79,73 +79,74 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 288,604
-     - 40,599
-     - +754 ps
+     - 290,284
+     - 40,568
+     - +840 ps
    * - ``bcp_decision``
-     - 60,772
-     - 13,414
-     - +874 ps
+     - 60,807
+     - 13,413
+     - +947 ps
    * - ``bcp_derand``
-     - 42,694
-     - 55,547
-     - -498 ps
+     - 42,887
+     - 55,559
+     - -627 ps
    * - ``bcp_readout_pipe``
-     - 40,030
-     - 113,141
-     - -466 ps
+     - 40,040
+     - 113,138
+     - -432 ps
    * - ``bcp_object_sel``
-     - 27,314
-     - 3,872
-     - +822 ps
+     - 27,270
+     - 3,838
+     - +577 ps
    * - ``bcp_link_align``
-     - 26,845
-     - 7,068
-     - +39 ps
+     - 27,055
+     - 7,071
+     - +237 ps
    * - ``bcp_sum_engine``
-     - 21,743
+     - 21,725
      - 3,514
-     - +1,112 ps
+     - +986 ps
    * - ``bcp_out_format``
-     - 2,777
-     - 411
-     - +314 ps
+     - 2,747
+     - 405
+     - +263 ps
    * - ``bcp_control``
-     - 1,751
-     - 233
-     - -128 ps
+     - 1,716
+     - 231
+     - -88 ps
    * - ``bcp_link_rx`` (each of 12)
-     - 1,679 to 1,749
-     - 243 to 254
-     - -7 ps (link 3), +42 to +267 ps (others)
+     - 1,678 to 1,752
+     - 245 to 255
+     - -60 ps (link 6), -10 ps (link 7), +89 to +271 ps (others)
    * - top-level logic
-     - 112
-     - 15
+     - 133
+     - 17
      -
 
-The mapper (``bcp_tower_map``) has 288,604 cells, nearly twice the 150,000
-that the design review expected. Its worst path runs from ``rst_n`` through
-fan-outs of 154, 213 and 470 to a shadow table entry register, with 754 ps to
-spare before buffering. The decision engine has an area of 13,414 um\ :sup:`2`
-(60,772 cells).
+The mapper (``bcp_tower_map``) has 290,284 cells, nearly twice the 150,000
+that the design review expected. Its worst path runs from the table address
+register (``u_tables.addr_reg``) through a fan-out of 40 and 23 further gates
+to ``u_tables.old_row_reg``, with 840 ps to spare before buffering. The
+decision engine has an area of 13,413 um\ :sup:`2` (60,807 cells).
 
-Four units show negative slack before buffering. The synthesis estimate meets
+Five units show negative slack before buffering. The synthesis estimate meets
 the clock for the whole design, and the routed layouts of the control unit
-and the link receiver meet it with margin (below), so those two are fan-out
+and the link receiver meet it with margin (below), so those are fan-out
 effects. The derandomizer's layout (below) meets setup inside the unit, and
 its worst setup path is a port path. The readout pipeline's path is not
-confirmed by a layout. Both end at macro pins. In the readout pipeline, the mapper's row
-valid register reaches the ``ce_in`` pins of the tower copy memories through
-fan-outs of 25, 215, 28, 21 and 36. In the derandomizer, the tower copy's
-valid register reaches the ``addr_in`` pins of the tile memories through
-fan-outs of 39, 36 and 28. These are the paths to watch when those units are
-laid out.
+confirmed by a layout. Both end at macro pins. In the readout pipeline, the
+tower copy's queue register reaches the ``ce_in`` pins of the tower copy
+memories through fan-outs of 23, 22, 18, 16 and 36. In the derandomizer, the
+tower copy's valid register reaches the ``addr_in`` pins of the tile memories
+through fan-outs of 39, 32 and 28. These are the paths to watch when those
+units are laid out.
 
 Unit layouts
 ------------
 
 Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
-differs a little from the full-design figure. Slack is in ps after routing.
+differs a little from the full-design figure. These runs predate the last RTL
+changes that moved the full-design figures above, and were not repeated. Slack is in ps after routing.
 Routed nets counts signal nets with two or more pins, and every one of them
 has a wire. The equivalence columns give the check's exit code, where only 0
 is a pass.
@@ -284,8 +285,8 @@ netlist was stopped unfinished.
 Units not laid out
 ------------------
 
-The mapper (288,604 cells), the decision engine (60,772) and the readout
-pipeline (40,030) are over 40,000 cells. Their RTL has no size parameters for
+The mapper (290,284 cells), the decision engine (60,807) and the readout
+pipeline (40,040) are over 40,000 cells. Their RTL has no size parameters for
 a reduced build, and no split below them was made, so none of them has a
 layout or post-route timing. ``make pnr`` synthesizes each alone and checks
 that netlist against its RTL. All three are equivalent (exit code 0). The
@@ -306,17 +307,15 @@ cell models of the PDK and behavioral models of the four macro types
    * - top-level test ``rt_one_crossing``, seed 1
      - passes, 167 result frames checked against the reference model
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
-     - fails, ``m_readout_tlast`` stays unknown
+     - passes
 
 The reset check holds ``rst_n`` low for four cycles with every other input
-unknown, checks the reset values of the Burnisher-CP interface specification (Reset
-section) from the second edge on, then releases reset with idle inputs and
-checks that every control output is known for 40 cycles. All control outputs
-but one pass. ``m_readout_tlast`` is unknown during and after reset while
-``m_readout_tvalid`` is low, because it is read from the head of the
-derandomizer's output queue, which has no reset. The RTL gives the same
-result in the simulator, so it is a known issue of the derandomizer and not
-of synthesis.
+unknown, checks the reset values of the Burnisher-CP interface specification
+(Reset section) from the second edge on, then releases reset with idle inputs
+and checks that every control output is known for 40 cycles. A netlist
+synthesized before the readout ``tlast`` change failed it, because
+``m_readout_tlast`` was read from the head of the derandomizer's output queue,
+which has no reset, and stayed unknown while ``m_readout_tvalid`` was low.
 
 Not run
 -------
