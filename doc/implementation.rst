@@ -289,7 +289,8 @@ The mapper (290,284 cells), the decision engine (60,807) and the readout
 pipeline (40,040) are over 40,000 cells. Their RTL has no size parameters for
 a reduced build, and no split below them was made, so none of them has a
 layout or post-route timing. ``make pnr`` synthesizes each alone and checks
-that netlist against its RTL. All three are equivalent (exit code 0). The
+that netlist against its RTL. All three were equivalent (exit code 0) on the
+same earlier RTL as the unit layouts. The
 mapper's check took about nine minutes.
 
 Netlist simulation
