@@ -98,7 +98,7 @@ First review
      - medium
      - Two register stages, replicated released-word registers, the mapper
        laid out as a unit of its own.
-     - ``make synth``: 288,604 cells, worst path +754 ps before buffering
+     - ``make synth``: 290,284 cells, worst path +840 ps before buffering
        (Implementation, full-design synthesis)
    * - 11
      - Shadow and active thresholds in flops cost 33,600 flops and a 25-to-1
@@ -107,7 +107,7 @@ First review
      - Eight active rows, one per window column, loaded into a pending copy
        while a commit is armed. The active map is the selector and a 576-bit
        enable vector.
-     - ``make synth``: 13,414 um\ :sup:`2` in 60,772 cells
+     - ``make synth``: 13,413 um\ :sup:`2` in 60,807 cells
 
 Second review
 -------------

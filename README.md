@@ -57,6 +57,7 @@ multiply driven net). Other targets:
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutant table run against its tests |
 | `make synth` | synthesis of the full design on ASAP7 |
+| `make pnr` | layout of every unit under 40,000 cells from one config and constraint file, equivalence of its netlists, and a netlist simulation; the mapper, decision engine and readout pipeline are synthesized and checked for equivalence only |
 
 The commands of the simulator, synthesis, the router and the equivalence
 check are kept in `tools/` (see `tools/README.rst`).
@@ -68,9 +69,9 @@ check are kept in `tools/` (see `tools/README.rst`).
 | latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 29 cycles for every crossing of 10 skew patterns | `make test` (`rt_latency`, `rt_latency_2`) |
 | release to result word 0 | fixed | 34 cycles on every checked frame; proved for the path from the mapper input | `make test`, `make formal` |
 | readout port use at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 78% of cycles with an event waiting carry a word, 0 truncated, 0 lost | `make test` (`ro_acceptance`) |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 533,284 cells, +8 ps by the synthesis estimate | `make synth` |
-| tower mapper | (design review) | 288,604 cells, +754 ps before buffering | `make synth` |
-| unit layouts | routed, no DRC, no negative slack at both corners | met for control, link receiver, output formatter, sum engine and object selector; the aligner fails (below) | `make pnr` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 535,351 cells, +32 ps by the synthesis estimate | `make synth` |
+| tower mapper | (design review) | 290,284 cells, +840 ps before buffering | `make synth` |
+| unit layouts | routed, no DRC, no negative slack at both corners | met for control, link receiver, output formatter, sum engine and object selector; the aligner and derandomizer fail (below) | `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
 `formal/README.rst` the proofs.
@@ -78,11 +79,15 @@ check are kept in `tools/` (see `tools/README.rst`).
 ## Known issues
 
 - Test-pattern playback and spy capture are not built yet.
-- The aligner's layout leaves 2,874 router DRC violations at the pins of its
-  register-file macros, so it has no clean layout or post-route timing.
-- The mapper, decision engine, derandomizer and readout pipeline are over
-  40,000 cells and have no layout. The derandomizer and readout pipeline show
-  negative slack into macro pins before buffering; no layout confirms or
+- `make pnr` does not pass. The aligner's layout leaves 574 router DRC
+  violations at the pins of its register-file macros, so it has no clean
+  layout or post-route timing. The derandomizer routes clean but misses setup
+  (-36 ps) and hold (-535 ps) at its input ports, whose 100 ps minimum budget
+  is far below its own clock-tree delay, and the equivalence check of its
+  netlist gives no answer.
+- The mapper, decision engine and readout pipeline are over 40,000 cells and
+  have no layout. The readout pipeline and derandomizer show negative slack
+  into macro pins before buffering; no layout of the pipeline confirms or
   clears it.
 - The aligner's release-order proof is bounded at 24 cycles (its release
   spacing proof is unbounded). The derandomizer's ordering proof is bounded
