@@ -22,7 +22,6 @@
 `define BCP_TOWERS_PER_WORD 6
 `define BCP_SLOTS_PER_LINK 48
 `define BCP_NUM_SLOTS 576
-`define BCP_SLOT_W 10
 `define BCP_CRC_W 32
 `define BCP_CRC_POLY 32'hEDB88320
 `define BCP_CRC_SEED 32'hFFFFFFFF
@@ -43,17 +42,12 @@
 // environment and core
 `define BCP_ENV_PHI 19
 `define BCP_ENV_ETA 11
-`define BCP_NUM_LAYERS 2
 `define BCP_NUM_POS 418
-`define BCP_POS_W 9
-`define BCP_POS_NONE 9'd511
 `define BCP_IMAGE_W 4180
 `define BCP_CORE_PHI 16
 `define BCP_CORE_ETA 8
 `define BCP_PHI_W 5
 `define BCP_ETA_W 4
-`define BCP_LAYER_EM 1'b0
-`define BCP_LAYER_HAD 1'b1
 
 // window sums of one column (16 windows)
 `define BCP_WIN_PER_COL 16
@@ -63,7 +57,6 @@
 `define BCP_CORE2_W 12
 `define BCP_RING_W 14
 `define BCP_ROI_W 14
-`define BCP_ROI_ROWS 18
 `define BCP_EM_PAIRS_W 704
 `define BCP_HAD_CORES_W 192
 `define BCP_RINGS_W 224
@@ -77,7 +70,6 @@
 `define BCP_CLUSTER_THR_W 12
 `define BCP_ISO_THR_W 10
 `define BCP_CLUSTER_SAT 12'd4095
-`define BCP_ISO_SAT 10'd1023
 `define BCP_ET_W 12
 `define BCP_HITS_W 256
 
@@ -98,7 +90,6 @@
 `define BCP_OBJ_SAT 62
 `define BCP_OBJ_LINK_ERR 63
 `define BCP_RES_MULT_LSB 12
-`define BCP_RES_OVERFLOW 32
 `define BCP_RES_ZEROED_LSB 33
 
 // readout pipeline and derandomizer
@@ -144,8 +135,6 @@
 `define BCP_ADDR_ACCEPT_COUNT 18'h00034
 `define BCP_ADDR_SCRATCH 18'h0003C
 
-`define BCP_ADDR_RX_BASE 18'h01000
-`define BCP_RX_STRIDE 18'h00040
 `define BCP_RX_STATUS 4'h0
 `define BCP_RX_CRC_ERRORS 4'h1
 `define BCP_RX_BCN_ERRORS 4'h2
@@ -154,9 +143,6 @@
 
 `define BCP_ADDR_ALIGN_LATENCY 18'h02000
 `define BCP_ADDR_ALIGN_SKEW_LIMIT 18'h02004
-`define BCP_ADDR_ALIGN_STATUS 18'h02008
-`define BCP_ADDR_ALIGN_LINK_BASE 18'h02100
-`define BCP_ALIGN_LINK_STRIDE 18'h00020
 `define BCP_ALIGN_TAG_ERRORS 3'h0
 `define BCP_ALIGN_UNDERFLOWS 3'h1
 `define BCP_ALIGN_OVERFLOWS 3'h2
@@ -169,9 +155,6 @@
 `define BCP_ADDR_MAP_PROBATION 18'h05104
 `define BCP_MAP_MASK_WORDS 14
 
-`define BCP_ADDR_THR_BASE 18'h08000
-`define BCP_ADDR_SET_MODE 18'h09000
-`define BCP_ADDR_COL_BIN_BASE 18'h09010
 
 `define BCP_ADDR_RO_TOWER_OFFSET 18'h0A000
 `define BCP_ADDR_RO_RESULT_OFFSET 18'h0A004
