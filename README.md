@@ -69,6 +69,9 @@ check are kept in `tools/` (see `tools/README.rst`).
 | latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 29 cycles for every crossing of 10 skew patterns | `make test` (`rt_latency`, `rt_latency_2`) |
 | release to result word 0 | fixed | 34 cycles on every checked frame; proved for the path from the mapper input | `make test`, `make formal` |
 | readout port use at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 78% of cycles with an event waiting carry a word, 0 truncated, 0 lost | `make test` (`ro_acceptance`) |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 98.8% of line points, 99.8% of branch points, 92 of 92 cover bins, no exclusions | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 18 of 18 tasks pass; the bounded ones are listed below | `make formal` |
+| mutants (30 deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent, 2 waived | `make mutants` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 535,351 cells, +32 ps by the synthesis estimate | `make synth` |
 | tower mapper | (design review) | 290,284 cells, +840 ps before buffering | `make synth` |
 | unit layouts | routed, no DRC, no negative slack at both corners | met for control, link receiver, output formatter, sum engine and object selector; the aligner and derandomizer fail (below) | `make pnr` |
