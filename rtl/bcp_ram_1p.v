@@ -15,13 +15,18 @@ module bcp_ram_1p #(
 );
 
 `ifdef BCP_ASAP7_MACROS
+  localparam USE_MACROS = 1;
+`else
+  localparam USE_MACROS = 0;
+`endif
+
   localparam MACRO_W = (DEPTH == 256 && WIDTH <= 64) ? 64 : 256;
   localparam TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam PAD_W = TILES * MACRO_W;
 
   genvar tile;
   generate
-    if (WIDTH * DEPTH <= 4096 || !(DEPTH == 256 || DEPTH == 64)) begin : g_flops
+    if (!USE_MACROS || WIDTH * DEPTH <= 4096 || !(DEPTH == 256 || DEPTH == 64)) begin : g_flops
       bcp_ram_1p_model #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
@@ -73,19 +78,5 @@ module bcp_ram_1p #(
       end
     end
   endgenerate
-`else
-  bcp_ram_1p_model #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
-  ) u_model (
-      .clk  (clk),
-      .en   (en),
-      .we   (we),
-      .addr (addr),
-      .wdata(wdata),
-      .rdata(rdata)
-  );
-`endif
 
 endmodule

@@ -9,56 +9,46 @@ module bcp_ram_1r1w #(
     input  wire              clk,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data,
+    input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output wire [WIDTH-1:0]  rd_data
+    output wire [ WIDTH-1:0] rd_data
 );
 
 `ifdef BCP_ASAP7_MACROS
+  localparam USE_MACROS = 1;
+`else
+  localparam USE_MACROS = 0;
+`endif
+
   generate
-    if (WIDTH == 64 && DEPTH == 128) begin : g_regfile
+    if (USE_MACROS && WIDTH == 64 && DEPTH == 128) begin : g_regfile
       fakeregfile_128x64 u_macro (
-          .rclk      (clk),
-          .wclk      (clk),
-          .raddr_in  (rd_addr),
-          .waddr_in  (wr_addr),
-          .wdata_in  (wr_data),
-          .wmask_in  ({WIDTH{1'b1}}),
-          .wen_in    (wr_en),
-          .ren_in    (rd_en),
-          .rdata_out (rd_data)
+          .rclk     (clk),
+          .wclk     (clk),
+          .raddr_in (rd_addr),
+          .waddr_in (wr_addr),
+          .wdata_in (wr_data),
+          .wmask_in ({WIDTH{1'b1}}),
+          .wen_in   (wr_en),
+          .ren_in   (rd_en),
+          .rdata_out(rd_data)
       );
     end else begin : g_flops
       bcp_ram_1r1w_model #(
-          .WIDTH  (WIDTH),
-          .DEPTH  (DEPTH),
-          .ADDR_W (ADDR_W)
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
       ) u_model (
-          .clk     (clk),
-          .wr_en   (wr_en),
-          .wr_addr (wr_addr),
-          .wr_data (wr_data),
-          .rd_en   (rd_en),
-          .rd_addr (rd_addr),
-          .rd_data (rd_data)
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data)
       );
     end
   endgenerate
-`else
-  bcp_ram_1r1w_model #(
-      .WIDTH  (WIDTH),
-      .DEPTH  (DEPTH),
-      .ADDR_W (ADDR_W)
-  ) u_model (
-      .clk     (clk),
-      .wr_en   (wr_en),
-      .wr_addr (wr_addr),
-      .wr_data (wr_data),
-      .rd_en   (rd_en),
-      .rd_addr (rd_addr),
-      .rd_data (rd_data)
-  );
-`endif
 
 endmodule
