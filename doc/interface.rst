@@ -123,7 +123,8 @@ their reset values no later than the cycle after that edge: ``s_axil_awready``,
 ``s_axil_rvalid``, ``m_result_valid`` and ``m_readout_tvalid`` are low, link
 words and timing strobes are ignored, and ``readout_busy`` is high. Reset
 returns every register to the value in the register map, clears every counter,
-queue and store, drops link lock and forgets the timing phase. Memory contents
+queue and store, drops link lock, forgets the timing phase, returns every
+link to its port and ends any spy capture. Memory contents
 are not cleared and are never read before they are written. From the first
 cycle after reset the ready outputs may rise, and a transfer presented in that
 cycle is accepted by the normal handshake. ``readout_busy`` falls in the first
@@ -726,6 +727,122 @@ Trailer:
    * - 63:56
      - 0xE0
 
+Test-pattern playback and spy capture
+-------------------------------------
+
+Playback
+~~~~~~~~
+
+Each link has a playback buffer of 256 words of 64 bits. A link that plays
+sends a stored pattern to its receiver in place of its port, with valid and
+start-of-frame, ten words a crossing, so the receiver, the aligner and the
+mapper treat it as they treat a link. While a link plays, the words presented
+at its port are ignored.
+
+*Pattern.* A pattern is PLAY_LENGTH frames (1 to 25). Frame f of the pattern
+is buffer words 10f to 10f+9. The frames are played in order, starting with
+frame 0 when the link switches to playback, and frame 0 follows the last frame
+again with no gap.
+
+*Frame slots.* Link i has a frame slot in cycle ``P0(n) + 8 + D`` of every
+local crossing n, where D is the link's PLAY_DELAY (0 to 64 cycles). A slot
+that falls less than ten cycles after the link's previous slot is dropped, so
+frames never overlap, even across a timing resync. A playing link sends one
+frame in each slot: word w of the frame enters the receiver in the slot cycle
+plus w, exactly as a word presented at the port in that cycle would. So
+playback is subject to the arrival rule of the section Alignment and release:
+the frame of crossing n is released intact when the release latency is at
+least ``11 + D``.
+
+*Bunch number and CRC.* In normal mode the frame played in the slot of
+crossing n carries the bunch number of crossing n in word 0 bits 11:0, and
+the CRC-32 of its words 0 to 8, as played, in word 9 bits 31:0. All other bits
+are played as stored. In raw mode (PLAY_RAW bit i) every word is played as
+stored, so a pattern can carry CRC, header and bunch-number faults. A change
+of PLAY_RAW applies from the next frame the link starts.
+
+*Switching.* PLAY_ENABLE bit i selects the source of link i. The value is
+sampled in cycle ``P0(n) + 6`` of every local crossing n, and a write whose
+AXI4-Lite handshake is in cycle h is seen by every sample in cycle h + 2 or
+later. When the sampled bit differs from the link's current source, the link
+switches in its slot of crossing n: from that cycle the receiver sees the new
+source, and in that cycle it is resynced as by LINK_RESYNC (lock dropped
+without counting a lock loss, a frame in progress aborted, the buffer
+emptied, the next release carrying RESTART), so that the word entering it in
+the slot cycle is the first it hunts on. When the slot of crossing n is
+dropped, the switch waits for the link's next slot. Links whose bits change
+in one write therefore switch on the same crossing, each at its own delay,
+and a receiver never sees part of a played frame. The receiver hunts on
+the first played frame and locks on the second, which is the first it passes
+on. With probation, the first played frame that is used is the fourth.
+
+PLAY_ACTIVE bit i is set from the cycle after link i switches to playback
+until the cycle after it switches back to its port. While PLAY_ENABLE bit i or
+PLAY_ACTIVE bit i is set, link i's buffer words, PLAY_LENGTH and PLAY_DELAY
+cannot be read or written: such an access is refused with SLVERR and changes
+nothing.
+
+*Buffer access.* A buffer word is reached as two registers, the low half
+(bits 31:0) and the high half (bits 63:32). A write of a low half is held in
+one holding register shared by all playback buffers. A write of a high half
+writes the whole word, the held low half with the written high half. The
+holding register is 0 after reset. A buffer word that has not been written
+since reset reads and plays as zero.
+
+Spy capture
+~~~~~~~~~~~
+
+Each link has a spy buffer of 256 words of 64 bits. A capture records, for all
+twelve links at once, the frames that the aligner releases, for SPY_CROSSINGS
+released crossings (1 to 25). Crossing k of a capture is stored in words 10k
+to 10k+9 of every link's buffer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0 to 8
+     - 63:0
+     - the word as released (zeros for a link that released zeros)
+   * - 9
+     - 31:0
+     - word 9 bits 31:0 as released
+   * - 9
+     - 39:32
+     - link status byte of the crossing, ZEROED included
+   * - 9
+     - 51:40
+     - bunch number of the released crossing
+   * - 9
+     - 59:52
+     - map version of the crossing
+   * - 9
+     - 63:60
+     - zero
+
+*Arming.* SPY_CTRL ARM arms a capture with the bunch number S in SPY_START.
+The first local crossing with bunch number S whose record is issued after the
+ARM is the start crossing, by the rule that picks a commit target. The
+capture begins with the release of the start crossing or, if the aligner
+skips it, with the first crossing released after it. It then records every
+released crossing, skipped crossings taking no space, until SPY_CROSSINGS
+crossings are stored. ARM clears the done flag and the count of captured
+crossings. ARM is refused with SLVERR while a capture is armed or running, or
+with both SPY_CTRL bits set. SPY_START and SPY_CROSSINGS cannot be written
+while a capture is armed or running (SLVERR).
+
+*Stopping.* STOP ends an armed capture with nothing captured and the done
+flag clear. STOP ends a running capture after the crossing being stored, if
+any, so only whole crossings are stored, and sets the done flag. A capture
+that has stored SPY_CROSSINGS crossings also ends with the done flag set.
+
+*Reading.* The spy buffers are read as the playback buffers are. While a
+capture is running every read of a spy buffer is refused with SLVERR. A spy
+word that no capture has written since reset reads as zero. Writes are
+refused with SLVERR.
+
 Configuration and commit
 ------------------------
 
@@ -1086,6 +1203,85 @@ Readout, base 0x0A000:
      - 0
      - clears EVENTS, TRUNCATED, LOST and BUSY_CYCLES
 
+Playback and spy, base 0x10000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 10 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - PLAY_ENABLE
+     - RW
+     - 0
+     - bit i: link i plays its pattern
+   * - 0x004
+     - PLAY_RAW
+     - RW
+     - 0
+     - bit i: link i plays its words as stored
+   * - 0x008
+     - PLAY_ACTIVE
+     - RO
+     - 0
+     - bit i: link i is switched to playback
+   * - 0x040 + 4 i
+     - PLAY_LENGTH
+     - RW
+     - 1
+     - 4:0 frames in the pattern of link i, 1 to 25; other values refused
+   * - 0x080 + 4 i
+     - PLAY_DELAY
+     - RW
+     - 0
+     - 6:0 delay of link i's frame slots, 0 to 64; other values refused
+   * - 0x100
+     - SPY_START
+     - RW
+     - 0
+     - 11:0 bunch number of the start crossing, 0 to 3563; other values
+       refused
+   * - 0x104
+     - SPY_CROSSINGS
+     - RW
+     - 1
+     - 4:0 crossings to capture, 1 to 25; other values refused
+   * - 0x108
+     - SPY_CTRL
+     - WO
+     - 0
+     - bit 0 ARM, bit 1 STOP (both set: refused)
+   * - 0x10C
+     - SPY_STATUS
+     - RO
+     - 0
+     - bit 0 armed, bit 1 running, bit 2 done, 12:8 crossings captured,
+       27:16 bunch number of the first captured crossing
+   * - 0x4000 + 0x800 i + 8 a
+     - PLAY_BUF_LO (a = 0 to 255)
+     - RW
+     - 0
+     - bits 31:0 of playback word a of link i
+   * - 0x4004 + 0x800 i + 8 a
+     - PLAY_BUF_HI
+     - RW
+     - 0
+     - bits 63:32 of playback word a of link i; a write stores the word
+   * - 0xA000 + 0x800 i + 8 a
+     - SPY_BUF_LO (a = 0 to 255)
+     - RO
+     - 0
+     - bits 31:0 of spy word a of link i
+   * - 0xA004 + 0x800 i + 8 a
+     - SPY_BUF_HI
+     - RO
+     - 0
+     - bits 63:32 of spy word a of link i
+
 A counter that is cleared in the cycle in which it also counts reads 1
 afterwards.
 
@@ -1133,3 +1329,19 @@ Collisions
      - the event is cut off without a trailer; all events are discarded
    * - counter cleared while counting
      - reads 1
+   * - playback buffer, PLAY_LENGTH or PLAY_DELAY access to a link that
+       is enabled or still playing
+     - SLVERR, nothing changes
+   * - PLAY_ENABLE changed in mid-frame
+     - the link switches in its next frame slot, never inside a played frame
+   * - link plays while its port also presents words
+     - the port words are ignored until the link switches back
+   * - spy ARM while a capture is armed or running
+     - SLVERR, the capture goes on
+   * - spy buffer read while a capture is running
+     - SLVERR
+   * - spy start crossing skipped by a schedule change
+     - the capture begins with the first crossing released after it
+   * - reset in mid-playback or mid-capture
+     - every link returns to its port, the capture ends with nothing done,
+       and buffer words read as zero until written again

@@ -53,6 +53,9 @@ at its end. The response follows in the next cycle and is held until
    * - 0x0A100 to 0x0AFFF
      - derandomizer (bit 5)
      -
+   * - 0x10000 to 0x1FFFF
+     - playback and spy (bit 6)
+     -
    * - anything else
      - none
      - SLVERR without a request
@@ -135,6 +138,21 @@ IRQ_ENABLE, decoded from the two registers. IRQ_ENABLE keeps only the bits of
 the ERROR_STATUS layout. A TIMING_ERRORS clear in the cycle of a timing error
 leaves 1. LINK_RESYNC drives its bits 11:0 onto ``m_link_resync`` for the one
 cycle after the write. ``s_rx_locked`` is not used.
+
+Playback and spy
+~~~~~~~~~~~~~~~~
+
+Playback and spy capture sit in two modules of their own under
+``bcp_control``, behind register-bus select bit 6. ``bcp_control_play``
+holds the twelve playback buffers (one 256 x 64 one-port memory each, behind
+the memory wrapper) and a frame engine per link. Its outputs replace the port
+words of the links that play, in front of the receivers' input registers, and
+the switches add to the resync pulses on ``m_link_resync``.
+``bcp_control_spy`` holds the twelve spy buffers and writes the aligned
+stream into them, word 9 when the mapper's row status for the crossing
+arrives. A buffer is either played or captured or open to the register bus,
+never two at once, which is why those accesses are refused while a link plays
+or a capture runs.
 
 Reset
 ~~~~~
