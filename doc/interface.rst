@@ -311,7 +311,11 @@ emptied and counted; its next release carries RESTART. *Abort.* A frame that
 the receiver aborts is removed from the buffer and counted; lock loss and
 resync empty the link's buffer. The next release of such a link carries
 RESTART. A frame aborted while it is being released completes as UNDERFLOW.
-After a buffer is emptied, words are discarded until the next word 0.
+An emptying caused by a word or a resync that the receiver takes in cycle t
+reaches the release reads in cycle t + 3, as that word itself would, so a
+release that reads the link in cycle t + 3 or later is cut there and frames
+not yet released are lost. After a buffer is emptied, words are discarded
+until the next word 0.
 
 *Missing strobes* do not stop releases, because the local phase runs on.
 
@@ -730,6 +734,11 @@ Trailer:
 Test-pattern playback and spy capture
 -------------------------------------
 
+Playback and spy capture are reached through the registers of base 0x10000.
+A transfer to this region whose handshake is in cycle H acts in cycle H + 1:
+a read returns the state of that cycle, and a write changes the state from
+cycle H + 2 on.
+
 Playback
 ~~~~~~~~
 
@@ -742,52 +751,67 @@ at its port are ignored.
 *Pattern.* A pattern is PLAY_LENGTH frames (1 to 25). Frame f of the pattern
 is buffer words 10f to 10f+9. The frames are played in order, starting with
 frame 0 when the link switches to playback, and frame 0 follows the last frame
-again with no gap.
+again with no gap. A buffer word that has not been written since reset is
+played as zero.
 
-*Frame slots.* Link i has a frame slot in cycle ``P0(n) + 8 + D`` of every
-local crossing n, where D is the link's PLAY_DELAY (0 to 64 cycles). A slot
-that falls less than ten cycles after the link's previous slot is dropped, so
-frames never overlap, even across a timing resync. A playing link sends one
-frame in each slot: word w of the frame enters the receiver in the slot cycle
-plus w, exactly as a word presented at the port in that cycle would. So
-playback is subject to the arrival rule of the section Alignment and release:
-the frame of crossing n is released intact when the release latency is at
-least ``11 + D``.
+*Frame slots.* Only local crossings that issue a record have frame slots. The
+slot of link i for crossing n is cycle ``P0(n) + 8 + D``, where D is the
+link's PLAY_DELAY (0 to 255 cycles). A slot less than ten cycles after the
+link's previous kept slot is dropped, so frames never overlap, even across a
+timing resync. A playing link sends one frame in each kept slot: word w of
+the frame enters the receiver in the slot cycle plus w, exactly as a word
+presented at the port in that cycle would. The rules of Alignment and release
+then apply to these words as to port words. In particular the frame of
+crossing n is released intact when the release latency L is at least 11 + D,
+and with ``D = L - 11 - s`` a link's frames arrive s cycles ahead of the
+latest arrival that the release allows, which lets software play a skew s
+between links.
+
+*Samples.* PLAY_ENABLE and PLAY_RAW are sampled in cycle ``P0(n) + 6`` of
+every local crossing n that issues a record, and the sample belongs to the
+link's slot of crossing n. A dropped slot discards its sample.
 
 *Bunch number and CRC.* In normal mode the frame played in the slot of
 crossing n carries the bunch number of crossing n in word 0 bits 11:0, and
 the CRC-32 of its words 0 to 8, as played, in word 9 bits 31:0. All other bits
-are played as stored. In raw mode (PLAY_RAW bit i) every word is played as
-stored, so a pattern can carry CRC, header and bunch-number faults. A change
-of PLAY_RAW applies from the next frame the link starts.
+are played as stored. When the slot's sample has PLAY_RAW bit i set, every
+word of that frame is played as stored, so a pattern can carry CRC, header
+and bunch-number faults.
 
-*Switching.* PLAY_ENABLE bit i selects the source of link i. The value is
-sampled in cycle ``P0(n) + 6`` of every local crossing n, and a write whose
-AXI4-Lite handshake is in cycle h is seen by every sample in cycle h + 2 or
-later. When the sampled bit differs from the link's current source, the link
-switches in its slot of crossing n: from that cycle the receiver sees the new
-source, and in that cycle it is resynced as by LINK_RESYNC (lock dropped
-without counting a lock loss, a frame in progress aborted, the buffer
-emptied, the next release carrying RESTART), so that the word entering it in
-the slot cycle is the first it hunts on. When the slot of crossing n is
-dropped, the switch waits for the link's next slot. Links whose bits change
+*Switching.* In each kept slot, link i switches when the slot's sample of
+PLAY_ENABLE bit i differs from the link's current source. From the slot cycle
+on, the receiver sees the new source, and it is resynced as by a LINK_RESYNC
+write whose handshake cycle is the slot cycle (section Receiver): the word
+entering in the slot cycle is the first it hunts on, a frame in progress is
+aborted, and the aligner empties the link's buffer. Links whose bits change
 in one write therefore switch on the same crossing, each at its own delay,
-and a receiver never sees part of a played frame. The receiver hunts on
-the first played frame and locks on the second, which is the first it passes
-on. With probation, the first played frame that is used is the fourth.
+and a receiver never sees part of a played frame. The receiver hunts on the
+first played frame and locks on the second, which is the first it passes on.
+In normal mode, with the release latency at least 11 + D and no other resync
+or restart of the link meanwhile, the link serves probation on the second and
+third played frames and uses the fourth.
 
-PLAY_ACTIVE bit i is set from the cycle after link i switches to playback
-until the cycle after it switches back to its port. While PLAY_ENABLE bit i or
-PLAY_ACTIVE bit i is set, link i's buffer words, PLAY_LENGTH and PLAY_DELAY
-cannot be read or written: such an access is refused with SLVERR and changes
-nothing.
+A playing link whose slot is dropped is resynced in its next kept slot in the
+same way, without a switch, and its pattern goes on with the next frame. A
+LINK_RESYNC of a playing link resyncs its receiver and does not restart the
+pattern.
 
-*Buffer access.* A buffer word is reached as two registers, the low half
-(bits 31:0) and the high half (bits 63:32). A write of a low half is held in
-one holding register shared by all playback buffers. A write of a high half
+*Access.* PLAY_ACTIVE bit i is set from the cycle after a sample that sees
+bit i set while link i is on its port, and is cleared in the cycle after link
+i has switched back to its port with no kept slot pending whose sample saw
+bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
+buffer words, PLAY_LENGTH and PLAY_DELAY can be neither read nor written: such
+an access is refused with SLVERR and changes nothing. So the buffer,
+PLAY_LENGTH and PLAY_DELAY of a link never change while it has a frame to
+play.
+
+*Buffer words.* A buffer word is reached as two registers, the low half (bits
+31:0) and the high half (bits 63:32). A write of a low half is held in one
+holding register shared by all playback buffers. A write of a high half
 writes the whole word, the held low half with the written high half. The
-holding register is 0 after reset. A buffer word that has not been written
-since reset reads and plays as zero.
+holding register is 0 after reset. A read of either half returns the stored
+word, never the holding register, and a word that has not been written since
+reset reads as zero.
 
 Spy capture
 ~~~~~~~~~~~
@@ -822,26 +846,38 @@ to 10k+9 of every link's buffer:
      - 63:60
      - zero
 
-*Arming.* SPY_CTRL ARM arms a capture with the bunch number S in SPY_START.
-The first local crossing with bunch number S whose record is issued after the
-ARM is the start crossing, by the rule that picks a commit target. The
-capture begins with the release of the start crossing or, if the aligner
-skips it, with the first crossing released after it. It then records every
-released crossing, skipped crossings taking no space, until SPY_CROSSINGS
-crossings are stored. ARM clears the done flag and the count of captured
-crossings. ARM is refused with SLVERR while a capture is armed or running, or
-with both SPY_CTRL bits set. SPY_START and SPY_CROSSINGS cannot be written
-while a capture is armed or running (SLVERR).
+Words beyond those of the last capture keep what an earlier capture stored.
 
-*Stopping.* STOP ends an armed capture with nothing captured and the done
-flag clear. STOP ends a running capture after the crossing being stored, if
-any, so only whole crossings are stored, and sets the done flag. A capture
-that has stored SPY_CROSSINGS crossings also ends with the done flag set.
+*Arming.* A SPY_CTRL write with ARM arms a capture with the bunch number S in
+SPY_START. The start crossing is the first local crossing with bunch number S
+whose record is issued in cycle H + 2 or later, H being the handshake cycle
+of the ARM. The capture begins with the release of the start crossing or, if
+the aligner skips it, with the first crossing released after it. It then
+records every released crossing, skipped crossings taking no space, until
+SPY_CROSSINGS crossings are stored. ARM clears the done flag, the count of
+captured crossings and the bunch number field of SPY_STATUS. ARM is refused
+with SLVERR while a capture is armed or running. SPY_START and SPY_CROSSINGS
+cannot be written while a capture is armed or running (SLVERR).
 
-*Reading.* The spy buffers are read as the playback buffers are. While a
-capture is running every read of a spy buffer is refused with SLVERR. A spy
-word that no capture has written since reset reads as zero. Writes are
+*Running.* Let R(x) be the cycle in which the release of crossing x reads
+word 0. A capture is running from cycle R(first) to cycle R(last) + 14, where
+first and last are the first and the last crossing it stores. The count of
+captured crossings includes crossing x from cycle R(x) + 15, and the done
+flag is set in cycle R(last) + 15. SPY_STATUS bits 27:16 hold the bunch number
+of the first stored crossing from cycle R(first) + 15.
+
+*Stopping.* A SPY_CTRL write with STOP, acting in cycle H + 1, ends an armed
+capture that is not yet running with nothing stored and the done flag clear.
+It ends a running capture after the crossings whose release began in cycle
+H + 1 or earlier, so only whole crossings are stored, and the done flag is set
+as above. STOP with no capture armed or running, or a SPY_CTRL write with
+neither bit set, does nothing and answers OKAY. A write with both bits set is
 refused with SLVERR.
+
+*Reading.* A spy word is read as two registers, like a playback word. While a
+capture is running, every read of a spy buffer is refused with SLVERR. Spy
+reads do not depend on PLAY_ENABLE or PLAY_ACTIVE. A spy word that no capture
+has written since reset reads as zero. Writes are refused with SLVERR.
 
 Configuration and commit
 ------------------------
@@ -1218,12 +1254,13 @@ Playback and spy, base 0x10000:
      - PLAY_ENABLE
      - RW
      - 0
-     - bit i: link i plays its pattern
+     - bit i: link i plays its pattern; bits 31:12 are ignored and read 0
    * - 0x004
      - PLAY_RAW
      - RW
      - 0
-     - bit i: link i plays its words as stored
+     - bit i: link i plays its words as stored; bits 31:12 are ignored and
+       read 0
    * - 0x008
      - PLAY_ACTIVE
      - RO
@@ -1238,7 +1275,7 @@ Playback and spy, base 0x10000:
      - PLAY_DELAY
      - RW
      - 0
-     - 6:0 delay of link i's frame slots, 0 to 64; other values refused
+     - 7:0 delay of link i's frame slots, 0 to 255
    * - 0x100
      - SPY_START
      - RW
@@ -1296,7 +1333,7 @@ Collisions
      - outcome
    * - AXI4-Lite write and read presented in the same cycle
      - the write is performed first; a read of the same address returns the
-       new value
+       new value (for PLAY_BUF_LO see below)
    * - shadow write while a commit is pending
      - SLVERR, nothing changes
    * - ARM while a commit is pending
@@ -1329,11 +1366,27 @@ Collisions
      - the event is cut off without a trailer; all events are discarded
    * - counter cleared while counting
      - reads 1
-   * - playback buffer, PLAY_LENGTH or PLAY_DELAY access to a link that
-       is enabled or still playing
+   * - playback buffer, PLAY_LENGTH or PLAY_DELAY access to a link whose
+       PLAY_ENABLE or PLAY_ACTIVE bit is set
      - SLVERR, nothing changes
    * - PLAY_ENABLE changed in mid-frame
-     - the link switches in its next frame slot, never inside a played frame
+     - the link switches in the slot whose sample sees the change, never
+       inside a played frame; the switch resyncs the receiver as a
+       LINK_RESYNC does, with the same counts
+   * - PLAY_ENABLE set and cleared again before a sample sees it
+     - nothing happens
+   * - LINK_RESYNC of a playing link
+     - the receiver is resynced, the pattern goes on
+   * - timing resync while a link plays
+     - slots closer than ten cycles are dropped, and the link is resynced in
+       its next kept slot
+   * - bcr inside the orbit while a link plays
+     - the played bunch numbers follow the local count, and the link
+       recovers as every link does (section Bunch-counter reset inside the
+       orbit)
+   * - PLAY_BUF_LO write and read of the same word presented in one cycle
+     - the write only loads the holding register, so the read returns the
+       stored word
    * - link plays while its port also presents words
      - the port words are ignored until the link switches back
    * - spy ARM while a capture is armed or running
@@ -1343,5 +1396,5 @@ Collisions
    * - spy start crossing skipped by a schedule change
      - the capture begins with the first crossing released after it
    * - reset in mid-playback or mid-capture
-     - every link returns to its port, the capture ends with nothing done,
-       and buffer words read as zero until written again
+     - every link returns to its port, the capture ends with the done flag
+       clear, and buffer words read as zero until written again

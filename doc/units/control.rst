@@ -2,11 +2,13 @@ Control
 -------
 
 The control unit (``bcp_control``) holds the register interface, the local
-timing and the commit scheduler. It is split into three modules.
+timing, the commit scheduler, test-pattern playback and spy capture.
 ``bcp_control_axil`` is the AXI4-Lite slave and the register-bus master,
 ``bcp_control_timing`` keeps the local phase and issues the crossing records,
-and ``bcp_control`` itself holds the control registers, the commit state and
-the error summary. There are no RAMs in the unit.
+``bcp_control_play`` and ``bcp_control_spy`` hold the playback and spy
+buffers, and ``bcp_control`` itself holds the control registers, the commit
+state and the error summary. The 24 buffers are the only memories of the
+unit.
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -152,7 +154,10 @@ the switches add to the resync pulses on ``m_link_resync``.
 stream into them, word 9 when the mapper's row status for the crossing
 arrives. A buffer is either played or captured or open to the register bus,
 never two at once, which is why those accesses are refused while a link plays
-or a capture runs.
+or a capture runs. A written flag per playback word (256 per link, cleared by
+reset) makes unwritten words read and play as zero, and one count of the
+crossings stored since reset does the same for the spy buffers, which
+captures always fill from word 0 on all links at once.
 
 Reset
 ~~~~~
