@@ -111,7 +111,10 @@ sampled on the rising edge of ``clk`` and every output changes only after it.
 
 AXI4-Lite has no protection inputs; ``wstrb`` is ignored and every write
 writes the whole register. Addresses are word aligned; the two low address
-bits are ignored.
+bits are ignored. The address and data of a write are always taken together,
+in one cycle in which ``awvalid``, ``awready``, ``wvalid`` and ``wready`` are
+all high. That cycle is called the handshake cycle H of the write, and the
+effect of a write on the other ports is given relative to it.
 
 Reset
 -----
@@ -157,7 +160,8 @@ an accept, an event number.
 
 - The bunch number of the first crossing is 0. Each later crossing takes the
   previous bunch number plus one, modulo 3564. A crossing whose bits include
-  ``bcr`` has bunch number 0.
+  ``bcr`` has bunch number 0. A ``bcr`` that moves the count starts the
+  recovery of the section Bunch-counter reset inside the orbit.
 - The sequence number counts local crossings from reset, is never cleared by
   ``bcr`` and addresses the readout pipeline rows (its low eight bits).
 - The event counter starts at 0 after reset. A crossing whose bits include
@@ -165,9 +169,11 @@ an accept, an event number.
   value as its event number (24 bits, wrapping) and then adds one.
 
 A timing resync command (CONTROL bit 0) makes the next strobe, in whatever
-phase it arrives, phase 0 of a new crossing. A crossing that the resync ends
-before its phase 6 produces nothing, and the new crossing takes its bunch and
-sequence numbers. A resync also restarts the release schedule (see
+phase it arrives, phase 0 of a new crossing. The restarting strobe is the
+first one presented in cycle H + 1 or later, where H is the handshake cycle of
+the CONTROL write. A strobe in cycle H itself is still taken on the old phase.
+A crossing that the resync ends before its phase 6 produces nothing, and the
+new crossing takes its bunch and sequence numbers. A resync also restarts the release schedule (see
 Release schedule changes). Strobes remain the only source of crossing bits;
 a crossing begun by a resync strobe takes that strobe's bits.
 
@@ -230,8 +236,15 @@ previous one; the frame that begins with that second start-of-frame is the
 first frame passed on. A locked receiver expects start-of-frame on every tenth
 valid word. A start-of-frame anywhere else, or a tenth-word position without
 one, is a framing error: lock is lost, the frame in progress is aborted and
-hunting starts again with that word. A per-link resync (LINK_RESYNC) drops
-lock in the same way but is not counted as a lock loss.
+hunting starts again with that word.
+
+*Resync.* A LINK_RESYNC write with handshake cycle H resyncs every link whose
+bit is set. Words presented at ``s_link_*`` in cycle H - 1 or earlier are
+handled by the receiver's old state. From the word presented in cycle H on the
+receiver is unlocked, has no expected bunch number and hunts afresh, so a
+start-of-frame presented in cycle H can be the first of the new lock. A
+locked receiver that is inside a frame at that point aborts the frame. A
+resync drops lock as a framing error does but is not counted as a lock loss.
 
 *CRC.* The CRC of words 0 to 8 is compared with word 9 bits 31:0.
 
@@ -330,6 +343,72 @@ least ten cycles after the previous release; otherwise it is skipped. For a
 latency change from L to a smaller L' this skips ``ceil((L - L') / 10)``
 crossings. A skipped crossing produces no result frame and no pipeline row;
 the result port is idle in its place. Its readout pipeline row reads as empty.
+
+Bunch-counter reset inside the orbit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``bcr`` normally arrives with the crossing after bunch number 3563 and
+changes nothing. A crossing n whose bits include ``bcr`` while the previous
+crossing's bunch number is not 3563 moves the local count. The link sources
+are expected to take the same ``bcr``, so their frames of crossing n and later
+carry bunch numbers counted from 0 at crossing n. The receivers, however, would
+go on tagging frames with the old count, and a head whose tag is newer than
+the crossing being released is kept until the buffer overflows. The block
+therefore recovers as follows:
+
+1. Crossing n adds one to the timing-error count at the end of cycle
+   P0(n) + 5, in addition to a stray strobe counted in the same cycle.
+2. Every link is resynced exactly as by a LINK_RESYNC write of 0xFFF whose
+   handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``. Words presented
+   in cycle P0(n) + D and later are seen by the fresh hunt.
+3. L here is the LATENCY value applied by the last commit whose result word
+   9 left in cycle P0(n) + 4 or earlier, or 40 when no commit has completed
+   since reset.
+4. When a later crossing n' moves the count before cycle P0(n) + D, only the
+   resync of n' is made.
+
+D is chosen so that no frame of crossing n - 2 or earlier reaches the fresh
+hunt. The last word 0 of crossing n - 2 that can still be released intact is
+presented in cycle R(n - 2) - 3 = P0(n) + L - 23. A hunt that started on it
+would pass on the frame of crossing n - 1, which carries the old count, load
+the expected bunch number from it and tag the frames after the ``bcr`` with
+the old count again.
+
+The first crossing after reset has bunch number 0 whatever its bits, so a
+``bcr`` there counts nothing and resyncs nothing. The first crossing after a
+timing resync would take the bunch number after that of the last recorded
+crossing. When it carries ``bcr`` and that number is not 3563, the links are
+resynced as in step 2 but no timing error is counted, because the restart was
+commanded.
+
+After the resync a link's buffer is empty and its receiver hunts. The receiver
+locks on the first two start-of-frame words presented in cycle P0(n) + D or
+later, and the frame of the second, of crossing n + J, is the first passed on.
+Its tag is its own header. When the link source follows the ``bcr``, that tag
+equals the local bunch number of n + J. Some release between the resync and
+that of n + J carries RESTART, and no clean frame is released in between, so
+by the rules of probation (section Tower map) the link is zeroed in crossings
+n + J and n + J + 1 and used from crossing n + J + 2 on. What the releases
+between the resync and that of n + J carry depends on where the resync cuts
+the link's frames, within the rules of Alignment and release.
+
+For a testbench this gives the following bound. Let every link present its
+frames back to back (``s_link_valid`` high in every cycle, start-of-frame on
+every tenth word), with word 0 of the frame of crossing m presented in cycle
+R(m) - 3 - s for a slack s of 0 or more that is fixed per link. Let no commit
+be pending from crossing n - 2 to the check, and let no other strobe error,
+``bcr`` or resync occur. Then
+
+.. code-block:: text
+
+   J = ceil((D + 3 + s - L) / 10) + 1
+
+and every crossing from n + J + 2 on is released intact, clean and not
+zeroed on that link. For L of 28 or more and a slack of at most 9 cycles on
+every link, J is 0, so every crossing from n + 2 on is released intact and
+used on every link. Each further ten cycles of slack add one crossing. A link
+whose source does not take the ``bcr`` keeps the old count in its headers and
+is not recovered.
 
 Tower map
 ---------
@@ -621,22 +700,38 @@ when the event has left the port.
 - ``readout_busy`` is high while the free tower entries are fewer than
   (BUSY_EVENTS + 1) * Nt, or the free result entries fewer than
   (BUSY_EVENTS + 1) * Nr, or the free queue entries fewer than
-  BUSY_EVENTS + 1. While a commit is armed and its target crossing has not
-  yet begun, Nt and Nr here are the larger of the active and shadow counts.
+  BUSY_EVENTS + 1. While a commit is armed, Nt and Nr here are the larger of
+  the active and shadow counts.
 
 So an accept that arrives while busy is low is never truncated, and an
 accept source that stops within BUSY_EVENTS accepts after busy rises never
-truncates or loses one. That promise holds while the slice counts and
-BUSY_EVENTS stay as they are. A commit that raises the counts raises busy at
-ARM, but stores that already hold less than the new margin can truncate the
-accepts that follow, so an accept source must stop at once when busy rises
-while a commit is armed.
+truncates or loses one. The promise holds across a commit, because ARM is
+refused unless the stores hold the margin for the larger counts (see
+Configuration and commit), busy uses the larger counts while the commit is
+armed, and accepts take the new counts only from the target crossing on. A
+BUSY_EVENTS write changes the number of accepts that the promise allows from
+its effect cycle below.
 
 The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
 whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
 it. ``readout_busy`` in cycle t is computed from the free entries at the end
-of cycle t - 1. Crossings before the first local crossing after reset are
-empty, as are crossings skipped by the aligner.
+of cycle t - 1 and from BUSY_EVENTS, Nt and Nr as they are in cycle t - 1:
+
+- A BUSY_EVENTS write with handshake cycle H holds the new value from cycle
+  H + 2, so ``readout_busy`` uses the old value up to cycle H + 2 and the new
+  one from cycle H + 3.
+- An ARM with handshake cycle H makes the commit armed from cycle H + 1, so
+  ``readout_busy`` uses the larger counts from cycle H + 2.
+- For the target crossing T the commit is armed up to cycle P0(T) + 6 and
+  the new counts are active from cycle P0(T) + 7, so ``readout_busy`` uses
+  the larger counts up to cycle P0(T) + 7 and the new active counts from
+  cycle P0(T) + 8. This holds also when the target crossing is skipped by the
+  aligner.
+- A CANCEL with handshake cycle H ends the armed state from cycle H + 1, so
+  ``readout_busy`` uses the active counts again from cycle H + 2.
+
+Crossings before the first local crossing after reset are empty, as are
+crossings skipped by the aligner.
 
 Event format
 ~~~~~~~~~~~~
@@ -737,8 +832,15 @@ shadow keeps its contents.
 
 1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
    refused with SLVERR if a commit is pending, if the phase is not set, if T
-   is above 3563, or if T is less than two crossings ahead of the current
-   local crossing, that is ``(T - current) mod 3564 < 2``.
+   is above 3563, if T is less than two crossings ahead of the current
+   local crossing, that is ``(T - current) mod 3564 < 2``, or if the readout
+   stores are short of the margin for the larger slice counts. The stores
+   are short when, with the free entries at the end of cycle H - 1 (H being
+   the handshake cycle of the ARM write, so these are the free entries from
+   which ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
+   cycle H - 1 and Nt and Nr the larger of the active and shadow counts, the
+   rule for ``readout_busy`` (section Derandomizer) gives high. Software
+   retries a refused ARM once the readout has drained.
 2. From ARM until the commit completes, the commit is *pending*: every write
    to a shadowed register is refused with SLVERR and changes nothing.
 3. The first local crossing with bunch number T after ARM is the target. The
@@ -1053,7 +1155,7 @@ Readout, base 0x0A000:
      - BUSY_EVENTS
      - RW
      - 2
-     - 3:0, 1 to 15; other values refused; takes effect at once
+     - 3:0, 1 to 15; other values refused; effect cycle under Derandomizer
    * - 0x104
      - RO_STATUS
      - RO
@@ -1105,6 +1207,9 @@ Collisions
      - SLVERR, nothing changes
    * - ARM while a commit is pending
      - SLVERR
+   * - ARM while the stores are short of the margin for the larger slice
+       counts
+     - SLVERR, nothing changes
    * - CANCEL after the target crossing has begun
      - SLVERR, the commit proceeds
    * - SLOT write that would feed a position twice
@@ -1120,6 +1225,9 @@ Collisions
      - lost, counted, flagged in the next event header
    * - accept and bcr in one crossing
      - the accept carries bunch number 0
+   * - bcr in a crossing that follows a bunch number other than 3563
+     - bunch number 0, one timing error, every link resynced (section
+       Bunch-counter reset inside the orbit)
    * - accept and ecr in one crossing
      - the accept carries event number 0
    * - two strobes assigned to one crossing

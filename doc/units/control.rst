@@ -93,7 +93,8 @@ the bunch number of the last crossing whose record has been issued, and 0
 before the first record. This value is also the "current local crossing"
 used by the ARM check.
 
-A write of CONTROL bit 0 makes the next strobe restart the phase. That strobe
+A write of CONTROL bit 0 sets a resync request at the end of the handshake
+cycle, so the first strobe from the next cycle on restarts the phase. That strobe
 is phase 0 of a new crossing and ``m_timing_resync`` is high in the same cycle
 (it is decoded from ``s_timing_valid`` without a register, because the
 aligner acts on the strobe itself). Any bits collected for a crossing that has
@@ -101,13 +102,41 @@ not been closed are dropped, as is a crossing ended before its phase 6, and
 the new crossing is numbered as the successor of the last recorded one. The
 restarting strobe does not count as a timing error, and the ended crossing is
 not counted as missing. A strobe in the same cycle as the CONTROL write is
-not the restarting one.
+not the restarting one. A crossing record remembers whether it is the first
+after a restart, for the ``bcr`` rule below.
+
+Bunch-counter reset inside the orbit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the close of a crossing (P0(n) + 5) the timing module flags a ``bcr`` that
+moves the count: the crossing's bits include ``bcr``, it is not the first
+crossing after reset, and the bunch number it would otherwise take is not 0.
+Unless the crossing is the first after a restart, the flag is a timing error,
+so TIMING_ERRORS can rise by two in a cycle that also has a stray strobe.
+
+The flag loads a countdown with ``max(1, L - 27)``, which is D - 5 of the
+interface specification. When the countdown reaches 1, in cycle P0(n) + D,
+all twelve bits of the link resync register are set, so ``m_link_resync`` is
+0xFFF in cycle P0(n) + D + 1 as after a LINK_RESYNC handshake in P0(n) + D.
+A new flag reloads the countdown, and a LINK_RESYNC write in the firing cycle
+is merged by OR.
+
+The control unit has no view of the aligner's active latency, so it keeps
+its own copy. It watches the register bus for a write to the aligner's
+LATENCY address that the aligner acknowledges without error and stores
+``max(1, value - 27)`` as the shadow countdown. When ``s_commit_done`` ends a
+pending commit, the shadow countdown becomes the active one. Both reset to
+13, the value for the reset latency of 40. Between the release of a commit's
+token crossing and its completion the aligner already uses the new latency
+while the countdown still follows the old one.
 
 Commit
 ~~~~~~
 
 ARM is checked in the cycle it is performed against COMMIT_TARGET and BUNCH
-as described above. The target is the first crossing whose record is issued
+as described above, and against ``s_readout_margin_short``, the
+derandomizer's registered margin check with the larger slice counts. ARM is
+refused while that input is high in the handshake cycle. The target is the first crossing whose record is issued
 after that cycle with a bunch number equal to COMMIT_TARGET. Its record has
 ``m_xing_commit`` set. ``m_commit_armed`` rises with ARM and falls in the
 cycle after the target record, so it is still high in the record cycle itself.
@@ -134,7 +163,9 @@ the same cycle leave the bit set. ``irq`` is the OR of ERROR_STATUS AND
 IRQ_ENABLE, decoded from the two registers. IRQ_ENABLE keeps only the bits of
 the ERROR_STATUS layout. A TIMING_ERRORS clear in the cycle of a timing error
 leaves 1. LINK_RESYNC drives its bits 11:0 onto ``m_link_resync`` for the one
-cycle after the write. ``s_rx_locked`` is not used.
+cycle after the handshake, and the receivers take it in that cycle together
+with the link word presented in the handshake cycle. ``s_rx_locked`` is not
+used.
 
 Reset
 ~~~~~
@@ -185,6 +216,15 @@ must reach and fails if one is not reached.
    * - resync
      - timing resync with the strobe in every phase, dropped bits of an ended
        crossing
+   * - bcr_move
+     - ``bcr`` that moves the count at several points of the orbit, at the
+       first crossing after reset and after a timing resync, with a stray
+       strobe in the closing cycle and with a second ``bcr`` before the
+       resync, at latencies 8, 28, 40 and 255 set through commits; checks
+       TIMING_ERRORS and the cycle of ``m_link_resync``
+   * - arm_margin
+     - ARM with ``s_readout_margin_short`` high and low in the handshake
+       cycle and in the cycles around it
    * - same_cycle
      - write and read presented in one cycle, local and forwarded
    * - reset_mid

@@ -68,6 +68,16 @@ crossing, the cycle in which ``commit_armed`` falls, so there is no cycle
 without the larger counts. ``readout_busy`` is also forced high while
 ``rst_n`` is low and falls in the first cycle after reset.
 
+``margin_short`` is a second register computed in the same cycle from the
+same free counts and BUSY_EVENTS, always with the larger of the active and
+shadow counts. The control unit refuses ARM while it is high. It equals
+``readout_busy`` in every cycle in which the commit was armed in the cycle
+before, and is low during and after reset until the stores fill.
+
+A BUSY_EVENTS write is stored at the end of the register-bus request cycle,
+which is the cycle after the AXI4-Lite handshake, so both registers use the
+new value two cycles after the handshake and show it three cycles after.
+
 Formatter
 ~~~~~~~~~
 
@@ -125,7 +135,9 @@ offsets 0 and 255 with 1 and 5 slices across the row wrap, latency 8 and 255,
 an accept on every crossing, bursts at a spacing of four crossings with a
 source that stops within BUSY_EVENTS accepts after busy, commits of new
 slice counts with the stores nearly full, release gaps, reset in mid-event
-and long stalls. Both simulators pass every run.
+and long stalls. The run ``margin`` fills the stores to near the margin at
+BUSY_EVENTS 1 and 15 with the shadow slice counts above and below the active
+ones and checks ``margin_short`` in every cycle against the model. Both simulators pass every run.
 
 The acceptance load (3 tower and 5 result slices, offsets 1 and 2, accepts
 with a mean spacing of 40 crossings and a minimum of 4, a source that does
@@ -157,7 +169,9 @@ simulators draw different random streams from one seed. An earlier version
 of the run with a mean spacing of 37 crossings truncated 33 of 1160 accepts
 under the simulator, so the result depends on the draw.
 
-The bound checker asserts that the stream holds while stalled, that events
+The bound checker also recomputes ``readout_busy`` and ``margin_short``
+from the free counts, queue count, BUSY_EVENTS and slice counts of the
+previous cycle. It asserts that the stream holds while stalled, that events
 leave in accept order and once each (against its own list of queued event
 numbers), the queue and store occupancy limits, that neither internal queue
 overruns, and that an accept is lost only with the queue full and busy high.
