@@ -170,3 +170,86 @@ Second review
        phase 5 to the earlier, and the crossing record is made at phase 6
        once that window has closed.
      - ``control`` bench, top-level ``rt_strobe``
+
+Playback and spy review
+-----------------------
+
+The specification of test-pattern playback and spy capture was reviewed
+before its RTL was written, by working cases through the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - With a delay of 20 cycles the samples of crossings n+1 and n+2 come
+       before the slot of crossing n, so a switch decided at one sample and
+       made at a later slot is decided again, and the link resyncs three
+       times or plays frames after it was disabled.
+     - high
+     - Each sample belongs to the link's slot of its own crossing, and the
+       link switches in that slot when the sample differs from its source.
+       A dropped slot discards its sample.
+     - top-level ``pb_switch``
+   * - 19
+     - An enable followed by a disable before the delayed slot left both
+       PLAY_ENABLE and PLAY_ACTIVE clear while a switch was pending, so a
+       PLAY_DELAY or buffer write could move the slot or meet the frame
+       engine on the one-port memory.
+     - high
+     - PLAY_ACTIVE rises after the sample that decides a switch to playback
+       and falls only when the link is back on its port with no such slot
+       pending. Accesses are refused while either bit is set.
+     - ``control`` bench, top-level ``pb_access``
+   * - 20
+     - The switch resyncs the receiver, but which release the emptied buffer
+       cuts was not stated, so the zeroed crossings around a switch could not
+       be predicted.
+     - high
+     - An emptying reaches the release reads three cycles after the word or
+       resync that caused it, as a word does. The switch counts what a
+       LINK_RESYNC in the slot cycle counts.
+     - top-level ``pb_switch``, ``rt_resync``
+   * - 21
+     - A delay of 0 to 64 cycles cannot serve a release latency above about
+       160 cycles, where every played frame overflows the buffer.
+     - medium
+     - PLAY_DELAY is 0 to 255, and the text gives the delay that plays a
+       chosen skew at any release latency.
+     - top-level ``pb_delay``
+   * - 22
+     - A timing resync in phases 6 to 9 drops a slot, so the played bunch
+       numbers skip one and the receiver counts two bunch-number errors.
+     - medium
+     - Only crossings with a record have slots, and a playing link whose
+       slot is dropped is resynced in its next kept slot.
+     - top-level ``pb_resync``
+   * - 23
+     - A spy ARM two cycles before the record of the start bunch started the
+       capture now or an orbit later depending on bus timing, and STOP near a
+       release stored one crossing more or less.
+     - high
+     - Transfers to the region act one cycle after the handshake. The start
+       crossing, the running window, the count and the done flag are tied to
+       the handshake and to the release cycles.
+     - ``control`` bench, top-level ``spy_control``
+   * - 24
+     - A write and a read of the same PLAY_BUF_LO in one cycle would return
+       the written value by the general rule, but a low-half write only loads
+       the holding register.
+     - medium
+     - Reads return the stored word, never the holding register, and the
+       collision table says so.
+     - top-level ``pb_access``
+   * - 25
+     - STOP with nothing running, a LINK_RESYNC of a playing link, a bcr
+       inside the orbit while playing, bits above the link mask, and words
+       beyond the last capture had no stated outcome.
+     - medium
+     - Each outcome is stated in the text or the collision table.
+     - top-level ``pb_resync``, ``spy_control``, ``pb_access``
