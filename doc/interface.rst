@@ -862,9 +862,14 @@ and with ``D = L - 11 - s`` a link's frames arrive s cycles ahead of the
 latest arrival that the release allows, which lets software play a skew s
 between links.
 
-*Samples.* PLAY_ENABLE and PLAY_RAW are sampled in cycle ``P0(n) + 6`` of
-every local crossing n that issues a record, and the sample belongs to the
-link's slot of crossing n. A dropped slot discards its sample.
+*Samples.* PLAY_ENABLE, PLAY_RAW and PLAY_DELAY are sampled in cycle
+``P0(n) + 6`` of every local crossing n that issues a record, and the sample
+belongs to the link's slot of crossing n. Every link has slots, whether it
+plays or not, and a slot's delay is the PLAY_DELAY of its sample. A dropped
+slot discards its sample. A PLAY_DELAY write, which is accepted only while the
+link is idle, discards the link's slots of crossings whose record was issued
+in cycle H + 1 or earlier, so the ten-cycle rule compares only slots of the
+new delay.
 
 *Bunch number and CRC.* In normal mode the frame played in the slot of
 crossing n carries the bunch number of crossing n in word 0 bits 11:0, and
@@ -955,7 +960,8 @@ with SLVERR while a capture is armed or running. SPY_START and SPY_CROSSINGS
 cannot be written while a capture is armed or running (SLVERR).
 
 *Running.* Let R(x) be the cycle in which the release of crossing x reads
-word 0. A capture is running from cycle R(first) to cycle R(last) + 14, where
+word 0. A capture is armed until cycle R(first) - 1 and running from cycle
+R(first) to cycle R(last) + 14, where
 first and last are the first and the last crossing it stores. The count of
 captured crossings includes crossing x from cycle R(x) + 15, and the done
 flag is set in cycle R(last) + 15. SPY_STATUS bits 27:16 hold the bunch number
@@ -965,7 +971,9 @@ of the first stored crossing from cycle R(first) + 15.
 capture that is not yet running with nothing stored and the done flag clear.
 It ends a running capture after the crossings whose release began in cycle
 H + 1 or earlier, so only whole crossings are stored, and the done flag is set
-as above. STOP with no capture armed or running, or a SPY_CTRL write with
+as above. If the last of those crossings was stored before cycle H + 1, which
+can happen while the aligner skips crossings, the capture ends in cycle H + 1
+and the done flag is set from cycle H + 2. STOP with no capture armed or running, or a SPY_CTRL write with
 neither bit set, does nothing and answers OKAY. A write with both bits set is
 refused with SLVERR.
 
