@@ -53,6 +53,7 @@ module bcp_control (
     input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
     input  wire [               1:0] s_readout_error,
     input  wire                      s_readout_busy,
+    input  wire                      s_readout_margin_short,
     output wire                      irq
 );
 
@@ -66,6 +67,11 @@ module bcp_control (
   localparam ERR_TRUNCATED = 3;
   localparam ERR_LOST = 4;
   localparam ERR_LINK_LSB = 16;
+
+  // a moved bcr resyncs the links in P0 + D + 1, D = max(6, L - 22); the countdown
+  // starts in P0 + 5 and holds D - 5 = max(1, L - 27)
+  localparam [7:0] RECOVERY_OFFSET = 8'd27;
+  localparam [7:0] RECOVERY_RESET = 8'd13;
 
   localparam CTRL_RESYNC = 0;
   localparam COMMIT_ARM = 0;
@@ -81,6 +87,9 @@ module bcp_control (
   wire                        record_fire;
   wire [    `BCP_BUNCH_W-1:0] record_bunch;
   wire                        timing_error;
+  wire                        bcr_moved;
+  wire                        bcr_error;
+  wire                        latency_written;
   wire [    `BCP_EVENT_W-1:0] event_count;
   wire [                31:0] accept_count;
   wire                        record_commit;
@@ -104,40 +113,47 @@ module bcp_control (
   reg  [                31:0] scratch_next;
   reg  [  `BCP_NUM_LINKS-1:0] link_resync_reg;
   reg  [  `BCP_NUM_LINKS-1:0] link_resync_next;
+  reg  [                 7:0] recovery_shadow_reg;
+  reg  [                 7:0] recovery_shadow_next;
+  reg  [                 7:0] recovery_active_reg;
+  reg  [                 7:0] recovery_active_next;
+  reg  [                 7:0] recovery_wait_reg;
+  reg  [                 7:0] recovery_wait_next;
 
   bcp_control_axil u_axil (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .local_write   (local_write),
-      .local_addr    (local_addr),
-      .local_wdata   (local_wdata),
-      .local_rdata   (local_rdata),
-      .local_err     (local_err),
-      .commit_pending(pending_reg),
-      .m_reg_addr    (m_reg_addr),
-      .m_reg_wdata   (m_reg_wdata),
-      .m_reg_write   (m_reg_write),
-      .m_reg_read    (m_reg_read),
-      .m_reg_sel     (m_reg_sel),
-      .s_reg_rdata   (s_reg_rdata),
-      .s_reg_ack     (s_reg_ack),
-      .s_reg_err     (s_reg_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .local_write    (local_write),
+      .local_addr     (local_addr),
+      .local_wdata    (local_wdata),
+      .local_rdata    (local_rdata),
+      .local_err      (local_err),
+      .commit_pending (pending_reg),
+      .latency_written(latency_written),
+      .m_reg_addr     (m_reg_addr),
+      .m_reg_wdata    (m_reg_wdata),
+      .m_reg_write    (m_reg_write),
+      .m_reg_read     (m_reg_read),
+      .m_reg_sel      (m_reg_sel),
+      .s_reg_rdata    (s_reg_rdata),
+      .s_reg_ack      (s_reg_ack),
+      .s_reg_err      (s_reg_err)
   );
 
   bcp_control_timing u_timing (
@@ -153,6 +169,8 @@ module bcp_control (
       .record_fire    (record_fire),
       .record_bunch   (record_bunch),
       .timing_error   (timing_error),
+      .bcr_moved      (bcr_moved),
+      .bcr_error      (bcr_error),
       .event_count    (event_count),
       .accept_count   (accept_count),
       .m_xing_valid   (m_xing_valid),
@@ -181,7 +199,7 @@ module bcp_control (
 
   assign arm_ok = local_write && (local_addr == `BCP_ADDR_COMMIT_CTRL)
       && (commit_cmd == (2'b01 << COMMIT_ARM))
-      && !pending_reg && phase_set
+      && !pending_reg && phase_set && !s_readout_margin_short
       && (target_reg <= `BCP_BUNCH_LAST) && !target_near;
 
   assign cancel_ok = local_write && (local_addr == `BCP_ADDR_COMMIT_CTRL)
@@ -245,7 +263,7 @@ module bcp_control (
 
   always @(*) begin
     error_set                               = 32'd0;
-    error_set[ERR_TIMING]                   = timing_error;
+    error_set[ERR_TIMING]                   = timing_error || bcr_error;
     error_set[ERR_RX]                       = |s_rx_error;
     error_set[ERR_ALIGN]                    = |s_align_error;
     error_set[ERR_TRUNCATED]                = s_readout_error[0];
@@ -254,16 +272,19 @@ module bcp_control (
   end
 
   always @(*) begin
-    resync_request     = 1'b0;
-    timing_errors_next = timing_errors_reg;
-    target_next        = target_reg;
-    armed_next         = armed_reg;
-    pending_next       = pending_reg;
-    commits_next       = commits_reg;
-    error_status_next  = error_status_reg;
-    irq_enable_next    = irq_enable_reg;
-    scratch_next       = scratch_reg;
-    link_resync_next   = {`BCP_NUM_LINKS{1'b0}};
+    resync_request       = 1'b0;
+    timing_errors_next   = timing_errors_reg;
+    target_next          = target_reg;
+    armed_next           = armed_reg;
+    pending_next         = pending_reg;
+    commits_next         = commits_reg;
+    error_status_next    = error_status_reg;
+    irq_enable_next      = irq_enable_reg;
+    scratch_next         = scratch_reg;
+    link_resync_next     = {`BCP_NUM_LINKS{1'b0}};
+    recovery_shadow_next = recovery_shadow_reg;
+    recovery_active_next = recovery_active_reg;
+    recovery_wait_next   = (recovery_wait_reg == 8'd0) ? 8'd0 : recovery_wait_reg - 1'b1;
 
     if (local_write && !local_err) begin
       case (local_addr)
@@ -281,6 +302,21 @@ module bcp_control (
     // counting after a clear in the same cycle leaves 1
     if (timing_error && (timing_errors_next != TIMING_ERRORS_MAX)) begin
       timing_errors_next = timing_errors_next + 1'b1;
+    end
+    if (bcr_error && (timing_errors_next != TIMING_ERRORS_MAX)) begin
+      timing_errors_next = timing_errors_next + 1'b1;
+    end
+
+    // bcr recovery: resync every link once the old frames are past
+    if (latency_written) begin
+      recovery_shadow_next = (local_wdata[7:0] > RECOVERY_OFFSET + 8'd1) ?
+          local_wdata[7:0] - RECOVERY_OFFSET : 8'd1;
+    end
+    if (recovery_wait_reg == 8'd1) begin
+      link_resync_next = {`BCP_NUM_LINKS{1'b1}};
+    end
+    if (bcr_moved) begin
+      recovery_wait_next = recovery_active_reg;
     end
 
     error_status_next = error_status_next | error_set;
@@ -300,30 +336,37 @@ module bcp_control (
     if (s_commit_done && pending_reg && !armed_reg) begin
       pending_next = 1'b0;
       commits_next = commits_reg + 1'b1;
+      recovery_active_next = recovery_shadow_reg;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      timing_errors_reg <= 16'd0;
-      target_reg        <= {`BCP_BUNCH_W{1'b0}};
-      armed_reg         <= 1'b0;
-      pending_reg       <= 1'b0;
-      commits_reg       <= 8'd0;
-      error_status_reg  <= 32'd0;
-      irq_enable_reg    <= 32'd0;
-      scratch_reg       <= 32'd0;
-      link_resync_reg   <= {`BCP_NUM_LINKS{1'b0}};
+      timing_errors_reg   <= 16'd0;
+      target_reg          <= {`BCP_BUNCH_W{1'b0}};
+      armed_reg           <= 1'b0;
+      pending_reg         <= 1'b0;
+      commits_reg         <= 8'd0;
+      error_status_reg    <= 32'd0;
+      irq_enable_reg      <= 32'd0;
+      scratch_reg         <= 32'd0;
+      link_resync_reg     <= {`BCP_NUM_LINKS{1'b0}};
+      recovery_shadow_reg <= RECOVERY_RESET;
+      recovery_active_reg <= RECOVERY_RESET;
+      recovery_wait_reg   <= 8'd0;
     end else begin
-      timing_errors_reg <= timing_errors_next;
-      target_reg        <= target_next;
-      armed_reg         <= armed_next;
-      pending_reg       <= pending_next;
-      commits_reg       <= commits_next;
-      error_status_reg  <= error_status_next;
-      irq_enable_reg    <= irq_enable_next;
-      scratch_reg       <= scratch_next;
-      link_resync_reg   <= link_resync_next;
+      timing_errors_reg   <= timing_errors_next;
+      target_reg          <= target_next;
+      armed_reg           <= armed_next;
+      pending_reg         <= pending_next;
+      commits_reg         <= commits_next;
+      error_status_reg    <= error_status_next;
+      irq_enable_reg      <= irq_enable_next;
+      scratch_reg         <= scratch_next;
+      link_resync_reg     <= link_resync_next;
+      recovery_shadow_reg <= recovery_shadow_next;
+      recovery_active_reg <= recovery_active_next;
+      recovery_wait_reg   <= recovery_wait_next;
     end
   end
 

@@ -16,6 +16,8 @@ module bcp_control_timing (
     output wire                    record_fire,
     output wire [`BCP_BUNCH_W-1:0] record_bunch,
     output wire                    timing_error,
+    output wire                    bcr_moved,
+    output wire                    bcr_error,
     output wire [`BCP_EVENT_W-1:0] event_count,
     output wire [            31:0] accept_count,
 
@@ -37,6 +39,8 @@ module bcp_control_timing (
   reg  [`BCP_PHASE_W-1:0] phase_next;
   reg                     resync_reg;
   reg                     resync_next;
+  reg                     restarted_reg;
+  reg                     restarted_next;
 
   reg                     seen_reg;
   reg                     seen_next;
@@ -102,10 +106,15 @@ module bcp_control_timing (
   assign record_fire = running && (phase_now == PHASE_CLOSE);
   assign timing_error = stray || (record_fire && !seen_now);
 
+  // a bcr away from the orbit end moves the count; after a commanded restart it is no error
+  assign bcr_moved = record_fire && bcr_now && numbered_reg && (xing_bunch_reg != `BCP_BUNCH_LAST);
+  assign bcr_error = bcr_moved && !restarted_reg;
+
   always @(*) begin
     phase_set_next    = phase_set_reg;
     phase_next        = phase_reg;
     resync_next       = resync_request || (resync_reg && !s_timing_valid);
+    restarted_next    = (restarted_reg || restart) && !record_fire;
     seen_next         = seen_now;
     bcr_next          = bcr_now;
     ecr_next          = ecr_now;
@@ -149,6 +158,7 @@ module bcp_control_timing (
       phase_set_reg    <= 1'b0;
       phase_reg        <= {`BCP_PHASE_W{1'b0}};
       resync_reg       <= 1'b0;
+      restarted_reg    <= 1'b0;
       seen_reg         <= 1'b0;
       bcr_reg          <= 1'b0;
       ecr_reg          <= 1'b0;
@@ -166,6 +176,7 @@ module bcp_control_timing (
       phase_set_reg    <= phase_set_next;
       phase_reg        <= phase_next;
       resync_reg       <= resync_next;
+      restarted_reg    <= restarted_next;
       seen_reg         <= seen_next;
       bcr_reg          <= bcr_next;
       ecr_reg          <= ecr_next;

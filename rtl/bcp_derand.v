@@ -41,6 +41,7 @@ module bcp_derand #(
     input  wire                   m_axis_tready,
     output wire                   m_axis_tlast,
     output wire                   busy,
+    output wire                   margin_short,
     output wire [            1:0] error,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
@@ -96,6 +97,8 @@ module bcp_derand #(
   reg                                    lost_pending_reg;
   reg                                    busy_reg;
   reg                                    busy_next;
+  reg                                    margin_short_reg;
+  reg                                    margin_short_next;
 
   reg                                    acc_lost;
   reg                                    acc_truncated;
@@ -114,11 +117,15 @@ module bcp_derand #(
   reg     [                     CNT-1:0] slot_results_due_reg[0:EVQ_DEPTH-1];
   reg     [               EVQ_DEPTH-1:0] slot_empty_reg;
 
-  // busy thresholds
-  reg     [                     CNT-1:0] busy_ntower;
-  reg     [                     CNT-1:0] busy_nresult;
+  // busy thresholds, with the active counts and with the larger counts
+  reg     [                     CNT-1:0] margin_ntower;
+  reg     [                     CNT-1:0] margin_nresult;
   reg     [                         7:0] busy_tower_need;
   reg     [                         7:0] busy_result_need;
+  reg     [                         7:0] margin_tower_need;
+  reg     [                         7:0] margin_result_need;
+  reg                                    queue_short;
+  reg                                    active_short;
   wire    [                         4:0] busy_events_plus;
   reg     [                         9:0] tower_free_wide;
   reg     [                         9:0] result_free_wide;
@@ -291,22 +298,23 @@ module bcp_derand #(
                        {{(RSTORE_ADDR_W + 1 - CNT) {1'b0}}, port_free_nresult};
 
     // an armed commit may raise the counts, so the larger ones hold until it lands
-    busy_ntower = s_cfg_ntower_active;
-    busy_nresult = s_cfg_nresult_active;
-    if (commit_armed && (s_cfg_ntower_shadow > busy_ntower)) begin
-      busy_ntower = s_cfg_ntower_shadow;
-    end
-    if (commit_armed && (s_cfg_nresult_shadow > busy_nresult)) begin
-      busy_nresult = s_cfg_nresult_shadow;
-    end
-    busy_tower_need = busy_events_plus * busy_ntower;
-    busy_result_need = busy_events_plus * busy_nresult;
+    margin_ntower = (s_cfg_ntower_shadow > s_cfg_ntower_active) ? s_cfg_ntower_shadow :
+        s_cfg_ntower_active;
+    margin_nresult = (s_cfg_nresult_shadow > s_cfg_nresult_active) ? s_cfg_nresult_shadow :
+        s_cfg_nresult_active;
+    busy_tower_need = busy_events_plus * s_cfg_ntower_active;
+    busy_result_need = busy_events_plus * s_cfg_nresult_active;
+    margin_tower_need = busy_events_plus * margin_ntower;
+    margin_result_need = busy_events_plus * margin_nresult;
     tower_free_wide = {{(10 - TSTORE_ADDR_W - 1) {1'b0}}, tower_free_next};
     result_free_wide = {{(10 - RSTORE_ADDR_W - 1) {1'b0}}, result_free_next};
     queue_free_wide = EVQ_DEPTH[9:0] - {{(10 - EVQ_ADDR_W - 1) {1'b0}}, queued_next};
-    busy_next = (tower_free_wide < {2'b00, busy_tower_need}) ||
-                (result_free_wide < {2'b00, busy_result_need}) ||
-                (queue_free_wide < {5'd0, busy_events_plus});
+    queue_short = (queue_free_wide < {5'd0, busy_events_plus});
+    active_short = (tower_free_wide < {2'b00, busy_tower_need}) ||
+                   (result_free_wide < {2'b00, busy_result_need}) || queue_short;
+    margin_short_next = (tower_free_wide < {2'b00, margin_tower_need}) ||
+                        (result_free_wide < {2'b00, margin_result_need}) || queue_short;
+    busy_next = commit_armed ? margin_short_next : active_short;
   end
 
   assign alloc_desc = {
@@ -332,6 +340,7 @@ module bcp_derand #(
       result_alloc_reg <= {RSTORE_ADDR_W{1'b0}};
       lost_pending_reg <= 1'b0;
       busy_reg         <= 1'b0;
+      margin_short_reg <= 1'b0;
       resp_valid_reg   <= 1'b0;
       resp_keep_reg    <= 1'b0;
       error_reg        <= 2'b00;
@@ -342,6 +351,7 @@ module bcp_derand #(
       tower_free_reg <= tower_free_next;
       result_free_reg <= result_free_next;
       busy_reg <= busy_next;
+      margin_short_reg <= margin_short_next;
       resp_valid_reg <= s_acc_valid;
       resp_keep_reg <= acc_alloc && !acc_truncated;
       error_reg <= {s_acc_valid && acc_lost, s_acc_valid && acc_truncated};
@@ -367,6 +377,7 @@ module bcp_derand #(
   assign m_acc_resp_slot  = {{(`BCP_EVQ_W - EVQ_ADDR_W) {1'b0}}, resp_slot_reg};
   assign m_acc_resp_keep  = resp_keep_reg;
   assign busy             = busy_reg || !rst_n;
+  assign margin_short     = margin_short_reg;
   assign error            = error_reg;
 
   // per-slot copy bookkeeping

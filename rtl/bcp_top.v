@@ -68,6 +68,7 @@ module bcp_top (
   wire                                          xing_commit;
   wire                                          timing_resync;
   wire                                          commit_armed;
+  wire                                          readout_margin_short;
   wire                                          commit_pending;
   wire                                          commit_done;
   wire [`BCP_NUM_LINKS-1:0]                     link_resync;
@@ -231,6 +232,7 @@ module bcp_top (
       .s_align_error      (align_error),
       .s_readout_error    (readout_error),
       .s_readout_busy     (readout_busy),
+      .s_readout_margin_short(readout_margin_short),
       .irq                (irq)
   );
 
@@ -558,6 +560,7 @@ module bcp_top (
       .m_axis_tready       (m_readout_tready),
       .m_axis_tlast        (m_readout_tlast),
       .busy                (readout_busy),
+      .margin_short        (readout_margin_short),
       .error               (readout_error),
       .s_reg_addr          (reg_addr),
       .s_reg_wdata         (reg_wdata),
