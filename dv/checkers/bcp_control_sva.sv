@@ -34,6 +34,13 @@ module bcp_control_sva (
     input logic                    m_commit_armed,
     input logic                    m_commit_pending,
 
+    input logic [`BCP_NUM_LINKS-1:0] m_link_resync,
+    input logic                      s_readout_margin_short,
+    input logic                      bcr_moved,
+    input logic                      bcr_error,
+    input logic [               7:0] recovery_active_reg,
+    input logic [               7:0] recovery_wait_reg,
+
     input logic [31:0] error_status_reg,
     input logic [31:0] irq_enable_reg,
     input logic        irq
@@ -154,6 +161,49 @@ module bcp_control_sva (
   a_armed_pending :
   assert property (@(posedge clk) disable iff (!rst_n) m_commit_armed |-> m_commit_pending);
 
+  // ARM only with the margin for the larger slice counts
+  a_arm_margin :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      m_commit_pending
+  ) |-> !$past(
+      s_readout_margin_short
+  ));
+
+  // a moved bcr: record of bunch 0, an error unless restarted, then all links resynced.
+  // rst_n is in the antecedents because the simulator checks disable iff only at the end
+  // of an attempt, so an attempt could start in a one-cycle reset.
+  a_bcr_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && bcr_moved |=> m_xing_valid && (m_xing_bunch == '0));
+
+  a_bcr_error :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && bcr_error |=> error_status_reg[0]);
+
+  a_bcr_error_moved :
+  assert property (@(posedge clk) disable iff (!rst_n) bcr_error |-> bcr_moved);
+
+  a_recovery_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && bcr_moved |=> recovery_wait_reg == $past(
+      recovery_active_reg
+  ));
+
+  a_recovery_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recovery_active_reg >= 8'd1 && recovery_active_reg <= 8'd228);
+
+  a_recovery_fire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && recovery_wait_reg == 8'd1 |=> m_link_resync == '1);
+
+  a_recovery_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && recovery_wait_reg > 8'd1 && !bcr_moved |=> recovery_wait_reg == $past(
+      recovery_wait_reg
+  ) - 8'd1);
+
   a_resync_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) m_timing_resync |-> s_timing_valid);
 
@@ -169,6 +219,12 @@ module bcp_control_sva (
   c_timeout :
   cover property (@(posedge clk) disable iff (!rst_n)
                   (m_reg_sel != '0) && !unit_answer ##17 (s_axil_bvalid || s_axil_rvalid));
+
+  c_bcr_recovery :
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_wait_reg == 8'd1);
+
+  c_arm_margin :
+  cover property (@(posedge clk) disable iff (!rst_n) s_readout_margin_short && m_commit_armed);
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) m_xing_valid && m_xing_commit);

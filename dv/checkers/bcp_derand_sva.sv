@@ -31,8 +31,62 @@ module bcp_derand_sva #(
     input logic        tc2_valid_reg,
     input logic        s_rcopy_valid,
     input logic [ 4:0] acc_count_reg,
-    input logic        busy
+    input logic        busy,
+    input logic        margin_short,
+    input logic        commit_armed,
+    input logic [ 3:0] busy_events_reg,
+    input logic [ 2:0] s_cfg_ntower_active,
+    input logic [ 2:0] s_cfg_nresult_active,
+    input logic [ 2:0] s_cfg_ntower_shadow,
+    input logic [ 2:0] s_cfg_nresult_shadow
 );
+
+  // busy and the ARM margin from the free counts and the settings of the cycle before
+  function automatic bit short_of(int free_tower, int free_result, int queued, int events,
+                                  int ntower, int nresult);
+    return free_tower < (events + 1) * ntower || free_result < (events + 1) * nresult
+        || EVQ_DEPTH - queued < events + 1;
+  endfunction
+
+  function automatic int larger(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  logic busy_expected;
+  logic margin_expected;
+  logic settings_known;
+  int   events_past;
+  int   tower_active_past;
+  int   result_active_past;
+  int   tower_larger_past;
+  int   result_larger_past;
+  logic armed_past;
+
+  always @(posedge clk) begin
+    settings_known     <= rst_n;
+    events_past        <= busy_events_reg;
+    tower_active_past  <= s_cfg_ntower_active;
+    result_active_past <= s_cfg_nresult_active;
+    tower_larger_past  <= larger(s_cfg_ntower_active, s_cfg_ntower_shadow);
+    result_larger_past <= larger(s_cfg_nresult_active, s_cfg_nresult_shadow);
+    armed_past         <= commit_armed;
+  end
+
+  assign margin_expected = short_of(tower_free_reg, result_free_reg, queued_reg, events_past,
+                                    tower_larger_past, result_larger_past);
+  assign busy_expected = armed_past ? margin_expected : short_of(
+      tower_free_reg, result_free_reg, queued_reg, events_past, tower_active_past, result_active_past
+  );
+
+  a_margin_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) settings_known |-> margin_short == margin_expected);
+
+  a_busy_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) settings_known |-> busy == busy_expected);
+
+  // with the commit armed in the cycle before, busy is the margin check
+  a_busy_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) settings_known && armed_past |-> busy == margin_short);
 
   // events in accept order, each exactly once
   logic [23:0] accepted[0:255];
@@ -200,5 +254,12 @@ bind bcp_derand bcp_derand_sva #(
     .tc2_valid_reg   (tc2_valid_reg),
     .s_rcopy_valid   (s_rcopy_valid),
     .acc_count_reg   (acc_count_reg),
-    .busy            (busy)
+    .busy            (busy),
+    .margin_short    (margin_short),
+    .commit_armed    (commit_armed),
+    .busy_events_reg (busy_events_reg),
+    .s_cfg_ntower_active(s_cfg_ntower_active),
+    .s_cfg_nresult_active(s_cfg_nresult_active),
+    .s_cfg_ntower_shadow(s_cfg_ntower_shadow),
+    .s_cfg_nresult_shadow(s_cfg_nresult_shadow)
 );

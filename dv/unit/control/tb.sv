@@ -65,6 +65,13 @@ class control_model;
   bit [31:0] scratch;
   bit [11:0] link_resync;
 
+  // bunch-counter reset inside the orbit
+  longint now;
+  bit after_restart;
+  int latency_shadow;
+  int latency_active;
+  longint recovery_due;
+
   int cover_count[string];
 
   function new();
@@ -99,6 +106,17 @@ class control_model;
     irq_enable = 0;
     scratch = 0;
     link_resync = 0;
+    now = 0;
+    after_restart = 0;
+    latency_shadow = 40;
+    latency_active = 40;
+    recovery_due = -1;
+  endfunction
+
+  // an aligner LATENCY write that the unit accepted
+  function void latency_written(bit [31:0] value);
+    latency_shadow = value[7:0];
+    hit("latency_written");
   endfunction
 
   function void hit(string name);
@@ -151,13 +169,17 @@ class control_model;
 
   // one cycle: the inputs and at most one control register access; returns the access answer
   function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [11:0] rx_error,
-                     bit [11:0] align_error, bit [1:0] readout_error, bit busy, bit commit_done,
-                     bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata, output bit err,
+                     bit [11:0] align_error, bit [1:0] readout_error, bit busy, bit margin_short,
+                     bit commit_done, bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata, output bit err,
                      output bit [31:0] rdata);
     bit [17:0] addr = {addr_in[17:2], 2'b00};
     bit restart;
     int ph;
     bit timing_error;
+    bit bcr_error;
+    bit bcr_moved;
+    bit recovery_fire = (now == recovery_due);
+    int delay;
     bit close;
     bit [2:0] bits;
     bit arm_now;
@@ -238,6 +260,9 @@ class control_model;
                   err = 1;
                   hit("arm_refused_near");
                   if (target < last_bunch) hit("arm_refused_near_wrap");
+                end else if (margin_short) begin
+                  err = 1;
+                  hit("arm_refused_margin");
                 end else begin
                   arm_now = 1;
                   hit("arm");
@@ -291,9 +316,12 @@ class control_model;
 
     // the strobe of this cycle and the crossing it belongs to
     timing_error = 0;
+    bcr_error = 0;
+    bcr_moved = 0;
     close = 0;
     restart = strobe && (!phase_set || resync_wanted);
     if (restart) begin
+      if (phase_set) after_restart = 1;
       if (phase_set) begin
         hit($sformatf("resync_phase%0d", phase));
         if (phase <= 5) hit("resync_ended_crossing");
@@ -345,6 +373,26 @@ class control_model;
     if (close) begin
       bits = current_bits;
       bunch = bits[2] ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
+
+      // a bcr that moves the count: an error unless the restart was commanded, and a resync
+      // of every link as by a LINK_RESYNC handshake in P0(n) + max(6, L - 22)
+      if (bits[2] && !numbered) hit("bcr_first_crossing");
+      if (bits[2] && numbered && last_bunch != BUNCHES - 1) begin
+        bcr_moved = 1;
+        bcr_error = !after_restart;
+        delay = (latency_active - 22 > 6) ? latency_active - 22 : 6;
+        if (recovery_due > now) hit("bcr_move_replaces");
+        if (recovery_fire) hit("bcr_move_at_resync");
+        recovery_due = now - 5 + delay;
+        hit(after_restart ? "bcr_move_after_restart" : "bcr_move");
+        if (timing_error) hit("bcr_move_with_stray");
+        if (last_bunch < 10) hit("bcr_move_early_orbit");
+        if (last_bunch > 3550) hit("bcr_move_late_orbit");
+        if (latency_active <= 28) hit("bcr_move_short_latency");
+        if (latency_active > 200) hit("bcr_move_long_latency");
+      end
+      if (bits[2] && numbered && last_bunch == BUNCHES - 1) hit("bcr_orbit_end");
+      after_restart = 0;
       record_valid = 1;
       record_bunch = bunch;
       record_seq = numbered ? (last_seq + 1) % 1024 : 0;
@@ -381,8 +429,15 @@ class control_model;
       timing_errors = 0;
     end
     if (timing_error && timing_errors < 16'hFFFF) timing_errors++;
+    if (bcr_error && timing_errors < 16'hFFFF) timing_errors++;
     set_bits = {
-      4'd0, rx_error | align_error, 11'd0, readout_error, |align_error, |rx_error, timing_error
+      4'd0,
+      rx_error | align_error,
+      11'd0,
+      readout_error,
+      |align_error,
+      |rx_error,
+      timing_error || bcr_error
     };
     next_status |= set_bits;
     if (access && write && addr[11:0] == 12'h02C && (wdata & set_bits) != 0) hit("clear_and_set");
@@ -391,6 +446,11 @@ class control_model;
     scratch = next_scratch;
     target = next_target;
     link_resync = resync_links;
+    if (recovery_fire) begin
+      link_resync = 12'hFFF;
+      hit("bcr_recovery_resync");
+      if (resync_links != 0) hit("bcr_recovery_with_write");
+    end
 
     if (arm_now) begin
       armed   = 1;
@@ -405,8 +465,10 @@ class control_model;
     if (commit_done && pending && !armed) begin
       pending = 0;
       commits = (commits + 1) % 256;
+      latency_active = latency_shadow;
       hit("commit_done");
     end
+    now++;
   endfunction
 endclass
 
@@ -462,6 +524,7 @@ module tb;
   logic [               `BCP_NUM_LINKS-1:0] s_align_error;
   logic [                              1:0] s_readout_error;
   logic                                     s_readout_busy;
+  logic                                     s_readout_margin_short;
   logic                                     irq;
 
   bcp_control dut (
@@ -512,6 +575,7 @@ module tb;
       .s_align_error   (s_align_error),
       .s_readout_error (s_readout_error),
       .s_readout_busy  (s_readout_busy),
+      .s_readout_margin_short(s_readout_margin_short),
       .irq             (irq)
   );
 
@@ -521,6 +585,7 @@ module tb;
   tb_rng               unit_rng;
   tb_rng               timing_rng;
   tb_rng               input_rng;
+  tb_rng               margin_rng;
   tb_rng               test_rng;
   string               test_name;
   int unsigned         seed;
@@ -539,6 +604,7 @@ module tb;
   int                  ecr_per_mille;
   int                  error_per_mille;
   int                  busy_per_mille;
+  int                  margin_per_mille;
   int                  silent_per_mille;
   int                  unit_err_per_mille;
   int                  late_per_mille;
@@ -657,6 +723,7 @@ module tb;
     s_readout_error <= errors[25:24];
     s_rx_locked     <= 12'(input_rng.next());
     if (input_rng.chance(busy_per_mille)) s_readout_busy <= !s_readout_busy;
+    if (margin_rng.chance(margin_per_mille)) s_readout_margin_short <= !s_readout_margin_short;
 
     // the output formatter finishes a commit some crossings after its record
     if (rst_n && m_xing_valid && m_xing_commit)
@@ -834,6 +901,8 @@ module tb;
         if (!unit_silent && cycle == unit_ack_cycle) begin
           unit_busy = 0;
           if (unit_write && !unit_fail) unit_memory[{unit_index[5:0], unit_addr}] = unit_wdata;
+          if (unit_write && !unit_fail && unit_index == `BCP_RB_ALIGN && unit_addr == 16'h0800)
+            model.latency_written(unit_wdata);
         end
         if (unit_silent && cycle == unit_request_cycle + 16) unit_busy = 0;
       end
@@ -848,7 +917,8 @@ module tb;
       end
 
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
-                 s_align_error, s_readout_error, s_readout_busy, s_commit_done, access, write, addr,
+                 s_align_error, s_readout_error, s_readout_busy, s_readout_margin_short,
+                 s_commit_done, access, write, addr,
                  wdata, err, rdata);
       if (access) begin
         answer = '{
@@ -1650,6 +1720,136 @@ module tb;
     end
   endtask
 
+  // set the release latency through a commit, as the aligner would apply it
+  task automatic commit_latency(int latency);
+    bit [1:0] resp;
+    axi_write(18'h02000, latency, resp);
+    expect_resp("LATENCY write", resp, 2'b00);
+    arm_commit(5, 60);
+    @(posedge clk iff !m_commit_pending);
+    wait_cycles(3);
+  endtask
+
+  // plant a bcr on the strobe of the next crossing and check the resync cycle directly
+  task automatic bcr_next_crossing(int latency);
+    longint record_cycle;
+    int     delay = (latency - 22 > 6) ? latency - 22 : 6;
+    wait_phase(0);
+    strobe_plan[cycle+1] = 3'b100;
+    @(posedge clk iff m_xing_valid);
+    record_cycle = cycle;
+    // record in P0 + 6, resync pulse in P0 + D + 1
+    while (cycle < record_cycle + delay - 5) begin
+      @(posedge clk);
+      if (m_link_resync != 0 && cycle != record_cycle + delay - 5) begin
+        $error("cycle %0d: link resync %0d cycles after the record, expected %0d", cycle,
+               cycle - record_cycle, delay - 5);
+        mismatches++;
+      end
+    end
+    if (m_link_resync != 12'hFFF) begin
+      $error("cycle %0d: no link resync %0d cycles after the record of a moved bcr", cycle,
+             delay - 5);
+      mismatches++;
+    end
+  endtask
+
+  task automatic test_bcr_move();
+    int       latencies[] = '{40, 8, 28, 29, 57, 255};
+    bit [1:0] resp;
+
+    regular_strobes();
+    accept_per_mille = 100;
+    axi_write(18'h030, 32'h1, resp);
+    wait_cycles(40);
+    foreach (latencies[i]) begin
+      if (latencies[i] != 40) commit_latency(latencies[i]);
+      // early in the orbit, twice in a row, then at the count it had
+      repeat (2) begin
+        wait_cycles(30 + test_rng.range(0, 40));
+        bcr_next_crossing(latencies[i]);
+        wait_cycles(latencies[i] + 20);
+        observe();
+      end
+      // a stray strobe with bcr in the closing cycle counts twice
+      wait_phase(5);
+      strobe_plan[cycle+1] = 3'b100;
+      wait_cycles(latencies[i] + 30);
+      observe();
+      axi_write(18'h02C, 32'hFFFFFFFF, resp);
+    end
+    // a second moved bcr while the first resync waits, and one in its firing cycle
+    wait_phase(0);
+    strobe_plan[cycle+1]  = 3'b100;
+    strobe_plan[cycle+61] = 3'b100;
+    wait_cycles(300);
+    commit_latency(57);
+    wait_phase(0);
+    strobe_plan[cycle+1]  = 3'b100;
+    strobe_plan[cycle+31] = 3'b100;
+    wait_cycles(120);
+    observe();
+    // a bcr with the first strobe after reset and with a restarting strobe
+    repeat (2) begin
+      strobe_auto = 0;
+      apply_reset(3);
+      strobe_plan[cycle+3] = 3'b100;
+      strobe_offset = int'((cycle + 3) % 10);
+      strobe_auto = 1;
+      wait_cycles(100);
+      observe();
+      axi_write(18'h008, 32'h1, resp);
+      strobe_auto = 0;
+      wait_phase(test_rng.range(0, 9));
+      strobe_plan[cycle+1] = 3'b100;
+      strobe_offset = int'((cycle + 1) % 10);
+      strobe_auto = 1;
+      wait_cycles(80);
+      observe();
+    end
+    // late in the orbit and at its end
+    @(posedge clk iff (m_xing_valid && m_xing_bunch == 3555));
+    bcr_next_crossing(40);
+    wait_cycles(60);
+    observe();
+    @(posedge clk iff (m_xing_valid && m_xing_bunch == 3563));
+    wait_phase(0);
+    strobe_plan[cycle+1] = 3'b100;
+    wait_cycles(80);
+    observe();
+    require('{"bcr_move", "bcr_move_after_restart", "bcr_first_crossing", "bcr_orbit_end",
+            "bcr_move_with_stray", "bcr_move_replaces", "bcr_move_at_resync",
+            "bcr_move_early_orbit", "bcr_move_late_orbit", "bcr_move_short_latency",
+            "bcr_move_long_latency", "bcr_recovery_resync", "latency_written", "commit_done"});
+  endtask
+
+  // ARM against the derandomizer's margin check, held and toggling around the handshake
+  task automatic test_arm_margin();
+    bit [1:0] resp;
+
+    regular_strobes();
+    wait_cycles(40);
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      s_readout_margin_short <= attempt[0];
+      @(posedge clk iff m_xing_valid);
+      axi_write(18'h020, (int'(model.last_bunch) + 6) % 3564, resp);
+      axi_write(18'h024, 1, resp);
+      expect_resp("ARM against the margin", resp, attempt[0] ? 2'b10 : 2'b00);
+      if (resp == 2'b00) axi_write(18'h024, 2, resp);
+    end
+    margin_per_mille = 400;
+    repeat (60) begin
+      @(posedge clk iff m_xing_valid);
+      axi_write(18'h020, (int'(model.last_bunch) + test_rng.range(3, 8)) % 3564, resp);
+      axi_write(18'h024, 1, resp);
+      wait_cycles(test_rng.range(0, 30));
+      if (test_rng.chance(500)) axi_write(18'h024, 2, resp);
+      else if (m_commit_pending) @(posedge clk iff !m_commit_pending);
+    end
+    margin_per_mille = 0;
+    require('{"arm_refused_margin", "arm", "cancel", "commit_target", "commit_done"});
+  endtask
+
   task automatic test_random(int operations);
     regular_strobes();
     strobe_ok_per_mille = 950;
@@ -1659,6 +1859,7 @@ module tb;
     ecr_per_mille = 5;
     error_per_mille = 2;
     busy_per_mille = 20;
+    margin_per_mille = 20;
     silent_per_mille = 20;
     unit_err_per_mille = 50;
     late_per_mille = 20;
@@ -1684,6 +1885,7 @@ module tb;
     unit_rng   = new(64'(seed) * 5 + 2);
     timing_rng = new(64'(seed) * 5 + 3);
     input_rng  = new(64'(seed) * 5 + 4);
+    margin_rng = new(64'(seed) * 5 + 6);
     test_rng   = new(64'(seed) * 5 + 5);
     model = new();
     cycle = 0;
@@ -1701,6 +1903,7 @@ module tb;
     ecr_per_mille = 0;
     error_per_mille = 0;
     busy_per_mille = 10;
+    margin_per_mille = 0;
     silent_per_mille = 0;
     unit_err_per_mille = 0;
     late_per_mille = 0;
@@ -1718,6 +1921,7 @@ module tb;
     s_axil_arvalid = 0;
     s_axil_rready = 0;
     s_readout_busy = 0;
+    s_readout_margin_short = 0;
     s_reg_ack = 0;
     s_reg_err = 0;
     s_reg_rdata = 0;
@@ -1738,6 +1942,8 @@ module tb;
       "reset_mid":    test_reset_mid();
       "clear_race":   test_clear_race();
       "saturate":     test_saturate();
+      "bcr_move":     test_bcr_move();
+      "arm_margin":   test_arm_margin();
       "random":       test_random(operations);
       default:        $fatal(1, "unknown test %s", test_name);
     endcase

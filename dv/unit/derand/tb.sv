@@ -250,6 +250,7 @@ module tb;
   wire                          tvalid;
   wire                          tlast;
   wire                          busy;
+  wire                          margin_short;
   wire  [                  1:0] error;
   wire  [                 31:0] pipe_rdata;
   wire                          pipe_ack;
@@ -344,6 +345,7 @@ module tb;
       .m_axis_tready       (tready),
       .m_axis_tlast        (tlast),
       .busy                (busy),
+      .margin_short        (margin_short),
       .error               (error),
       .s_reg_addr          (reg_addr),
       .s_reg_wdata         (reg_wdata),
@@ -374,6 +376,7 @@ module tb;
   int        reset_at_event;
   int        commit_every;
   bit        expect_no_loss;
+  bit        keep_busy_events;
 
   // state
   ro_model   model;
@@ -401,7 +404,16 @@ module tb;
   int shadow_ntower, shadow_nresult, shadow_toffset, shadow_roffset;
   int             busy_events_now;
   int             commit_target;
-  int             commit_armed_from;
+  longint         armed_since;
+  // ARM as the control unit takes it: refused while the margin check says short
+  bit             arm_request;
+  bit             writing_shadow;
+  bit             margin_expected;
+  int             arms_taken;
+  int             arms_refused;
+  longint         margin_only_cycles;
+  longint         margin_larger_shadow_cycles;
+  longint         margin_smaller_shadow_cycles;
   // port
   bit      [63:0] words_seen           [$];
   bit             hold_valid;
@@ -501,8 +513,6 @@ module tb;
     if (!busy) busy_limit = busy_events_now;
     else if (busy_events_now < busy_limit) busy_limit = busy_events_now;
     accept = ($urandom_range(0, 999) < accept_permille) && (crossing - last_accept >= min_spacing);
-    // a commit that raises the counts may find the stores already below the new margin
-    if (busy && accepts_since_busy == 1 && commit_armed) busy_limit = 0;
     if (obey_busy && busy && accepts_since_busy > busy_limit) accept = 0;
     if (crossing - epoch_start < 1 || crossing - epoch_start > crossings_to_run - 40) accept = 0;
     if ($test$plusargs("trace"))
@@ -525,11 +535,9 @@ module tb;
           commit_target
       );
 
-    // commit on a chosen crossing, armed two crossings ahead
-    if (commit_every > 0 && (crossing - epoch_start) % commit_every == commit_every - 1) begin
-      commit_target = crossing + 2;
-      commit_armed_from = crossing;
-    end
+    // a commit is wanted on a chosen crossing; the ARM is retried until the margin allows it
+    if (commit_every > 0 && (crossing - epoch_start) % commit_every == commit_every - 1)
+      arm_request = 1;
 
     xing_valid  <= 0;
     xing_accept <= accept;
@@ -678,6 +686,16 @@ module tb;
   // one iteration per clock: observe cycle `cycle`, then drive cycle + 1
   always @(posedge clk) begin
     if (rst_n && !resetting) begin
+      if (margin_short !== margin_expected)
+        fail($sformatf(
+             "margin_short %0b, expected %0b (tower free %0d, result free %0d, queued %0d)",
+             margin_short,
+             margin_expected,
+             model.tower_free,
+             model.result_free,
+             model.queue.size()
+             ));
+
       // busy from the state at the end of the previous cycle
       if (busy !== busy_expected)
         fail($sformatf(
@@ -775,15 +793,23 @@ module tb;
           default: ;
         endcase
       end
-      busy_expected = model.busy(
+      margin_expected = model.busy(
         busy_events_now,
-        commit_armed ? (shadow_ntower > active_ntower ? shadow_ntower : active_ntower) : active_ntower,
-        commit_armed ? (shadow_nresult > active_nresult ? shadow_nresult : active_nresult) : active_nresult
+        shadow_ntower > active_ntower ? shadow_ntower : active_ntower,
+        shadow_nresult > active_nresult ? shadow_nresult : active_nresult
       );
+      busy_expected = commit_armed ? margin_expected :
+          model.busy(busy_events_now, active_ntower, active_nresult);
+      if (margin_expected && !busy_expected) margin_only_cycles++;
+      if (margin_expected && (shadow_ntower > active_ntower || shadow_nresult > active_nresult))
+        margin_larger_shadow_cycles++;
+      if (margin_expected && (shadow_ntower < active_ntower || shadow_nresult < active_nresult))
+        margin_smaller_shadow_cycles++;
     end else if (!rst_n) begin
       if (tvalid) fail("tvalid high in reset");
       if (!busy) fail("busy low in reset");
       busy_expected = 0;
+      margin_expected = 0;
     end
 
     // next cycle
@@ -801,8 +827,18 @@ module tb;
         xing_valid  <= 0;
         xing_commit <= 0;
       end
-      commit_armed <= (commit_target >= 0) &&
-                      (cycle >= epoch_cycle + 10 * (commit_armed_from - epoch_start) - 20) &&
+      // an ARM handshake in this cycle is checked against the margin of this cycle
+      if (arm_request && !writing_shadow && !commit_busy()) begin
+        if (margin_expected) begin
+          arms_refused++;
+        end else begin
+          arms_taken++;
+          arm_request   = 0;
+          commit_target = crossing + 2;
+          armed_since   = cycle + 1;
+        end
+      end
+      commit_armed <= (commit_target >= 0) && (cycle >= armed_since) &&
                       (cycle <= epoch_cycle + 10 * (commit_target - epoch_start) + 6);
       drive_releases(cycle);
     end else begin
@@ -855,6 +891,7 @@ module tb;
     reset_at_event         = -1;
     commit_every           = 0;
     expect_no_loss         = 1;
+    keep_busy_events       = 0;
     model.enable_mode      = $urandom_range(0, 3);
     case (test_name)
       "acceptance": begin
@@ -899,6 +936,14 @@ module tb;
         obey_busy          = 1;
         ready_drop_percent = 60;
       end
+      "margin": begin
+        commit_every       = 7;
+        accept_permille    = 700;
+        obey_busy          = 1;
+        ready_drop_percent = 85;
+        crossings_to_run   = 3000;
+        keep_busy_events   = 1;
+      end
       "gaps": begin
         latency_change_percent = 4;
         accept_permille = 300;
@@ -921,6 +966,7 @@ module tb;
     void'($value$plusargs("result_slices=%d", result_slices));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("crossings=%d", crossings_to_run));
+    void'($value$plusargs("busy_events=%d", busy_events));
     $display(
         "test %s seed %0d: offsets %0d/%0d slices %0d/%0d latency %0d busy events %0d enables %0d",
         test_name, seed, tower_offset, result_offset, tower_slices, result_slices, latency,
@@ -1001,6 +1047,13 @@ module tb;
            ));
     $display("accepts %0d, events %0d, truncated %0d, lost %0d", model.accepts, events_seen,
              model.truncated, model.lost);
+    $display(
+        "arms %0d taken, %0d refused; margin short cycles: %0d with busy low, %0d with a larger shadow, %0d with a smaller shadow",
+        arms_taken, arms_refused, margin_only_cycles, margin_larger_shadow_cycles,
+        margin_smaller_shadow_cycles);
+    if (test_name == "margin" && (arms_taken == 0 || arms_refused == 0 || margin_only_cycles == 0
+        || margin_larger_shadow_cycles == 0 || margin_smaller_shadow_cycles == 0))
+      fail("margin test did not reach ARM taken and refused and the margin with a larger and a smaller shadow");
     $display("port: %0d transfers in %0d cycles with events waiting (%0d with tready high)",
              transfers, waiting_cycles, ready_waiting_cycles);
     $display(
@@ -1025,6 +1078,7 @@ module tb;
     last_release = -1000;
     event_counter = 0;
     commit_target = -1;
+    arm_request = 0;
     active_ntower = 1;
     active_nresult = 1;
     active_toffset = 0;
@@ -1035,6 +1089,7 @@ module tb;
     shadow_roffset = 0;
     busy_events_now = 2;
     busy_expected = 0;
+    margin_expected = 0;
     commit_seen = 0;
     busy_events_pending = -1;
     shadow_ntower_pending = -1;
@@ -1042,24 +1097,31 @@ module tb;
     resetting = 0;
   endfunction
 
+  // from ARM to the target record; shadow writes wait for it to end
+  function bit commit_busy();
+    return commit_target >= 0 && cycle <= epoch_cycle + 10 * (commit_target - epoch_start) + 6;
+  endfunction
+
   // commit the programmed settings on the first crossing
   task automatic start_traffic();
     commit_target = epoch_start;
-    commit_armed_from = epoch_start;
+    armed_since   = epoch_cycle - 20;
   endtask
 
   // new shadow settings between commits, so each commit changes what busy must cover
   task automatic shadow_writer();
     forever begin
       @(posedge clk);
-      if (!resetting && !commit_armed && crossing > commit_target + 1 &&
+      if (!resetting && !commit_busy() && crossing > commit_target + 1 &&
           (crossing - epoch_start) % commit_every == 3) begin
+        writing_shadow = 1;
         reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, $urandom_range(1, 5), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, $urandom_range(1, 5), 0);
         reg_write_check(`BCP_ADDR_RO_TOWER_OFFSET, $urandom_range(0, 255), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_OFFSET, $urandom_range(0, 255), 0);
-        if ($urandom_range(0, 3) == 0)
+        if (!keep_busy_events && $urandom_range(0, 3) == 0)
           reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, $urandom_range(1, 3), 0);
+        writing_shadow = 0;
         repeat (20) @(posedge clk);
       end
     end
