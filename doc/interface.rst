@@ -840,7 +840,10 @@ shadow keeps its contents.
    which ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
    cycle H - 1 and Nt and Nr the larger of the active and shadow counts, the
    rule for ``readout_busy`` (section Derandomizer) gives high. Software
-   retries a refused ARM once the readout has drained.
+   retries a refused ARM once the readout has drained. When (BUSY_EVENTS + 1)
+   times the larger tower count exceeds 64, or times the larger result count
+   exceeds 256, the stores are always short, so BUSY_EVENTS must be lowered
+   before such a commit.
 2. From ARM until the commit completes, the commit is *pending*: every write
    to a shadowed register is refused with SLVERR and changes nothing.
 3. The first local crossing with bunch number T after ARM is the target. The
