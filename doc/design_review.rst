@@ -170,3 +170,80 @@ Second review
        phase 5 to the earlier, and the crossing record is made at phase 6
        once that window has closed.
      - ``control`` bench, top-level ``rt_strobe``
+
+Review of busy, commit and timing restarts
+------------------------------------------
+
+These findings were worked through the specification and the RTL as concrete
+cases. The last column names the unit runs that check the fix. The top-level
+model does not yet follow the new ``bcr`` rule, so no top-level run covers
+rows 19 and 20.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - Three tower slices active, five in the shadow, BUSY_EVENTS 2 and 9
+       free tower entries, so busy was low. ARM raised busy, and a source
+       that kept to the promise took two more accepts from the target
+       crossing on. The first took five entries and the second found four,
+       so it was truncated. The specification asked the source to stop at
+       once while a commit was armed, which breaks the promise that software
+       relies on.
+     - high
+     - ARM is refused with SLVERR while the stores are short of the margin
+       for the larger of the active and shadow counts, judged on the free
+       entries of the cycle before the ARM handshake. Busy keeps the larger
+       counts until the target crossing, so the promise holds through the
+       commit.
+     - ``derand`` runs ``commit_1``, ``commit_2``, ``margin_be1``,
+       ``margin_be15``; ``control`` run ``arm_margin``
+   * - 19
+     - A ``bcr`` with the crossing after bunch 1200 set the local count to 0
+       while the receivers tagged frames 1201, 1202 and on. Every head was
+       newer than the crossing released, so every link released zeros until
+       its buffer overflowed, and after the overflow the next frames were
+       still tagged with the old count when the link sources had not taken
+       the ``bcr``.
+     - high
+     - Such a crossing counts a timing error and resyncs every link as a
+       LINK_RESYNC would. The receivers relock, tag by header and serve
+       probation, and the bound on the first crossing used again is part of
+       the specification.
+     - ``control`` runs ``bcr_move``, ``bcr_move_b``
+   * - 20
+     - With the resync in the cycle after the record (P0 + 7) and latency 40,
+       a link whose frames arrive in the last ten cycles before their release
+       relocked on the frame of the crossing before the ``bcr``. That frame
+       loaded the expected bunch number with the old count, the next frame
+       was tagged with it again, and the head was stuck as in row 19.
+     - high
+     - The resync waits until no frame of crossing n - 2 can reach the new
+       hunt, at P0(n) + max(6, L - 22) as a handshake cycle. The control unit
+       follows L from the LATENCY writes it forwards and the commits that
+       complete.
+     - ``control`` runs ``bcr_move``, ``bcr_move_b`` (latencies 8 to 255)
+   * - 21
+     - The cycle in which a BUSY_EVENTS write or a commit of new slice counts
+       reached ``readout_busy`` was not given, so a testbench had to skip a
+       window after each of them.
+     - low
+     - The effect cycles are stated relative to the write handshake and to
+       P0 of the target crossing, and the bound checker recomputes busy and
+       the ARM margin in every cycle.
+     - ``derand`` bench, every run
+   * - 22
+     - A ``bcr`` that moves the count between the release of a crossing that
+       carries a latency commit and that commit's completion is resynced with
+       the old latency, because the control unit learns the new one only at
+       completion.
+     - low
+     - Not fixed. The specification excludes a pending commit from the
+       recovery bound.
+     - not covered
