@@ -173,9 +173,10 @@ phase it arrives, phase 0 of a new crossing. The restarting strobe is the
 first one presented in cycle H + 1 or later, where H is the handshake cycle of
 the CONTROL write. A strobe in cycle H itself is still taken on the old phase.
 A crossing that the resync ends before its phase 6 produces nothing, and the
-new crossing takes its bunch and sequence numbers. A resync also restarts the release schedule (see
-Release schedule changes). Strobes remain the only source of crossing bits;
-a crossing begun by a resync strobe takes that strobe's bits.
+new crossing takes its bunch and sequence numbers. A resync also restarts the
+release schedule (see Release schedule changes). Strobes remain the only
+source of crossing bits; a crossing begun by a resync strobe takes that
+strobe's bits.
 
 Link frames
 -----------
@@ -395,7 +396,8 @@ the link's frames, within the rules of Alignment and release.
 For a testbench this gives the following bound. Let every link present its
 frames back to back (``s_link_valid`` high in every cycle, start-of-frame on
 every tenth word), with word 0 of the frame of crossing m presented in cycle
-R(m) - 3 - s for a slack s of 0 or more that is fixed per link. Let no commit
+R(m) - 3 - s for a slack s of 0 or more that is fixed per link and small
+enough that the buffer never overflows. Let no commit
 be pending from crossing n - 2 to the check, and let no other strobe error,
 ``bcr`` or resync occur. Then
 
