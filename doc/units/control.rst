@@ -94,7 +94,8 @@ before the first record. This value is also the "current local crossing"
 used by the ARM check.
 
 A write of CONTROL bit 0 sets a resync request at the end of the handshake
-cycle, so the first strobe from the next cycle on restarts the phase. That strobe
+cycle, so the first strobe from the next cycle on restarts the phase. That
+strobe
 is phase 0 of a new crossing and ``m_timing_resync`` is high in the same cycle
 (it is decoded from ``s_timing_valid`` without a register, because the
 aligner acts on the strobe itself). Any bits collected for a crossing that has
@@ -102,8 +103,8 @@ not been closed are dropped, as is a crossing ended before its phase 6, and
 the new crossing is numbered as the successor of the last recorded one. The
 restarting strobe does not count as a timing error, and the ended crossing is
 not counted as missing. A strobe in the same cycle as the CONTROL write is
-not the restarting one. A crossing record remembers whether it is the first
-after a restart, for the ``bcr`` rule below.
+not the restarting one. The timing module also remembers whether the crossing
+being collected began with a restart, for the ``bcr`` rule below.
 
 Bunch-counter reset inside the orbit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,9 +137,9 @@ Commit
 ARM is checked in the cycle it is performed against COMMIT_TARGET and BUNCH
 as described above, and against ``s_readout_margin_short``, the
 derandomizer's registered margin check with the larger slice counts. ARM is
-refused while that input is high in the handshake cycle. The target is the first crossing whose record is issued
-after that cycle with a bunch number equal to COMMIT_TARGET. Its record has
-``m_xing_commit`` set. ``m_commit_armed`` rises with ARM and falls in the
+refused while that input is high in the handshake cycle. The target is the
+first crossing whose record is issued after that cycle with a bunch number
+equal to COMMIT_TARGET. Its record has ``m_xing_commit`` set. ``m_commit_armed`` rises with ARM and falls in the
 cycle after the target record, so it is still high in the record cycle itself.
 COMMIT_STATUS bit 0 and STATUS bit 1 read the armed state without that last
 cycle. ``m_commit_pending`` rises with ARM and falls in the cycle after

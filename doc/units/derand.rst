@@ -137,7 +137,8 @@ source that stops within BUSY_EVENTS accepts after busy, commits of new
 slice counts with the stores nearly full, release gaps, reset in mid-event
 and long stalls. The run ``margin`` fills the stores to near the margin at
 BUSY_EVENTS 1 and 15 with the shadow slice counts above and below the active
-ones and checks ``margin_short`` in every cycle against the model. Both simulators pass every run.
+ones and checks ``margin_short`` in every cycle against the model. Both
+simulators pass every run.
 
 The acceptance load (3 tower and 5 result slices, offsets 1 and 2, accepts
 with a mean spacing of 40 crossings and a minimum of 4, a source that does
