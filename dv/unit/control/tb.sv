@@ -170,8 +170,8 @@ class control_model;
   // one cycle: the inputs and at most one control register access; returns the access answer
   function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [11:0] rx_error,
                      bit [11:0] align_error, bit [1:0] readout_error, bit busy, bit margin_short,
-                     bit commit_done, bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata, output bit err,
-                     output bit [31:0] rdata);
+                     bit commit_done, bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata,
+                     output bit err, output bit [31:0] rdata);
     bit [17:0] addr = {addr_in[17:2], 2'b00};
     bit restart;
     int ph;
@@ -371,7 +371,7 @@ class control_model;
     record_valid  = 0;
     record_commit = 0;
     if (close) begin
-      bits = current_bits;
+      bits  = current_bits;
       bunch = bits[2] ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
 
       // a bcr that moves the count: an error unless the restart was commanded, and a resync
@@ -528,55 +528,55 @@ module tb;
   logic                                     irq;
 
   bcp_control dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_timing_valid  (s_timing_valid),
-      .s_timing_bcr    (s_timing_bcr),
-      .s_timing_ecr    (s_timing_ecr),
-      .s_timing_accept (s_timing_accept),
-      .m_reg_addr      (m_reg_addr),
-      .m_reg_wdata     (m_reg_wdata),
-      .m_reg_write     (m_reg_write),
-      .m_reg_read      (m_reg_read),
-      .m_reg_sel       (m_reg_sel),
-      .s_reg_rdata     (s_reg_rdata),
-      .s_reg_ack       (s_reg_ack),
-      .s_reg_err       (s_reg_err),
-      .m_xing_valid    (m_xing_valid),
-      .m_xing_bunch    (m_xing_bunch),
-      .m_xing_seq      (m_xing_seq),
-      .m_xing_accept   (m_xing_accept),
-      .m_xing_event    (m_xing_event),
-      .m_xing_commit   (m_xing_commit),
-      .m_timing_resync (m_timing_resync),
-      .m_link_resync   (m_link_resync),
-      .m_commit_armed  (m_commit_armed),
-      .m_commit_pending(m_commit_pending),
-      .s_commit_done   (s_commit_done),
-      .s_rx_locked     (s_rx_locked),
-      .s_rx_error      (s_rx_error),
-      .s_align_error   (s_align_error),
-      .s_readout_error (s_readout_error),
-      .s_readout_busy  (s_readout_busy),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_timing_valid        (s_timing_valid),
+      .s_timing_bcr          (s_timing_bcr),
+      .s_timing_ecr          (s_timing_ecr),
+      .s_timing_accept       (s_timing_accept),
+      .m_reg_addr            (m_reg_addr),
+      .m_reg_wdata           (m_reg_wdata),
+      .m_reg_write           (m_reg_write),
+      .m_reg_read            (m_reg_read),
+      .m_reg_sel             (m_reg_sel),
+      .s_reg_rdata           (s_reg_rdata),
+      .s_reg_ack             (s_reg_ack),
+      .s_reg_err             (s_reg_err),
+      .m_xing_valid          (m_xing_valid),
+      .m_xing_bunch          (m_xing_bunch),
+      .m_xing_seq            (m_xing_seq),
+      .m_xing_accept         (m_xing_accept),
+      .m_xing_event          (m_xing_event),
+      .m_xing_commit         (m_xing_commit),
+      .m_timing_resync       (m_timing_resync),
+      .m_link_resync         (m_link_resync),
+      .m_commit_armed        (m_commit_armed),
+      .m_commit_pending      (m_commit_pending),
+      .s_commit_done         (s_commit_done),
+      .s_rx_locked           (s_rx_locked),
+      .s_rx_error            (s_rx_error),
+      .s_align_error         (s_align_error),
+      .s_readout_error       (s_readout_error),
+      .s_readout_busy        (s_readout_busy),
       .s_readout_margin_short(s_readout_margin_short),
-      .irq             (irq)
+      .irq                   (irq)
   );
 
   // bench state
@@ -918,8 +918,7 @@ module tb;
 
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
                  s_align_error, s_readout_error, s_readout_busy, s_readout_margin_short,
-                 s_commit_done, access, write, addr,
-                 wdata, err, rdata);
+                 s_commit_done, access, write, addr, wdata, err, rdata);
       if (access) begin
         answer = '{
             write: write,

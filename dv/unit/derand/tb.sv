@@ -415,15 +415,15 @@ module tb;
   longint         margin_larger_shadow_cycles;
   longint         margin_smaller_shadow_cycles;
   // port
-  bit      [63:0] words_seen           [$];
+  bit      [63:0] words_seen                   [$];
   bit             hold_valid;
   bit      [63:0] hold_data;
   bit             hold_last;
   longint         waiting_cycles;
   longint         ready_waiting_cycles;
   longint         transfers;
-  int             decisions_pending    [longint];
-  ro_event        pending_accepts      [longint];
+  int             decisions_pending            [longint];
+  ro_event        pending_accepts              [longint];
 
   function void fail(string what);
     errors++;
@@ -808,7 +808,7 @@ module tb;
     end else if (!rst_n) begin
       if (tvalid) fail("tvalid high in reset");
       if (!busy) fail("busy low in reset");
-      busy_expected = 0;
+      busy_expected   = 0;
       margin_expected = 0;
     end
 
@@ -1053,7 +1053,8 @@ module tb;
         margin_smaller_shadow_cycles);
     if (test_name == "margin" && (arms_taken == 0 || arms_refused == 0 || margin_only_cycles == 0
         || margin_larger_shadow_cycles == 0 || margin_smaller_shadow_cycles == 0))
-      fail("margin test did not reach ARM taken and refused and the margin with a larger and a smaller shadow");
+      fail(
+          "margin test did not reach ARM taken and refused and the margin with a larger and a smaller shadow");
     $display("port: %0d transfers in %0d cycles with events waiting (%0d with tready high)",
              transfers, waiting_cycles, ready_waiting_cycles);
     $display(
