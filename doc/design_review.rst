@@ -171,6 +171,81 @@ Second review
        once that window has closed.
      - ``control`` bench, top-level ``rt_strobe``
 
+Review of busy, commit and timing restarts
+------------------------------------------
+
+These findings were worked through the specification and the RTL as concrete
+cases. The last column names the runs that check the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - Three tower slices active, five in the shadow, BUSY_EVENTS 2 and 9
+       free tower entries, so busy was low. ARM raised busy, and a source
+       that kept to the promise took two more accepts from the target
+       crossing on. The first took five entries and the second found four,
+       so it was truncated. The specification asked the source to stop at
+       once while a commit was armed, which breaks the promise that software
+       relies on.
+     - high
+     - ARM is refused with SLVERR while the stores are short of the margin
+       for the larger of the active and shadow counts, judged on the free
+       entries of the cycle before the ARM handshake. Busy keeps the larger
+       counts until the target crossing, so the promise holds through the
+       commit.
+     - ``derand`` runs ``commit_1``, ``commit_2``, ``margin_be1``,
+       ``margin_be15``; ``control`` run ``arm_margin``
+   * - 19
+     - A ``bcr`` with the crossing after bunch 1200 set the local count to 0
+       while the receivers tagged frames 1201, 1202 and on. Every head was
+       newer than the crossing released, so every link released zeros until
+       its buffer overflowed, and after the overflow the next frames were
+       still tagged with the old count when the link sources had not taken
+       the ``bcr``.
+     - high
+     - Such a crossing counts a timing error and resyncs every link as a
+       LINK_RESYNC would. The receivers relock, tag by header and serve
+       probation, and the bound on the first crossing used again is part of
+       the specification.
+     - ``control`` runs ``bcr_move``, ``bcr_move_b``
+   * - 20
+     - With the resync in the cycle after the record (P0 + 7) and latency 40,
+       a link whose frames arrive in the last ten cycles before their release
+       relocked on the frame of the crossing before the ``bcr``. That frame
+       loaded the expected bunch number with the old count, the next frame
+       was tagged with it again, and the head was stuck as in row 19.
+     - high
+     - The resync waits until no frame of crossing n - 2 can reach the new
+       hunt, at P0(n) + max(6, L - 22) as a handshake cycle. The control unit
+       follows L from the LATENCY writes it forwards and the commits that
+       complete.
+     - ``control`` runs ``bcr_move``, ``bcr_move_b`` (latencies 8 to 255)
+   * - 21
+     - The cycle in which a BUSY_EVENTS write or a commit of new slice counts
+       reached ``readout_busy`` was not given, so a testbench had to skip a
+       window after each of them.
+     - low
+     - The effect cycles are stated relative to the write handshake and to
+       P0 of the target crossing, and the bound checker recomputes busy and
+       the ARM margin in every cycle.
+     - ``derand`` bench, every run
+   * - 22
+     - A ``bcr`` that moves the count between the release of a crossing that
+       carries a latency commit and that commit's completion is resynced with
+       the old latency, because the control unit learns the new one only at
+       completion.
+     - low
+     - Not fixed. The specification excludes a pending commit from the
+       recovery bound.
+     - not covered
+
 Playback and spy review
 -----------------------
 
@@ -186,7 +261,7 @@ before its RTL was written, by working cases through the text.
      - severity
      - fix
      - covered by
-   * - 18
+   * - 23
      - With a delay of 20 cycles the samples of crossings n+1 and n+2 come
        before the slot of crossing n, so a switch decided at one sample and
        made at a later slot is decided again, and the link resyncs three
@@ -196,7 +271,7 @@ before its RTL was written, by working cases through the text.
        link switches in that slot when the sample differs from its source.
        A dropped slot discards its sample.
      - top-level ``pb_switch``
-   * - 19
+   * - 24
      - An enable followed by a disable before the delayed slot left both
        PLAY_ENABLE and PLAY_ACTIVE clear while a switch was pending, so a
        PLAY_DELAY or buffer write could move the slot or meet the frame
@@ -206,7 +281,7 @@ before its RTL was written, by working cases through the text.
        and falls only when the link is back on its port with no such slot
        pending. Accesses are refused while either bit is set.
      - ``control`` bench, top-level ``pb_access``
-   * - 20
+   * - 25
      - The switch resyncs the receiver, but which release the emptied buffer
        cuts was not stated, so the zeroed crossings around a switch could not
        be predicted.
@@ -215,21 +290,21 @@ before its RTL was written, by working cases through the text.
        resync that caused it, as a word does. The switch counts what a
        LINK_RESYNC in the slot cycle counts.
      - top-level ``pb_switch``, ``rt_resync``
-   * - 21
+   * - 26
      - A delay of 0 to 64 cycles cannot serve a release latency above about
        160 cycles, where every played frame overflows the buffer.
      - medium
      - PLAY_DELAY is 0 to 255, and the text gives the delay that plays a
        chosen skew at any release latency.
      - top-level ``pb_delay``
-   * - 22
+   * - 27
      - A timing resync in phases 6 to 9 drops a slot, so the played bunch
        numbers skip one and the receiver counts two bunch-number errors.
      - medium
      - Only crossings with a record have slots, and a playing link whose
        slot is dropped is resynced in its next kept slot.
      - top-level ``pb_resync``
-   * - 23
+   * - 28
      - A spy ARM two cycles before the record of the start bunch started the
        capture now or an orbit later depending on bus timing, and STOP near a
        release stored one crossing more or less.
@@ -238,7 +313,7 @@ before its RTL was written, by working cases through the text.
        crossing, the running window, the count and the done flag are tied to
        the handshake and to the release cycles.
      - ``control`` bench, top-level ``spy_control``
-   * - 24
+   * - 29
      - A write and a read of the same PLAY_BUF_LO in one cycle would return
        the written value by the general rule, but a low-half write only loads
        the holding register.
@@ -246,7 +321,7 @@ before its RTL was written, by working cases through the text.
      - Reads return the stored word, never the holding register, and the
        collision table says so.
      - top-level ``pb_access``
-   * - 25
+   * - 30
      - STOP with nothing running, a LINK_RESYNC of a playing link, a bcr
        inside the orbit while playing, bits above the link mask, and words
        beyond the last capture had no stated outcome.
