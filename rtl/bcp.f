@@ -7,6 +7,10 @@ rtl/bcp_crc32_d64.v
 rtl/bcp_reg_merge.v
 rtl/bcp_control_axil.v
 rtl/bcp_control_timing.v
+rtl/bcp_control_play_lane.v
+rtl/bcp_control_play.v
+rtl/bcp_control_spy.v
+rtl/bcp_control_playspy.v
 rtl/bcp_control.v
 rtl/bcp_link_rx.v
 rtl/bcp_link_align_lane.v

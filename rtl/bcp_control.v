@@ -53,7 +53,23 @@ module bcp_control (
     input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
     input  wire [               1:0] s_readout_error,
     input  wire                      s_readout_busy,
-    output wire                      irq
+    output wire                      irq,
+
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_sof,
+    output wire [`BCP_LINKS_DATA_W-1:0] m_play_data,
+
+    input wire                          s_release,
+    input wire [            `BCP_SEQ_W-1:0] s_release_seq,
+    input wire                          s_aligned_valid,
+    input wire [     `BCP_WORD_INDEX_W-1:0] s_aligned_index,
+    input wire [     `BCP_LINKS_DATA_W-1:0] s_aligned_data,
+    input wire [          `BCP_BUNCH_W-1:0] s_aligned_bunch,
+    input wire [           `BCP_LSTS_W-1:0] s_aligned_status,
+    input wire                          s_row_valid,
+    input wire [        `BCP_NUM_LINKS-1:0] s_row_zeroed,
+    input wire [    `BCP_MAP_VERSION_W-1:0] s_row_map_version
 );
 
   localparam [31:0] VERSION_VALUE = 32'h00010000;
@@ -105,6 +121,15 @@ module bcp_control (
   reg  [  `BCP_NUM_LINKS-1:0] link_resync_reg;
   reg  [  `BCP_NUM_LINKS-1:0] link_resync_next;
 
+  // playback and spy answer on select bit 6
+  wire [`BCP_RB_UNITS_ALL-1:0] reg_sel_all;
+  wire                        reg_write_all;
+  wire                        reg_read_all;
+  wire [ `BCP_REG_DATA_W-1:0] play_reg_rdata;
+  wire                        play_reg_ack;
+  wire                        play_reg_err;
+  wire [  `BCP_NUM_LINKS-1:0] play_resync;
+
   bcp_control_axil u_axil (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -132,13 +157,17 @@ module bcp_control (
       .commit_pending(pending_reg),
       .m_reg_addr    (m_reg_addr),
       .m_reg_wdata   (m_reg_wdata),
-      .m_reg_write   (m_reg_write),
-      .m_reg_read    (m_reg_read),
-      .m_reg_sel     (m_reg_sel),
-      .s_reg_rdata   (s_reg_rdata),
-      .s_reg_ack     (s_reg_ack),
-      .s_reg_err     (s_reg_err)
+      .m_reg_write   (reg_write_all),
+      .m_reg_read    (reg_read_all),
+      .m_reg_sel     (reg_sel_all),
+      .s_reg_rdata   ({play_reg_rdata, s_reg_rdata}),
+      .s_reg_ack     ({play_reg_ack, s_reg_ack}),
+      .s_reg_err     ({play_reg_err, s_reg_err})
   );
+
+  assign m_reg_sel   = reg_sel_all[`BCP_RB_UNITS-1:0];
+  assign m_reg_write = reg_write_all && !reg_sel_all[`BCP_RB_PLAY];
+  assign m_reg_read  = reg_read_all && !reg_sel_all[`BCP_RB_PLAY];
 
   bcp_control_timing u_timing (
       .clk            (clk),
@@ -327,10 +356,41 @@ module bcp_control (
     end
   end
 
-  assign m_link_resync    = link_resync_reg;
+  assign m_link_resync    = link_resync_reg | play_resync;
   assign m_commit_armed   = armed_reg;
   assign m_commit_pending = pending_reg;
   assign irq              = |(error_status_reg & irq_enable_reg);
+
+  bcp_control_playspy u_playspy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_xing_valid     (m_xing_valid),
+      .s_xing_bunch     (m_xing_bunch),
+      .s_xing_seq       (m_xing_seq),
+      .s_release        (s_release),
+      .s_release_seq    (s_release_seq),
+      .s_aligned_valid  (s_aligned_valid),
+      .s_aligned_index  (s_aligned_index),
+      .s_aligned_data   (s_aligned_data),
+      .s_aligned_bunch  (s_aligned_bunch),
+      .s_aligned_status (s_aligned_status),
+      .s_row_valid      (s_row_valid),
+      .s_row_zeroed     (s_row_zeroed),
+      .s_row_map_version(s_row_map_version),
+      .s_reg_addr       (m_reg_addr),
+      .s_reg_wdata      (m_reg_wdata),
+      .s_reg_write      (reg_write_all),
+      .s_reg_read       (reg_read_all),
+      .s_reg_sel        (reg_sel_all[`BCP_RB_PLAY]),
+      .m_reg_rdata      (play_reg_rdata),
+      .m_reg_ack        (play_reg_ack),
+      .m_reg_err        (play_reg_err),
+      .m_play_select    (m_play_select),
+      .m_play_valid     (m_play_valid),
+      .m_play_sof       (m_play_sof),
+      .m_play_data      (m_play_data),
+      .m_play_resync    (play_resync)
+  );
 
   // byte strobes are ignored and link lock is not reported here
   wire unused_inputs;

@@ -32,10 +32,10 @@ module bcp_control_axil (
     output wire [              `BCP_REG_DATA_W-1:0] m_reg_wdata,
     output wire                                     m_reg_write,
     output wire                                     m_reg_read,
-    output wire [                `BCP_RB_UNITS-1:0] m_reg_sel,
-    input  wire [`BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] s_reg_rdata,
-    input  wire [                `BCP_RB_UNITS-1:0] s_reg_ack,
-    input  wire [                `BCP_RB_UNITS-1:0] s_reg_err
+    output wire [                `BCP_RB_UNITS_ALL-1:0] m_reg_sel,
+    input  wire [`BCP_RB_UNITS_ALL*`BCP_REG_DATA_W-1:0] s_reg_rdata,
+    input  wire [                `BCP_RB_UNITS_ALL-1:0] s_reg_ack,
+    input  wire [                `BCP_RB_UNITS_ALL-1:0] s_reg_err
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -78,8 +78,8 @@ module bcp_control_axil (
   reg                         reg_write_next;
   reg                         reg_read_reg;
   reg                         reg_read_next;
-  reg  [   `BCP_RB_UNITS-1:0] sel_reg;
-  reg  [   `BCP_RB_UNITS-1:0] sel_next;
+  reg  [   `BCP_RB_UNITS_ALL-1:0] sel_reg;
+  reg  [   `BCP_RB_UNITS_ALL-1:0] sel_next;
   reg  [                 4:0] wait_reg;
   reg  [                 4:0] wait_next;
 
@@ -87,7 +87,7 @@ module bcp_control_axil (
   wire [                 5:0] region;
   wire [                 5:0] rx_link;
   wire                        is_local;
-  reg  [   `BCP_RB_UNITS-1:0] unit_sel;
+  reg  [   `BCP_RB_UNITS_ALL-1:0] unit_sel;
   wire [`BCP_AXIL_ADDR_W-1:0] byte_addr;
   wire                        shadowed;
   wire                        refused;
@@ -97,7 +97,7 @@ module bcp_control_axil (
   assign is_local = (region == `BCP_REGION_CTRL);
 
   always @(*) begin
-    unit_sel = {`BCP_RB_UNITS{1'b0}};
+    unit_sel = {`BCP_RB_UNITS_ALL{1'b0}};
     case (region)
       `BCP_REGION_RX:     unit_sel[`BCP_RB_RX] = (rx_link < `BCP_NUM_LINKS);
       `BCP_REGION_ALIGN:  unit_sel[`BCP_RB_ALIGN] = 1'b1;
@@ -109,7 +109,7 @@ module bcp_control_axil (
         unit_sel[`BCP_RB_PIPE]   = (addr_reg[9:6] == 4'd0);
         unit_sel[`BCP_RB_DERAND] = (addr_reg[9:6] != 4'd0);
       end
-      default:            unit_sel = {`BCP_RB_UNITS{1'b0}};
+      default:            unit_sel[`BCP_RB_PLAY] = (region[5:4] == `BCP_REGION_PLAY);
     endcase
   end
 
@@ -132,7 +132,7 @@ module bcp_control_axil (
 
   always @(*) begin
     unit_rdata = {`BCP_REG_DATA_W{1'b0}};
-    for (unit = 0; unit < `BCP_RB_UNITS; unit = unit + 1) begin
+    for (unit = 0; unit < `BCP_RB_UNITS_ALL; unit = unit + 1) begin
       if (sel_reg[unit]) begin
         unit_rdata = unit_rdata | s_reg_rdata[unit*`BCP_REG_DATA_W+:`BCP_REG_DATA_W];
       end
@@ -185,7 +185,7 @@ module bcp_control_axil (
           rdata_next  = (local_err || write_reg) ? {`BCP_REG_DATA_W{1'b0}} : local_rdata;
           bvalid_next = write_reg;
           rvalid_next = !write_reg;
-        end else if ((unit_sel != {`BCP_RB_UNITS{1'b0}}) && !refused) begin
+        end else if ((unit_sel != {`BCP_RB_UNITS_ALL{1'b0}}) && !refused) begin
           state_next     = ST_WAIT;
           reg_write_next = write_reg;
           reg_read_next  = !write_reg;
@@ -207,7 +207,7 @@ module bcp_control_axil (
           rdata_next = (unit_ack && !unit_err && !write_reg) ? unit_rdata : {`BCP_REG_DATA_W{1'b0}};
           bvalid_next = write_reg;
           rvalid_next = !write_reg;
-          sel_next = {`BCP_RB_UNITS{1'b0}};
+          sel_next = {`BCP_RB_UNITS_ALL{1'b0}};
         end else begin
           wait_next = wait_reg + 1'b1;
         end
@@ -233,7 +233,7 @@ module bcp_control_axil (
       rvalid_reg    <= 1'b0;
       reg_write_reg <= 1'b0;
       reg_read_reg  <= 1'b0;
-      sel_reg       <= {`BCP_RB_UNITS{1'b0}};
+      sel_reg       <= {`BCP_RB_UNITS_ALL{1'b0}};
     end else begin
       state_reg     <= state_next;
       awready_reg   <= awready_next;

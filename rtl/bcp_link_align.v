@@ -35,6 +35,8 @@ module bcp_link_align #(
     output wire                         m_token,
     output wire [ LINKS*`BCP_LST_W-1:0] m_status,
     output wire [            LINKS-1:0] error,
+    output wire                         m_release,
+    output wire [       `BCP_SEQ_W-1:0] m_release_seq,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -355,6 +357,8 @@ module bcp_link_align #(
   assign m_seq         = out_seq_reg;
   assign m_token       = out_token_reg;
   assign m_status      = out_status_reg;
+  assign m_release     = release_go;
+  assign m_release_seq = due_seq_reg;
 
   // register bus
   assign reg_request   = s_reg_sel && (s_reg_read || s_reg_write);

@@ -97,6 +97,14 @@ module bcp_top (
   wire                                          aligned_token;
   wire [`BCP_LSTS_W-1:0]                        aligned_status;
   wire [`BCP_NUM_LINKS-1:0]                     align_error;
+  wire                                          release_start;
+  wire [`BCP_SEQ_W-1:0]                         release_seq;
+
+  // playback in place of the port words, without a register on the port path
+  wire [`BCP_NUM_LINKS-1:0]                     play_select;
+  wire [`BCP_NUM_LINKS-1:0]                     play_valid;
+  wire [`BCP_NUM_LINKS-1:0]                     play_sof;
+  wire [`BCP_LINKS_DATA_W-1:0]                  play_data;
 
   // mapper outputs
   wire                                          row_valid;
@@ -231,7 +239,21 @@ module bcp_top (
       .s_align_error      (align_error),
       .s_readout_error    (readout_error),
       .s_readout_busy     (readout_busy),
-      .irq                (irq)
+      .irq                (irq),
+      .m_play_select      (play_select),
+      .m_play_valid       (play_valid),
+      .m_play_sof         (play_sof),
+      .m_play_data        (play_data),
+      .s_release          (release_start),
+      .s_release_seq      (release_seq),
+      .s_aligned_valid    (aligned_valid),
+      .s_aligned_index    (aligned_index),
+      .s_aligned_data     (aligned_data),
+      .s_aligned_bunch    (aligned_bunch),
+      .s_aligned_status   (aligned_status),
+      .s_row_valid        (row_valid),
+      .s_row_zeroed       (row_zeroed),
+      .s_row_map_version  (row_map_version)
   );
 
   // link receivers
@@ -243,9 +265,10 @@ module bcp_top (
       ) u_link_rx (
           .clk            (clk),
           .rst_n          (rst_n),
-          .s_link_data    (s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
-          .s_link_valid   (s_link_valid[link]),
-          .s_link_sof     (s_link_sof[link]),
+          .s_link_data    (play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
+                           s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
+          .s_link_valid   (play_select[link] ? play_valid[link] : s_link_valid[link]),
+          .s_link_sof     (play_select[link] ? play_sof[link] : s_link_sof[link]),
           .resync         (link_resync[link]),
           .m_valid        (rx_valid[link]),
           .m_data         (rx_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
@@ -309,6 +332,8 @@ module bcp_top (
       .m_token          (aligned_token),
       .m_status         (aligned_status),
       .error            (align_error),
+      .m_release        (release_start),
+      .m_release_seq    (release_seq),
       .s_reg_addr       (reg_addr),
       .s_reg_wdata      (reg_wdata),
       .s_reg_write      (reg_write),

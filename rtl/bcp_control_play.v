@@ -1,0 +1,312 @@
+`include "bcp_defines.vh"
+
+module bcp_control_play #(
+    parameter RECORDS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    s_xing_valid,
+    input wire [`BCP_BUNCH_W-1:0] s_xing_bunch,
+
+    input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
+    input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
+    input  wire                       s_reg_write,
+    input  wire                       s_reg_read,
+    input  wire                       s_reg_sel,
+    output wire [`BCP_REG_DATA_W-1:0] m_reg_rdata,
+    output wire                       m_reg_ack,
+    output wire                       m_reg_err,
+
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_sof,
+    output wire [`BCP_LINKS_DATA_W-1:0] m_play_data,
+    output wire [   `BCP_NUM_LINKS-1:0] m_play_resync
+);
+
+  localparam LINKS = `BCP_NUM_LINKS;
+  localparam RECORD_W = $clog2(RECORDS);
+  localparam TIME_W = 10;
+  localparam DATA_W = `BCP_REG_DATA_W;
+
+  localparam [`BCP_PLAY_FRAMES_W-1:0] LENGTH_RESET = 1;
+  localparam [DATA_W-1:0] LENGTH_MAX = `BCP_PLAY_FRAMES_MAX;
+  localparam [DATA_W-1:0] DELAY_MAX = (1 << `BCP_PLAY_DELAY_W) - 1;
+
+  // word offsets in the region, register block and buffer windows
+  localparam [5:0] WORD_ENABLE = 6'h00;
+  localparam [5:0] WORD_RAW = 6'h01;
+  localparam [5:0] WORD_ACTIVE = 6'h02;
+  localparam [1:0] GROUP_LENGTH = 2'd1;
+  localparam [1:0] GROUP_DELAY = 2'd2;
+  localparam [4:0] WINDOW_FIRST = 5'd8;
+
+  // registers
+  reg  [             LINKS-1:0] enable_reg;
+  reg  [             LINKS-1:0] raw_reg;
+  reg  [`BCP_PLAY_FRAMES_W-1:0] length_reg      [  0:LINKS-1];
+  reg  [ `BCP_PLAY_DELAY_W-1:0] delay_reg       [  0:LINKS-1];
+  reg  [            DATA_W-1:0] hold_reg;
+
+  // crossing records, shared by the links
+  reg  [            TIME_W-1:0] record_time     [0:RECORDS-1];
+  reg  [      `BCP_BUNCH_W-1:0] record_bunch    [0:RECORDS-1];
+  reg  [             LINKS-1:0] record_enable   [0:RECORDS-1];
+  reg  [             LINKS-1:0] record_raw      [0:RECORDS-1];
+  reg  [          RECORD_W-1:0] record_wr_reg;
+  reg  [          RECORD_W-1:0] record_rd_reg   [  0:LINKS-1];
+  reg  [            TIME_W-1:0] now_reg;
+
+  // register bus
+  reg                           ack_reg;
+  reg                           err_reg;
+  reg  [            DATA_W-1:0] rdata_reg;
+  reg                           buffer_read_reg;
+  reg                           buffer_high_reg;
+  reg  [                   3:0] buffer_link_reg;
+
+  // address decode
+  wire [             LINKS-1:0] active;
+  wire                          request;
+  wire [                  13:0] offset;
+  wire                          in_block;
+  wire [                   4:0] window;
+  wire                          in_window;
+  wire [                   3:0] window_link;
+  wire [                   3:0] block_link;
+  wire [                   3:0] link_sel;
+  wire                          link_busy;
+  wire                          buffer_high;
+
+  assign request     = s_reg_sel && (s_reg_write || s_reg_read);
+  assign offset      = s_reg_addr[13:0];
+  assign in_block    = (offset[13:6] == 8'd0);
+  assign window      = offset[13:9];
+  assign in_window   = (window >= WINDOW_FIRST) && (window < WINDOW_FIRST + LINKS);
+  assign window_link = window[3:0] - WINDOW_FIRST[3:0];
+  assign block_link  = offset[3:0];
+  assign link_sel    = in_window ? window_link : block_link;
+  assign link_busy   = (link_sel < LINKS) && (enable_reg[link_sel] || active[link_sel]);
+  assign buffer_high = offset[0];
+
+  // per-link lanes
+  wire    [LINKS*`BCP_WORD_W-1:0] lane_rdata;
+  wire    [            LINKS-1:0] lane_reg_en;
+  wire                            lane_reg_we;
+  wire    [            LINKS-1:0] slot_due;
+  wire    [            LINKS-1:0] delay_write;
+  wire    [            LINKS-1:0] length_write;
+
+  // register access
+  reg                             err_now;
+  reg     [           DATA_W-1:0] rdata_now;
+  reg                             buffer_access;
+  integer                         index;
+
+  always @(*) begin
+    err_now       = 1'b0;
+    rdata_now     = {DATA_W{1'b0}};
+    buffer_access = 1'b0;
+    if (in_block) begin
+      case (offset[5:4])
+        2'd0: begin
+          case (offset[5:0])
+            WORD_ENABLE: rdata_now = {{(DATA_W - LINKS) {1'b0}}, enable_reg};
+            WORD_RAW:    rdata_now = {{(DATA_W - LINKS) {1'b0}}, raw_reg};
+            WORD_ACTIVE: begin
+              rdata_now = {{(DATA_W - LINKS) {1'b0}}, active};
+              err_now   = s_reg_write;
+            end
+            default:     err_now = 1'b1;
+          endcase
+        end
+        GROUP_LENGTH: begin
+          err_now = (block_link >= LINKS) || link_busy
+              || (s_reg_write && (s_reg_wdata == 0 || s_reg_wdata > LENGTH_MAX));
+          for (index = 0; index < LINKS; index = index + 1) begin
+            if (block_link == index[3:0])
+              rdata_now = {{(DATA_W - `BCP_PLAY_FRAMES_W) {1'b0}}, length_reg[index]};
+          end
+        end
+        GROUP_DELAY: begin
+          err_now = (block_link >= LINKS) || link_busy || (s_reg_write && s_reg_wdata > DELAY_MAX);
+          for (index = 0; index < LINKS; index = index + 1) begin
+            if (block_link == index[3:0])
+              rdata_now = {{(DATA_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[index]};
+          end
+        end
+        default: err_now = 1'b1;
+      endcase
+    end else if (in_window) begin
+      err_now       = link_busy;
+      buffer_access = !link_busy;
+    end else begin
+      err_now = 1'b1;
+    end
+    if (err_now) rdata_now = {DATA_W{1'b0}};
+  end
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_write
+      assign lane_reg_en[link] = request && buffer_access && (window_link == link)
+          && (s_reg_read || buffer_high);
+      assign length_write[link] = request && s_reg_write && !err_now && in_block
+          && (offset[5:4] == GROUP_LENGTH) && (block_link == link);
+      assign delay_write[link] = request && s_reg_write && !err_now && in_block
+          && (offset[5:4] == GROUP_DELAY) && (block_link == link);
+    end
+  endgenerate
+
+  assign lane_reg_we = s_reg_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_reg <= {LINKS{1'b0}};
+      raw_reg    <= {LINKS{1'b0}};
+      hold_reg   <= {DATA_W{1'b0}};
+      for (index = 0; index < LINKS; index = index + 1) begin
+        length_reg[index] <= LENGTH_RESET;
+        delay_reg[index]  <= {`BCP_PLAY_DELAY_W{1'b0}};
+      end
+    end else begin
+      if (request && s_reg_write && !err_now && in_block && offset[5:0] == WORD_ENABLE) begin
+        enable_reg <= s_reg_wdata[LINKS-1:0];
+      end
+      if (request && s_reg_write && !err_now && in_block && offset[5:0] == WORD_RAW) begin
+        raw_reg <= s_reg_wdata[LINKS-1:0];
+      end
+      if (request && s_reg_write && buffer_access && !buffer_high) begin
+        hold_reg <= s_reg_wdata;
+      end
+      for (index = 0; index < LINKS; index = index + 1) begin
+        if (length_write[index]) length_reg[index] <= s_reg_wdata[`BCP_PLAY_FRAMES_W-1:0];
+        if (delay_write[index]) delay_reg[index] <= s_reg_wdata[`BCP_PLAY_DELAY_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_reg         <= 1'b0;
+      buffer_read_reg <= 1'b0;
+    end else begin
+      ack_reg         <= request;
+      buffer_read_reg <= request && s_reg_read && buffer_access;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request) begin
+      err_reg         <= err_now;
+      rdata_reg       <= rdata_now;
+      buffer_high_reg <= buffer_high;
+      buffer_link_reg <= window_link;
+    end
+  end
+
+  // buffer words come from the lane one cycle after the read
+  reg [`BCP_WORD_W-1:0] buffer_word;
+
+  always @(*) begin
+    buffer_word = {`BCP_WORD_W{1'b0}};
+    for (index = 0; index < LINKS; index = index + 1) begin
+      if (buffer_link_reg == index[3:0]) buffer_word = lane_rdata[index*`BCP_WORD_W+:`BCP_WORD_W];
+    end
+  end
+
+  assign m_reg_ack = ack_reg;
+  assign m_reg_err = ack_reg && err_reg;
+  assign m_reg_rdata = !ack_reg ? {DATA_W{1'b0}} :
+      buffer_read_reg ? (buffer_high_reg ? buffer_word[`BCP_WORD_W-1:DATA_W] : buffer_word[DATA_W-1:0]) :
+      rdata_reg;
+
+  // record queue
+  wire [RECORD_W-1:0] record_wr_next;
+
+  assign record_wr_next = record_wr_reg + s_xing_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg       <= {TIME_W{1'b0}};
+      record_wr_reg <= {RECORD_W{1'b0}};
+    end else begin
+      now_reg       <= now_reg + 1'b1;
+      record_wr_reg <= record_wr_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_xing_valid) begin
+      record_time[record_wr_reg]   <= now_reg;
+      record_bunch[record_wr_reg]  <= s_xing_bunch;
+      record_enable[record_wr_reg] <= enable_reg;
+      record_raw[record_wr_reg]    <= raw_reg;
+    end
+  end
+
+  // each link reads its oldest record and plays it at record time + delay + 2
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_lane
+      wire                    queued;
+      wire                    present;
+      wire [      TIME_W-1:0] stamp;
+      wire [`BCP_BUNCH_W-1:0] bunch;
+      wire                    sample_enable;
+      wire                    sample_raw;
+      wire [      TIME_W-1:0] age;
+      wire [    RECORD_W-1:0] read_ptr;
+
+      assign read_ptr = record_rd_reg[link];
+      assign queued = (read_ptr != record_wr_reg);
+      assign present = queued || s_xing_valid;
+      assign stamp = queued ? record_time[read_ptr] : now_reg;
+      assign bunch = queued ? record_bunch[read_ptr] : s_xing_bunch;
+      assign sample_enable = queued ? record_enable[read_ptr][link] : enable_reg[link];
+      assign sample_raw = queued ? record_raw[read_ptr][link] : raw_reg[link];
+      assign age = now_reg - stamp;
+      assign slot_due[link] = present && (age == {{(TIME_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[link]});
+
+      // a delay write drops the link's records so far, all sampled with the link idle
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_rd_reg[link] <= {RECORD_W{1'b0}};
+        end else if (delay_write[link]) begin
+          record_rd_reg[link] <= record_wr_next;
+        end else if (slot_due[link]) begin
+          record_rd_reg[link] <= read_ptr + 1'b1;
+        end
+      end
+
+      bcp_control_play_lane u_lane (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .slot_due     (slot_due[link]),
+          .slot_enable  (sample_enable),
+          .slot_raw     (sample_raw),
+          .slot_bunch   (bunch),
+          .record_enable(s_xing_valid && enable_reg[link]),
+          .discard      (delay_write[link]),
+          .length       (length_reg[link]),
+          .reg_en       (lane_reg_en[link]),
+          .reg_we       (lane_reg_we),
+          .reg_addr     (offset[8:1]),
+          .reg_wdata    ({s_reg_wdata, hold_reg}),
+          .reg_rdata    (lane_rdata[link*`BCP_WORD_W+:`BCP_WORD_W]),
+          .active       (active[link]),
+          .m_select     (m_play_select[link]),
+          .m_valid      (m_play_valid[link]),
+          .m_sof        (m_play_sof[link]),
+          .m_data       (m_play_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
+          .m_resync     (m_play_resync[link])
+      );
+    end
+  endgenerate
+
+  // the region bits were decoded by the slave
+  wire unused_region;
+
+  assign unused_region = &{1'b0, s_reg_addr[`BCP_REG_ADDR_W-1:14]};
+
+endmodule

@@ -1,0 +1,371 @@
+`include "bcp_defines.vh"
+
+module bcp_control_spy (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                    s_xing_valid,
+    input wire [`BCP_BUNCH_W-1:0] s_xing_bunch,
+    input wire [  `BCP_SEQ_W-1:0] s_xing_seq,
+
+    input wire                  s_release,
+    input wire [`BCP_SEQ_W-1:0] s_release_seq,
+
+    input wire                         s_aligned_valid,
+    input wire [`BCP_WORD_INDEX_W-1:0] s_aligned_index,
+    input wire [`BCP_LINKS_DATA_W-1:0] s_aligned_data,
+    input wire [     `BCP_BUNCH_W-1:0] s_aligned_bunch,
+    input wire [      `BCP_LSTS_W-1:0] s_aligned_status,
+
+    input wire                          s_row_valid,
+    input wire [    `BCP_NUM_LINKS-1:0] s_row_zeroed,
+    input wire [`BCP_MAP_VERSION_W-1:0] s_row_map_version,
+
+    input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
+    input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
+    input  wire                       s_reg_write,
+    input  wire                       s_reg_read,
+    input  wire                       s_reg_sel,
+    output wire [`BCP_REG_DATA_W-1:0] m_reg_rdata,
+    output wire                       m_reg_ack,
+    output wire                       m_reg_err
+);
+
+  localparam LINKS = `BCP_NUM_LINKS;
+  localparam DATA_W = `BCP_REG_DATA_W;
+  localparam ADDR_W = `BCP_PLAY_ADDR_W;
+  localparam COUNT_W = `BCP_SPY_XINGS_W;
+  localparam [COUNT_W-1:0] CROSSINGS_RESET = 1;
+  localparam [DATA_W-1:0] CROSSINGS_MAX = `BCP_SPY_XINGS_MAX;
+  localparam [`BCP_WORD_INDEX_W-1:0] LAST_WORD = `BCP_WORDS_PER_XING - 1;
+
+  localparam [5:0] WORD_START = 6'h00;
+  localparam [5:0] WORD_CROSSINGS = 6'h01;
+  localparam [5:0] WORD_CTRL = 6'h02;
+  localparam [5:0] WORD_STATUS = 6'h03;
+  localparam [4:0] WINDOW_FIRST = 5'd20;
+
+  localparam [1:0] CMD_ARM = 2'b01;
+  localparam [1:0] CMD_STOP = 2'b10;
+  localparam [1:0] CMD_BOTH = 2'b11;
+
+  // registers and capture state
+  reg  [     `BCP_BUNCH_W-1:0] start_reg;
+  reg  [          COUNT_W-1:0] crossings_reg;
+  reg                          armed_reg;
+  reg                          found_reg;
+  reg  [       `BCP_SEQ_W-1:0] start_seq_reg;
+  reg                          running_reg;
+  reg                          stop_reg;
+  reg                          done_reg;
+  reg  [          COUNT_W-1:0] claimed_reg;
+  reg  [          COUNT_W-1:0] stored_reg;
+  reg  [     `BCP_BUNCH_W-1:0] first_bunch_reg;
+  reg  [             ADDR_W:0] high_water_reg;
+
+  // capture path
+  reg                          claim_d1_reg;
+  reg                          claim_d2_reg;
+  reg                          frame_claimed_reg;
+  reg                          word_valid_reg;
+  reg  [`BCP_WORD_INDEX_W-1:0] word_index_reg;
+  reg  [`BCP_LINKS_DATA_W-1:0] word_data_reg;
+  reg  [      `BCP_LSTS_W-1:0] word_status_reg;
+  reg  [     `BCP_BUNCH_W-1:0] word_bunch_reg;
+  reg  [           ADDR_W-1:0] write_ptr_reg;
+  reg                          stored_d1_reg;
+  reg                          stored_d2_reg;
+  reg  [     `BCP_BUNCH_W-1:0] stored_bunch_d1_reg;
+  reg  [     `BCP_BUNCH_W-1:0] stored_bunch_d2_reg;
+
+  // register bus
+  reg                          ack_reg;
+  reg                          err_reg;
+  reg  [           DATA_W-1:0] rdata_reg;
+  reg                          buffer_read_reg;
+  reg                          buffer_high_reg;
+  reg                          buffer_written_reg;
+  reg  [                  3:0] buffer_link_reg;
+
+  // address decode
+  wire                         request;
+  wire [                 13:0] offset;
+  wire                         in_block;
+  wire [                  4:0] window;
+  wire                         in_window;
+  wire [                  3:0] window_link;
+  wire [           ADDR_W-1:0] buffer_addr;
+  wire [                  1:0] command;
+
+  assign request     = s_reg_sel && (s_reg_write || s_reg_read);
+  assign offset      = s_reg_addr[13:0];
+  assign in_block    = (offset[13:6] == 8'd1);
+  assign window      = offset[13:9];
+  assign in_window   = (window >= WINDOW_FIRST);
+  assign window_link = window[3:0] - WINDOW_FIRST[3:0];
+  assign buffer_addr = offset[8:1];
+  assign command     = s_reg_wdata[1:0];
+
+  // releases of crossings before the start crossing are not captured
+  wire [`BCP_SEQ_W-1:0] seq_distance;
+  wire                  release_behind;
+
+  assign seq_distance   = s_release_seq - start_seq_reg;
+  assign release_behind = seq_distance[`BCP_SEQ_W-1];
+
+  // capture start and claims
+  wire start_now;
+  wire claim_now;
+  wire busy;
+  wire running_now;
+  wire arm_cmd;
+  wire stop_cmd;
+
+  assign start_now = armed_reg && found_reg && s_release && !release_behind;
+  assign claim_now   = start_now || (running_reg && !stop_reg && s_release && (claimed_reg != crossings_reg));
+  assign running_now = running_reg || start_now;
+  assign busy = armed_reg || running_reg;
+
+  // register access
+  reg err_now;
+  reg [DATA_W-1:0] rdata_now;
+  reg buffer_access;
+
+  always @(*) begin
+    err_now       = 1'b0;
+    rdata_now     = {DATA_W{1'b0}};
+    buffer_access = 1'b0;
+    if (in_block) begin
+      case (offset[5:0])
+        WORD_START: begin
+          rdata_now = {{(DATA_W - `BCP_BUNCH_W) {1'b0}}, start_reg};
+          err_now   = s_reg_write && (busy || s_reg_wdata > `BCP_BUNCH_LAST);
+        end
+        WORD_CROSSINGS: begin
+          rdata_now = {{(DATA_W - COUNT_W) {1'b0}}, crossings_reg};
+          err_now   = s_reg_write && (busy || s_reg_wdata == 0 || s_reg_wdata > CROSSINGS_MAX);
+        end
+        WORD_CTRL: begin
+          err_now = s_reg_write && ((command == CMD_BOTH) || (command == CMD_ARM && busy));
+        end
+        WORD_STATUS: begin
+          rdata_now = {
+            4'd0,
+            first_bunch_reg,
+            3'd0,
+            stored_reg,
+            5'd0,
+            done_reg,
+            running_now,
+            armed_reg && !start_now
+          };
+          err_now = s_reg_write;
+        end
+        default: err_now = 1'b1;
+      endcase
+    end else if (in_window) begin
+      err_now       = s_reg_write || running_now;
+      buffer_access = !err_now;
+    end else begin
+      err_now = 1'b1;
+    end
+    if (err_now) rdata_now = {DATA_W{1'b0}};
+  end
+
+  assign arm_cmd  = request && s_reg_write && in_block && (offset[5:0] == WORD_CTRL) && !err_now
+      && (command == CMD_ARM);
+  assign stop_cmd = request && s_reg_write && in_block && (offset[5:0] == WORD_CTRL) && !err_now
+      && (command == CMD_STOP);
+
+  // capture state
+  wire [COUNT_W-1:0] claimed_next;
+  wire [COUNT_W-1:0] stored_next;
+  wire               stop_next;
+  wire               finish;
+
+  assign claimed_next = claimed_reg + claim_now;
+  assign stored_next = stored_reg + stored_d2_reg;
+  assign stop_next = stop_reg || (stop_cmd && running_now);
+  assign finish       = running_now && (stored_next == claimed_next)
+      && ((claimed_next == crossings_reg) || stop_next);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_reg       <= {`BCP_BUNCH_W{1'b0}};
+      crossings_reg   <= CROSSINGS_RESET;
+      armed_reg       <= 1'b0;
+      found_reg       <= 1'b0;
+      running_reg     <= 1'b0;
+      stop_reg        <= 1'b0;
+      done_reg        <= 1'b0;
+      claimed_reg     <= {COUNT_W{1'b0}};
+      stored_reg      <= {COUNT_W{1'b0}};
+      first_bunch_reg <= {`BCP_BUNCH_W{1'b0}};
+      high_water_reg  <= {(ADDR_W + 1) {1'b0}};
+    end else begin
+      if (request && s_reg_write && !err_now && in_block && offset[5:0] == WORD_START) begin
+        start_reg <= s_reg_wdata[`BCP_BUNCH_W-1:0];
+      end
+      if (request && s_reg_write && !err_now && in_block && offset[5:0] == WORD_CROSSINGS) begin
+        crossings_reg <= s_reg_wdata[COUNT_W-1:0];
+      end
+
+      // the first record with the start bunch number after the arm
+      if (armed_reg && !found_reg && s_xing_valid && s_xing_bunch == start_reg) begin
+        found_reg <= 1'b1;
+      end
+
+      if (arm_cmd) begin
+        armed_reg       <= 1'b1;
+        found_reg       <= 1'b0;
+        done_reg        <= 1'b0;
+        stop_reg        <= 1'b0;
+        claimed_reg     <= {COUNT_W{1'b0}};
+        stored_reg      <= {COUNT_W{1'b0}};
+        first_bunch_reg <= {`BCP_BUNCH_W{1'b0}};
+      end else begin
+        if (start_now || (stop_cmd && armed_reg)) armed_reg <= 1'b0;
+        claimed_reg <= claimed_next;
+        stored_reg  <= stored_next;
+        stop_reg    <= stop_next && !finish;
+        if (stored_d2_reg && stored_reg == 0) first_bunch_reg <= stored_bunch_d2_reg;
+        if (finish) done_reg <= 1'b1;
+      end
+      running_reg <= running_now && !finish;
+
+      if (word_valid_reg && word_index_reg == LAST_WORD && {1'b0, write_ptr_reg} >= high_water_reg) begin
+        high_water_reg <= write_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (armed_reg && !found_reg && s_xing_valid) start_seq_reg <= s_xing_seq;
+  end
+
+  // the aligned words one cycle late, so that word 9 meets the mapper's row status
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_d1_reg      <= 1'b0;
+      claim_d2_reg      <= 1'b0;
+      frame_claimed_reg <= 1'b0;
+      word_valid_reg    <= 1'b0;
+      stored_d1_reg     <= 1'b0;
+      stored_d2_reg     <= 1'b0;
+    end else begin
+      claim_d1_reg <= claim_now;
+      claim_d2_reg <= claim_d1_reg;
+      if (s_aligned_valid && s_aligned_index == 0) frame_claimed_reg <= claim_d2_reg;
+      word_valid_reg <= s_aligned_valid && ((s_aligned_index == 0) ? claim_d2_reg : frame_claimed_reg);
+      stored_d1_reg <= word_valid_reg && (word_index_reg == LAST_WORD);
+      stored_d2_reg <= stored_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    word_index_reg      <= s_aligned_index;
+    word_data_reg       <= s_aligned_data;
+    word_status_reg     <= s_aligned_status;
+    word_bunch_reg      <= s_aligned_bunch;
+    stored_bunch_d1_reg <= word_bunch_reg;
+    stored_bunch_d2_reg <= stored_bunch_d1_reg;
+    if (arm_cmd) write_ptr_reg <= {ADDR_W{1'b0}};
+    else if (word_valid_reg) write_ptr_reg <= write_ptr_reg + 1'b1;
+  end
+
+  // spy buffers
+  wire [LINKS*`BCP_WORD_W-1:0] ram_rdata;
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_buffer
+      reg  [`BCP_WORD_W-1:0] write_word;
+      wire                   read_en;
+
+      always @(*) begin
+        write_word = word_data_reg[link*`BCP_WORD_W+:`BCP_WORD_W];
+        if (word_index_reg == LAST_WORD) begin
+          write_word = {
+            4'd0,
+            s_row_map_version,
+            word_bunch_reg,
+            s_row_zeroed[link],
+            word_status_reg[link*`BCP_LST_W+:`BCP_LST_W-1],
+            word_data_reg[link*`BCP_WORD_W+:`BCP_CRC_W]
+          };
+        end
+      end
+
+      assign read_en = request && buffer_access && (window_link == link);
+
+      bcp_ram_1p #(
+          .WIDTH (`BCP_WORD_W),
+          .DEPTH (`BCP_PLAY_DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (word_valid_reg || read_en),
+          .we   (word_valid_reg),
+          .addr (word_valid_reg ? write_ptr_reg : buffer_addr),
+          .wdata(write_word),
+          .rdata(ram_rdata[link*`BCP_WORD_W+:`BCP_WORD_W])
+      );
+    end
+  endgenerate
+
+  // register bus answer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ack_reg         <= 1'b0;
+      buffer_read_reg <= 1'b0;
+    end else begin
+      ack_reg         <= request;
+      buffer_read_reg <= request && buffer_access;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request) begin
+      err_reg            <= err_now;
+      rdata_reg          <= rdata_now;
+      buffer_high_reg    <= offset[0];
+      buffer_link_reg    <= window_link;
+      buffer_written_reg <= ({1'b0, buffer_addr} < high_water_reg);
+    end
+  end
+
+  reg [`BCP_WORD_W-1:0] buffer_word;
+  integer index;
+
+  always @(*) begin
+    buffer_word = {`BCP_WORD_W{1'b0}};
+    for (index = 0; index < LINKS; index = index + 1) begin
+      if (buffer_link_reg == index[3:0]) buffer_word = ram_rdata[index*`BCP_WORD_W+:`BCP_WORD_W];
+    end
+    if (!buffer_written_reg) buffer_word = {`BCP_WORD_W{1'b0}};
+  end
+
+  assign m_reg_ack = ack_reg;
+  assign m_reg_err = ack_reg && err_reg;
+  assign m_reg_rdata = !ack_reg ? {DATA_W{1'b0}} :
+      buffer_read_reg ? (buffer_high_reg ? buffer_word[`BCP_WORD_W-1:DATA_W] : buffer_word[DATA_W-1:0]) :
+      rdata_reg;
+
+  // the row's other fields are not captured, and the aligner's ZEROED bit is always clear
+  wire             unused_row;
+  reg  [LINKS-1:0] word_status_zeroed;
+
+  always @(*) begin
+    for (index = 0; index < LINKS; index = index + 1) begin
+      word_status_zeroed[index] = word_status_reg[index*`BCP_LST_W+`BCP_LST_ZEROED];
+    end
+  end
+
+  assign unused_row = &{1'b0, s_row_valid, seq_distance[`BCP_SEQ_W-2:0], word_status_zeroed};
+
+  // the region bits were decoded by the slave
+  wire unused_region;
+
+  assign unused_region = &{1'b0, s_reg_addr[`BCP_REG_ADDR_W-1:14]};
+
+endmodule
