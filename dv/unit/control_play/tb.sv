@@ -1,0 +1,1280 @@
+`include "bcp_defines.vh"
+
+// xorshift generator, so every simulator draws the same sequence from a seed
+class tb_rng;
+  bit [63:0] state;
+
+  function new(bit [63:0] seed);
+    state = seed ^ 64'h9E3779B97F4A7C15;
+    if (state == 0) state = 1;
+    repeat (8) void'(next());
+  endfunction
+
+  function bit [63:0] next();
+    state = state ^ (state << 13);
+    state = state ^ (state >> 7);
+    state = state ^ (state << 17);
+    return state;
+  endfunction
+
+  function int unsigned range(int unsigned low, int unsigned high);
+    return low + int'(next() % 64'(high - low + 1));
+  endfunction
+
+  function bit chance(int unsigned per_mille);
+    return (next() % 1000) < per_mille;
+  endfunction
+endclass
+
+// playback and spy through the whole control unit; the expected values come from a cycle
+// model of the interface specification, sections Test-pattern playback and spy capture,
+// Register map and Collisions
+module tb;
+  localparam int LINKS = 12;
+  localparam int WORDS = 10;
+  localparam longint NEVER = -1000;
+  localparam bit [17:0] BASE = 18'h10000;
+
+  bit clk = 0;
+  always #5 clk = ~clk;
+
+  logic                                     rst_n;
+  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                                     s_axil_awvalid;
+  logic                                     s_axil_awready;
+  logic [              `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                              3:0] s_axil_wstrb;
+  logic                                     s_axil_wvalid;
+  logic                                     s_axil_wready;
+  logic [                              1:0] s_axil_bresp;
+  logic                                     s_axil_bvalid;
+  logic                                     s_axil_bready;
+  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                                     s_axil_arvalid;
+  logic                                     s_axil_arready;
+  logic [              `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                              1:0] s_axil_rresp;
+  logic                                     s_axil_rvalid;
+  logic                                     s_axil_rready;
+  logic                                     s_timing_valid;
+  logic [              `BCP_REG_ADDR_W-1:0] m_reg_addr;
+  logic [              `BCP_REG_DATA_W-1:0] m_reg_wdata;
+  logic                                     m_reg_write;
+  logic                                     m_reg_read;
+  logic [                `BCP_RB_UNITS-1:0] m_reg_sel;
+  logic                                     m_xing_valid;
+  logic [                 `BCP_BUNCH_W-1:0] m_xing_bunch;
+  logic [                   `BCP_SEQ_W-1:0] m_xing_seq;
+  logic                                     m_xing_accept;
+  logic [                 `BCP_EVENT_W-1:0] m_xing_event;
+  logic                                     m_xing_commit;
+  logic                                     m_timing_resync;
+  logic [               `BCP_NUM_LINKS-1:0] m_link_resync;
+  logic                                     m_commit_armed;
+  logic                                     m_commit_pending;
+  logic                                     irq;
+  logic [               `BCP_NUM_LINKS-1:0] m_play_select;
+  logic [               `BCP_NUM_LINKS-1:0] m_play_valid;
+  logic [               `BCP_NUM_LINKS-1:0] m_play_sof;
+  logic [            `BCP_LINKS_DATA_W-1:0] m_play_data;
+  logic                                     s_release;
+  logic [                   `BCP_SEQ_W-1:0] s_release_seq;
+  logic                                     s_aligned_valid;
+  logic [            `BCP_WORD_INDEX_W-1:0] s_aligned_index;
+  logic [            `BCP_LINKS_DATA_W-1:0] s_aligned_data;
+  logic [                 `BCP_BUNCH_W-1:0] s_aligned_bunch;
+  logic [                  `BCP_LSTS_W-1:0] s_aligned_status;
+  logic                                     s_row_valid;
+  logic [               `BCP_NUM_LINKS-1:0] s_row_zeroed;
+  logic [           `BCP_MAP_VERSION_W-1:0] s_row_map_version;
+
+  bcp_control dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_timing_valid   (s_timing_valid),
+      .s_timing_bcr     (1'b0),
+      .s_timing_ecr     (1'b0),
+      .s_timing_accept  (1'b0),
+      .m_reg_addr       (m_reg_addr),
+      .m_reg_wdata      (m_reg_wdata),
+      .m_reg_write      (m_reg_write),
+      .m_reg_read       (m_reg_read),
+      .m_reg_sel        (m_reg_sel),
+      .s_reg_rdata      ('0),
+      .s_reg_ack        ('0),
+      .s_reg_err        ('0),
+      .m_xing_valid     (m_xing_valid),
+      .m_xing_bunch     (m_xing_bunch),
+      .m_xing_seq       (m_xing_seq),
+      .m_xing_accept    (m_xing_accept),
+      .m_xing_event     (m_xing_event),
+      .m_xing_commit    (m_xing_commit),
+      .m_timing_resync  (m_timing_resync),
+      .m_link_resync    (m_link_resync),
+      .m_commit_armed   (m_commit_armed),
+      .m_commit_pending (m_commit_pending),
+      .s_commit_done    (1'b0),
+      .s_rx_locked      ('0),
+      .s_rx_error       ('0),
+      .s_align_error    ('0),
+      .s_readout_error  ('0),
+      .s_readout_busy   (1'b0),
+      .irq              (irq),
+      .m_play_select    (m_play_select),
+      .m_play_valid     (m_play_valid),
+      .m_play_sof       (m_play_sof),
+      .m_play_data      (m_play_data),
+      .s_release        (s_release),
+      .s_release_seq    (s_release_seq),
+      .s_aligned_valid  (s_aligned_valid),
+      .s_aligned_index  (s_aligned_index),
+      .s_aligned_data   (s_aligned_data),
+      .s_aligned_bunch  (s_aligned_bunch),
+      .s_aligned_status (s_aligned_status),
+      .s_row_valid      (s_row_valid),
+      .s_row_zeroed     (s_row_zeroed),
+      .s_row_map_version(s_row_map_version)
+  );
+
+  // bench state
+  tb_rng         bus_rng;
+  tb_rng         test_rng;
+  tb_rng         data_rng;
+  int            seed;
+  string         test_name;
+  longint        cycle;
+  int            mismatches;
+  int            cover_count   [string];
+
+  // strobes and the stand-in for the aligner
+  int            strobe_offset;
+  bit            strobe_on;
+  int            latency;
+  int            skip_per_mille;
+  bit            skip_start;
+  longint        last_release;
+
+  typedef struct {
+    int seq;
+    int bunch;
+  } record_t;
+  record_t release_plan[longint];
+
+  typedef struct {
+    int seq;
+    int bunch;
+    bit [`BCP_LINKS_DATA_W-1:0] words[WORDS];
+    bit [`BCP_LSTS_W-1:0] status;
+    bit [LINKS-1:0] zeroed;
+    bit [7:0] version;
+  } release_t;
+  release_t releases[longint];
+  bit [7:0] map_version;
+
+  // playback model
+  bit [LINKS-1:0] play_enable;
+  bit [LINKS-1:0] play_raw;
+  int             play_length   [LINKS];
+  int             play_delay    [LINKS];
+  bit [31:0]      hold;
+  bit [63:0]      buffer        [LINKS][256];
+  bit             written       [LINKS][256];
+
+  typedef struct {
+    longint slot;
+    bit enable;
+    bit raw;
+    int bunch;
+  } slot_t;
+  slot_t          slots         [LINKS][$];
+  bit             source        [LINKS];
+  bit             active        [LINKS];
+  longint         last_kept     [LINKS];
+  bit             resync_due    [LINKS];
+  int             frame         [LINKS];
+  bit [64:0]      expect_word   [LINKS][longint];
+  bit [LINKS-1:0] expect_resync [longint];
+
+  // spy model
+  int             spy_start;
+  int             spy_crossings;
+  bit             spy_armed;
+  bit             spy_found;
+  int             spy_start_seq;
+  bit             spy_running;
+  bit             spy_stopping;
+  bit             spy_done;
+  longint         spy_claimed   [$];
+  int             spy_stored;
+  int             spy_first_bunch;
+  int             spy_high_water;
+  bit [63:0]      spy_buffer    [LINKS][256];
+
+  // transfer acting in this cycle (handshake in the previous one)
+  bit             act_valid;
+  bit             act_write;
+  bit [17:0]      act_addr;
+  bit [31:0]      act_data;
+  bit [1:0]       expect_resp;
+  bit [31:0]      expect_rdata;
+  bit             expect_known;
+
+  function automatic void hit(string name);
+    if (cover_count.exists(name)) cover_count[name]++;
+    else cover_count[name] = 1;
+  endfunction
+
+  // reflected crc-32 over the 72 bytes of words 0 to 8, little-endian
+  function automatic bit [31:0] frame_crc(bit [63:0] words[WORDS]);
+    bit [31:0] crc = 32'hFFFFFFFF;
+    for (int w = 0; w < 9; w++) begin
+      for (int b = 0; b < 8; b++) begin
+        crc = crc ^ 32'(words[w][8*b+:8]);
+        for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB88320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // model reset
+
+  function automatic void model_reset();
+    play_enable = 0;
+    play_raw = 0;
+    hold = 0;
+    for (int i = 0; i < LINKS; i++) begin
+      play_length[i] = 1;
+      play_delay[i] = 0;
+      slots[i].delete();
+      source[i] = 0;
+      active[i] = 0;
+      last_kept[i] = NEVER;
+      resync_due[i] = 0;
+      frame[i] = 0;
+      for (int a = 0; a < 256; a++) written[i][a] = 0;
+    end
+    spy_start = 0;
+    spy_crossings = 1;
+    spy_armed = 0;
+    spy_found = 0;
+    spy_running = 0;
+    spy_stopping = 0;
+    spy_done = 0;
+    spy_claimed.delete();
+    spy_stored = 0;
+    spy_first_bunch = 0;
+    spy_high_water = 0;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // playback
+
+  // the ten words of frame f of link i as played for crossing bunch
+  function automatic void play_frame(int i, int f, bit raw, int bunch, longint slot);
+    bit [63:0] words[WORDS];
+    for (int w = 0; w < WORDS; w++) begin
+      words[w] = written[i][10*f+w] ? buffer[i][10*f+w] : 64'd0;
+    end
+    if (!raw) begin
+      words[0][11:0] = 12'(bunch);
+      words[9][31:0] = frame_crc(words);
+    end
+    for (int w = 0; w < WORDS; w++) expect_word[i][slot+w] = {w == 0, words[w]};
+  endfunction
+
+  // whether some pending slot with the bit set will be kept, following the ten-cycle rule
+  function automatic bit kept_enable_pending(int i);
+    longint kept = last_kept[i];
+    for (int k = 0; k < slots[i].size(); k++) begin
+      if (slots[i][k].slot - kept >= 10) begin
+        kept = slots[i][k].slot;
+        if (slots[i][k].enable) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void play_slot(int i, slot_t s);
+    if (s.slot - last_kept[i] < 10) begin
+      hit("slot_dropped");
+      if (source[i]) begin
+        resync_due[i] = 1;
+        hit("slot_dropped_playing");
+      end
+      return;
+    end
+    last_kept[i] = s.slot;
+    if (s.enable != source[i]) begin
+      source[i] = s.enable;
+      expect_resync[s.slot+1][i] = 1;
+      resync_due[i] = 0;
+      hit(s.enable ? "switch_to_play" : "switch_to_port");
+      if (s.enable) begin
+        play_frame(i, 0, s.raw, s.bunch, s.slot);
+        frame[i] = (play_length[i] == 1) ? 0 : 1;
+      end
+    end else if (s.enable) begin
+      if (resync_due[i]) begin
+        expect_resync[s.slot+1][i] = 1;
+        resync_due[i] = 0;
+        hit("resync_after_drop");
+      end
+      play_frame(i, frame[i], s.raw, s.bunch, s.slot);
+      if (frame[i] == play_length[i] - 1) hit("pattern_wrap");
+      frame[i] = (frame[i] == play_length[i] - 1) ? 0 : frame[i] + 1;
+      if (s.raw) hit("raw_frame");
+      else hit("normal_frame");
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // spy
+
+  function automatic bit spy_busy();
+    return spy_armed || spy_running;
+  endfunction
+
+  function automatic int spy_count(longint now);
+    int count = 0;
+    foreach (spy_claimed[k]) if (spy_claimed[k] + 15 <= now) count++;
+    return count;
+  endfunction
+
+  function automatic void spy_release(longint now);
+    release_t r = releases[now];
+    if (spy_armed && spy_found && (((r.seq - spy_start_seq) & 1023) < 512)) begin
+      spy_armed = 0;
+      spy_running = 1;
+      spy_claimed.push_back(now);
+      if (r.seq != spy_start_seq) hit("spy_start_skipped");
+      hit("spy_start");
+    end else if (spy_running && !spy_stopping && spy_claimed.size() < spy_crossings) begin
+      spy_claimed.push_back(now);
+    end
+  endfunction
+
+  function automatic void spy_complete(longint now);
+    foreach (spy_claimed[k]) begin
+      if (spy_claimed[k] + 14 == now) begin
+        release_t r = releases[spy_claimed[k]];
+        for (int i = 0; i < LINKS; i++) begin
+          for (int w = 0; w < 9; w++) spy_buffer[i][10*k+w] = r.words[w][64*i+:64];
+          spy_buffer[i][10*k+9] = {
+            4'd0, r.version, 12'(r.bunch), r.zeroed[i], r.status[8*i+:7], r.words[9][64*i+:32]
+          };
+        end
+        if (10 * k + 10 > spy_high_water) spy_high_water = 10 * k + 10;
+        if (k == 0) spy_first_bunch = r.bunch;
+        spy_stored = k + 1;
+        if (k + 1 == spy_claimed.size() && (spy_stopping || spy_claimed.size() == spy_crossings)) begin
+          spy_running = 0;
+          spy_done = 1;
+          hit(spy_stopping ? "spy_stopped_done" : "spy_full_done");
+        end
+      end
+    end
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // register access acting in this cycle
+
+  function automatic void access(longint now);
+    bit [15:0] offset = {act_addr[15:2], 2'b00};
+    bit [31:0] data = 0;
+    bit err = 0;
+    int link;
+    int word;
+
+    if (offset < 16'h0100) begin
+      link = (offset >> 2) & 15;
+      case (offset)
+        16'h000: begin
+          data = {20'd0, play_enable};
+          if (act_write) play_enable = act_data[11:0];
+        end
+        16'h004: begin
+          data = {20'd0, play_raw};
+          if (act_write) play_raw = act_data[11:0];
+        end
+        16'h008: begin
+          for (int i = 0; i < LINKS; i++) data[i] = active[i];
+          err = act_write;
+        end
+        default: begin
+          if (offset >= 16'h040 && offset < 16'h070) begin
+            if (play_enable[link] || active[link]) begin
+              err = 1;
+              hit("busy_refused");
+            end else if (act_write && (act_data == 0 || act_data > 25)) begin
+              err = 1;
+              hit("range_refused");
+            end else if (act_write) begin
+              play_length[link] = act_data;
+            end
+            data = play_length[link];
+          end else if (offset >= 16'h080 && offset < 16'h0B0) begin
+            if (play_enable[link] || active[link]) begin
+              err = 1;
+              hit("busy_refused");
+            end else if (act_write && act_data > 255) begin
+              err = 1;
+              hit("range_refused");
+            end else if (act_write) begin
+              play_delay[link] = act_data;
+              // slots decided from the next cycle on are dropped with the old delay
+              for (int k = slots[link].size() - 1; k >= 0; k--) begin
+                if (slots[link][k].slot >= now + 3) slots[link].delete(k);
+              end
+            end
+            data = play_delay[link];
+          end else begin
+            err = 1;
+            hit("unlisted");
+          end
+        end
+      endcase
+    end else if (offset < 16'h0200) begin
+      case (offset)
+        16'h100: begin
+          data = spy_start;
+          if (act_write) begin
+            if (spy_busy() || act_data > 3563) err = 1;
+            else spy_start = act_data;
+          end
+        end
+        16'h104: begin
+          data = spy_crossings;
+          if (act_write) begin
+            if (spy_busy() || act_data == 0 || act_data > 25) err = 1;
+            else spy_crossings = act_data;
+          end
+        end
+        16'h108: begin
+          if (act_write) begin
+            case (act_data[1:0])
+              2'b01: begin
+                if (spy_busy()) begin
+                  err = 1;
+                  hit("spy_arm_refused");
+                end else begin
+                  spy_armed = 1;
+                  spy_found = 0;
+                  spy_stopping = 0;
+                  spy_done = 0;
+                  spy_claimed.delete();
+                  spy_stored = 0;
+                  spy_first_bunch = 0;
+                  hit("spy_arm");
+                end
+              end
+              2'b10: begin
+                if (spy_armed) begin
+                  spy_armed = 0;
+                  hit("spy_stop_armed");
+                end else if (spy_running) begin
+                  spy_stopping = 1;
+                  hit("spy_stop_running");
+                  if (spy_claimed.size() == spy_stored) begin
+                    spy_running = 0;
+                    spy_done = 1;
+                    hit("spy_stop_idle_gap");
+                  end
+                end else begin
+                  hit("spy_stop_nothing");
+                end
+              end
+              2'b11: err = 1;
+              default: ;
+            endcase
+          end
+        end
+        16'h10C: begin
+          int count = spy_count(now);
+          data = {4'd0, 12'(count > 0 ? spy_first_bunch : 0), 3'd0, 5'(count), 5'd0, spy_done,
+                  spy_running, spy_armed};
+          err = act_write;
+          if (spy_running) hit("spy_status_running");
+        end
+        default: begin
+          err = 1;
+          hit("unlisted");
+        end
+      endcase
+    end else if (offset >= 16'h4000 && offset < 16'hA000) begin
+      link = (offset - 16'h4000) >> 11;
+      word = offset[10:3];
+      if (play_enable[link] || active[link]) begin
+        err = 1;
+        hit("buffer_busy_refused");
+      end else if (act_write && !offset[2]) begin
+        hold = act_data;
+      end else if (act_write) begin
+        buffer[link][word] = {act_data, hold};
+        written[link][word] = 1;
+        hit("buffer_write");
+      end else begin
+        bit [63:0] value = written[link][word] ? buffer[link][word] : 64'd0;
+        data = offset[2] ? value[63:32] : value[31:0];
+        if (!written[link][word]) hit("buffer_unwritten");
+      end
+    end else if (offset >= 16'hA000) begin
+      link = (offset - 16'hA000) >> 11;
+      word = offset[10:3];
+      if (act_write) begin
+        err = 1;
+      end else if (spy_running) begin
+        err = 1;
+        hit("spy_read_refused");
+      end else begin
+        bit [63:0] value = (word < spy_high_water) ? spy_buffer[link][word] : 64'd0;
+        data = offset[2] ? value[63:32] : value[31:0];
+        if (word < spy_high_water) hit("spy_read");
+      end
+    end else begin
+      err = 1;
+      hit("unlisted");
+    end
+    expect_resp  = err ? 2'b10 : 2'b00;
+    expect_rdata = (err || act_write) ? 32'd0 : data;
+    expect_known = 1;
+  endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // one cycle of the model, in the order the specification gives
+
+  bit reset_seen;
+  bit [LINKS-1:0] link_resync_write;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      // outputs are at their reset values from the cycle after the first reset edge
+      if (reset_seen && (m_play_select !== 0 || m_play_valid !== 0 || m_link_resync !== 0)) begin
+        $error("cycle %0d: playback outputs not reset", cycle);
+        mismatches++;
+      end
+      model_reset();
+      reset_seen = 1;
+      expect_resync.delete();
+      for (int i = 0; i < LINKS; i++) expect_word[i].delete();
+    end else begin
+      // records sample the enables of this cycle
+      if (m_xing_valid) begin
+        for (int i = 0; i < LINKS; i++) begin
+          slot_t s;
+          s.slot = cycle + 2 + play_delay[i];
+          s.enable = play_enable[i];
+          s.raw = play_raw[i];
+          s.bunch = m_xing_bunch;
+          slots[i].push_back(s);
+        end
+        if (spy_armed && !spy_found && m_xing_bunch == spy_start) begin
+          spy_found = 1;
+          spy_start_seq = m_xing_seq;
+        end
+        if (latency > 0) begin
+          record_t r;
+          r.seq = m_xing_seq;
+          r.bunch = m_xing_bunch;
+          release_plan[cycle-6+latency] = r;
+        end
+      end
+
+      // frame slots
+      for (int i = 0; i < LINKS; i++) begin
+        while (slots[i].size() > 0 && slots[i][0].slot == cycle) begin
+          play_slot(i, slots[i].pop_front());
+        end
+        if (slots[i].size() > 0 && slots[i][0].slot < cycle) begin
+          $error("cycle %0d: model slot of link %0d in the past", cycle, i);
+          mismatches++;
+          void'(slots[i].pop_front());
+        end
+      end
+
+      // spy sees a release in its first cycle
+      if (s_release) spy_release(cycle);
+
+      if (act_valid) access(cycle);
+
+      spy_complete(cycle);
+
+      // compare what the unit presents in this cycle
+      begin
+        for (int i = 0; i < LINKS; i++) begin
+          if (m_play_select[i] !== source[i]) begin
+            $error("cycle %0d: link %0d select %0b, expected %0b", cycle, i, m_play_select[i],
+                   source[i]);
+            mismatches++;
+          end
+          if (source[i]) begin
+            if (expect_word[i].exists(cycle)) begin
+              automatic bit [64:0] e = expect_word[i][cycle];
+              if (m_play_valid[i] !== 1'b1 || m_play_sof[i] !== e[64]
+                  || m_play_data[64*i+:64] !== e[63:0]) begin
+                $error("cycle %0d: link %0d played %0b %0b %016h, expected 1 %0b %016h", cycle,
+                       i, m_play_valid[i], m_play_sof[i], m_play_data[64*i+:64], e[64], e[63:0]);
+                mismatches++;
+              end
+            end else if (m_play_valid[i] !== 1'b0) begin
+              $error("cycle %0d: link %0d played a word outside its frames", cycle, i);
+              mismatches++;
+            end
+          end
+          expect_word[i].delete(cycle);
+        end
+        begin
+          automatic bit [LINKS-1:0] e = link_resync_write;
+          if (expect_resync.exists(cycle)) e = e | expect_resync[cycle];
+          if (m_link_resync !== e) begin
+            $error("cycle %0d: m_link_resync %03h, expected %03h", cycle, m_link_resync, e);
+            mismatches++;
+          end
+          if (expect_resync.exists(cycle) && (link_resync_write & expect_resync[cycle]) != 0) begin
+            hit("link_resync_with_switch");
+          end
+          expect_resync.delete(cycle);
+        end
+      end
+      reset_seen = 0;
+
+      // PLAY_ACTIVE of the next cycle
+      for (int i = 0; i < LINKS; i++) begin
+        active[i] = source[i] || kept_enable_pending(i);
+      end
+    end
+
+    // handshakes of this cycle act in the next
+    act_valid <= 0;
+    link_resync_write <= 0;
+    if (rst_n && s_axil_awvalid && s_axil_awready && s_axil_awaddr[17:16] == 2'b01) begin
+      act_valid <= 1;
+      act_write <= 1;
+      act_addr  <= s_axil_awaddr;
+      act_data  <= s_axil_wdata;
+    end else if (rst_n && s_axil_arvalid && s_axil_arready && s_axil_araddr[17:16] == 2'b01) begin
+      act_valid <= 1;
+      act_write <= 0;
+      act_addr  <= s_axil_araddr;
+    end
+    if (rst_n && s_axil_awvalid && s_axil_awready && s_axil_awaddr[17:2] == 16'h0007) begin
+      link_resync_write <= s_axil_wdata[11:0];
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------
+  // timing strobes and the aligner stand-in
+
+  always @(posedge clk) begin
+    s_timing_valid <= strobe_on && (((cycle + 1) % 10) == strobe_offset);
+    s_release <= 0;
+    s_aligned_valid <= 0;
+    s_row_valid <= 0;
+    if (!rst_n) begin
+      release_plan.delete();
+      last_release <= NEVER;
+    end else begin
+      // a release in the next cycle, at least ten cycles after the previous one
+      if (release_plan.exists(cycle + 1)) begin
+        automatic record_t r = release_plan[cycle+1];
+        automatic bit skip = test_rng.chance(skip_per_mille)
+            || (skip_start && spy_armed && spy_found && r.seq == spy_start_seq);
+        if (cycle + 1 - last_release >= 10 && !skip) begin
+          release_t x;
+          x.seq = r.seq;
+          x.bunch = r.bunch;
+          for (int w = 0; w < WORDS; w++) begin
+            for (int i = 0; i < LINKS; i++) x.words[w][64*i+:64] = data_rng.next();
+          end
+          for (int i = 0; i < LINKS; i++) x.status[8*i+:8] = {1'b0, 7'(data_rng.next())};
+          x.zeroed = 12'(data_rng.next());
+          if (data_rng.chance(100)) map_version = map_version + 1;
+          x.version = map_version;
+          releases[cycle+1] = x;
+          s_release <= 1;
+          s_release_seq <= 10'(r.seq);
+          last_release <= cycle + 1;
+        end else begin
+          hit("release_skipped");
+          s_release_seq <= 10'(data_rng.next());
+        end
+        release_plan.delete(cycle + 1);
+      end
+      // aligned words from R + 2, the mapper's row in R + 12
+      for (int w = 0; w < WORDS; w++) begin
+        if (releases.exists(cycle + 1 - 2 - w)) begin
+          automatic release_t x = releases[cycle+1-2-w];
+          s_aligned_valid <= 1;
+          s_aligned_index <= 4'(w);
+          s_aligned_data  <= x.words[w];
+          s_aligned_bunch <= 12'(x.bunch);
+          s_aligned_status <= (w == 9) ? x.status : `BCP_LSTS_W'(data_rng.next());
+        end
+      end
+      if (releases.exists(cycle + 1 - 12)) begin
+        automatic release_t x = releases[cycle+1-12];
+        s_row_valid <= 1;
+        s_row_zeroed <= x.zeroed;
+        s_row_map_version <= x.version;
+      end
+      if (releases.exists(cycle - 40)) releases.delete(cycle - 40);
+    end
+  end
+
+  // ----------------------------------------------------------------------------------------
+  // AXI4-Lite master
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic check_response(string what, bit [17:0] addr, bit [1:0] resp, bit [31:0] data);
+    if (!expect_known) begin
+      $error("%s %05h: the model saw no transfer", what, addr);
+      mismatches++;
+    end else if (resp !== expect_resp || data !== expect_rdata) begin
+      $error("cycle %0d: %s %05h answered %0d %08h, expected %0d %08h", cycle, what, addr, resp,
+             data, expect_resp, expect_rdata);
+      mismatches++;
+    end
+    expect_known = 0;
+  endtask
+
+  task automatic axi_write(bit [17:0] addr, bit [31:0] data, output bit [1:0] resp);
+    int order = bus_rng.range(0, 2);
+    int delay = bus_rng.range(0, 2);
+    int step = 0;
+    bit done = 0;
+    longint start = cycle;
+
+    #1;
+    while (!done) begin
+      s_axil_awaddr  <= addr | 18'(bus_rng.range(0, 3));
+      s_axil_wdata   <= data;
+      s_axil_wstrb   <= 4'(bus_rng.next());
+      s_axil_awvalid <= (order != 2) || (step >= delay);
+      s_axil_wvalid  <= (order != 1) || (step >= delay);
+      @(posedge clk);
+      step++;
+      if (s_axil_awvalid && s_axil_awready) done = 1;
+      if (cycle - start > 200) $fatal(1, "write %05h not accepted", addr);
+    end
+    s_axil_awvalid <= 0;
+    s_axil_wvalid  <= 0;
+    delay = bus_rng.range(0, 2);
+    s_axil_bready <= (delay == 0);
+    do begin
+      @(posedge clk);
+      if (delay > 0) delay--;
+      if (cycle - start > 200) $fatal(1, "write %05h not answered", addr);
+      s_axil_bready <= (delay == 0);
+    end while (!(s_axil_bvalid && s_axil_bready));
+    resp = s_axil_bresp;
+    s_axil_bready <= 0;
+    if (addr[17:16] == 2'b01) check_response("write", addr, resp, 32'd0);
+  endtask
+
+  task automatic axi_read(bit [17:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int delay;
+    longint start = cycle;
+
+    #1;
+    s_axil_araddr  <= addr | 18'(bus_rng.range(0, 3));
+    s_axil_arvalid <= 1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 200) $fatal(1, "read %05h not accepted", addr);
+    end while (!(s_axil_arvalid && s_axil_arready));
+    s_axil_arvalid <= 0;
+    delay = bus_rng.range(0, 2);
+    s_axil_rready <= (delay == 0);
+    do begin
+      @(posedge clk);
+      if (delay > 0) delay--;
+      if (cycle - start > 200) $fatal(1, "read %05h not answered", addr);
+      s_axil_rready <= (delay == 0);
+    end while (!(s_axil_rvalid && s_axil_rready));
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    s_axil_rready <= 0;
+    if (addr[17:16] == 2'b01) check_response("read", addr, resp, data);
+  endtask
+
+  task automatic wr(bit [17:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    axi_write(addr, data, resp);
+  endtask
+
+  task automatic rd(bit [17:0] addr);
+    bit [31:0] data;
+    bit [1:0] resp;
+    axi_read(addr, data, resp);
+  endtask
+
+  // low half into the holding register and a high half read in the same cycle
+  task automatic write_read_same_cycle(bit [17:0] waddr, bit [31:0] wdata, bit [17:0] raddr);
+    bit got_b = 0;
+    bit got_r = 0;
+    bit [31:0] rdata;
+    bit [1:0] rresp;
+    longint start = cycle;
+
+    #1;
+    s_axil_awaddr  <= waddr;
+    s_axil_wdata   <= wdata;
+    s_axil_araddr  <= raddr;
+    s_axil_awvalid <= 1;
+    s_axil_wvalid  <= 1;
+    s_axil_arvalid <= 1;
+    s_axil_bready  <= 1;
+    s_axil_rready  <= 0;
+    while (!(got_b && got_r)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) begin
+        s_axil_awvalid <= 0;
+        s_axil_wvalid  <= 0;
+      end
+      if (s_axil_arvalid && s_axil_arready) s_axil_arvalid <= 0;
+      if (s_axil_bvalid && s_axil_bready) begin
+        got_b = 1;
+        check_response("write", waddr, s_axil_bresp, 32'd0);
+        s_axil_bready <= 0;
+        s_axil_rready <= 1;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        got_r = 1;
+        check_response("read", raddr, s_axil_rresp, s_axil_rdata);
+        s_axil_rready <= 0;
+      end
+      if (cycle - start > 300) $fatal(1, "write and read not finished");
+    end
+    hit("same_cycle");
+  endtask
+
+  // ----------------------------------------------------------------------------------------
+  // helpers
+
+  function automatic bit [17:0] buffer_addr(int link, int word, bit high);
+    return BASE + 18'h4000 + 18'(link) * 18'h800 + 18'(word) * 8 + (high ? 18'd4 : 18'd0);
+  endfunction
+
+  function automatic bit [17:0] spy_addr(int link, int word, bit high);
+    return BASE + 18'hA000 + 18'(link) * 18'h800 + 18'(word) * 8 + (high ? 18'd4 : 18'd0);
+  endfunction
+
+  task automatic write_word(int link, int word, bit [63:0] value);
+    wr(buffer_addr(link, word, 0), value[31:0]);
+    wr(buffer_addr(link, word, 1), value[63:32]);
+  endtask
+
+  // a pattern with headers that carry bunch numbers and random towers
+  task automatic load_pattern(int link, int frames);
+    for (int f = 0; f < frames; f++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        bit [63:0] value = data_rng.next();
+        if (w == 0) value = {48'(data_rng.next()) & 48'hFFFF_0000_F000, 4'd0, 12'(f)};
+        write_word(link, 10 * f + w, value);
+      end
+    end
+    wr(BASE + 18'h040 + 18'(4 * link), frames);
+  endtask
+
+  task automatic wait_idle(int link);
+    int guard = 0;
+    while (play_enable[link] || active[link]) begin
+      wait_cycles(1);
+      if (++guard > 2000) $fatal(1, "link %0d never idle", link);
+    end
+  endtask
+
+  task automatic spy_wait_done();
+    int guard = 0;
+    while (spy_busy()) begin
+      wait_cycles(1);
+      if (++guard > 5000) $fatal(1, "capture never done");
+    end
+  endtask
+
+  task automatic spy_read_all(int words);
+    for (int k = 0; k < 6; k++) begin
+      int link = test_rng.range(0, LINKS - 1);
+      int word = test_rng.range(0, words);
+      rd(spy_addr(link, word, test_rng.chance(500)));
+    end
+  endtask
+
+  task automatic require(string names[]);
+    foreach (names[i]) begin
+      if (!cover_count.exists(names[i])) begin
+        $error("test %s never reached case %s", test_name, names[i]);
+        mismatches++;
+      end
+    end
+  endtask
+
+  task automatic apply_reset(int length);
+    #1;
+    s_axil_awvalid <= 0;
+    s_axil_wvalid  <= 0;
+    s_axil_arvalid <= 0;
+    s_axil_bready  <= 0;
+    s_axil_rready  <= 0;
+    rst_n <= 0;
+    wait_cycles(length);
+    rst_n <= 1;
+    expect_known = 0;
+  endtask
+
+  // ----------------------------------------------------------------------------------------
+  // tests
+
+  task automatic test_registers();
+    bit [17:0] listed[] = '{
+        18'h000, 18'h004, 18'h008, 18'h040, 18'h06C, 18'h080, 18'h0AC,
+        18'h100, 18'h104, 18'h108, 18'h10C
+    };
+    bit [17:0] unlisted[] = '{
+        18'h00C, 18'h03C, 18'h070, 18'h07C, 18'h0B0, 18'h0C0, 18'h0FC, 18'h110, 18'h1FC,
+        18'h200, 18'h3FFC, 18'h3FF8
+    };
+    bit [31:0] values[] = '{0, 1, 2, 12, 24, 25, 26, 31, 32, 255, 256, 3563, 3564, 4095, 32'hFFFFFFFF};
+
+    foreach (listed[i]) rd(BASE + listed[i]);
+    for (int link = 0; link < LINKS; link++) begin
+      rd(BASE + 18'h040 + 18'(4 * link));
+      rd(BASE + 18'h080 + 18'(4 * link));
+    end
+    foreach (unlisted[i]) begin
+      rd(BASE + unlisted[i]);
+      wr(BASE + unlisted[i], 32'(test_rng.next()));
+    end
+    foreach (listed[i]) begin
+      foreach (values[v]) begin
+        if (listed[i] != 18'h108 && listed[i] != 18'h000) begin
+          wr(BASE + listed[i], values[v]);
+          rd(BASE + listed[i]);
+        end
+      end
+    end
+    foreach (values[v]) begin
+      wr(BASE + 18'h108, values[v] & 32'hFFFF_FFFC);
+      rd(BASE + 18'h108);
+    end
+    wr(BASE + 18'h108, 3);
+    wr(BASE + 18'h108, 2);
+    wr(BASE + 18'h000, 32'hFFFFF000);
+    rd(BASE + 18'h000);
+
+    // buffer words, the holding register and unwritten words
+    for (int k = 0; k < 60; k++) begin
+      int link = test_rng.range(0, LINKS - 1);
+      int word = test_rng.range(0, 255);
+      case (test_rng.range(0, 4))
+        0: wr(buffer_addr(link, word, 0), 32'(test_rng.next()));
+        1: wr(buffer_addr(link, word, 1), 32'(test_rng.next()));
+        2: write_word(link, word, test_rng.next());
+        default: rd(buffer_addr(link, word, test_rng.chance(500)));
+      endcase
+    end
+    for (int k = 0; k < 10; k++) begin
+      int link = test_rng.range(0, LINKS - 1);
+      int word = test_rng.range(0, 255);
+      write_read_same_cycle(buffer_addr(link, word, 0), 32'(test_rng.next()),
+                            buffer_addr(link, word, 0));
+      write_read_same_cycle(buffer_addr(link, word, 1), 32'(test_rng.next()),
+                            buffer_addr(link, word, 0));
+    end
+    // spy windows: writes refused, unwritten words zero
+    for (int k = 0; k < 10; k++) begin
+      wr(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 255), test_rng.chance(500)),
+         32'(test_rng.next()));
+      rd(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 255), test_rng.chance(500)));
+    end
+    require('{"unlisted", "range_refused", "buffer_write", "buffer_unwritten", "same_cycle",
+            "spy_stop_nothing"});
+  endtask
+
+  // links switched on and off at their own delays, raw frames, lengths up to 25
+  task automatic test_play();
+    for (int i = 0; i < LINKS; i++) begin
+      int frames = (i == 0) ? 25 : test_rng.range(1, 6);
+      load_pattern(i, frames);
+      wr(BASE + 18'h080 + 18'(4 * i), (i == 1) ? 255 : test_rng.range(0, 40));
+    end
+    wait_cycles(30);
+    for (int round = 0; round < 6; round++) begin
+      bit [11:0] enable = 12'(test_rng.next());
+      if (round == 0) enable = 12'hFFF;
+      wr(BASE + 18'h004, 12'(test_rng.next()) & 12'h0F0);
+      wr(BASE + 18'h000, enable);
+      // accesses to playing links are refused
+      for (int k = 0; k < 4; k++) begin
+        int link = test_rng.range(0, LINKS - 1);
+        rd(buffer_addr(link, test_rng.range(0, 255), 0));
+        wr(BASE + 18'h040 + 18'(4 * link), 2);
+        wr(BASE + 18'h080 + 18'(4 * link), 3);
+        rd(BASE + 18'h008);
+      end
+      wait_cycles(test_rng.range(100, 600));
+      // a per-link resync of a playing link leaves the pattern going
+      wr(BASE - 18'h10000 + 18'h01C, 12'(test_rng.next()));
+      wait_cycles(test_rng.range(20, 80));
+      if (round == 2) begin
+        // set and cleared again before a sample sees it
+        wait_cycles(1);
+        while (!m_xing_valid) wait_cycles(1);
+        wr(BASE + 18'h000, 12'hFFF);
+        wr(BASE + 18'h000, enable);
+      end
+    end
+    wr(BASE + 18'h000, 0);
+    for (int i = 0; i < LINKS; i++) wait_idle(i);
+    rd(BASE + 18'h008);
+    for (int i = 0; i < LINKS; i++) begin
+      wr(BASE + 18'h080 + 18'(4 * i), test_rng.range(0, 255));
+      rd(buffer_addr(i, 3, 1));
+    end
+    require('{"switch_to_play", "switch_to_port", "pattern_wrap", "raw_frame", "normal_frame",
+            "busy_refused", "buffer_busy_refused"});
+  endtask
+
+  // timing resyncs with strobes that arrive in other phases, so that slots crowd together
+  task automatic test_play_resync();
+    for (int i = 0; i < LINKS; i++) begin
+      load_pattern(i, test_rng.range(1, 4));
+      wr(BASE + 18'h080 + 18'(4 * i), test_rng.range(0, 30));
+    end
+    wr(BASE + 18'h000, 12'hFFF);
+    wait_cycles(200);
+    for (int round = 0; round < 20; round++) begin
+      wr(18'h008, 1);
+      strobe_offset = test_rng.range(0, 9);
+      wait_cycles(test_rng.range(15, 60));
+      if (round % 5 == 4) wr(BASE + 18'h000, 12'(test_rng.next()));
+    end
+    wait_cycles(100);
+    wr(BASE + 18'h000, 0);
+    for (int i = 0; i < LINKS; i++) wait_idle(i);
+    require('{"slot_dropped", "slot_dropped_playing", "resync_after_drop"});
+  endtask
+
+  // captures of 1 to 25 crossings, stops in every state, skipped crossings
+  task automatic test_spy();
+    for (int round = 0; round < 14; round++) begin
+      int count = (round == 0 || round % 4 == 2) ? 25 : test_rng.range(1, 12);
+      int ahead = test_rng.range(3, 6);
+      latency = test_rng.range(8, 60);
+      skip_per_mille = (round % 3 == 2) ? 300 : 0;
+      skip_start = (round % 5 == 3);
+      while (!m_xing_valid) wait_cycles(1);
+      wr(BASE + 18'h104, count);
+      wr(BASE + 18'h100, (m_xing_bunch + ahead) % 3564);
+      wr(BASE + 18'h108, 1);
+      wr(BASE + 18'h108, 1);
+      wr(BASE + 18'h100, 5);
+      rd(BASE + 18'h10C);
+      case (round % 4)
+        1: begin
+          wait_cycles(test_rng.range(0, 40));
+          wr(BASE + 18'h108, 2);
+        end
+        2: begin
+          // watch the status and the refused reads around the start
+          repeat (40) begin
+            rd(BASE + 18'h10C);
+            rd(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 20), 0));
+          end
+          wr(BASE + 18'h108, 2);
+        end
+        default: begin
+          repeat (count * 3) rd(BASE + 18'h10C);
+        end
+      endcase
+      spy_wait_done();
+      rd(BASE + 18'h10C);
+      spy_read_all(10 * count + 12);
+      repeat (4) rd(BASE + 18'h10C);
+    end
+    require('{"spy_arm", "spy_start", "spy_arm_refused", "spy_stop_armed", "spy_stop_running",
+            "spy_full_done", "spy_stopped_done", "spy_read_refused", "spy_read",
+            "spy_status_running", "spy_start_skipped"});
+  endtask
+
+  // reset while links play and a capture runs, then a transfer in the first cycle after it
+  task automatic test_reset_mid();
+    latency = 20;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 4; i++) load_pattern(i, 2);
+      wr(BASE + 18'h000, 12'h00F);
+      wr(BASE + 18'h104, 25);
+      wr(BASE + 18'h108, 1);
+      wait_cycles(test_rng.range(50, 200));
+      rd(BASE + 18'h10C);
+      apply_reset(test_rng.range(1, 3));
+      hit("reset_mid");
+      // the first cycle after reset
+      #1;
+      if (round % 2 == 0) begin
+        s_axil_araddr  <= buffer_addr(0, 1, 0);
+        s_axil_arvalid <= 1;
+        s_axil_rready  <= 1;
+        do @(posedge clk); while (!s_axil_arready);
+        s_axil_arvalid <= 0;
+        do @(posedge clk); while (!s_axil_rvalid);
+        check_response("read", buffer_addr(0, 1, 0), s_axil_rresp, s_axil_rdata);
+        s_axil_rready <= 0;
+      end else begin
+        s_axil_awaddr  <= BASE + 18'h10C;
+        s_axil_wdata   <= 0;
+        s_axil_awvalid <= 1;
+        s_axil_wvalid  <= 1;
+        s_axil_bready  <= 1;
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 0;
+        s_axil_wvalid  <= 0;
+        do @(posedge clk); while (!s_axil_bvalid);
+        check_response("write", BASE + 18'h10C, s_axil_bresp, 32'd0);
+        s_axil_bready <= 0;
+      end
+      hit("first_cycle_access");
+      rd(BASE + 18'h000);
+      rd(BASE + 18'h10C);
+      rd(spy_addr(0, 0, 0));
+      wait_cycles(40);
+    end
+    require('{"reset_mid", "first_cycle_access"});
+  endtask
+
+  // everything at once
+  task automatic test_random(int operations);
+    latency = test_rng.range(8, 80);
+    skip_per_mille = 50;
+    for (int i = 0; i < LINKS; i++) load_pattern(i, test_rng.range(1, 3));
+    repeat (operations) begin
+      int link = test_rng.range(0, LINKS - 1);
+      case (test_rng.range(0, 19))
+        0, 1: wr(BASE + 18'h000, 12'(test_rng.next()));
+        2: wr(BASE + 18'h004, 12'(test_rng.next()));
+        3: wr(BASE + 18'h040 + 18'(4 * link), test_rng.range(0, 26));
+        4: wr(BASE + 18'h080 + 18'(4 * link), test_rng.range(0, 256));
+        5: write_word(link, test_rng.range(0, 60), test_rng.next());
+        6: rd(buffer_addr(link, test_rng.range(0, 60), test_rng.chance(500)));
+        7: rd(BASE + 18'h008);
+        8: wr(BASE + 18'h100, (m_xing_bunch + test_rng.range(0, 5)) % 3564);
+        9: wr(BASE + 18'h104, test_rng.range(1, 8));
+        10: wr(BASE + 18'h108, test_rng.range(0, 3));
+        11, 12: rd(BASE + 18'h10C);
+        13: rd(spy_addr(link, test_rng.range(0, 80), test_rng.chance(500)));
+        14: wr(18'h01C, 12'(test_rng.next()));
+        15: begin
+          if (test_rng.chance(200)) begin
+            wr(18'h008, 1);
+            strobe_offset = test_rng.range(0, 9);
+          end
+        end
+        16: if (test_rng.chance(100)) apply_reset(test_rng.range(1, 3));
+        default: wait_cycles(test_rng.range(1, 30));
+      endcase
+    end
+    wait_cycles(100);
+  endtask
+
+  initial begin
+    int operations;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("ops=%d", operations)) operations = 600;
+    bus_rng  = new(64'(seed) * 3 + 1);
+    test_rng = new(64'(seed) * 3 + 2);
+    data_rng = new(64'(seed) * 3 + 3);
+    cycle = 0;
+    mismatches = 0;
+    strobe_offset = test_rng.range(0, 9);
+    strobe_on = 1;
+    latency = 40;
+    skip_per_mille = 0;
+    skip_start = 0;
+    map_version = 0;
+    reset_seen = 0;
+    link_resync_write = 0;
+    expect_known = 0;
+
+    // the check frame of the specification, section CRC-32
+    begin
+      bit [63:0] check[WORDS];
+      check[0] = 64'h123;
+      for (int k = 0; k < 48; k++) check[1+k/6][10*(k%6)+:10] = 10'((7 * k) % 1024);
+      if (check[1] != 64'h008c1c0540e01c00 || frame_crc(check) != 32'hAF4881B8) begin
+        $fatal(1, "model crc %08h does not give the check frame", frame_crc(check));
+      end
+    end
+
+    rst_n = 0;
+    s_axil_awaddr = 0;
+    s_axil_awvalid = 0;
+    s_axil_wdata = 0;
+    s_axil_wstrb = 0;
+    s_axil_wvalid = 0;
+    s_axil_bready = 0;
+    s_axil_araddr = 0;
+    s_axil_arvalid = 0;
+    s_axil_rready = 0;
+    s_timing_valid = 0;
+    s_release = 0;
+    s_release_seq = 0;
+    s_aligned_valid = 0;
+    s_aligned_index = 0;
+    s_aligned_data = 0;
+    s_aligned_bunch = 0;
+    s_aligned_status = 0;
+    s_row_valid = 0;
+    s_row_zeroed = 0;
+    s_row_map_version = 0;
+    model_reset();
+    wait_cycles(4);
+    rst_n <= 1;
+    wait_cycles(30);
+
+    $display("test %s seed %0d", test_name, seed);
+    case (test_name)
+      "registers":   test_registers();
+      "play":        test_play();
+      "play_resync": test_play_resync();
+      "spy":         test_spy();
+      "reset_mid":   test_reset_mid();
+      "random":      test_random(operations);
+      default:       $fatal(1, "unknown test %s", test_name);
+    endcase
+    wait_cycles(40);
+
+    foreach (cover_count[name]) $display("  case %s %0d", name, cover_count[name]);
+    if (mismatches == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", mismatches);
+    $finish;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > 400000) $fatal(1, "cycle watchdog");
+  end
+
+endmodule
