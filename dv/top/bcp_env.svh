@@ -155,11 +155,7 @@ class bcp_env;
         timing.step(cycle, strobe, bcr, ecr, accept);
         if (timing.resync_seen) rt_model.on_resync(cycle);
         while (timing.records.size() > 0) on_record(timing.records.pop_front());
-        rt_model.step(cycle, data, valid, sof);
-        while (rt_model.skipped_q.size() > 0) ro_model.on_skipped(rt_model.skipped_q.pop_front());
-        while (rt_model.released_q.size() > 0)
-        ro_model.on_released(rt_model.released_q.pop_front());
-        while (rt_model.info_q.size() > 0) coverage.sample(rt_model.info_q.pop_front());
+        while (timing.bcr_moves.size() > 0) rt_model.bcr_resync(timing.bcr_moves.pop_front());
       end
 
       @(negedge vif.clk);
@@ -167,6 +163,19 @@ class bcp_env;
       if (!in_reset) result_monitor.sample(cycle);
       else if (cycle > reset_start_cycle) check_reset_outputs();
       axil.sample(cycle);
+      if (!in_reset && axil.aw_txn != null && axil.aw_done && axil.w_done &&
+          axil.aw_txn.accept_cycle == cycle)
+        on_handshake(axil.aw_txn);
+
+      // the link words of this cycle reach the model after the write handshake of the same cycle,
+      // because a resync acts on the word presented in its handshake cycle
+      if (!in_reset) begin
+        rt_model.step(cycle, data, valid, sof);
+        while (rt_model.skipped_q.size() > 0) ro_model.on_skipped(rt_model.skipped_q.pop_front());
+        while (rt_model.released_q.size() > 0)
+        ro_model.on_released(rt_model.released_q.pop_front());
+        while (rt_model.info_q.size() > 0) coverage.sample(rt_model.info_q.pop_front());
+      end
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -195,6 +204,8 @@ class bcp_env;
       x.is_commit_target = 1;
       rt_model.commit_armed = 0;
       ro_model.set_settings(shadow_ro_settings());
+      ro_scoreboard.target_begins(x.p0_cycle, rt_model.shadow.tower_slices,
+                                  rt_model.shadow.result_slices);
     end
     if (x.accept && rt_scoreboard.trace) $display("accept in bunch %0d (seq %0d)", x.bunch, x.seq);
     rt_model.on_xing(x);
@@ -305,6 +316,14 @@ class bcp_env;
     return 0;
   endfunction
 
+  // writes that act from their handshake cycle on, whatever the response
+  function void on_handshake(bcp_axil_txn t);
+    bit [17:0] a = {t.addr[17:2], 2'b00};
+    if (a == 18'h00008 && t.data[0]) timing.arm_resync(t.accept_cycle);
+    if (a == 18'h0001C)
+      for (int i = 0; i < 12; i++) if (t.data[i]) rt_model.link_resync(i, t.accept_cycle);
+  endfunction
+
   function void on_transfer(bcp_axil_txn t);
     bit [17:0] a = {t.addr[17:2], 2'b00};
     bit ok = t.resp == 2'b00;
@@ -336,23 +355,14 @@ class bcp_env;
       return;
     end
     case (a)
-      18'h00008: begin
-        if (!ok) bcp_error("CONTROL write refused");
-        else if (t.data[0]) begin
-          if (last_strobe_cycle >= t.accept_cycle)
-            bcp_error("testbench: a strobe came while the resync write was in flight");
-          timing.arm_resync(t.end_cycle);
-        end
-      end
-      18'h0001C: begin
-        if (ok) for (int i = 0; i < 12; i++) if (t.data[i]) rt_model.link_resync(i, t.end_cycle);
-      end
+      18'h00008: if (!ok) bcp_error("CONTROL write refused");
+      18'h0001C: if (!ok) bcp_error("LINK_RESYNC write refused");
       18'h00024: on_commit_ctrl(t, ok);
       18'h0003C: if (ok) scratch = t.data;
       18'h0A100: begin
         bit allowed = write_allowed(a, t.data);
         if (ok != allowed) bcp_error($sformatf("BUSY_EVENTS = %0d: resp %0d", t.data, t.resp));
-        if (ok) ro_model.set_busy_events(t.data[3:0]);
+        if (ok) ro_scoreboard.busy_events_write(t.data[3:0], t.accept_cycle, t.end_cycle);
       end
       18'h00000, 18'h00004, 18'h0000C, 18'h00010, 18'h00014, 18'h00028, 18'h00034, 18'h02008, 18'h05100,
           18'h05104, 18'h0A010, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114:
@@ -372,12 +382,17 @@ class bcp_env;
       int unsigned ahead = (rt_model.commit_target + 3564 - timing.last_bunch) % 3564;
       bit refuse = rt_model.commit_pending || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
       bit boundary = ahead == 2 || ahead == 3 || ahead == 3563;
+      bit short = !rt_model.commit_pending && ro_scoreboard.stores_short(
+          t.accept_cycle, rt_model.shadow.tower_slices, rt_model.shadow.result_slices);
+      refuse |= short;
       if (ok && refuse)
         bcp_error($sformatf(
-                  "ARM for bunch %0d at bunch %0d accepted, expected SLVERR",
+                  "ARM for bunch %0d at bunch %0d accepted, expected SLVERR%s",
                   rt_model.commit_target,
-                  timing.last_bunch
+                  timing.last_bunch,
+                  short ? " (stores short of the margin)" : ""
                   ));
+      ro_scoreboard.arm_outcome(short, ok);
       if (!ok && !refuse && !boundary)
         bcp_error(
             $sformatf(
@@ -387,12 +402,15 @@ class bcp_env;
         rt_model.commit_pending = 1;
         rt_model.commit_done_due = 0;
         arm_end_cycle = t.end_cycle;
+        ro_scoreboard.commit_armed(t.accept_cycle, t.end_cycle, rt_model.shadow.tower_slices,
+                                   rt_model.shadow.result_slices);
       end
     end else if (cancel) begin
       if (rt_model.commit_armed) begin
         if (!ok) bcp_error("CANCEL of an armed commit refused");
         rt_model.commit_armed   = 0;
         rt_model.commit_pending = 0;
+        if (ok) ro_scoreboard.commit_cancelled(t.accept_cycle, t.end_cycle);
       end else if (rt_model.commit_pending) begin
         if (ok) bcp_error("CANCEL after the target crossing began accepted");
       end else if (!ok) bcp_error("CANCEL with nothing pending refused");

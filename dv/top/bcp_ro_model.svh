@@ -27,10 +27,9 @@ class bcp_ro_model;
   longint highest_written;
   int unsigned xing_bunch[longint];
 
-  // readout settings
+  // readout settings of accepts
   bcp_ro_settings active;
   bcp_ro_settings next_settings;
-  int unsigned busy_events;
 
   // the real-time model holds the commit state and the shadow settings
   bcp_rt_model rt;
@@ -61,7 +60,6 @@ class bcp_ro_model;
     active.tower_slices = 1;
     active.result_slices = 1;
     next_settings = null;
-    busy_events = 2;
     undecided.delete();
     queued.delete();
     expected.delete();
@@ -87,10 +85,6 @@ class bcp_ro_model;
 
   function void set_settings(bcp_ro_settings s);
     next_settings = copy_settings(s);
-  endfunction
-
-  function void set_busy_events(int unsigned n);
-    busy_events = n;
   endfunction
 
   // every local crossing, at its record cycle
@@ -126,30 +120,9 @@ class bcp_ro_model;
     skipped[seq] = 1;
   endfunction
 
-  // slice counts for busy, the larger of active and shadow while a commit is armed
-  function void busy_counts(output int unsigned nt, output int unsigned nr, output bit armed);
-    nt = active.tower_slices;
-    nr = active.result_slices;
-    armed = rt != null && rt.commit_armed;
-    if (armed) begin
-      if (rt.shadow.tower_slices > nt) nt = rt.shadow.tower_slices;
-      if (rt.shadow.result_slices > nr) nr = rt.shadow.result_slices;
-    end
-  endfunction
-
-  function bit busy_formula();
-    int unsigned nt, nr;
-    bit armed;
-    busy_counts(nt, nr, armed);
-    return tower_free < (busy_events + 1) * nt || result_free < (busy_events + 1) * nr ||
-        queue_free < busy_events + 1;
-  endfunction
-
-  function bit [15:0] busy_signature();
-    int unsigned nt, nr;
-    bit armed;
-    busy_counts(nt, nr, armed);
-    return {armed, nt[2:0], nr[2:0], busy_events[3:0]};
+  function bit busy_rule(int unsigned tower, int unsigned result, int unsigned queue,
+                         int unsigned events, int unsigned nt, int unsigned nr);
+    return tower < (events + 1) * nt || result < (events + 1) * nr || queue < events + 1;
   endfunction
 
   // decide every accept whose decision cycle has come; returns the decided events

@@ -3,13 +3,35 @@ class bcp_ro_log;
   bcp_ro_event expected;
 endclass
 
+// busy settings from the cycle given on
+class bcp_busy_setting;
+  longint unsigned cycle;
+  int unsigned busy_events;
+  bit armed;
+  int unsigned tower_slices, result_slices;
+  int unsigned shadow_tower, shadow_result;
+
+  function bcp_busy_setting copy(longint unsigned from_cycle);
+    bcp_busy_setting c = new();
+    c.cycle = from_cycle;
+    c.busy_events = busy_events;
+    c.armed = armed;
+    c.tower_slices = tower_slices;
+    c.result_slices = result_slices;
+    c.shadow_tower = shadow_tower;
+    c.shadow_result = shadow_result;
+    return c;
+  endfunction
+endclass
+
 class bcp_ro_scoreboard;
   bcp_ro_model   model;
   bcp_ro_monitor monitor;
 
   localparam int unsigned HistoryDepth = 64;
-  localparam int unsigned SettleBefore = 24;
-  localparam int unsigned SettleAfter = 12;
+  // busy is compared this many cycles late, so that register writes whose response is still on its
+  // way can be placed at their handshake cycle first
+  localparam int unsigned BusyDelay = 24;
   localparam int unsigned MaxWordReports = 4;
   // word 9 of a frame is read at R + 9 and word 9 of its result frame leaves at R + 43
   localparam int unsigned TowerRowDone = 10;
@@ -19,17 +41,17 @@ class bcp_ro_scoreboard;
   bit busy_seen[HistoryDepth];
   bit busy_expected[HistoryDepth];
   int unsigned free_history[HistoryDepth][3];
-  longint unsigned config_changes[$];
+  bcp_busy_setting settings[$];
+  longint unsigned busy_checked_until;
   longint unsigned last_cycle;
   bit after_reset;
   longint unsigned last_reset_cycle;
-  bit [15:0] config_signature;
 
   bcp_ro_seen_event seen[$];
   bcp_ro_log log[$];
 
   // counts
-  int unsigned events_compared, events_failed, busy_checked, busy_settling, busy_errors;
+  int unsigned events_compared, events_failed, busy_checked, busy_errors;
   int unsigned waiting_cycles, waiting_ready_cycles, waiting_transfers;
   int unsigned busy_cycles, busy_cycles_since_reset, truncated_seen, unchecked_at_reset;
   int unsigned empty_events, accepts_while_busy;
@@ -54,49 +76,185 @@ class bcp_ro_scoreboard;
     }
   endgroup
 
+  // counts of the busy cases
+  int unsigned arm_refused_short, arm_accepted_near, busy_events_changes, arm_changes, target_changes;
+  int unsigned cancel_changes, busy_rises_armed, busy_falls_at_target;
+  bit arm_near;
+
   function new(bcp_ro_model model, bcp_ro_monitor monitor);
     this.model = model;
     this.monitor = monitor;
     monitor.scoreboard = this;
     ro_cg = new();
+    reset_settings();
+  endfunction
+
+  function void reset_settings();
+    bcp_busy_setting first = new();
+    first.cycle = 0;
+    first.busy_events = 2;
+    first.tower_slices = 1;
+    first.result_slices = 1;
+    settings.delete();
+    settings.push_back(first);
+  endfunction
+
+  // settings as they are in cycle c
+  function bcp_busy_setting setting_at(longint unsigned c);
+    bcp_busy_setting found = settings[0];
+    foreach (settings[i]) if (settings[i].cycle <= c) found = settings[i];
+    return found;
+  endfunction
+
+  // a change from cycle c on; later entries already in the list change with it
+  function bcp_busy_setting change_from(longint unsigned c, string what);
+    bcp_busy_setting entry;
+    int at = settings.size();
+    if (c < busy_checked_until)
+      bcp_error($sformatf(
+                "testbench: %s acts from cycle %0d, busy is already checked up to cycle %0d",
+                what,
+                c,
+                busy_checked_until
+                ));
+    foreach (settings[i])
+    if (settings[i].cycle > c) begin
+      at = i;
+      break;
+    end
+    if (at > 0 && settings[at-1].cycle == c) return settings[at-1];
+    entry = setting_at(c).copy(c);
+    settings.insert(at, entry);
+    return entry;
+  endfunction
+
+  function void busy_events_write(int unsigned value, longint unsigned handshake,
+                                  longint unsigned response);
+    bcp_busy_setting entry = change_from(handshake + 2, "a BUSY_EVENTS write");
+    busy_events_changes++;
+    for (int i = 0; i < settings.size(); i++)
+    if (settings[i].cycle >= entry.cycle) settings[i].busy_events = value;
+  endfunction
+
+  function void commit_armed(longint unsigned handshake, longint unsigned response,
+                             int unsigned tower, int unsigned result);
+    bcp_busy_setting entry = change_from(handshake + 1, "an ARM");
+    arm_changes++;
+    for (int i = 0; i < settings.size(); i++)
+    if (settings[i].cycle >= entry.cycle) begin
+      settings[i].armed = 1;
+      settings[i].shadow_tower = tower;
+      settings[i].shadow_result = result;
+    end
+  endfunction
+
+  function void commit_cancelled(longint unsigned handshake, longint unsigned response);
+    bcp_busy_setting entry = change_from(handshake + 1, "a CANCEL");
+    cancel_changes++;
+    for (int i = 0; i < settings.size(); i++)
+    if (settings[i].cycle >= entry.cycle) settings[i].armed = 0;
+  endfunction
+
+  // the target crossing ends the armed state and brings the new counts in cycle P0 + 7
+  function void target_begins(longint unsigned p0, int unsigned tower, int unsigned result);
+    bcp_busy_setting entry = change_from(p0 + 7, "a target crossing");
+    target_changes++;
+    for (int i = 0; i < settings.size(); i++)
+    if (settings[i].cycle >= entry.cycle) begin
+      settings[i].armed = 0;
+      settings[i].tower_slices = tower;
+      settings[i].result_slices = result;
+    end
+  endfunction
+
+  function void busy_counts(bcp_busy_setting c, output int unsigned nt, output int unsigned nr);
+    nt = c.tower_slices;
+    nr = c.result_slices;
+    if (c.armed) begin
+      if (c.shadow_tower > nt) nt = c.shadow_tower;
+      if (c.shadow_result > nr) nr = c.shadow_result;
+    end
+  endfunction
+
+  // busy of cycle t from the free entries at the end of t - 1 and the settings of t - 1
+  function bit busy_of(longint unsigned t);
+    bcp_busy_setting c = setting_at(t - 1);
+    int unsigned nt, nr;
+    busy_counts(c, nt, nr);
+    return model.busy_rule(free_history[t%HistoryDepth][0], free_history[t%HistoryDepth][1],
+                           free_history[t%HistoryDepth][2], c.busy_events, nt, nr);
+  endfunction
+
+  // ARM with handshake H: the busy rule of cycle H with the larger of the active and shadow counts
+  function bit stores_short(longint unsigned handshake, int unsigned tower, int unsigned result);
+    bcp_busy_setting c;
+    int unsigned nt, nr;
+    bit short;
+    if (handshake <= last_reset_cycle || last_cycle < handshake || last_cycle - handshake >= HistoryDepth
+        || handshake < busy_checked_until) begin
+      bcp_error($sformatf("testbench: ARM handshake in cycle %0d is outside the busy history",
+                          handshake));
+      return 0;
+    end
+    c = setting_at(handshake - 1);
+    nt = c.tower_slices > tower ? c.tower_slices : tower;
+    nr = c.result_slices > result ? c.result_slices : result;
+    short = model.busy_rule(free_history[handshake%HistoryDepth][0],
+                            free_history[handshake%HistoryDepth][1],
+                            free_history[handshake%HistoryDepth][2], c.busy_events, nt, nr);
+    // near: the stores hold the margin for the larger counts with less than one more event to spare
+    if (!short && model.busy_rule(
+            free_history[handshake%HistoryDepth][0], free_history[handshake%HistoryDepth][1],
+            free_history[handshake%HistoryDepth][2], c.busy_events + 1, nt, nr))
+      arm_near = 1;
+    else arm_near = 0;
+    return short;
+  endfunction
+
+  function void arm_outcome(bit short, bit ok);
+    if (short && !ok) arm_refused_short++;
+    if (!short && arm_near && ok) arm_accepted_near++;
   endfunction
 
   task run();
   endtask
 
-  function bit settling(longint unsigned cycle);
-    foreach (config_changes[i])
-    if (cycle + SettleBefore >= config_changes[i] && cycle <= config_changes[i] + SettleAfter)
-      return 1;
-    return 0;
-  endfunction
-
-  // busy is compared SettleBefore cycles late so that a change the model learns late can excuse it
   function void check_busy(longint unsigned cycle);
     longint unsigned checked;
-    if (cycle < SettleBefore) return;
-    checked = cycle - SettleBefore;
+    if (cycle < BusyDelay) return;
+    checked = cycle - BusyDelay;
     if (checked < last_reset_cycle + 1) return;
-    if (settling(checked)) begin
-      busy_settling++;
-      return;
-    end
+    busy_checked_until = checked + 1;
+    busy_expected[checked%HistoryDepth] = busy_of(checked);
     busy_checked++;
     if (busy_seen[checked%HistoryDepth] != busy_expected[checked%HistoryDepth]) begin
+      bcp_busy_setting c = setting_at(checked - 1);
+      int unsigned nt, nr;
+      busy_counts(c, nt, nr);
       busy_errors++;
       if (busy_errors <= 10)
         bcp_error($sformatf(
-                  "readout_busy in cycle %0d: expected %0d, seen %0d (free tower %0d, result %0d, queue %0d)",
+                  "readout_busy in cycle %0d: expected %0d, seen %0d (free tower %0d, result %0d, queue %0d, BUSY_EVENTS %0d, counts %0d/%0d%s)",
                   checked,
                   busy_expected[checked%HistoryDepth],
                   busy_seen[checked%HistoryDepth],
                   free_history[checked%HistoryDepth][0],
                   free_history[checked%HistoryDepth][1],
-                  free_history[checked%HistoryDepth][2]
+                  free_history[checked%HistoryDepth][2],
+                  c.busy_events,
+                  nt,
+                  nr,
+                  c.armed ? ", armed" : ""
                   ));
     end
-    while (config_changes.size() > 0 && config_changes[0] + SettleAfter < checked)
-    void'(config_changes.pop_front());
+    if (checked > 0 && busy_seen[checked%HistoryDepth] && !busy_seen[(checked-1)%HistoryDepth] &&
+        setting_at(checked - 1).armed && !setting_at(checked - 2).armed)
+      busy_rises_armed++;
+    if (checked > 1 && !busy_seen[checked%HistoryDepth] && busy_seen[(checked-1)%HistoryDepth] &&
+        !setting_at(checked - 1).armed && setting_at(checked - 2).armed)
+      busy_falls_at_target++;
+    while (settings.size() > 1 && settings[1].cycle + 2 * HistoryDepth < checked)
+    void'(settings.pop_front());
   endfunction
 
   function void on_reset(longint unsigned cycle);
@@ -114,7 +272,8 @@ class bcp_ro_scoreboard;
     earlier_truncated += model.truncated;
     earlier_lost += model.lost;
     model.reset();
-    config_changes.delete();
+    reset_settings();
+    busy_checked_until = 0;
     busy_cycles_since_reset = 0;
   endfunction
 
@@ -135,14 +294,8 @@ class bcp_ro_scoreboard;
                   ));
     end
 
-    if (model.busy_signature() != config_signature) begin
-      config_signature = model.busy_signature();
-      config_changes.push_back(s.cycle);
-    end
-
     // busy from the free entries at the end of the previous cycle
     busy_seen[s.cycle%HistoryDepth] = s.busy;
-    busy_expected[s.cycle%HistoryDepth] = model.busy_formula();
     free_history[s.cycle%HistoryDepth] = '{model.tower_free, model.result_free, model.queue_free};
     if (s.busy) begin
       busy_cycles++;
@@ -400,8 +553,11 @@ class bcp_ro_scoreboard;
              total_lost());
     $display("readout: %0d events seen, %0d cut by reset, %0d with empty slices",
              monitor.events_seen, monitor.cut_events, empty_events);
-    $display("readout: busy checked in %0d cycles, %0d excused while settings changed, %0d wrong",
-             busy_checked, busy_settling, busy_errors);
+    $display("readout: busy checked in %0d cycles, %0d wrong", busy_checked, busy_errors);
+    $display(
+        "readout: busy across %0d BUSY_EVENTS writes, %0d ARMs, %0d CANCELs, %0d target crossings; ARM refused short %0d, accepted near the margin %0d",
+        busy_events_changes, arm_changes, cancel_changes, target_changes, arm_refused_short,
+        arm_accepted_near);
     $display(
         "readout: port utilization %0.4f (%0d transfers in %0d cycles with events waiting, tready high in %0d)",
         utilization(), waiting_transfers, waiting_cycles, waiting_ready_cycles);

@@ -217,6 +217,7 @@ class bcp_tests_ro;
       "ro_reset": reset_in_event();
       "ro_backpressure": backpressure();
       "ro_bunch_wrap": bunch_wrap();
+      "ro_arm_margin": arm_margin();
       default: bcp_error($sformatf("unknown readout test %s", name));
     endcase
   endtask
@@ -297,26 +298,34 @@ class bcp_tests_ro;
                 ));
   endtask
 
-  // commit of thresholds and readout settings on the crossing of an accept, with full stores
+  // commit of thresholds and readout settings on the crossing of an accept, with the stores holding
+  // exactly the margin for the larger counts
   task commit_accept();
     int unsigned target;
     bcp_ro_log   entry;
     start(50);
     monitor.hold_off = 1;
     env.timing.min_accept_spacing = 1;
-    env.timing.request_accept(50);
+    env.timing.request_accept(49);
     env.wait_crossings(60);
-    if (model.queued.size() != 50)
-      bcp_error($sformatf("testbench: %0d events queued, 50 planned", model.queued.size()));
+    if (model.queued.size() != 49 || model.tower_free != 15)
+      bcp_error($sformatf("testbench: %0d events queued and %0d tower entries free, 49 and 15 planned",
+                          model.queued.size(), model.tower_free));
     if (env.vif.readout_busy !== 1'b0) bcp_error("readout_busy high before the commit is armed");
 
+    // three more events of margin at five slices is 20 entries, so ARM is refused
     write(bcp_thr_a_addr(0, 0), 32'h03FF0010);
     write(bcp_thr_a_addr(3, 2), 32'h03FF0040);
     write_settings(2, 5, 3, 4);
-    arm(target, 6);
+    write(AddrBusyEvents, 3);
     env.wait_cycles(4);
-    if (env.vif.readout_busy !== 1'b1)
-      bcp_error("readout_busy low while a commit with larger slice counts is armed");
+    arm_expect(target, 6, 0);
+    write(AddrBusyEvents, 2);
+    env.wait_cycles(4);
+    arm_expect(target, 6, 1);
+    env.wait_cycles(4);
+    if (env.vif.readout_busy !== 1'b0)
+      bcp_error("readout_busy high while the stores hold the margin for the larger counts");
 
     // accept in the target crossing
     while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
@@ -336,9 +345,72 @@ class bcp_tests_ro;
                   entry.seen.words[0][38:36],
                   entry.seen.words[0][41:39]
                   ));
-      if (!entry.expected.busy_at_strobe) bcp_error("readout_busy low at the target accept");
+    end
+    if (scoreboard.arm_refused_short != 1 || scoreboard.arm_accepted_near != 1)
+      bcp_error($sformatf("ARM refused short %0d times and accepted near the margin %0d times, 1 and 1 planned",
+                          scoreboard.arm_refused_short, scoreboard.arm_accepted_near));
+  endtask
+
+  // ARM with the response the test plans for; a refused ARM leaves nothing pending
+  task arm_expect(output int unsigned target, input int ahead, input bit expect_ok);
+    bit [1:0] resp;
+    bit [31:0] status;
+    target = bcp_bunch_add(env.timing.last_bunch, ahead);
+    write(AddrCommitTarget, target);
+    env.axil.write(AddrCommitCtrl, 1, resp);
+    if ((resp == 2'b00) != expect_ok)
+      bcp_error($sformatf("ARM for bunch %0d with %0d tower, %0d result and %0d queue entries free: resp %0d, expected %s",
+                          target, model.tower_free, model.result_free, model.queue_free, resp,
+                          expect_ok ? "OKAY" : "SLVERR"));
+    if (!expect_ok) begin
+      read(AddrCommitStatus, status);
+      if (status[1:0] != 0)
+        bcp_error($sformatf("COMMIT_STATUS %08h after a refused ARM", status));
     end
   endtask
+
+  // open the port until exactly one more event has left
+  task release_one_event();
+    int unsigned freed = model.freed;
+    monitor.hold_off = 0;
+    while (model.freed == freed) env.wait_cycles(1);
+    monitor.hold_off = 1;
+    env.wait_cycles(2);
+    if (model.freed != freed + 1) bcp_error("testbench: more than one event left the port");
+  endtask
+
+  // accepts on every crossing; once busy is seen high the source plans at most events - 1 more,
+  // and one planned before busy rose can still arrive, so at most events accepts meet busy high
+  task margin_source(int unsigned events, int unsigned crossings);
+    int unsigned planned_while_busy = 0;
+    env.timing.accept_per_mille = 0;
+    env.timing.min_accept_spacing = 1;
+    repeat (crossings) begin
+      env.wait_until(env.timing.next_p0 - 6);
+      if (env.vif.readout_busy !== 1'b1) begin
+        planned_while_busy = 0;
+        env.timing.request_accept(1);
+      end else if (planned_while_busy + 1 < events) begin
+        planned_while_busy++;
+        env.timing.request_accept(1);
+      end
+      env.wait_cycles(2);
+    end
+  endtask
+
+  // the accepts met by busy in each busy episode, counted from the compared events in accept order
+  function void check_episodes(int unsigned events);
+    int unsigned run = 0, longest = 0;
+    foreach (scoreboard.log[i]) begin
+      if (!scoreboard.log[i].expected.busy_at_strobe) run = 0;
+      else run++;
+      if (run > longest) longest = run;
+    end
+    if (longest > events)
+      bcp_error($sformatf("testbench: the source sent %0d accepts into one busy episode, BUSY_EVENTS is %0d",
+                          longest, events));
+    if (longest == 0) bcp_error("no accept met readout_busy high");
+  endfunction
 
   // a crc error in an accepted crossing shows in its slice and its result
   task crc_accept();
@@ -536,5 +608,65 @@ class bcp_tests_ro;
       if (old_side && new_side) straddling++;
     end
     if (straddling == 0) bcp_error("no event holds slices of bunches 3563 and 0");
+  endtask
+
+  // ARM against the margin with the stores nearly full, then accepts through the commit up to the
+  // promise: BUSY_EVENTS accepts once busy has risen
+  task arm_margin();
+    int unsigned events = 1;
+    int unsigned shadow_tower, queued, target;
+    void'($value$plusargs("busy_events=%d", events));
+    // (events + 1) times the larger tower count must fit the 64 entries
+    shadow_tower = 64 / (events + 1) > 5 ? 5 : 64 / (events + 1) - 1;
+    queued = 64 - (events + 1) * shadow_tower + 1;
+    start(queued + 2);
+    write(AddrBusyEvents, events);
+
+    // margin larger than the store: refused with the stores empty
+    if ((events + 1) * 5 > 64) begin
+      write_settings(0, 5, 0, 1);
+      arm_expect(target, 6, 0);
+    end
+    write_settings(1, shadow_tower, 2, 5);
+
+    // one entry short of the margin, then exactly at it
+    monitor.hold_off = 1;
+    env.timing.min_accept_spacing = 1;
+    env.timing.request_accept(queued);
+    env.wait_crossings(queued + 4);
+    if (model.tower_free + 1 != (events + 1) * shadow_tower)
+      bcp_error($sformatf("testbench: %0d tower entries free, %0d planned", model.tower_free,
+                          (events + 1) * shadow_tower - 1));
+    arm_expect(target, 6, 0);
+    release_one_event();
+    arm_expect(target, 4, 1);
+
+    // the first accept comes in the crossing before the target, so the accepts that meet busy take
+    // the new counts
+    while (env.timing.source_bunch != bcp_bunch_add(target, -2)) env.wait_cycles(1);
+    margin_source(events, 4 + events);
+    wait_commit_done();
+    env.wait_crossings(4);
+    monitor.hold_off = 0;
+    finish();
+
+    check_episodes(events);
+    if (scoreboard.total_truncated() != 0 || scoreboard.total_lost() != 0)
+      bcp_error($sformatf("%0d truncated and %0d lost although the source kept to BUSY_EVENTS",
+                          scoreboard.total_truncated(), scoreboard.total_lost()));
+    if (scoreboard.arm_refused_short == 0 || scoreboard.arm_accepted_near == 0)
+      bcp_error($sformatf("ARM refused short %0d times and accepted near the margin %0d times",
+                          scoreboard.arm_refused_short, scoreboard.arm_accepted_near));
+    begin
+      int unsigned old_counts = 0, new_counts = 0;
+      foreach (scoreboard.log[i])
+      if (scoreboard.log[i].expected.busy_at_strobe) begin
+        if (scoreboard.log[i].expected.tower_slices == shadow_tower) new_counts++;
+        else old_counts++;
+      end
+      $display("margin: %0d accepts met busy before the target crossing and %0d from it on", old_counts,
+               new_counts);
+      if (new_counts == 0) bcp_error("no accept with the new slice counts met readout_busy high");
+    end
   endtask
 endclass
