@@ -148,6 +148,15 @@ class bcp_rt_model;
   int unsigned released_count, skipped_count;
   bit trace;
 
+  // bcr inside the orbit: one pending resync of every link, and the latency of completed commits
+  bit bcr_resync_due;
+  longint unsigned bcr_resync_cycle;
+  int unsigned bcr_resyncs, bcr_resyncs_replaced;
+  int unsigned token_latency;
+  longint unsigned latency_done_cycle[$];
+  int unsigned latency_done_value[$];
+  int unsigned bcr_delay;
+
   function new();
     reset();
   endfunction
@@ -175,6 +184,9 @@ class bcp_rt_model;
     commit_pending = 0;
     commit_done_due = 0;
     ro_settings_due = 0;
+    bcr_resync_due = 0;
+    latency_done_cycle.delete();
+    latency_done_value.delete();
   endfunction
 
   // receiver
@@ -318,6 +330,25 @@ class bcp_rt_model;
     return words;
   endfunction
 
+  // the latency applied by the last commit whose result word 9 left in cycle last or earlier
+  function int unsigned completed_latency(longint unsigned last);
+    int unsigned value = 40;
+    foreach (latency_done_cycle[i]) if (latency_done_cycle[i] <= last) value = latency_done_value[i];
+    return value;
+  endfunction
+
+  // crossing with phase 0 in cycle p0 moved the bunch count: every link resyncs at p0 + D
+  function void bcr_resync(longint unsigned p0);
+    int unsigned latency = completed_latency(p0 + 4);
+    bcr_delay = latency > 28 ? latency - 22 : 6;
+    if (bcr_resync_due) bcr_resyncs_replaced++;
+    bcr_resync_due = 1;
+    bcr_resync_cycle = p0 + bcr_delay;
+    if (trace)
+      $display("model: bcr at cycle %0d, latency %0d, every link resyncs in cycle %0d", p0, latency,
+               bcr_resync_cycle);
+  endfunction
+
   // timing and schedule
 
   function void on_xing(bcp_xing x);
@@ -364,6 +395,7 @@ class bcp_rt_model;
         if (latency_switch_due) active.latency = old_latency;
       end
       map_version = (map_version + 1) % 256;
+      token_latency = shadow.latency;
       commit_done_cycle = now + 43;
       commit_done_due = 1;
     end
@@ -413,6 +445,14 @@ class bcp_rt_model;
 
   // one cycle: link words in, releases, and finished crossings out
   function void step(longint unsigned now, bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
+    if (bcr_resync_due && now >= bcr_resync_cycle) begin
+      if (now != bcr_resync_cycle)
+        bcp_error($sformatf("testbench: bcr resync of cycle %0d applied in cycle %0d",
+                            bcr_resync_cycle, now));
+      bcr_resync_due = 0;
+      bcr_resyncs++;
+      for (int link = 0; link < 12; link++) link_resync(link, now);
+    end
     for (int link = 0; link < 12; link++)
     if (valid[link]) receive(link, data[link], sof[link], now);
 
@@ -450,6 +490,12 @@ class bcp_rt_model;
       commit_done_due = 0;
       commit_pending = 0;
       commits_done = (commits_done + 1) % 256;
+      latency_done_cycle.push_back(commit_done_cycle);
+      latency_done_value.push_back(token_latency);
+      if (latency_done_cycle.size() > 4) begin
+        void'(latency_done_cycle.pop_front());
+        void'(latency_done_value.pop_front());
+      end
     end
   endfunction
 

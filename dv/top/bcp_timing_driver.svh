@@ -53,6 +53,11 @@ class bcp_timing_driver;
   bit resync_seen;
   bcp_xing records[$];
 
+  // bcr inside the orbit: the phase-0 cycle of every crossing that moved the count
+  longint unsigned bcr_moves[$];
+  bit cur_after_resync;
+  int unsigned bcr_moved_count, bcr_moved_after_resync, bcr_first_crossing;
+
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
   endfunction
@@ -73,6 +78,8 @@ class bcp_timing_driver;
     resync_armed = 0;
     resync_seen = 0;
     records.delete();
+    bcr_moves.delete();
+    cur_after_resync = 0;
   endfunction
 
   // the source restarts its own crossing count with the first strobe after reset
@@ -218,6 +225,7 @@ class bcp_timing_driver;
     cur_bcr = bcr;
     cur_ecr = ecr;
     cur_accept = accept;
+    cur_after_resync = 0;
   endfunction
 
   function void count_error();
@@ -228,6 +236,14 @@ class bcp_timing_driver;
     bcp_xing x = new();
     x.seq = next_seq;
     next_seq++;
+    if (cur_bcr && !have_bunch) bcr_first_crossing++;
+    if (cur_bcr && have_bunch && last_bunch != 3563) begin
+      // a commanded restart counts no timing error
+      if (cur_after_resync) bcr_moved_after_resync++;
+      else count_error();
+      bcr_moved_count++;
+      bcr_moves.push_back(cur_p0);
+    end
     x.bunch = (!have_bunch || cur_bcr) ? 0 : bcp_bunch_add(last_bunch, 1);
     last_bunch = x.bunch;
     have_bunch = 1;
@@ -263,6 +279,7 @@ class bcp_timing_driver;
       next_assigned = 0;
       {next_bcr, next_ecr, next_accept} = 0;
       open_crossing(now, 1, bcr, ecr, accept);
+      cur_after_resync = 1;
     end else begin
       phase = (phase + 1) % 10;
       if (phase == 0) begin
