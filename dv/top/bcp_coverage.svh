@@ -28,7 +28,47 @@ class bcp_coverage;
     cp_objects: coverpoint objects {bins none = {0}; bins some = {[1 : 8]}; bins more = {[9 : 32]};}
   endgroup
 
+  // restarts and busy effects, sampled once per case reached
+  int unsigned resync_word;
+  int unsigned bcr_case;
+  int unsigned busy_case;
+  int unsigned strobe_case;
+
+  covergroup cg_link_resync;
+    cp_word: coverpoint resync_word {bins word[] = {[0 : 9]};}
+  endgroup
+
+  covergroup cg_bcr;
+    cp_case: coverpoint bcr_case {
+      bins first_crossing = {0};
+      bins after_timing_resync = {1};
+      bins from_low_half = {2};
+      bins from_high_half = {3};
+      bins in_a_row = {4};
+      bins shortest_delay = {5};
+    }
+  endgroup
+
+  covergroup cg_busy;
+    cp_case: coverpoint busy_case {
+      bins busy_events_write = {0};
+      bins arm = {1};
+      bins cancel = {2};
+      bins target = {3};
+      bins arm_refused_short = {4};
+      bins arm_accepted_near = {5};
+    }
+  endgroup
+
+  covergroup cg_timing_resync;
+    cp_strobe: coverpoint strobe_case {bins in_handshake = {0}; bins after_handshake = {1};}
+  endgroup
+
   function new();
+    cg_link_resync = new();
+    cg_bcr = new();
+    cg_busy = new();
+    cg_timing_resync = new();
     cg_sets = new();
     cg_bins = new();
     cg_ties = new();
@@ -64,5 +104,29 @@ class bcp_coverage;
     overflow = info.overflow;
     objects  = info.objects;
     cg_crossing.sample();
+  endfunction
+
+  function void sample_restarts(int unsigned words[10], int unsigned bcr_counts[6],
+                                int unsigned busy_counts[6], int unsigned strobe_counts[2]);
+    for (int i = 0; i < 10; i++)
+    if (words[i] > 0) begin
+      resync_word = i;
+      cg_link_resync.sample();
+    end
+    for (int i = 0; i < 6; i++)
+    if (bcr_counts[i] > 0) begin
+      bcr_case = i;
+      cg_bcr.sample();
+    end
+    for (int i = 0; i < 6; i++)
+    if (busy_counts[i] > 0) begin
+      busy_case = i;
+      cg_busy.sample();
+    end
+    for (int i = 0; i < 2; i++)
+    if (strobe_counts[i] > 0) begin
+      strobe_case = i;
+      cg_timing_resync.sample();
+    end
   endfunction
 endclass

@@ -417,6 +417,27 @@ class bcp_env;
     end
   endfunction
 
+  function void sample_restarts();
+    int unsigned bcr_counts[6] = '{
+        timing.bcr_first_crossing,
+        timing.bcr_moved_after_resync,
+        timing.bcr_from_low_half,
+        timing.bcr_from_high_half,
+        timing.bcr_in_a_row,
+        rt_model.bcr_short_delay
+    };
+    int unsigned busy_counts[6] = '{
+        ro_scoreboard.busy_events_changes,
+        ro_scoreboard.arm_changes,
+        ro_scoreboard.cancel_changes,
+        ro_scoreboard.target_changes,
+        ro_scoreboard.arm_refused_short,
+        ro_scoreboard.arm_accepted_near
+    };
+    int unsigned strobe_counts[2] = '{timing.strobe_in_handshake, timing.strobe_after_handshake};
+    coverage.sample_restarts(rt_model.resync_word_count, bcr_counts, busy_counts, strobe_counts);
+  endfunction
+
   // end of test: enough frames checked and nothing left over
   function void finish();
     if (rt_scoreboard.checked < min_frames)
@@ -424,6 +445,7 @@ class bcp_env;
                 "only %0d result frames checked, test needs %0d", rt_scoreboard.checked, min_frames
                 ));
     ro_scoreboard.report();
+    sample_restarts();
     $display(
         "summary: %0d result frames checked, %0d released, %0d skipped, latency word 8 to word 0 %0d..%0d",
         rt_scoreboard.checked, rt_model.released_count, rt_model.skipped_count,

@@ -156,6 +156,9 @@ class bcp_rt_model;
   longint unsigned latency_done_cycle[$];
   int unsigned latency_done_value[$];
   int unsigned bcr_delay;
+  int unsigned bcr_short_delay;
+  int resync_word[12];
+  int unsigned resync_word_count[10];
 
   function new();
     reset();
@@ -313,6 +316,9 @@ class bcp_rt_model;
   endfunction
 
   function void link_resync(int link, longint unsigned now);
+    // the word of the frame presented in the handshake cycle, or -1 while hunting
+    resync_word[link] = links[link].locked ? links[link].position : -1;
+    if (resync_word[link] >= 0) resync_word_count[resync_word[link]]++;
     lose_lock(link, now, 0);
     links[link].hunt_sof = 0;
   endfunction
@@ -341,6 +347,7 @@ class bcp_rt_model;
   function void bcr_resync(longint unsigned p0);
     int unsigned latency = completed_latency(p0 + 4);
     bcr_delay = latency > 28 ? latency - 22 : 6;
+    if (bcr_delay == 6) bcr_short_delay++;
     if (bcr_resync_due) bcr_resyncs_replaced++;
     bcr_resync_due = 1;
     bcr_resync_cycle = p0 + bcr_delay;

@@ -169,6 +169,9 @@ class bcp_tests_rt;
       "rt_link_faults": link_faults();
       "rt_skew_limit": skew_limit();
       "rt_resync": resync();
+      "rt_bcr_orbit": bcr_orbit();
+      "rt_link_resync_mid": link_resync_mid();
+      "rt_resync_edge": resync_edge();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -743,5 +746,307 @@ class bcp_tests_rt;
     write(bcp_slot_addr(420), bcp_slot_value(1, 19, 0, 0), 0);
     write(18'h0003C, 32'hCAFE0001);
     read(18'h0003C, data);
+  endtask
+
+  // handshake delay of an idle register port, measured on a SCRATCH write
+  int handshake_delay = -1;
+
+  task measure_handshake();
+    bcp_axil_txn txn;
+    longint unsigned start = env.cycle + 1;
+    txn = env.axil.write_nb(18'h0003C, 32'h600D0000);
+    wait (txn.done);
+    handshake_delay = int'(txn.accept_cycle - start);
+    if (handshake_delay < 0 || handshake_delay > 4)
+      bcp_error($sformatf("testbench: write handshake %0d cycles after it was presented",
+                          handshake_delay));
+  endtask
+
+  // a write whose handshake is planned for cycle when; returns whether it landed there
+  task write_at(bit [17:0] addr, bit [31:0] data, longint unsigned when, output bit landed);
+    bcp_axil_txn txn;
+    if (handshake_delay < 0) measure_handshake();
+    if (env.cycle + 1 + handshake_delay > when) begin
+      bcp_error($sformatf("testbench: handshake planned for cycle %0d, already cycle %0d", when,
+                          env.cycle));
+      landed = 0;
+      return;
+    end
+    env.wait_until(when - handshake_delay - 1);
+    txn = env.axil.write_nb(addr, data);
+    wait (txn.done);
+    if (txn.resp != 2'b00) bcp_error($sformatf("write 0x%05h = %08h refused", addr, data));
+    landed = txn.accept_cycle == when;
+    if (!landed)
+      $display("write 0x%05h: handshake in cycle %0d, planned for %0d", addr, txn.accept_cycle, when);
+  endtask
+
+  // wait for the next planned crossing and return its phase-0 cycle
+  task next_planned(output longint unsigned p0);
+    int unsigned count = env.timing.nominal_index;
+    while (env.timing.nominal_index == count) env.wait_cycles(1);
+    p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+  endtask
+
+  static function int ceil_tenth(int value);
+    return value >= 0 ? (value + 9) / 10 : -((-value) / 10);
+  endfunction
+
+  // links present back to back with slack s: word 0 of crossing m in cycle R(m) - 3 - s
+  int slack[12];
+
+  task set_slack(int latency);
+    for (int link = 0; link < 12; link++) env.links.set_skew(link, latency - 3 - slack[link]);
+  endtask
+
+  // bcr in the crossing n with sequence number seq: from n + J + 2 on every link is released intact,
+  // clean and used, J from the link's slack
+  task check_bcr_bound(int unsigned seq, int latency, int crossings = 10);
+    int delay = latency > 28 ? latency - 22 : 6;
+    for (int link = 0; link < 12; link++) begin
+      int j = ceil_tenth(delay + 3 + slack[link] - latency) + 1;
+      for (int k = j + 2; k < j + 2 + crossings; k++) begin
+        bcp_released r;
+        bit found = 0;
+        if (!env.ro_model.rows.exists(seq + k)) begin
+          bcp_error($sformatf("bcr in crossing %0d: crossing %0d was not released", seq, seq + k));
+          continue;
+        end
+        r = env.ro_model.rows[seq+k];
+        if (r.bunch != k)
+          bcp_error($sformatf("testbench: crossing %0d has bunch %0d, %0d after the bcr", seq + k,
+                              r.bunch, k));
+        if (r.status[link] != 8'h07)
+          bcp_error($sformatf(
+                    "bcr in crossing %0d, link %0d (slack %0d, J %0d): crossing n+%0d status %08b in the model, expected intact, clean and used",
+                    seq,
+                    link,
+                    slack[link],
+                    j,
+                    k,
+                    r.status[link]
+                    ));
+        for (int i = env.rt_scoreboard.seen_log.size() - 1; i >= 0 && !found; i--)
+        if (env.rt_scoreboard.seen_log[i].words[0][11:0] == k) begin
+          found = 1;
+          if (env.rt_scoreboard.seen_log[i].words[9][33+link])
+            bcp_error($sformatf("bcr in crossing %0d, link %0d (J %0d): bunch %0d zeroed", seq,
+                                link, j, k));
+        end
+        if (!found) bcp_error($sformatf("bcr in crossing %0d: no result frame of bunch %0d", seq, k));
+      end
+    end
+  endtask
+
+  // bcr in the next count planned crossings; returns the sequence number of the last once it is
+  // recorded
+  task bcr_now(output int unsigned seq, input int count = 1);
+    int unsigned moved = env.timing.bcr_moved_count;
+    longint unsigned p0;
+    for (int i = 0; i < count; i++) begin
+      env.timing.request_bcr();
+      while (env.timing.pending_bcr) env.wait_cycles(1);
+      p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+    end
+    env.wait_until(p0 + 6);
+    seq = env.timing.next_seq - 1;
+    if (env.ro_model.xing_bunch[seq] != 0)
+      bcp_error($sformatf("testbench: crossing %0d with bcr has bunch %0d", seq,
+                          env.ro_model.xing_bunch[seq]));
+    if (env.timing.bcr_moved_count != moved + count)
+      bcp_error($sformatf("testbench: %0d bcr moved the count %0d times", count,
+                          env.timing.bcr_moved_count - moved));
+  endtask
+
+  task bcr_orbit();
+    int latencies[3] = '{40, 60, 20};
+    int unsigned seq, resyncs;
+    bit [31:0] errors;
+    bit landed;
+    longint unsigned p0;
+
+    // the first crossing after reset takes bcr and counts nothing
+    env.timing.request_bcr();
+    start(200);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    settle(4);
+    if (env.timing.bcr_first_crossing != 1 || env.timing.timing_errors != 0 || env.rt_model.bcr_resyncs != 0)
+      bcp_error($sformatf(
+                "bcr in the first crossing: %0d seen, %0d timing errors, %0d resyncs in the model",
+                env.timing.bcr_first_crossing,
+                env.timing.timing_errors,
+                env.rt_model.bcr_resyncs
+                ));
+    foreach (slack[link]) slack[link] = link < 4 ? link * 3 : link < 8 ? 10 + 2 * (link - 4) : 20 + link - 8;
+
+    foreach (latencies[i]) begin
+      // the first latency is the one after reset, the others come with a commit
+      if (latencies[i] != 40) begin
+        set_latency(latencies[i]);
+        commit();
+      end
+      for (int link = 0; link < 12; link++)
+        if (latencies[i] - 3 - slack[link] < 0) slack[link] = latencies[i] - 3;
+      set_slack(latencies[i]);
+      settle(12);
+
+      // low half of the orbit
+      while (env.timing.source_bunch < 300) env.wait_cycles(1);
+      bcr_now(seq);
+      settle(20);
+      check_bcr_bound(seq, latencies[i]);
+
+      // high half of the orbit, only once as it takes two thousand crossings
+      if (i == 0) begin
+        while (env.timing.source_bunch < 2000) env.wait_cycles(1);
+        bcr_now(seq);
+        settle(20);
+        check_bcr_bound(seq, latencies[i]);
+      end
+
+      // two in a row: the second replaces the first resync unless the first has already happened
+      resyncs = env.rt_model.bcr_resyncs;
+      bcr_now(seq, 2);
+      settle(20);
+      check_bcr_bound(seq, latencies[i]);
+      if (env.rt_model.bcr_resyncs - resyncs != (latencies[i] - 22 > 10 ? 1 : 2))
+        bcp_error($sformatf("latency %0d: two bcr in a row made %0d resyncs in the model",
+                            latencies[i], env.rt_model.bcr_resyncs - resyncs));
+    end
+
+    // bcr on the strobe that a timing resync makes phase 0: resync of the links, no timing error
+    next_planned(p0);
+    env.timing.shift_schedule(25, 2);
+    next_planned(p0);
+    env.timing.request_bcr();
+    write_at(18'h00008, 1, p0 + 20, landed);
+    settle(30);
+    if (env.timing.bcr_moved_after_resync != 1)
+      bcp_error($sformatf("bcr after the timing resync moved the count %0d times",
+                          env.timing.bcr_moved_after_resync));
+    for (int n = 1; n <= 3; n++) begin
+      bcp_result_frame f = env.rt_scoreboard.seen_log[env.rt_scoreboard.seen_log.size()-n];
+      if (f.words[9][44:33] != 0)
+        bcp_error($sformatf("bcr after the timing resync: bunch %0d still zeroes links %03h",
+                            f.words[0][11:0], f.words[9][44:33]));
+    end
+
+    read(18'h00018, errors);
+    if (errors[15:0] != env.timing.timing_errors)
+      bcp_error($sformatf("TIMING_ERRORS %0d, expected %0d", errors[15:0], env.timing.timing_errors));
+    if (env.timing.bcr_from_low_half < 3 || env.timing.bcr_from_high_half < 1 || env.timing.bcr_in_a_row < 3
+        || env.rt_model.bcr_short_delay == 0)
+      bcp_error($sformatf(
+                "testbench: bcr from the low half %0d, high half %0d, in a row %0d, shortest delay %0d",
+                env.timing.bcr_from_low_half,
+                env.timing.bcr_from_high_half,
+                env.timing.bcr_in_a_row,
+                env.rt_model.bcr_short_delay
+                ));
+    check_link_counters();
+  endtask
+
+  // every accepted event out of the port and compared
+  task drain_readout();
+    longint unsigned limit = env.cycle + 20000;
+    env.timing.accept_requests = 0;
+    env.wait_crossings(4);
+    while ((env.ro_model.undecided.size() > 0 || env.ro_model.queued.size() > 0 ||
+            env.ro_scoreboard.seen.size() > 0) && env.cycle < limit)
+      env.wait_cycles(1);
+    env.ro_scoreboard.final_check();
+  endtask
+
+  // per-link resync with the handshake on every word of a frame, one link at a time, with accepts
+  // around it so that the readout rows show every link's status
+  task link_resync_mid();
+    int latency = 40;
+    int unsigned reached = 0;
+    bit landed;
+    longint unsigned p0;
+    start(100);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    foreach (slack[link]) slack[link] = 2 * link;
+    set_slack(latency);
+    settle(12);
+    env.timing.min_accept_spacing = 1;
+    for (int word = 0; word < 10; word++) begin
+      int link = (word * 5) % 12;
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        next_planned(p0);
+        env.timing.request_accept(3);
+        write_at(18'h0001C, 1 << link, p0 + latency - 3 - slack[link] + word, landed);
+        if (landed) break;
+      end
+      if (!landed || env.rt_model.resync_word[link] != word)
+        bcp_error($sformatf("link %0d: resync met word %0d, planned word %0d", link,
+                            env.rt_model.resync_word[link], word));
+      settle(10);
+    end
+    // a resync of a link that is hunting already, and of every link at once
+    write(18'h0001C, 1 << 3);
+    env.wait_cycles(4);
+    write(18'h0001C, 1 << 3);
+    if (env.rt_model.resync_word[3] != -1) bcp_error("testbench: link 3 was locked at its second resync");
+    settle(12);
+    next_planned(p0);
+    env.timing.request_accept(3);
+    write(18'h0001C, 12'hFFF);
+    settle(12);
+    foreach (env.rt_model.resync_word_count[w])
+    if (env.rt_model.resync_word_count[w] == 0) bcp_error($sformatf("no resync met word %0d", w));
+    check_link_counters();
+    drain_readout();
+    if (env.ro_scoreboard.events_checked() < 30)
+      bcp_error($sformatf("only %0d readout events checked around the resyncs",
+                          env.ro_scoreboard.events_checked()));
+  endtask
+
+  // timing resync whose restarting strobe comes in the handshake cycle, where it keeps the old phase,
+  // or in the cycle after it
+  task resync_edge();
+    bit landed;
+    longint unsigned p0;
+    bit [31:0] errors;
+    start(60);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    commit();
+    for (int after = 0; after < 2; after++) begin
+      longint unsigned strobe;
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        next_planned(p0);
+        env.timing.shift_schedule(25, 2);
+        next_planned(p0);
+        env.timing.min_accept_spacing = 1;
+        env.timing.request_accept(2);
+        strobe = p0 + 35;
+        write_at(18'h00008, 1, strobe - after, landed);
+        if (landed) break;
+        // a resync that missed its cycle still restarts on a later strobe
+        settle(24);
+      end
+      settle(24);
+      if (!landed) bcp_error("testbench: the resync write never met its planned cycle");
+      else if (env.timing.resync_cycle != (after ? strobe : strobe + 10))
+        bcp_error($sformatf("model: restarting strobe in cycle %0d, strobe in cycle %0d, handshake in cycle %0d",
+                            env.timing.resync_cycle, strobe, strobe - after));
+      for (int n = 1; n <= 3; n++) begin
+        bcp_result_frame f = env.rt_scoreboard.seen_log[env.rt_scoreboard.seen_log.size()-n];
+        if (f.words[9][44:33] != 0)
+          bcp_error($sformatf("resync with the strobe in cycle H + %0d: bunch %0d still zeroes links %03h",
+                              after, f.words[0][11:0], f.words[9][44:33]));
+      end
+    end
+    read(18'h00018, errors);
+    if (errors[15:0] != env.timing.timing_errors)
+      bcp_error($sformatf("TIMING_ERRORS %0d, expected %0d", errors[15:0], env.timing.timing_errors));
+    drain_readout();
+    if (env.timing.strobe_in_handshake == 0 || env.timing.strobe_after_handshake == 0)
+      bcp_error($sformatf("strobe in the handshake cycle %0d times, in the cycle after %0d times",
+                          env.timing.strobe_in_handshake, env.timing.strobe_after_handshake));
   endtask
 endclass

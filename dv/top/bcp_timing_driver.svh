@@ -57,6 +57,13 @@ class bcp_timing_driver;
   longint unsigned bcr_moves[$];
   bit cur_after_resync;
   int unsigned bcr_moved_count, bcr_moved_after_resync, bcr_first_crossing;
+  int unsigned bcr_from_low_half, bcr_from_high_half, bcr_in_a_row;
+  bit last_bcr_moved;
+
+  // timing resync: the handshake cycle, and where the strobes fell around it
+  longint unsigned resync_handshake;
+  longint unsigned last_strobe;
+  int unsigned strobe_in_handshake, strobe_after_handshake;
 
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
@@ -131,8 +138,11 @@ class bcp_timing_driver;
     pending_skip  = skip;
   endfunction
 
+  // called after the model has stepped the handshake cycle, so a strobe in that cycle kept the old phase
   function void arm_resync(longint unsigned now);
     resync_armed = 1;
+    resync_handshake = now;
+    if (phase_set && last_strobe == now) strobe_in_handshake++;
   endfunction
 
   // source side: plan each nominal crossing five cycles ahead so early strobes can lead it
@@ -242,8 +252,12 @@ class bcp_timing_driver;
       if (cur_after_resync) bcr_moved_after_resync++;
       else count_error();
       bcr_moved_count++;
+      if (last_bcr_moved) bcr_in_a_row++;
+      if (last_bunch >= 1782) bcr_from_high_half++;
+      else bcr_from_low_half++;
+      last_bcr_moved = 1;
       bcr_moves.push_back(cur_p0);
-    end
+    end else last_bcr_moved = 0;
     x.bunch = (!have_bunch || cur_bcr) ? 0 : bcp_bunch_add(last_bunch, 1);
     last_bunch = x.bunch;
     have_bunch = 1;
@@ -265,6 +279,7 @@ class bcp_timing_driver;
   // model side: the specified local timing, stepped every cycle after reset
   function void step(longint unsigned now, bit strobe, bit bcr, bit ecr, bit accept);
     resync_seen = 0;
+    if (strobe) last_strobe = now;
     if (!phase_set) begin
       if (strobe) begin
         phase_set = 1;
@@ -275,6 +290,7 @@ class bcp_timing_driver;
       resync_armed = 0;
       resync_seen = 1;
       resync_cycle = now;
+      if (now == resync_handshake + 1) strobe_after_handshake++;
       phase = 0;
       next_assigned = 0;
       {next_bcr, next_ecr, next_accept} = 0;
