@@ -219,11 +219,19 @@ class bcp_ro_scoreboard;
   task run();
   endtask
 
+  // the cycles still owed a busy check, once no response is on its way
+  function void flush_busy();
+    longint unsigned first = busy_checked_until > last_reset_cycle + 1 ? busy_checked_until :
+        last_reset_cycle + 1;
+    for (longint unsigned c = first; c <= last_cycle; c++) check_busy(c + BusyDelay);
+  endfunction
+
   function void check_busy(longint unsigned cycle);
     longint unsigned checked;
     if (cycle < BusyDelay) return;
     checked = cycle - BusyDelay;
     if (checked < last_reset_cycle + 1) return;
+    if (checked < busy_checked_until) return;
     busy_checked_until = checked + 1;
     busy_expected[checked%HistoryDepth] = busy_of(checked);
     busy_checked++;
@@ -258,6 +266,7 @@ class bcp_ro_scoreboard;
   endfunction
 
   function void on_reset(longint unsigned cycle);
+    if (!after_reset && last_cycle > last_reset_cycle + 1) flush_busy();
     while (seen.size() > 0 && model.expected.size() > 0 && model.resolved(
         model.expected[0]
     ))
@@ -548,6 +557,7 @@ class bcp_ro_scoreboard;
   endfunction
 
   function void report();
+    flush_busy();
     $display("readout: %0d accepts, %0d events compared (%0d failed), %0d truncated, %0d lost",
              earlier_accepts + model.accepts, events_compared, events_failed, total_truncated(),
              total_lost());
