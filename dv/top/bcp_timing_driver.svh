@@ -53,6 +53,18 @@ class bcp_timing_driver;
   bit resync_seen;
   bcp_xing records[$];
 
+  // bcr inside the orbit: the phase-0 cycle of every crossing that moved the count
+  longint unsigned bcr_moves[$];
+  bit cur_after_resync;
+  int unsigned bcr_moved_count, bcr_moved_after_resync, bcr_first_crossing;
+  int unsigned bcr_from_low_half, bcr_from_high_half, bcr_in_a_row;
+  bit last_bcr_moved;
+
+  // timing resync: the handshake cycle, and where the strobes fell around it
+  longint unsigned resync_handshake;
+  longint unsigned last_strobe;
+  int unsigned strobe_in_handshake, strobe_after_handshake;
+
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
   endfunction
@@ -73,6 +85,8 @@ class bcp_timing_driver;
     resync_armed = 0;
     resync_seen = 0;
     records.delete();
+    bcr_moves.delete();
+    cur_after_resync = 0;
   endfunction
 
   // the source restarts its own crossing count with the first strobe after reset
@@ -124,8 +138,11 @@ class bcp_timing_driver;
     pending_skip  = skip;
   endfunction
 
+  // called after the model has stepped the handshake cycle, so a strobe in that cycle kept the old phase
   function void arm_resync(longint unsigned now);
     resync_armed = 1;
+    resync_handshake = now;
+    if (phase_set && last_strobe == now) strobe_in_handshake++;
   endfunction
 
   // source side: plan each nominal crossing five cycles ahead so early strobes can lead it
@@ -218,6 +235,7 @@ class bcp_timing_driver;
     cur_bcr = bcr;
     cur_ecr = ecr;
     cur_accept = accept;
+    cur_after_resync = 0;
   endfunction
 
   function void count_error();
@@ -228,6 +246,18 @@ class bcp_timing_driver;
     bcp_xing x = new();
     x.seq = next_seq;
     next_seq++;
+    if (cur_bcr && !have_bunch) bcr_first_crossing++;
+    if (cur_bcr && have_bunch && last_bunch != 3563) begin
+      // a commanded restart counts no timing error
+      if (cur_after_resync) bcr_moved_after_resync++;
+      else count_error();
+      bcr_moved_count++;
+      if (last_bcr_moved) bcr_in_a_row++;
+      if (last_bunch >= 1782) bcr_from_high_half++;
+      else bcr_from_low_half++;
+      last_bcr_moved = 1;
+      bcr_moves.push_back(cur_p0);
+    end else last_bcr_moved = 0;
     x.bunch = (!have_bunch || cur_bcr) ? 0 : bcp_bunch_add(last_bunch, 1);
     last_bunch = x.bunch;
     have_bunch = 1;
@@ -249,6 +279,7 @@ class bcp_timing_driver;
   // model side: the specified local timing, stepped every cycle after reset
   function void step(longint unsigned now, bit strobe, bit bcr, bit ecr, bit accept);
     resync_seen = 0;
+    if (strobe) last_strobe = now;
     if (!phase_set) begin
       if (strobe) begin
         phase_set = 1;
@@ -259,10 +290,12 @@ class bcp_timing_driver;
       resync_armed = 0;
       resync_seen = 1;
       resync_cycle = now;
+      if (now == resync_handshake + 1) strobe_after_handshake++;
       phase = 0;
       next_assigned = 0;
       {next_bcr, next_ecr, next_accept} = 0;
       open_crossing(now, 1, bcr, ecr, accept);
+      cur_after_resync = 1;
     end else begin
       phase = (phase + 1) % 10;
       if (phase == 0) begin
