@@ -30,6 +30,7 @@ endclass
 class control_model;
   localparam int UNIT_LOCAL = -1;
   localparam int UNIT_NONE = -2;
+  localparam int UNIT_PLAY = -3;
   localparam int BUNCHES = 3564;
 
   // local timing
@@ -152,6 +153,9 @@ class control_model;
       6'h04, 6'h05: return `BCP_RB_MAP;
       6'h08, 6'h09: return `BCP_RB_DEC;
       6'h0A: return (addr[11:8] == 0) ? `BCP_RB_PIPE : `BCP_RB_DERAND;
+      6'h10, 6'h11, 6'h12, 6'h13, 6'h14, 6'h15, 6'h16, 6'h17, 6'h18, 6'h19, 6'h1A, 6'h1B, 6'h1C,
+          6'h1D, 6'h1E, 6'h1F:
+      return UNIT_PLAY;
       default: return UNIT_NONE;
     endcase
   endfunction
@@ -475,6 +479,7 @@ endclass
 module tb;
   localparam int UNIT_LOCAL = -1;
   localparam int UNIT_NONE = -2;
+  localparam int UNIT_PLAY = -3;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic                                     clk;
@@ -576,8 +581,32 @@ module tb;
       .s_readout_error       (s_readout_error),
       .s_readout_busy        (s_readout_busy),
       .s_readout_margin_short(s_readout_margin_short),
-      .irq                   (irq)
+      .irq                   (irq),
+      .m_play_select         (),
+      .m_play_valid          (),
+      .m_play_sof            (),
+      .m_play_data           (),
+      .s_release             (1'b0),
+      .s_release_seq         ('0),
+      .s_aligned_valid       (1'b0),
+      .s_aligned_index       ('0),
+      .s_aligned_data        ('0),
+      .s_aligned_bunch       ('0),
+      .s_aligned_status      ('0),
+      .s_row_valid           (1'b0),
+      .s_row_zeroed          ('0),
+      .s_row_map_version     ('0)
   );
+
+  // answers of the playback and spy region after reset, before any write to it
+  function automatic bit [1:0] play_idle_resp(bit [17:0] addr, bit write);
+    bit [17:0] a = {addr[17:2], 2'b00};
+    if (a == 18'h10000 || a == 18'h10004 || a == 18'h10008 || a == 18'h1010C)
+      return (write && a != 18'h10000 && a != 18'h10004) ? 2'b10 : 2'b00;
+    if (a >= 18'h1A000) return write ? 2'b10 : 2'b00;
+    $fatal(1, "playback and spy address %05h is not modelled in this bench", a);
+    return 2'b10;
+  endfunction
 
   // bench state
   control_model        model;
@@ -830,6 +859,11 @@ module tb;
           access = 1;
         end else if (unit == UNIT_NONE) begin
           answer = '{write: write, addr: addr, resp: 2'b10, data: 0, earliest: cycle + 1};
+          answers.push_back(answer);
+        end else if (unit == UNIT_PLAY) begin
+          // only the idle state of playback and spy is modelled here; their own bench covers them
+          answer = '{write: write, addr: addr, resp: play_idle_resp(addr, write), data: 0,
+                     earliest: cycle + 2};
           answers.push_back(answer);
         end else begin
           request = '{unit: unit, write: write, addr: addr[17:2], wdata: wdata};
@@ -1184,7 +1218,10 @@ module tb;
         2: addr = 18'h04000 + 18'(test_rng.range(0, 2047) * 4);
         3: addr = 18'h08000 + 18'(test_rng.range(0, 2047) * 4);
         4: addr = 18'h0A000 + 18'(test_rng.range(0, 1023) * 4);
-        5: addr = 18'(test_rng.range(0, 65535) * 4);
+        5: begin
+          addr = 18'(test_rng.range(0, 65535) * 4);
+          if (addr[17:16] == 2'b01) addr[17] = 1'b1;
+        end
         6: addr = test_rng.chance(500) ? 18'h02000 : 18'h0A00C;
         7: addr = 18'h048FC + 18'(test_rng.range(0, 2) * 4);
         8: addr = 18'h05034 + 18'(test_rng.range(0, 2) * 4);
@@ -1304,7 +1341,12 @@ module tb;
         '{18'h0A100, `BCP_RB_DERAND},
         '{18'h0AFFC, `BCP_RB_DERAND},
         '{18'h0B000, UNIT_NONE},
-        '{18'h10000, UNIT_NONE},
+        '{18'h0FFFC, UNIT_NONE},
+        '{18'h10008, UNIT_PLAY},
+        '{18'h1010C, UNIT_PLAY},
+        '{18'h1A000, UNIT_PLAY},
+        '{18'h1FFFC, UNIT_PLAY},
+        '{18'h20000, UNIT_NONE},
         '{18'h3FFFC, UNIT_NONE}
     };
     bit [31:0] data;
@@ -1319,7 +1361,14 @@ module tb;
         last_unit = UNIT_NONE;
         if (write) axi_write(routes[i].addr, 32'(test_rng.next()), resp);
         else axi_read(routes[i].addr, data, resp);
-        if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
+        if (routes[i].unit == UNIT_PLAY) begin
+          if (last_unit != UNIT_NONE || resp != play_idle_resp(routes[i].addr, write)) begin
+            $error("%s of %05h went to unit %0d with response %0d, expected no request and %0d",
+                   write ? "write" : "read", routes[i].addr, last_unit, resp,
+                   play_idle_resp(routes[i].addr, write));
+            mismatches++;
+          end
+        end else if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
           $error("%s of %05h went to unit %0d with response %0d, expected unit %0d",
                  write ? "write" : "read", routes[i].addr, last_unit, resp, routes[i].unit);
           mismatches++;
@@ -1333,6 +1382,7 @@ module tb;
     late_per_mille = 200;
     repeat (300) begin
       bit [17:0] addr = 18'(test_rng.range(0, 65535) * 4);
+      if (addr[17:16] == 2'b01) addr[17] = 1'b1;
       if (test_rng.chance(500)) axi_read(addr, data, resp);
       else axi_write(addr, 32'(test_rng.next()), resp);
     end
