@@ -369,8 +369,9 @@ therefore recovers as follows:
 3. L here is the LATENCY value applied by the last commit whose result word
    9 left in cycle P0(n) + 4 or earlier, or 40 when no commit has completed
    since reset.
-4. When a later crossing n' moves the count before cycle P0(n) + D, only the
-   resync of n' is made.
+4. A later crossing n' that moves the count is detected in cycle
+   P0(n') + 5. When that cycle is before P0(n) + D, only the resync of n' is
+   made. Otherwise both are made.
 
 D is chosen so that no frame of crossing n - 2 or earlier reaches the fresh
 hunt. The last word 0 of crossing n - 2 that can still be released intact is
@@ -382,7 +383,8 @@ the old count again.
 The first crossing after reset has bunch number 0 whatever its bits, so a
 ``bcr`` there counts nothing and resyncs nothing. The first crossing after a
 timing resync would take the bunch number after that of the last recorded
-crossing. When it carries ``bcr`` and that number is not 3563, the links are
+crossing. When it carries ``bcr`` and the last recorded crossing's bunch
+number is not 3563, the links are
 resynced as in step 2 but no timing error is counted, because the restart was
 commanded.
 
