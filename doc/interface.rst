@@ -898,10 +898,11 @@ same way, without a switch, and its pattern goes on with the next frame. A
 LINK_RESYNC of a playing link resyncs its receiver and does not restart the
 pattern.
 
-*Access.* PLAY_ACTIVE bit i is set from the cycle after a sample that sees
-bit i set while link i is on its port, and is cleared in the cycle after link
-i has switched back to its port with no kept slot pending whose sample saw
-bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
+*Access.* A slot is pending from its sample until its slot cycle, or, when
+it is dropped, until two cycles before its slot cycle, where the drop is
+decided. PLAY_ACTIVE bit i is set from the cycle after a sample that sees bit
+i set, and is cleared in the cycle after a cycle in which link i is on its
+port with no pending slot whose sample saw bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
 buffer words, PLAY_LENGTH and PLAY_DELAY can be neither read nor written: such
 an access is refused with SLVERR and changes nothing. So the buffer,
 PLAY_LENGTH and PLAY_DELAY of a link never change while it has a frame to
