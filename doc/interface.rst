@@ -370,8 +370,9 @@ therefore recovers as follows:
 3. L here is the LATENCY value applied by the last commit whose result word
    9 left in cycle P0(n) + 4 or earlier, or 40 when no commit has completed
    since reset.
-4. When a later crossing n' moves the count before cycle P0(n) + D, only the
-   resync of n' is made.
+4. A later crossing n' that moves the count is detected in cycle
+   P0(n') + 5. When that cycle is before P0(n) + D, only the resync of n' is
+   made. Otherwise both are made.
 
 D is chosen so that no frame of crossing n - 2 or earlier reaches the fresh
 hunt. The last word 0 of crossing n - 2 that can still be released intact is
@@ -383,7 +384,8 @@ the old count again.
 The first crossing after reset has bunch number 0 whatever its bits, so a
 ``bcr`` there counts nothing and resyncs nothing. The first crossing after a
 timing resync would take the bunch number after that of the last recorded
-crossing. When it carries ``bcr`` and that number is not 3563, the links are
+crossing. When it carries ``bcr`` and the last recorded crossing's bunch
+number is not 3563, the links are
 resynced as in step 2 but no timing error is counted, because the restart was
 commanded.
 
@@ -898,10 +900,11 @@ same way, without a switch, and its pattern goes on with the next frame. A
 LINK_RESYNC of a playing link resyncs its receiver and does not restart the
 pattern.
 
-*Access.* PLAY_ACTIVE bit i is set from the cycle after a sample that sees
-bit i set while link i is on its port, and is cleared in the cycle after link
-i has switched back to its port with no kept slot pending whose sample saw
-bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
+*Access.* A slot is pending from its sample until its slot cycle, or, when
+it is dropped, until two cycles before its slot cycle, where the drop is
+decided. PLAY_ACTIVE bit i is set from the cycle after a sample that sees bit
+i set, and is cleared in the cycle after a cycle in which link i is on its
+port with no pending slot whose sample saw bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
 buffer words, PLAY_LENGTH and PLAY_DELAY can be neither read nor written: such
 an access is refused with SLVERR and changes nothing. So the buffer,
 PLAY_LENGTH and PLAY_DELAY of a link never change while it has a frame to
