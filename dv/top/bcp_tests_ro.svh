@@ -639,6 +639,19 @@ class bcp_tests_ro;
                           (events + 1) * shadow_tower - 1));
     arm_expect(target, 6, 0);
     release_one_event();
+
+    // armed at the margin, one accept raises busy on the larger counts and CANCEL lowers it again;
+    // the stores are then one entry short once more
+    arm_expect(target, 30, 1);
+    env.timing.request_accept(1);
+    env.wait_crossings(3);
+    if (env.vif.readout_busy !== 1'b1)
+      bcp_error("readout_busy low with the stores one entry short of the margin while armed");
+    write(AddrCommitCtrl, 2);
+    env.wait_cycles(4);
+    if (env.vif.readout_busy !== 1'b0) bcp_error("readout_busy still high after CANCEL");
+    arm_expect(target, 6, 0);
+    release_one_event();
     arm_expect(target, 4, 1);
 
     // the first accept comes in the crossing before the target, so the accepts that meet busy take
@@ -654,7 +667,7 @@ class bcp_tests_ro;
     if (scoreboard.total_truncated() != 0 || scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d truncated and %0d lost although the source kept to BUSY_EVENTS",
                           scoreboard.total_truncated(), scoreboard.total_lost()));
-    if (scoreboard.arm_refused_short == 0 || scoreboard.arm_accepted_near == 0)
+    if (scoreboard.arm_refused_short < 2 || scoreboard.arm_accepted_near < 2 || scoreboard.cancel_changes != 1)
       bcp_error($sformatf("ARM refused short %0d times and accepted near the margin %0d times",
                           scoreboard.arm_refused_short, scoreboard.arm_accepted_near));
     begin
