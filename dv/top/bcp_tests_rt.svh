@@ -850,6 +850,9 @@ class bcp_tests_rt;
     end
     env.wait_until(p0 + 6);
     seq = env.timing.next_seq - 1;
+    // accepts on the crossings that follow, so that the readout rows show every link's status
+    env.timing.min_accept_spacing = 1;
+    env.timing.request_accept(12);
     if (env.ro_model.xing_bunch[seq] != 0)
       bcp_error($sformatf("testbench: crossing %0d with bcr has bunch %0d", seq,
                           env.ro_model.xing_bunch[seq]));
@@ -945,6 +948,10 @@ class bcp_tests_rt;
                 env.rt_model.bcr_short_delay
                 ));
     check_link_counters();
+    drain_readout();
+    if (env.ro_scoreboard.events_checked() < 80)
+      bcp_error($sformatf("only %0d readout events checked after the bcr",
+                          env.ro_scoreboard.events_checked()));
   endtask
 
   // every accepted event out of the port and compared
