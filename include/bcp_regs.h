@@ -298,4 +298,80 @@ static inline uint32_t bcp_col_bin_reset(unsigned column)
 #define BCP_RO_CLEAR 0x0A118u
 #define BCP_RO_CLEAR_RESET 0x0u
 
+/* playback and spy */
+#define BCP_PLAY_BASE 0x10000u
+
+#define BCP_PLAY_ENABLE 0x10000u
+#define BCP_PLAY_ENABLE_RESET 0x0u
+#define BCP_PLAY_RAW 0x10004u
+#define BCP_PLAY_RAW_RESET 0x0u
+#define BCP_PLAY_ACTIVE 0x10008u
+#define BCP_PLAY_ACTIVE_RESET 0x0u
+#define BCP_PLAY_LINKS_MASK 0x00000FFFu
+#define BCP_PLAY_LINK(link) (1u << (link))
+
+#define BCP_PLAY_LENGTH_BASE 0x10040u
+#define BCP_PLAY_LENGTH_RESET 1u
+#define BCP_PLAY_LENGTH_MASK 0x0000001Fu
+#define BCP_PLAY_LENGTH_MIN 1u
+#define BCP_PLAY_LENGTH_MAX 25u
+
+#define BCP_PLAY_DELAY_BASE 0x10080u
+#define BCP_PLAY_DELAY_RESET 0x0u
+#define BCP_PLAY_DELAY_MASK 0x000000FFu
+
+#define BCP_SPY_START 0x10100u
+#define BCP_SPY_START_RESET 0x0u
+#define BCP_SPY_START_MASK 0x00000FFFu
+#define BCP_SPY_START_MAX 3563u
+
+#define BCP_SPY_CROSSINGS 0x10104u
+#define BCP_SPY_CROSSINGS_RESET 1u
+#define BCP_SPY_CROSSINGS_MASK 0x0000001Fu
+#define BCP_SPY_CROSSINGS_MIN 1u
+#define BCP_SPY_CROSSINGS_MAX 25u
+
+#define BCP_SPY_CTRL 0x10108u
+#define BCP_SPY_CTRL_RESET 0x0u
+#define BCP_SPY_CTRL_ARM (1u << 0)
+#define BCP_SPY_CTRL_STOP (1u << 1)
+
+#define BCP_SPY_STATUS 0x1010Cu
+#define BCP_SPY_STATUS_RESET 0x0u
+#define BCP_SPY_STATUS_ARMED (1u << 0)
+#define BCP_SPY_STATUS_RUNNING (1u << 1)
+#define BCP_SPY_STATUS_DONE (1u << 2)
+#define BCP_SPY_STATUS_CAPTURED_SHIFT 8u
+#define BCP_SPY_STATUS_CAPTURED_MASK 0x00001F00u
+#define BCP_SPY_STATUS_FIRST_BUNCH_SHIFT 16u
+#define BCP_SPY_STATUS_FIRST_BUNCH_MASK 0x0FFF0000u
+
+/* buffer windows: word a of link i as a low and a high half */
+#define BCP_PLAY_BUF_BASE 0x14000u
+#define BCP_SPY_BUF_BASE 0x1A000u
+#define BCP_BUF_LINK_STRIDE 0x800u
+#define BCP_BUF_WORDS 256u
+#define BCP_BUF_LO_OFFSET 0x0u
+#define BCP_BUF_HI_OFFSET 0x4u
+
+static inline uint32_t bcp_play_length_reg(unsigned link)
+{
+    return BCP_PLAY_LENGTH_BASE + 4u * link;
+}
+
+static inline uint32_t bcp_play_delay_reg(unsigned link)
+{
+    return BCP_PLAY_DELAY_BASE + 4u * link;
+}
+
+static inline uint32_t bcp_play_buf_reg(unsigned link, unsigned word, uint32_t half)
+{
+    return BCP_PLAY_BUF_BASE + BCP_BUF_LINK_STRIDE * link + 8u * word + half;
+}
+
+static inline uint32_t bcp_spy_buf_reg(unsigned link, unsigned word, uint32_t half)
+{
+    return BCP_SPY_BUF_BASE + BCP_BUF_LINK_STRIDE * link + 8u * word + half;
+}
+
 #endif

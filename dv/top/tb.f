@@ -2,6 +2,7 @@
 +incdir+dv/top
 -f rtl/bcp.f
 dv/checkers/bcp_control_sva.sv
+dv/checkers/bcp_control_play_sva.sv
 dv/checkers/bcp_decision_sva.sv
 dv/checkers/bcp_derand_sva.sv
 dv/checkers/bcp_latency_sva.sv

@@ -29,6 +29,14 @@ int main(void)
     check("last MASK", bcp_mask_reg(BCP_NUM_MASK_WORDS - 1), 0x05034u);
     check("THR_B of set 15 bin 24", bcp_thr_b_reg(15, 24), 0x08FC4u);
     check("COL_BIN 7", bcp_col_bin_reg(7), 0x0902Cu);
+    check("PLAY_ACTIVE", BCP_PLAY_ACTIVE, 0x10008u);
+    check("PLAY_LENGTH of link 11", bcp_play_length_reg(11), 0x1006Cu);
+    check("PLAY_DELAY of link 11", bcp_play_delay_reg(11), 0x100ACu);
+    check("SPY_STATUS", BCP_SPY_STATUS, 0x1010Cu);
+    check("first PLAY_BUF_LO", bcp_play_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x14000u);
+    check("last PLAY_BUF_HI", bcp_play_buf_reg(11, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET), 0x19FFCu);
+    check("first SPY_BUF_LO", bcp_spy_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x1A000u);
+    check("last SPY_BUF_HI", bcp_spy_buf_reg(11, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET), 0x1FFFCu);
     check("PIPE_STATUS reset", BCP_PIPE_STATUS_RESET,
           (BCP_TOWER_SLICES_RESET << BCP_PIPE_STATUS_TOWER_SLICES_SHIFT)
               | (BCP_RESULT_SLICES_RESET << BCP_PIPE_STATUS_RESULT_SLICES_SHIFT));

@@ -11,4 +11,5 @@ rtl/bcp_control_spy.v
 rtl/bcp_control_playspy.v
 rtl/bcp_control.v
 dv/checkers/bcp_control_sva.sv
+dv/checkers/bcp_control_play_sva.sv
 dv/unit/control_play/tb.sv

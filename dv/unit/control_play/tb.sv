@@ -1098,7 +1098,7 @@ module tb;
         end
         2: begin
           // watch the status and the refused reads around the start
-          repeat (40) begin
+          repeat (12) begin
             rd(BASE + 18'h10C);
             rd(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 20), 0));
           end

@@ -1,0 +1,189 @@
+`include "bcp_defines.vh"
+
+module bcp_control_play_lane_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       slot_due,
+    input logic       slot_enable,
+    input logic       kept,
+    input logic       frame_start,
+    input logic       read_busy_reg,
+    input logic       reg_en,
+    input logic       play_read,
+    input logic [5:0] pending_reg,
+    input logic       active,
+    input logic       m_select,
+    input logic       m_valid,
+    input logic       m_sof,
+    input logic       m_resync
+);
+
+  int since_start;
+  int word_run;
+
+  always @(posedge clk) begin
+    if (!rst_n) since_start <= 10;
+    else if (frame_start) since_start <= 1;
+    else if (since_start < 10) since_start <= since_start + 1;
+
+    if (!rst_n || !m_valid) word_run <= 0;
+    else word_run <= m_sof ? 1 : word_run + 1;
+  end
+
+  // the buffer is either played or open to the register bus
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(play_read && reg_en));
+
+  // kept slots ten cycles apart, so frames never overlap
+  a_frame_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> since_start >= 10 && !read_busy_reg);
+
+  a_kept_is_due :
+  assert property (@(posedge clk) disable iff (!rst_n) kept |-> slot_due);
+
+  // a played frame is ten back-to-back words that start with sof
+  a_sof_first :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && word_run == 0 |-> m_sof);
+
+  a_ten_words :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sof |-> m_valid [* 10]);
+
+  a_no_eleventh :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_sof |-> word_run < 10);
+
+  a_sof_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sof |-> m_valid);
+
+  // words only reach the receiver while the link is switched to playback
+  a_valid_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_select);
+
+  a_selected_active :
+  assert property (@(posedge clk) disable iff (!rst_n) m_select |-> active);
+
+  // pending samples never wrap
+  a_pending_under :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_due && slot_enable |-> pending_reg != 0);
+
+  a_pending_over :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_reg != 6'h3F);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_select && !m_valid && !m_resync && !active);
+
+  c_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) kept && slot_enable && !m_select);
+
+endmodule
+
+module bcp_control_play_sva #(
+    parameter RECORDS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         s_reg_sel,
+    input logic                         s_reg_write,
+    input logic                         s_reg_read,
+    input logic                         m_reg_ack,
+    input logic                         m_reg_err,
+    input logic [`BCP_REG_DATA_W-1:0]   m_reg_rdata,
+    input logic [$clog2(RECORDS)-1:0]   record_wr_reg,
+    input logic                         s_xing_valid,
+    input logic [`BCP_NUM_LINKS-1:0]    slot_due,
+    input logic [$clog2(RECORDS)-1:0]   record_rd_reg [0:`BCP_NUM_LINKS-1],
+    input logic [9:0]                   record_time   [0:RECORDS-1],
+    input logic [9:0]                   now_reg,
+    input logic [`BCP_PLAY_DELAY_W-1:0] delay_reg     [0:`BCP_NUM_LINKS-1]
+);
+
+  // the unit answers every request in the next cycle, and only then
+  a_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_reg_sel && (s_reg_write || s_reg_read) |=> m_reg_ack);
+
+  a_no_stray_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_reg_ack |-> $past(s_reg_sel && (s_reg_write || s_reg_read)));
+
+  a_quiet_rdata :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_reg_ack |-> m_reg_rdata == 0 && !m_reg_err);
+
+  // no link falls a whole queue behind, and no record is passed over
+  genvar link;
+  generate
+    for (link = 0; link < `BCP_NUM_LINKS; link = link + 1) begin : g_link
+      logic [$clog2(RECORDS)-1:0] backlog;
+      logic [9:0] age;
+
+      assign backlog = record_wr_reg - record_rd_reg[link];
+      assign age = now_reg - record_time[record_rd_reg[link]];
+
+      a_queue_room :
+      assert property (@(posedge clk) disable iff (!rst_n) backlog < RECORDS - 2);
+
+      a_never_late :
+      assert property (@(posedge clk) disable iff (!rst_n) backlog != 0 |-> age <= delay_reg[link]);
+    end
+  endgenerate
+
+endmodule
+
+module bcp_control_spy_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       armed_reg,
+    input logic       running_reg,
+    input logic       start_now,
+    input logic       claim_now,
+    input logic [4:0] claimed_reg,
+    input logic [4:0] stored_reg,
+    input logic [4:0] crossings_reg,
+    input logic       word_valid_reg,
+    input logic [3:0] word_index_reg,
+    input logic       s_row_valid,
+    input logic       request,
+    input logic       buffer_access,
+    input logic       s_reg_write,
+    input logic       done_reg
+);
+
+  // spy words are written only while running, and reads are refused then
+  a_write_running :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg |-> running_reg);
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(word_valid_reg && request && buffer_access));
+
+  a_no_buffer_write :
+  assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> !s_reg_write);
+
+  // word 9 meets the mapper's row of the same crossing
+  a_row_with_word9 :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg && word_index_reg == 9 |-> s_row_valid);
+
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) stored_reg <= claimed_reg && claimed_reg <= crossings_reg);
+
+  a_armed_or_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !(armed_reg && running_reg));
+
+  a_start_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) start_now |-> armed_reg && claim_now);
+
+  a_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) done_reg |-> !armed_reg && !running_reg);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !armed_reg && !running_reg && !done_reg && claimed_reg == 0);
+
+  c_full_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) running_reg && stored_reg == 25);
+
+endmodule
+
+bind bcp_control_play_lane bcp_control_play_lane_sva u_play_lane_sva (.*);
+bind bcp_control_play bcp_control_play_sva #(.RECORDS(RECORDS)) u_play_sva (.*);
+bind bcp_control_spy bcp_control_spy_sva u_spy_sva (.*);
