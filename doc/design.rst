@@ -7,7 +7,9 @@ decision engine and the object selector to the output formatter, on a fixed
 schedule counted from the release of each crossing. The readout path copies
 the released tower frames and the result frames into a 256-crossing pipeline
 and moves accepted slices through the derandomizer to the readout port.
-Control holds the register file, the local timing and the commit scheduler.
+Control holds the register file, the local timing, the commit scheduler,
+test-pattern playback, which can replace any link's port words in front of its
+receiver, and spy capture of the aligned crossings.
 What is visible at the ports is specified in the interface specification; this
 document describes how it is built.
 
@@ -124,7 +126,8 @@ one-cycle ``reg_ack``, one to eight cycles after the request, together with
 ``reg_rdata`` and ``reg_err``. A unit drives ``reg_rdata`` to zero when it is
 not acknowledging, so responses merge by OR. Control answers unmapped regions
 and refused shadow writes itself, and a request that gets no answer within 16
-cycles ends in SLVERR.
+cycles ends in SLVERR. Playback and spy answer on a seventh select inside
+control and never appear on this bus.
 
 Commit
 ~~~~~~

@@ -175,20 +175,98 @@ used.
 Playback and spy
 ~~~~~~~~~~~~~~~~
 
-Playback and spy capture sit in two modules of their own under
-``bcp_control``, behind register-bus select bit 6. ``bcp_control_play``
-holds the twelve playback buffers (one 256 x 64 one-port memory each, behind
-the memory wrapper) and a frame engine per link. Its outputs replace the port
-words of the links that play, in front of the receivers' input registers, and
-the switches add to the resync pulses on ``m_link_resync``.
-``bcp_control_spy`` holds the twelve spy buffers and writes the aligned
-stream into them, word 9 when the mapper's row status for the crossing
-arrives. A buffer is either played or captured or open to the register bus,
-never two at once, which is why those accesses are refused while a link plays
-or a capture runs. A written flag per playback word (256 per link, cleared by
-reset) makes unwritten words read and play as zero, and one count of the
-crossings stored since reset does the same for the spy buffers, which
-captures always fill from word 0 on all links at once.
+Playback and spy capture sit under ``bcp_control`` in
+``bcp_control_playspy``, which takes the requests of register-bus select bit
+6 and hands the spy registers (0x100 to 0x1FF) and the spy windows (0xA000 and
+up) to ``bcp_control_spy`` and everything else in the region to
+``bcp_control_play``. Both answer in the cycle after the request, which is
+cycle H + 2 of the handshake. Select bit 6 exists only inside the control
+unit: its requests are kept off ``m_reg_write`` and ``m_reg_read``, so the
+register bus of the other units keeps six selects. A buffer is either played
+or captured or open to the register bus, never two at once, which is why
+those accesses are refused while a link plays or a capture runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - module
+     - content
+   * - ``bcp_control_play``
+     - registers, holding register, record queue, one read pointer per link
+   * - ``bcp_control_play_lane``
+     - one link: playback buffer, written flags, slot decision, frame reads,
+       bunch number and CRC, source select and resync pulse
+   * - ``bcp_control_spy``
+     - spy registers, capture state, twelve spy buffers
+
+*Record queue.* Every crossing record is stored in a queue of 64 entries
+with its time on a free-running 10-bit cycle counter, its bunch number and
+the PLAY_ENABLE and PLAY_RAW bits of its record cycle. Each link has a read
+pointer to its oldest record. The record under the pointer, or the record
+being issued when the link has none queued, is due when its age equals the
+link's PLAY_DELAY. That is cycle S - 2 for the slot S = P0(n) + 8 + D, and
+the pointer then moves on. Records are at least seven cycles apart (a timing
+resync can end a crossing after its record), so a link holds at most 37
+records and never falls behind. A PLAY_DELAY write moves the link's pointer
+past every record issued up to its own cycle. Those records were sampled with
+the link idle, so the write only loses their effect on the ten-cycle rule.
+
+*Slots.* At the due cycle the lane keeps the slot when at least ten cycles
+have passed since its last kept slot, and otherwise drops it. A kept slot
+whose sample differs from the link's source switches the source. A kept slot
+with the enable bit starts a frame: frame 0 after a switch, else the next
+frame of the pattern. A playing link whose slot is dropped is marked, and
+its next kept frame carries the resync.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - cycle
+     - work
+   * - S - 2
+     - slot decision, buffer read of word 0
+   * - S - 2 + w
+     - buffer read of word w and of its written flag
+   * - S - 1 + w
+     - word w masked by its flag, bunch number into word 0 and the CRC of
+       words 0 to 8 into word 9 (both skipped for a raw frame), CRC step
+   * - S + w
+     - word w on ``m_play_data`` with ``m_play_valid`` and ``m_play_sof``
+   * - S
+     - ``m_play_select`` shows the new source
+   * - S + 1
+     - ``m_play_resync``, ORed into ``m_link_resync``
+
+``bcp_top`` selects the played word, valid and start-of-frame in front of
+each receiver's input register, so the port path keeps its timing. PLAY_ACTIVE
+is the OR of the link's source, a count of queued records whose sample had
+the enable bit, and the two cycles between a switch back and its slot. A
+record that a timing resync leaves within ten cycles of a kept slot is dropped
+at its due cycle, so PLAY_ACTIVE can stay set up to eight cycles after such a
+slot would have been known to be dropped.
+
+*Memories.* Each lane has one 256 x 64 ``bcp_ram_1p`` (``fakeram_256x64`` in
+the macro build) and 256 written flags in flops, cleared by reset and set by
+a PLAY_BUF_HI write. A buffer read returns the word ANDed with its flag, so
+unwritten words read and play as zero. The spy has twelve more of the same
+memory, written all at once, and one high-water count of the words stored
+since reset, because captures always fill the buffers from word 0. A spy word
+at or above the count reads as zero.
+
+*Spy capture.* The aligner reports its release decision (``s_release``, cycle
+R) with the sequence number of the released crossing. After ARM the spy
+waits for the first record with the start bunch number and keeps its sequence
+number. The first release of that crossing or a later one starts the capture,
+and every release while running claims a crossing until SPY_CROSSINGS are
+claimed or STOP is seen. The aligned words are registered once, so that word
+9 meets the mapper's row status of the same crossing in cycle R + 12, and
+are written in order from word 0. A crossing counts as stored two cycles
+after its word 9, at the end of R + 14, and the capture ends when every
+claimed crossing is stored and no more will be claimed. Status reads and the
+refusal of buffer reads use the release decision of their own cycle, so they
+see a capture as running from R(first).
 
 Reset
 ~~~~~
@@ -261,8 +339,49 @@ must reach and fails if one is not reached.
      - mixed traffic over the whole map with strays, accepts, commits and
        resets
 
+The bench in ``dv/unit/control_play`` drives the whole control unit with
+regular strobes, timing resyncs and a stand-in for the aligner and the mapper
+(releases at P0 + L, some skipped, with random words, status, zeroed links and
+map versions). Its expected values come from a cycle model of the interface
+specification, section Test-pattern playback and spy capture, with its own
+byte-wise CRC-32, which is checked against the check frame before every run.
+It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
+``m_play_data`` and ``m_link_resync`` in every cycle and every response of the
+region. The bound checkers ``bcp_control_play_lane_sva``,
+``bcp_control_play_sva`` and ``bcp_control_spy_sva`` cover the one-port use of
+the buffers, frame spacing and form, the record queue, the register answer
+and the capture counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - run
+     - content
+   * - registers
+     - reset value, access type and range of every playback and spy register,
+       unlisted offsets, the holding register, a low-half write with a read of
+       the same word in one cycle, unwritten and refused buffer words
+   * - play, play_b
+     - all links playing at delays 0 to 255 and 25-frame patterns, raw frames,
+       enables changed in mid-frame, refused accesses to playing links,
+       LINK_RESYNC of playing links
+   * - play_resync
+     - timing resyncs with strobes in other phases while links play, dropped
+       slots and the resync in the next kept slot
+   * - spy, spy_b
+     - captures of 1 to 25 crossings at latencies 8 to 60, refused ARM, STOP
+       while armed and while running, skipped start crossings, status and
+       refused reads around the start, buffer contents
+   * - reset_mid
+     - reset in mid-playback and mid-capture, a transfer in the first cycle
+       after reset
+   * - random_1, random_2
+     - mixed traffic over the region with resets and timing resyncs
+
 The runs are made with ``make unit U=control``, which runs every line of
-``dv/unit/control/runs`` under the simulator and under Verilator. The
+``dv/unit/control/runs`` under the simulator and under Verilator, and with
+``make unit U=control_play``. The
 register header ``include/bcp_regs.h`` is checked with ``gcc -Wall -Wextra
 -Werror -std=c99 -Iinclude dv/unit/control/header_check.c``, which also compares
 its addresses and slot reset values with the register map.
