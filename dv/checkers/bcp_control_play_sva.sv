@@ -6,6 +6,7 @@ module bcp_control_play_lane_sva (
 
     input logic       slot_due,
     input logic       slot_enable,
+    input logic       record_enable,
     input logic       kept,
     input logic       frame_start,
     input logic       read_busy_reg,
@@ -62,9 +63,10 @@ module bcp_control_play_lane_sva (
   a_selected_active :
   assert property (@(posedge clk) disable iff (!rst_n) m_select |-> active);
 
-  // pending samples never wrap
+  // pending samples never wrap; at delay 0 the record is played in its own cycle
   a_pending_under :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_due && slot_enable |-> pending_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_due && slot_enable |-> pending_reg != 0 || record_enable);
 
   a_pending_over :
   assert property (@(posedge clk) disable iff (!rst_n) pending_reg != 6'h3F);
@@ -165,7 +167,11 @@ module bcp_control_spy_sva (
   assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg && word_index_reg == 9 |-> s_row_valid);
 
   a_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) stored_reg <= claimed_reg && claimed_reg <= crossings_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) stored_reg <= claimed_reg);
+
+  // SPY_CROSSINGS may change only while no capture is armed or running
+  a_claims_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) running_reg |-> claimed_reg <= crossings_reg);
 
   a_armed_or_running :
   assert property (@(posedge clk) disable iff (!rst_n) !(armed_reg && running_reg));
