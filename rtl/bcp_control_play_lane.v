@@ -100,7 +100,9 @@ module bcp_control_play_lane (
       resync_d2_reg      <= 1'b0;
       resync_reg         <= 1'b0;
     end else begin
-      if (kept) since_reg <= 1;
+      // after a delay change only slots of the new delay count for the spacing
+      if (discard) since_reg <= SPACING;
+      else if (kept) since_reg <= 1;
       else if (since_reg != SPACING) since_reg <= since_reg + 1'b1;
 
       // records whose sample has the bit set and whose slot is still ahead

@@ -439,10 +439,10 @@ module tb;
               hit("range_refused");
             end else if (act_write) begin
               play_delay[link] = act_data;
-              // slots decided from the next cycle on are dropped with the old delay
-              for (int k = slots[link].size() - 1; k >= 0; k--) begin
-                if (slots[link][k].slot >= now + 3) slots[link].delete(k);
-              end
+              // slots of records up to this cycle are discarded and no longer count
+              slots[link].delete();
+              last_kept[link] = NEVER;
+              hit("delay_discard");
             end
             data = play_delay[link];
           end else begin
@@ -1052,8 +1052,19 @@ module tb;
       wr(BASE + 18'h080 + 18'(4 * i), test_rng.range(0, 255));
       rd(buffer_addr(i, 3, 1));
     end
+    // a delay lowered just before the enable: only slots of the new delay count
+    for (int round = 0; round < 8; round++) begin
+      int link = test_rng.range(0, 3);
+      wr(BASE + 18'h080 + 18'(4 * link), test_rng.range(150, 255));
+      wait_cycles(test_rng.range(260, 320));
+      wr(BASE + 18'h080 + 18'(4 * link), test_rng.range(0, 9));
+      wr(BASE + 18'h000, 12'(1 << link));
+      wait_cycles(100);
+      wr(BASE + 18'h000, 0);
+      wait_idle(link);
+    end
     require('{"switch_to_play", "switch_to_port", "pattern_wrap", "raw_frame", "normal_frame",
-            "busy_refused", "buffer_busy_refused"});
+            "busy_refused", "delay_discard", "buffer_busy_refused"});
   endtask
 
   // timing resyncs with strobes that arrive in other phases, so that slots crowd together
