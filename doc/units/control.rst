@@ -209,8 +209,8 @@ link's PLAY_DELAY. That is cycle S - 2 for the slot S = P0(n) + 8 + D, and
 the pointer then moves on. Records are at least seven cycles apart (a timing
 resync can end a crossing after its record), so a link holds at most 37
 records and never falls behind. A PLAY_DELAY write moves the link's pointer
-past every record issued up to its own cycle. Those records were sampled with
-the link idle, so the write only loses their effect on the ten-cycle rule.
+past every record issued up to its own cycle and restarts the ten-cycle rule,
+so the delay of a slot is always the one of its sample.
 
 *Slots.* At the due cycle the lane keeps the slot when at least ten cycles
 have passed since its last kept slot, and otherwise drops it. A kept slot
