@@ -252,21 +252,39 @@ module bcp_control_play #(
       wire                    queued;
       wire                    present;
       wire [      TIME_W-1:0] stamp;
-      wire [`BCP_BUNCH_W-1:0] bunch;
-      wire                    sample_enable;
-      wire                    sample_raw;
       wire [      TIME_W-1:0] age;
       wire [    RECORD_W-1:0] read_ptr;
+      wire                    due_next;
+      wire                    due_live;
+      reg                     due_reg;
+      reg                     due_enable_reg;
+      reg                     due_raw_reg;
+      reg  [`BCP_BUNCH_W-1:0] due_bunch_reg;
 
       assign read_ptr = record_rd_reg[link];
       assign queued = (read_ptr != record_wr_reg);
       assign present = queued || s_xing_valid;
       assign stamp = queued ? record_time[read_ptr] : now_reg;
-      assign bunch = queued ? record_bunch[read_ptr] : s_xing_bunch;
-      assign sample_enable = queued ? record_enable[read_ptr][link] : enable_reg[link];
-      assign sample_raw = queued ? record_raw[read_ptr][link] : raw_reg[link];
       assign age = now_reg - stamp;
-      assign slot_due[link] = present && (age == {{(TIME_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[link]});
+
+      // the oldest record is found due one cycle ahead; at delay 0 the record is due as it is issued
+      assign due_next = present && !delay_write[link]
+          && (age + 1'b1 == {{(TIME_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[link]});
+      assign due_live = !queued && s_xing_valid && (delay_reg[link] == {`BCP_PLAY_DELAY_W{1'b0}});
+      assign slot_due[link] = due_reg || due_live;
+
+      always @(posedge clk) begin
+        if (!rst_n) due_reg <= 1'b0;
+        else due_reg <= due_next;
+      end
+
+      always @(posedge clk) begin
+        if (due_next) begin
+          due_enable_reg <= queued ? record_enable[read_ptr][link] : enable_reg[link];
+          due_raw_reg    <= queued ? record_raw[read_ptr][link] : raw_reg[link];
+          due_bunch_reg  <= queued ? record_bunch[read_ptr] : s_xing_bunch;
+        end
+      end
 
       // a delay write drops the link's records so far, all sampled with the link idle
       always @(posedge clk) begin
@@ -283,9 +301,9 @@ module bcp_control_play #(
           .clk          (clk),
           .rst_n        (rst_n),
           .slot_due     (slot_due[link]),
-          .slot_enable  (sample_enable),
-          .slot_raw     (sample_raw),
-          .slot_bunch   (bunch),
+          .slot_enable  (due_reg ? due_enable_reg : enable_reg[link]),
+          .slot_raw     (due_reg ? due_raw_reg : raw_reg[link]),
+          .slot_bunch   (due_reg ? due_bunch_reg : s_xing_bunch),
           .record_enable(s_xing_valid && enable_reg[link]),
           .discard      (delay_write[link]),
           .length       (length_reg[link]),
