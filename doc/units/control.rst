@@ -206,7 +206,10 @@ the PLAY_ENABLE and PLAY_RAW bits of its record cycle. Each link has a read
 pointer to its oldest record. The record under the pointer, or the record
 being issued when the link has none queued, is due when its age equals the
 link's PLAY_DELAY. That is cycle S - 2 for the slot S = P0(n) + 8 + D, and
-the pointer then moves on. Records are at least seven cycles apart (a timing
+the pointer then moves on. The comparison is made one cycle ahead and
+registered, with the record's samples, so the queue read stays off the buffer
+address. At delay 0 the record is due in its own cycle and is taken from the
+record outputs directly. Records are at least seven cycles apart (a timing
 resync can end a crossing after its record), so a link holds at most 37
 records and never falls behind. A PLAY_DELAY write moves the link's pointer
 past every record issued up to its own cycle and restarts the ten-cycle rule,
@@ -225,6 +228,8 @@ its next kept frame carries the resync.
 
    * - cycle
      - work
+   * - S - 3
+     - oldest record found due (age D - 1) and registered
    * - S - 2
      - slot decision, buffer read of word 0
    * - S - 2 + w
