@@ -12,6 +12,10 @@ class bcp_axil_txn;
   longint unsigned accept_cycle;
   longint unsigned end_cycle;
   bit done;
+  bit decided;
+  bit expect_known;
+  bit [1:0] expect_resp;
+  bit [31:0] expect_data;
 endclass
 
 // register addresses by name
@@ -55,6 +59,7 @@ class bcp_axil_driver;
   bcp_axil_txn bresp_q[$];
   bcp_axil_txn rresp_q[$];
   bcp_axil_txn done_q[$];
+  bcp_axil_txn handshake_q[$];
   bcp_axil_txn aw_txn, ar_txn;
   bit aw_done, w_done, ar_seen;
   int unsigned timeout_cycles = 200;
@@ -90,6 +95,7 @@ class bcp_axil_driver;
     read_q.delete();
     bresp_q.delete();
     rresp_q.delete();
+    handshake_q.delete();
     aw_txn = null;
     ar_txn = null;
     idle();
@@ -183,8 +189,10 @@ class bcp_axil_driver;
     if (aw_txn != null) begin
       if (vif.s_axil_awvalid && vif.s_axil_awready) aw_done = 1;
       if (vif.s_axil_wvalid && vif.s_axil_wready) w_done = 1;
-      if (aw_done && w_done) aw_txn.accept_cycle = now;
-      else if (now - aw_txn.start_cycle > timeout_cycles) begin
+      if (aw_done && w_done) begin
+        aw_txn.accept_cycle = now;
+        handshake_q.push_back(aw_txn);
+      end else if (now - aw_txn.start_cycle > timeout_cycles) begin
         bcp_error($sformatf("axi write 0x%05h: no handshake", aw_txn.addr));
         aw_txn.resp = 2'b11;
         aw_txn.done = 1;
@@ -196,6 +204,7 @@ class bcp_axil_driver;
       if (vif.s_axil_arvalid && vif.s_axil_arready) begin
         ar_seen = 1;
         ar_txn.accept_cycle = now;
+        handshake_q.push_back(ar_txn);
       end else if (now - ar_txn.start_cycle > timeout_cycles) begin
         bcp_error($sformatf("axi read 0x%05h: no handshake", ar_txn.addr));
         ar_txn.resp = 2'b11;

@@ -6,6 +6,7 @@ class bcp_coverage;
   bit key_tie, sat_core, sat_ring, overflow;
   int unsigned objects;
   int unsigned samples;
+  int unsigned play_event;
 
   covergroup cg_sets;
     cp_em_set: coverpoint set_index iff (!tau_mode) {bins set[] = {[0 : 15]};}
@@ -28,7 +29,23 @@ class bcp_coverage;
     cp_objects: coverpoint objects {bins none = {0}; bins some = {[1 : 8]}; bins more = {[9 : 32]};}
   endgroup
 
+  covergroup cg_play;
+    cp_play: coverpoint play_event {
+      bins switch_on = {PLAY_COVER_SWITCH_ON};
+      bins switch_off = {PLAY_COVER_SWITCH_OFF};
+      bins drop = {PLAY_COVER_DROP};
+      bins drop_resync = {PLAY_COVER_DROP_RESYNC};
+      bins raw_frame = {PLAY_COVER_RAW_FRAME};
+      bins refused = {PLAY_COVER_REFUSED};
+      bins spy_stop_armed = {PLAY_COVER_SPY_STOP_ARMED};
+      bins spy_stop_running = {PLAY_COVER_SPY_STOP_RUNNING};
+      bins spy_complete = {PLAY_COVER_SPY_COMPLETE};
+      bins spy_skipped_start = {PLAY_COVER_SPY_SKIPPED_START};
+    }
+  endgroup
+
   function new();
+    cg_play = new();
     cg_sets = new();
     cg_bins = new();
     cg_ties = new();
@@ -64,5 +81,10 @@ class bcp_coverage;
     overflow = info.overflow;
     objects  = info.objects;
     cg_crossing.sample();
+  endfunction
+
+  function void sample_play(int unsigned kind);
+    play_event = kind;
+    cg_play.sample();
   endfunction
 endclass

@@ -1,5 +1,6 @@
 typedef class bcp_tests_rt;
 typedef class bcp_tests_ro;
+typedef class bcp_tests_pb;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -13,6 +14,7 @@ class bcp_env;
   bcp_ro_model ro_model;
   bcp_ro_monitor ro_monitor;
   bcp_ro_scoreboard ro_scoreboard;
+  bcp_play_model play;
 
   longint unsigned cycle;
   longint unsigned max_cycles = 400000;
@@ -40,6 +42,7 @@ class bcp_env;
     ro_model = new();
     ro_monitor = new(vif);
     ro_scoreboard = new(ro_model, ro_monitor);
+    play = new();
   endfunction
 
   // the check frame of the link format, built and sealed by the testbench's own code
@@ -128,6 +131,7 @@ class bcp_env;
           timing.restart_numbering(quiet_until);
           axil.flush();
           rt_model.reset();
+          play.reset();
           timing.reset_model();
           rt_scoreboard.reset();
           result_monitor.reset();
@@ -152,13 +156,11 @@ class bcp_env;
       links.drive(cycle, data, valid, sof);
 
       if (!in_reset) begin
+        play.begin_cycle(cycle);
         timing.step(cycle, strobe, bcr, ecr, accept);
         if (timing.resync_seen) rt_model.on_resync(cycle);
         while (timing.records.size() > 0) on_record(timing.records.pop_front());
-        rt_model.step(cycle, data, valid, sof);
-        while (rt_model.skipped_q.size() > 0) ro_model.on_skipped(rt_model.skipped_q.pop_front());
-        while (rt_model.released_q.size() > 0)
-        ro_model.on_released(rt_model.released_q.pop_front());
+        step_models(data, valid, sof);
         while (rt_model.info_q.size() > 0) coverage.sample(rt_model.info_q.pop_front());
       end
 
@@ -167,11 +169,37 @@ class bcp_env;
       if (!in_reset) result_monitor.sample(cycle);
       else if (cycle > reset_start_cycle) check_reset_outputs();
       axil.sample(cycle);
+      while (axil.handshake_q.size() > 0) begin
+        bcp_axil_txn h = axil.handshake_q.pop_front();
+        if (h.addr >= 18'h10000 && h.addr < 18'h20000) play.on_handshake(h);
+      end
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
     end
   endtask
+
+  // playing links replace their port words before the receivers see them
+  function void step_models(bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
+    bit [11:0] resync;
+    play.drive(cycle, data, valid, sof, resync);
+    for (int link = 0; link < 12; link++) if (resync[link]) rt_model.link_resync(link, cycle);
+    rt_model.step(cycle, data, valid, sof);
+    while (rt_model.release_started_q.size() > 0)
+    play.on_release_start(rt_model.release_started_q.pop_front(), cycle);
+    while (rt_model.skipped_q.size() > 0) begin
+      int unsigned seq = rt_model.skipped_q.pop_front();
+      play.on_skipped(seq);
+      ro_model.on_skipped(seq);
+    end
+    while (rt_model.released_q.size() > 0) begin
+      bcp_released r = rt_model.released_q.pop_front();
+      play.on_released(r);
+      ro_model.on_released(r);
+    end
+    play.act(cycle);
+    while (play.cover_q.size() > 0) coverage.sample_play(play.cover_q.pop_front());
+  endfunction
 
   function void check_reset_outputs();
     if (vif.m_result_valid) bcp_error($sformatf("cycle %0d: result valid during reset", cycle));
@@ -199,6 +227,7 @@ class bcp_env;
     if (x.accept && rt_scoreboard.trace) $display("accept in bunch %0d (seq %0d)", x.bunch, x.seq);
     rt_model.on_xing(x);
     ro_model.on_crossing(x);
+    play.on_record(x);
   endfunction
 
   // register model
@@ -309,6 +338,10 @@ class bcp_env;
     bit [17:0] a = {t.addr[17:2], 2'b00};
     bit ok = t.resp == 2'b00;
     if (t.resp == 2'b11) return;
+    if (a >= 18'h10000 && a < 18'h20000) begin
+      play.check(t);
+      return;
+    end
     if (!t.write) begin
       bit known;
       bit [31:0] v = shadow_value(a, known);
@@ -415,7 +448,11 @@ class bcp_env;
   task run(string name);
     bcp_tests_rt tests_rt;
     bcp_tests_ro tests_ro;
-    if (name.substr(0, 2) == "ro_") begin
+    bcp_tests_pb tests_pb;
+    if (name.substr(0, 2) == "pb_" || name.substr(0, 3) == "spy_") begin
+      tests_pb = new(this);
+      tests_pb.run(name);
+    end else if (name.substr(0, 2) == "ro_") begin
       tests_ro = new(this);
       tests_ro.run(name);
     end else begin

@@ -8,6 +8,7 @@ package bcp_tb_pkg;
   `include "bcp_timing_driver.svh"
   `include "bcp_result_monitor.svh"
   `include "bcp_rt_model.svh"
+  `include "bcp_play_model.svh"
   `include "bcp_ro_model.svh"
   `include "bcp_rt_scoreboard.svh"
   `include "bcp_ro_monitor.svh"
@@ -16,5 +17,6 @@ package bcp_tb_pkg;
   `include "bcp_env.svh"
   `include "bcp_tests_rt.svh"
   `include "bcp_tests_ro.svh"
+  `include "bcp_tests_pb.svh"
 
 endpackage

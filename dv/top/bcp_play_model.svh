@@ -1,0 +1,453 @@
+class bcp_play_slot;
+  longint unsigned cycle;
+  int unsigned bunch;
+  int unsigned seq;
+  bit enable;
+  bit raw;
+  bit dropped;
+endclass
+
+// one switch of a link between its port and playback, for the tests
+class bcp_play_switch;
+  int link;
+  bit to_play;
+  int unsigned bunch;
+  int unsigned seq;
+  longint unsigned cycle;
+endclass
+
+typedef enum int {
+  PLAY_COVER_SWITCH_ON,
+  PLAY_COVER_SWITCH_OFF,
+  PLAY_COVER_DROP,
+  PLAY_COVER_DROP_RESYNC,
+  PLAY_COVER_RAW_FRAME,
+  PLAY_COVER_REFUSED,
+  PLAY_COVER_SPY_STOP_ARMED,
+  PLAY_COVER_SPY_STOP_RUNNING,
+  PLAY_COVER_SPY_COMPLETE,
+  PLAY_COVER_SPY_SKIPPED_START
+} bcp_play_cover_e;
+
+class bcp_play_model;
+  localparam bit [17:0] Base = 18'h10000;
+
+  // playback registers and buffers
+  bcp_word_t buffer[12][256];
+  int unsigned length[12];
+  int unsigned delay[12];
+  bit [31:0] holding;
+  bit [11:0] enable, raw, active;
+
+  // per-link playback state
+  bit source[12];
+  bcp_play_slot slots[12][$];
+  longint unsigned last_kept[12];
+  bit have_kept[12];
+  bit resync_due[12];
+  int unsigned next_frame[12];
+  bcp_word_t frame[12][10];
+  int position[12];
+  bit [11:0] active_set, active_clear;
+  bit [11:0] switched_back;
+  bcp_xing records[$];
+
+  // transfers to the region: acting in H + 1, writing from H + 2
+  bcp_axil_txn acting[$];
+  bcp_axil_txn writing[$];
+
+  // spy registers and state
+  int unsigned spy_start, spy_crossings;
+  bcp_word_t spy_buffer[12][256];
+  bit spy_armed;
+  longint unsigned spy_arm_cycle;
+  int unsigned spy_target;
+  bit spy_start_known;
+  int unsigned spy_start_seq;
+  bit spy_capturing;
+  bit spy_finished;
+  int unsigned spy_seq[$];
+  int unsigned spy_bunch[$];
+  longint unsigned spy_release[$];
+  bit spy_stopped;
+  bit spy_start_skipped;
+
+  // what happened, for the tests and coverage
+  bcp_play_switch switch_log[$];
+  int unsigned frame_index[12][int unsigned];
+  int unsigned played[12], drops[12], drop_resyncs[12], raw_frames[12], enable_samples[12];
+  int unsigned raw_bunches[12][$];
+  int unsigned refusals, unchecked;
+  longint unsigned p0_of_bunch[int unsigned];
+  int unsigned cover_q[$];
+  bit trace;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (buffer[i, a]) buffer[i][a] = 0;
+    foreach (spy_buffer[i, a]) spy_buffer[i][a] = 0;
+    foreach (length[i]) begin
+      length[i] = 1;
+      delay[i] = 0;
+      source[i] = 0;
+      slots[i].delete();
+      have_kept[i] = 0;
+      resync_due[i] = 0;
+      next_frame[i] = 0;
+      position[i] = 10;
+    end
+    holding = 0;
+    enable = 0;
+    raw = 0;
+    active = 0;
+    active_set = 0;
+    active_clear = 0;
+    records.delete();
+    acting.delete();
+    writing.delete();
+    spy_start = 0;
+    spy_crossings = 1;
+    spy_armed = 0;
+    spy_start_known = 0;
+    spy_capturing = 0;
+    spy_finished = 0;
+    spy_seq.delete();
+    spy_bunch.delete();
+    spy_release.delete();
+  endfunction
+
+  function void on_handshake(bcp_axil_txn t);
+    acting.push_back(t);
+  endfunction
+
+  function void on_record(bcp_xing x);
+    records.push_back(x);
+    p0_of_bunch[x.bunch] = x.p0_cycle;
+    if (spy_armed && !spy_start_known && x.p0_cycle + 6 >= spy_arm_cycle + 2 && x.bunch == spy_target) begin
+      spy_start_known = 1;
+      spy_start_seq   = x.seq;
+    end
+  endfunction
+
+  // writes accepted in H + 1 change the state from H + 2
+  function void begin_cycle(longint unsigned now);
+    active = (active & ~active_clear) | active_set;
+    active_set = 0;
+    active_clear = 0;
+    while (writing.size() > 0 && writing[0].accept_cycle + 2 <= now) apply_write(writing.pop_front());
+  endfunction
+
+  function void apply_write(bcp_axil_txn t);
+    bit [17:0] a = {t.addr[17:2], 2'b00} - Base;
+    bit [31:0] d = t.data;
+    if (a == 18'h000) enable = d[11:0];
+    else if (a == 18'h004) raw = d[11:0];
+    else if (a >= 18'h040 && a < 18'h070) length[(a-18'h040)/4] = d[4:0];
+    else if (a >= 18'h080 && a < 18'h0B0) delay[(a-18'h080)/4] = d[7:0];
+    else if (a == 18'h100) spy_start = d[11:0];
+    else if (a == 18'h104) spy_crossings = d[4:0];
+    else if (a >= 18'h4000 && a < 18'hA000) begin
+      int link = (a - 18'h4000) / 18'h800;
+      int word = ((a - 18'h4000) % 18'h800) / 8;
+      if (!a[2]) holding = d;
+      else buffer[link][word] = {d, holding};
+    end
+  endfunction
+
+  function bit pending_enable_slot(int link);
+    foreach (slots[link][k]) if (!slots[link][k].dropped && slots[link][k].enable) return 1;
+    return 0;
+  endfunction
+
+  function void play_frame(int link, bcp_play_slot s);
+    int unsigned f = next_frame[link];
+    bcp_word_t words[10];
+    next_frame[link] = (f + 1) % length[link];
+    for (int w = 0; w < 10; w++) words[w] = buffer[link][10*f+w];
+    if (s.raw) begin
+      raw_frames[link]++;
+      raw_bunches[link].push_back(s.bunch);
+      cover_q.push_back(PLAY_COVER_RAW_FRAME);
+    end else begin
+      words[0][11:0] = s.bunch;
+      words[9][31:0] = bcp_crc9(words);
+    end
+    frame[link] = words;
+    position[link] = 0;
+    played[link]++;
+    frame_index[link][s.bunch] = f;
+  endfunction
+
+  function void log_switch(int link, bcp_play_slot s);
+    bcp_play_switch e = new();
+    e.link = link;
+    e.to_play = source[link];
+    e.bunch = s.bunch;
+    e.seq = s.seq;
+    e.cycle = s.cycle;
+    switch_log.push_back(e);
+    cover_q.push_back(source[link] ? PLAY_COVER_SWITCH_ON : PLAY_COVER_SWITCH_OFF);
+    if (trace)
+      $display("play: link %0d to %s in slot of bunch %0d, cycle %0d", link, source[link] ? "playback" : "port",
+               s.bunch, s.cycle);
+  endfunction
+
+  // slots of this cycle, then the samples, then the words each playing link sends; resync lists the
+  // links whose receiver restarts with the word of this cycle
+  function void drive(longint unsigned now, inout bcp_word_t data[12], inout bit [11:0] valid,
+                      inout bit [11:0] sof, output bit [11:0] resync);
+    resync = 0;
+    switched_back = 0;
+    for (int link = 0; link < 12; link++) begin
+      while (slots[link].size() > 0 && slots[link][0].cycle <= now) begin
+        bcp_play_slot s = slots[link].pop_front();
+        if (s.dropped) begin
+          drops[link]++;
+          cover_q.push_back(PLAY_COVER_DROP);
+          if (source[link]) resync_due[link] = 1;
+          continue;
+        end
+        if (s.enable != source[link]) begin
+          source[link] = s.enable;
+          resync[link] = 1;
+          resync_due[link] = 0;
+          log_switch(link, s);
+          if (source[link]) begin
+            next_frame[link] = 0;
+            play_frame(link, s);
+          end else begin
+            position[link] = 10;
+            switched_back[link] = 1;
+          end
+        end else if (source[link]) begin
+          if (resync_due[link]) begin
+            resync[link] = 1;
+            resync_due[link] = 0;
+            drop_resyncs[link]++;
+            cover_q.push_back(PLAY_COVER_DROP_RESYNC);
+          end
+          play_frame(link, s);
+        end
+      end
+    end
+
+    while (records.size() > 0) sample(records.pop_front());
+
+    for (int link = 0; link < 12; link++) begin
+      if (switched_back[link] && !pending_enable_slot(link)) active_clear[link] = 1;
+      if (!source[link]) continue;
+      if (position[link] < 10) begin
+        data[link] = frame[link][position[link]];
+        valid[link] = 1;
+        sof[link] = position[link] == 0;
+        position[link]++;
+      end else begin
+        data[link] = 0;
+        valid[link] = 0;
+        sof[link] = 0;
+      end
+    end
+  endfunction
+
+  function void sample(bcp_xing x);
+    for (int link = 0; link < 12; link++) begin
+      bcp_play_slot s = new();
+      s.cycle = x.p0_cycle + 8 + delay[link];
+      s.bunch = x.bunch;
+      s.seq = x.seq;
+      s.enable = enable[link];
+      s.raw = raw[link];
+      if (have_kept[link] && s.cycle < last_kept[link] + 10) s.dropped = 1;
+      else begin
+        last_kept[link] = s.cycle;
+        have_kept[link] = 1;
+      end
+      if (s.enable) enable_samples[link]++;
+      if (s.enable && !source[link]) active_set[link] = 1;
+      slots[link].push_back(s);
+    end
+  endfunction
+
+  // spy capture
+
+  function bit spy_running(longint unsigned now);
+    if (spy_release.size() == 0 || now < spy_release[0]) return 0;
+    return !spy_finished || now <= spy_release[$] + 14;
+  endfunction
+
+  function bit [31:0] spy_status(longint unsigned now);
+    bit [31:0] v = 0;
+    int unsigned count = 0;
+    foreach (spy_release[k]) if (spy_release[k] + 15 <= now) count++;
+    v[0] = spy_armed;
+    v[1] = spy_running(now);
+    v[2] = spy_finished && spy_release.size() > 0 && now >= spy_release[$] + 15;
+    v[12:8] = count;
+    if (spy_release.size() > 0 && now >= spy_release[0] + 15) v[27:16] = spy_bunch[0];
+    return v;
+  endfunction
+
+  function void on_skipped(int unsigned seq);
+    if (spy_armed && spy_start_known && seq == spy_start_seq) spy_start_skipped = 1;
+  endfunction
+
+  function void on_release_start(bcp_xing x, longint unsigned now);
+    bit take = 0;
+    if (spy_armed && spy_start_known && x.seq >= spy_start_seq) begin
+      spy_armed = 0;
+      spy_capturing = 1;
+      if (x.seq != spy_start_seq) begin
+        spy_start_skipped = 1;
+        cover_q.push_back(PLAY_COVER_SPY_SKIPPED_START);
+      end
+      take = 1;
+    end else if (spy_capturing && !spy_finished) take = 1;
+    if (!take) return;
+    spy_seq.push_back(x.seq);
+    spy_bunch.push_back(x.bunch);
+    spy_release.push_back(now);
+    if (spy_seq.size() == spy_crossings) begin
+      spy_finished = 1;
+      spy_capturing = 0;
+      cover_q.push_back(PLAY_COVER_SPY_COMPLETE);
+    end
+  endfunction
+
+  function void on_released(bcp_released r);
+    foreach (spy_seq[k])
+    if (spy_seq[k] == r.seq && spy_release[k] == r.release_cycle)
+      for (int link = 0; link < 12; link++) begin
+        for (int w = 0; w < 9; w++) spy_buffer[link][10*k+w] = r.frame[link][w];
+        spy_buffer[link][10*k+9] = {4'h0, r.map_version, r.bunch[11:0], r.status[link], r.frame[link][9][31:0]};
+      end
+  endfunction
+
+  // register access, decided in the cycle after the handshake
+
+  function bit busy(int link);
+    return enable[link] || active[link];
+  endfunction
+
+  function void act(longint unsigned now);
+    while (acting.size() > 0 && acting[0].accept_cycle + 1 <= now) decide(acting.pop_front(), now);
+  endfunction
+
+  function void refuse(bcp_axil_txn t);
+    t.expect_resp = 2'b10;
+    t.expect_data = 0;
+  endfunction
+
+  function void decide(bcp_axil_txn t, longint unsigned now);
+    bit [17:0] a = {t.addr[17:2], 2'b00} - Base;
+    bit [31:0] d = t.data;
+    bit ok = 1;
+    bit [31:0] value = 0;
+    t.decided = 1;
+    t.expect_known = 1;
+    if (a == 18'h000 || a == 18'h004) value = a == 18'h000 ? enable : raw;
+    else if (a == 18'h008) begin
+      value = active;
+      ok = !t.write;
+    end else if (a >= 18'h040 && a < 18'h070) begin
+      int link = (a - 18'h040) / 4;
+      value = length[link];
+      ok = !busy(link) && (!t.write || (d >= 1 && d <= 25));
+    end else if (a >= 18'h080 && a < 18'h0B0) begin
+      int link = (a - 18'h080) / 4;
+      value = delay[link];
+      ok = !busy(link);
+      if (t.write && d > 255) t.expect_known = 0;
+    end else if (a == 18'h100) begin
+      value = spy_start;
+      ok = !t.write || (!spy_armed && !spy_running(now) && d <= 3563);
+    end else if (a == 18'h104) begin
+      value = spy_crossings;
+      ok = !t.write || (!spy_armed && !spy_running(now) && d >= 1 && d <= 25);
+    end else if (a == 18'h108) begin
+      if (t.write) ok = spy_control(t, now);
+    end else if (a == 18'h10C) begin
+      value = spy_status(now);
+      ok = !t.write;
+    end else if (a >= 18'h4000 && a < 18'hA000) begin
+      int link = (a - 18'h4000) / 18'h800;
+      int word = ((a - 18'h4000) % 18'h800) / 8;
+      value = a[2] ? buffer[link][word][63:32] : buffer[link][word][31:0];
+      ok = !busy(link);
+    end else if (a >= 18'hA000) begin
+      int link = (a - 18'hA000) / 18'h800;
+      int word = ((a - 18'hA000) % 18'h800) / 8;
+      value = a[2] ? spy_buffer[link][word][63:32] : spy_buffer[link][word][31:0];
+      ok = !t.write && !spy_running(now);
+    end else ok = 0;
+    if (!ok) begin
+      refuse(t);
+      refusals++;
+      cover_q.push_back(PLAY_COVER_REFUSED);
+      return;
+    end
+    t.expect_resp = 2'b00;
+    t.expect_data = t.write ? 0 : value;
+    if (t.write) writing.push_back(t);
+  endfunction
+
+  function bit spy_control(bcp_axil_txn t, longint unsigned now);
+    bit arm = t.data[0];
+    bit stop = t.data[1];
+    if (arm && stop) return 0;
+    if (t.data[31:2] != 0) t.expect_known = 0;
+    if (arm) begin
+      if (spy_armed || spy_running(now)) return 0;
+      spy_armed = 1;
+      spy_arm_cycle = t.accept_cycle;
+      spy_target = spy_start;
+      spy_start_known = 0;
+      spy_start_skipped = 0;
+      spy_capturing = 0;
+      spy_finished = 0;
+      spy_stopped = 0;
+      spy_seq.delete();
+      spy_bunch.delete();
+      spy_release.delete();
+      return 1;
+    end
+    if (stop) begin
+      if (spy_armed) begin
+        spy_armed = 0;
+        spy_stopped = 1;
+        cover_q.push_back(PLAY_COVER_SPY_STOP_ARMED);
+      end else if (spy_capturing && !spy_finished) begin
+        spy_capturing = 0;
+        spy_finished = 1;
+        spy_stopped = 1;
+        cover_q.push_back(PLAY_COVER_SPY_STOP_RUNNING);
+      end
+    end
+    return 1;
+  endfunction
+
+  function void check(bcp_axil_txn t);
+    if (!t.decided) begin
+      bcp_error($sformatf("transfer 0x%05h answered before the model acted on it", t.addr));
+      return;
+    end
+    if (!t.expect_known) begin
+      unchecked++;
+      return;
+    end
+    if (t.resp != t.expect_resp || (!t.write && t.resp == 2'b00 && t.data != t.expect_data))
+      bcp_error($sformatf(
+                "%s 0x%05h%s: expected %08h resp %0d, seen %08h resp %0d (handshake cycle %0d)",
+                t.write ? "write" : "read",
+                t.addr,
+                t.write ? $sformatf(" = %08h", t.data) : "",
+                t.expect_data,
+                t.expect_resp,
+                t.write ? 32'h0 : t.data,
+                t.resp,
+                t.accept_cycle
+                ));
+  endfunction
+endclass
