@@ -305,6 +305,7 @@ class bcp_rt_model;
   function void link_resync(int link, longint unsigned now);
     lose_lock(link, now, 0);
     links[link].hunt_sof = 0;
+    links[link].expected_valid = 0;
   endfunction
 
   // buffer words presented by cycle now-2 that are not yet read

@@ -173,8 +173,11 @@ class bcp_tests_pb extends bcp_tests_rt;
     bcp_error($sformatf("PLAY_ACTIVE %03h stays set", data));
   endtask
 
+  // the slots of the old delay pass before the link is enabled, because whether a link on its port
+  // keeps slots is not stated
   task set_delays(int latency, int slack[12], bit [11:0] links);
     for (int link = 0; link < 12; link++) if (links[link]) write(delay_addr(link), latency - 11 - slack[link]);
+    settle(10);
   endtask
 
   task wait_phase(int phase);
@@ -231,7 +234,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     load_all(frames, 12'hFFF);
     foreach (slack[i]) slack[i] = $urandom_range(29);
     set_delays(40, slack, 12'hFFF);
-    env.timing.accept_per_mille = 80;
+    env.timing.accept_per_mille = 250;
     on_cycle = env.cycle;
     write(PlayEnable, 12'hFFF);
     settle(2 * frames + 30);
@@ -271,7 +274,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     load_all(7, playing);
     foreach (slack[i]) slack[i] = $urandom_range(29);
     set_delays(40, slack, playing);
-    env.timing.accept_per_mille = 60;
+    env.timing.accept_per_mille = 250;
     on_cycle = env.cycle;
     start_bunch = env.timing.last_bunch;
     write(PlayEnable, playing);
@@ -401,7 +404,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     write(PlayRaw, 12'h003);
     wait_phase(7);
     write(PlayRaw, 0);
-    settle(10);
+    settle(16);
     env.timing.accept_per_mille = 0;
     foreach (raw_bunch[link]) begin
       if (play.raw_frames[link] != 1 || play.raw_bunches[link].size() != 1) begin
@@ -456,11 +459,17 @@ class bcp_tests_pb extends bcp_tests_rt;
     check_first_used_after(0);
 
     // set and cleared between two samples
-    wait_phase(6);
-    on_cycle = env.cycle;
-    write(PlayEnable, 12'h3F8);
-    write(PlayEnable, 12'h1F8);
-    if (env.cycle >= on_cycle + 10) bcp_error("testbench: the enable of link 9 was not cleared before the next sample");
+    begin
+      bcp_axil_txn set, clear;
+      wait_phase(6);
+      on_cycle = env.cycle;
+      set = env.axil.write_nb(PlayEnable, 12'h3F8);
+      clear = env.axil.write_nb(PlayEnable, 12'h1F8);
+      wait (set.done && clear.done);
+      if (set.resp != 0 || clear.resp != 0) bcp_error("PLAY_ENABLE write refused");
+      if (clear.accept_cycle + 2 > on_cycle + 10)
+        bcp_error("testbench: the enable of link 9 was not cleared before the next sample");
+    end
     settle(6);
     if (play.enable_samples[9] != 0) bcp_error("a sample saw the short enable of link 9");
     expect_value(PlayActive, 12'h1F8, "after a short enable");
