@@ -204,6 +204,14 @@ class bcp_tests_pb extends bcp_tests_rt;
       "spy_control": spy_control();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
+    env.timing.accept_per_mille = 0;
+    env.timing.accept_requests = 0;
+    settle(4);
+    for (int n = 0; n < 4000 && (env.ro_model.undecided.size() > 0 || env.ro_model.queued.size() > 0 ||
+                                 env.ro_scoreboard.seen.size() > 0); n++)
+      env.wait_cycles(10);
+    settle(2);
+    env.ro_scoreboard.final_check();
     check_done();
   endtask
 
@@ -234,7 +242,8 @@ class bcp_tests_pb extends bcp_tests_rt;
     load_all(frames, 12'hFFF);
     foreach (slack[i]) slack[i] = $urandom_range(29);
     set_delays(40, slack, 12'hFFF);
-    env.timing.accept_per_mille = 250;
+    env.timing.min_accept_spacing = 2;
+    env.timing.request_accept(14);
     on_cycle = env.cycle;
     write(PlayEnable, 12'hFFF);
     settle(2 * frames + 30);
@@ -274,7 +283,8 @@ class bcp_tests_pb extends bcp_tests_rt;
     load_all(7, playing);
     foreach (slack[i]) slack[i] = $urandom_range(29);
     set_delays(40, slack, playing);
-    env.timing.accept_per_mille = 250;
+    env.timing.min_accept_spacing = 2;
+    env.timing.request_accept(14);
     on_cycle = env.cycle;
     start_bunch = env.timing.last_bunch;
     write(PlayEnable, playing);
@@ -290,7 +300,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     void'(check_switches(0, on_cycle, playing));
     check_clean(12'hFFF, bcp_bunch_add(env.timing.last_bunch, -11), 3, "links back on their ports");
     check_link_counters();
-    if (env.ro_scoreboard.events_compared < 5)
+    if (env.ro_scoreboard.events_compared < 10)
       bcp_error($sformatf("only %0d readout events compared", env.ro_scoreboard.events_compared));
   endtask
 
