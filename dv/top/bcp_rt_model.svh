@@ -128,6 +128,7 @@ class bcp_rt_model;
   bcp_expected expected_q[$];
   bcp_released released_q[$];
   int unsigned skipped_q[$];
+  bcp_xing release_started_q[$];
   bcp_rt_info info_q[$];
   longint unsigned last_release;
   bit released_once;
@@ -176,6 +177,7 @@ class bcp_rt_model;
     expected_q.delete();
     released_q.delete();
     skipped_q.delete();
+    release_started_q.delete();
     info_q.delete();
     released_once = 0;
     flush_due = 0;
@@ -321,6 +323,7 @@ class bcp_rt_model;
     if (resync_word[link] >= 0) resync_word_count[resync_word[link]]++;
     lose_lock(link, now, 0);
     links[link].hunt_sof = 0;
+    links[link].expected_valid = 0;
   endfunction
 
   // buffer words presented by cycle now-2 that are not yet read
@@ -432,6 +435,7 @@ class bcp_rt_model;
       r.status[link] = status;
     end
     releasing.push_back(r);
+    release_started_q.push_back(x);
     last_release  = now;
     released_once = 1;
     released_count++;
