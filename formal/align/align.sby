@@ -1,26 +1,34 @@
 [tasks]
 order
 spacing
+cover
 
 [options]
-# order is a bounded check of 24 cycles; spacing is an unbounded proof
-order: mode bmc
-order: depth 24
+# k-induction of depth 3 closes the order proof, so it is unbounded
+order: mode prove
+order: depth 3
 spacing: mode prove
+cover: mode cover
+cover: depth 60
 
 [engines]
-order: abc bmc3
+order: smtbmc yices
 spacing: abc pdr
+cover: smtbmc yices
 
 [script]
-read_verilog -I. bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_link_align.v
-order: read_verilog -sv -formal -DCHECK_ORDER -I. align_formal.sv
-spacing: read_verilog -sv -formal -DCHECK_SPACING -I. align_formal.sv
-prep -top align_formal
+order: read_slang --top align_formal -DCHECK_ORDER -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_link_align.v align_formal.sv
+spacing: read_slang --top align_formal -DCHECK_SPACING -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_link_align.v align_formal.sv
+cover: read_slang --top align_formal -DCHECK_COVER -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_link_align.v align_formal.sv
+hierarchy -top align_formal
+proc
+# order and cover: the release schedule and the tag comparison are free
+~spacing: cutpoint w:dut.due_valid_reg w:dut.token_now w:dut.latency_change w:*.u_lane.tag_delta
 flatten
 memory_map
 opt -full
 opt_clean
+prep -top align_formal
 
 [files]
 rtl/bcp_defines.vh

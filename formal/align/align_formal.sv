@@ -9,7 +9,8 @@ module align_formal (
     input wire [ 1:0] rx_crc_ok,
     input wire [ 1:0] rx_bcn_ok,
     input wire [23:0] rx_tag,
-    input wire [63:0] rx_payload,
+    input wire [ 1:0] pick_first,
+    input wire [ 1:0] pick_second,
     input wire        xing_valid,
     input wire [11:0] xing_bunch,
     input wire [ 9:0] xing_seq,
@@ -24,14 +25,31 @@ module align_formal (
 
   localparam LINKS = 2;
 
+  // low two bits of every received word
+  localparam [1:0] PLAIN = 2'b00;
+  localparam [1:0] FIRST = 2'b01;
+  localparam [1:0] SECOND = 2'b10;
+  localparam [1:0] BODY = 2'b11;
+
   reg                 init = 1'b1;
-  reg  [         3:0] position      [0:LINKS-1];
-  reg  [         7:0] written_frames[0:LINKS-1];
-  reg  [         7:0] last_released [0:LINKS-1];
+  reg  [         3:0] position       [0:LINKS-1];
+  reg                 first_written  [0:LINKS-1];
+  reg                 second_written [0:LINKS-1];
+  reg                 first_released [0:LINKS-1];
+  reg                 second_released[0:LINKS-1];
   reg  [         4:0] since_word0;
+
+  // cover marks
+  reg                 wrapped        [0:LINKS-1];
+  reg                 flushed;
+  reg                 wrap_release   [0:LINKS-1];
+  reg                 flush_release;
+
   wire [   LINKS-1:0] rx_first;
   wire [   LINKS-1:0] rx_last;
   wire [LINKS*64-1:0] rx_data;
+  wire [   LINKS-1:0] mark_first;
+  wire [   LINKS-1:0] mark_second;
   wire                m_valid;
   wire [         3:0] m_index;
   wire [LINKS*64-1:0] m_data;
@@ -44,13 +62,24 @@ module align_formal (
   wire                m_reg_ack;
   wire                m_reg_err;
 
-  // receiver framing: word 0 carries the frame number, so the release order can be read back
+  // Frames carry no numbers. Two frames of each link, chosen freely as they
+  // are written, are marked first and second, and every other frame is
+  // plain. Because the lanes never look at the data, order for every such
+  // pair is order for every frame.
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_link
+      wire [1:0] code;
+      wire       start;
+
       assign rx_first[link] = (position[link] == 4'd0);
       assign rx_last[link] = (position[link] == 4'd9);
-      assign rx_data[64*link+:64] = rx_first[link] ? {56'd0, written_frames[link] + 8'd1} : rx_payload;
+      assign mark_first[link] = rx_first[link] && pick_first[link] && !first_written[link];
+      assign mark_second[link] = rx_first[link] && pick_second[link] && first_written[link] &&
+          !second_written[link];
+      assign code = !rx_first[link] ? BODY : mark_first[link] ? FIRST : mark_second[link] ? SECOND : PLAIN;
+      assign rx_data[64*link+:64] = {62'd0, code};
+      assign start = m_valid && (m_index == 4'd0);
 
       always @(posedge clk) begin
         if (!rst_n || rx_lock_lost[link]) begin
@@ -58,31 +87,140 @@ module align_formal (
         end else if (rx_valid[link]) begin
           position[link] <= rx_last[link] ? 4'd0 : position[link] + 4'd1;
         end
-        if (init) written_frames[link] <= 8'd0;
-        else if (rx_valid[link] && rx_first[link])
-          written_frames[link] <= written_frames[link] + 8'd1;
+        if (init) begin
+          first_written[link]  <= 1'b0;
+          second_written[link] <= 1'b0;
+        end else if (rx_valid[link]) begin
+          if (mark_first[link]) first_written[link] <= 1'b1;
+          if (mark_second[link]) second_written[link] <= 1'b1;
+        end
       end
 
       always @(*) begin
         if (rx_lock_lost[link]) assume (!rx_valid[link]);
         if (rx_abort[link]) assume (rx_lock_lost[link] && position[link] != 4'd0);
-        assume (written_frames[link] != 8'hff);
       end
 
-      // frames of one link leave in the order they were written
       always @(posedge clk) begin
         if (init) begin
-          last_released[link] <= 8'd0;
-        end else if (m_valid && m_index == 4'd0 && m_data[64*link+:8] != 8'd0) begin
-          last_released[link] <= m_data[64*link+:8];
+          first_released[link]  <= 1'b0;
+          second_released[link] <= 1'b0;
+        end else if (start) begin
+          if (m_data[64*link+:2] == FIRST) first_released[link] <= 1'b1;
+          if (m_data[64*link+:2] == SECOND) second_released[link] <= 1'b1;
         end
 `ifdef CHECK_ORDER
-        // bounded: align.sby checks this to a depth of 24 cycles
-        if (!init && rst_n && m_valid && m_index == 4'd0 && m_data[64*link+:8] != 8'd0) begin
-          assert (m_data[64*link+:8] > last_released[link]);
-          assert (m_data[64*link+:8] <= written_frames[link]);
+        if (!init && m_valid) begin
+          // word 0 of a release is word 0 of a frame, or a zero word
+          if (m_index == 4'd0) begin
+            assert (m_data[64*link+:2] != BODY);
+          end else begin
+            assert (m_data[64*link+:2] == BODY || m_data[64*link+:2] == PLAIN);
+          end
+
+          // the first frame leaves at most once and never after the second
+          if (start && m_data[64*link+:2] == FIRST) begin
+            assert (!first_released[link] && !second_released[link]);
+          end
+          if (start && m_data[64*link+:2] == SECOND) begin
+            assert (!second_released[link]);
+          end
         end
 `endif
+      end
+
+`ifdef CHECK_ORDER
+      // Invariant of the order proof. The buffer holds whole frames from the
+      // read pointer on, the last one up to the receiver's position, and the
+      // frame starts in flight (output, read data, buffer) keep the marks in
+      // the order they were written.
+      reg     [1:0] buffer_code;
+      reg     [1:0] read_code;
+      reg     [3:0] scan_word;
+      reg           scan_ok;
+      reg           seen_first;
+      reg           seen_second;
+      reg           order_ok;
+      integer       entry;
+
+      task automatic start_code(input [1:0] code);
+        begin
+          if (code == FIRST) begin
+            if (seen_first || seen_second || !first_written[link] || first_released[link] || second_released[link]) begin
+              order_ok = 1'b0;
+            end
+            seen_first = 1'b1;
+          end
+          if (code == SECOND) begin
+            if (seen_second || !second_written[link] || second_released[link]) order_ok = 1'b0;
+            seen_second = 1'b1;
+          end
+        end
+      endtask
+
+      always @(*) begin
+        scan_ok = 1'b1;
+        order_ok = 1'b1;
+        seen_first = 1'b0;
+        seen_second = 1'b0;
+
+        // output word, then the read data behind it
+        if (m_valid && m_index == 4'd0) start_code(m_data[64*link+:2]);
+        read_code = dut.g_lane[link].u_lane.u_buffer.g_flops.u_model.rd_data[1:0];
+        if (dut.g_lane[link].u_lane.word_ok_reg) begin
+          if (dut.read_index_reg == 4'd0) begin
+            if (read_code == BODY) scan_ok = 1'b0;
+            start_code(read_code);
+          end else if (read_code != BODY) begin
+            scan_ok = 1'b0;
+          end
+        end
+
+        // buffer from the read pointer
+        scan_word = dut.g_lane[link].u_lane.active_reg ? dut.release_word_reg : 4'd0;
+        for (entry = 0; entry < 16; entry = entry + 1) begin
+          buffer_code = dut.g_lane[link].u_lane.u_buffer.g_flops.u_model.mem[
+              dut.g_lane[link].u_lane.rd_ptr_reg + entry[3:0]][1:0];
+          if (entry < dut.g_lane[link].u_lane.occupancy_reg) begin
+            if ((scan_word == 4'd0) == (buffer_code == BODY)) scan_ok = 1'b0;
+            if (scan_word == 4'd0) start_code(buffer_code);
+            scan_word = (scan_word == 4'd9) ? 4'd0 : scan_word + 4'd1;
+          end
+        end
+        if (!dut.g_lane[link].u_lane.discard_reg && scan_word != position[link]) scan_ok = 1'b0;
+      end
+
+      always @(posedge clk) begin
+        if (!init) begin
+          assert (dut.g_lane[link].u_lane.occupancy_reg ==
+                  dut.g_lane[link].u_lane.wr_ptr_reg - dut.g_lane[link].u_lane.rd_ptr_reg);
+          assert (!dut.g_lane[link].u_lane.discard_reg || dut.g_lane[link].u_lane.occupancy_reg == 0);
+          assert (!dut.g_lane[link].u_lane.active_reg ||
+                  (dut.release_active_reg && dut.release_word_reg != 4'd0));
+          assert (!dut.g_lane[link].u_lane.word_ok_reg || dut.read_valid_reg);
+          assert (position[link] <= 4'd9);
+          assert (!second_written[link] || first_written[link]);
+          assert (!first_released[link] || first_written[link]);
+          assert (!second_released[link] || second_written[link]);
+          assert (scan_ok);
+          assert (order_ok);
+        end
+      end
+`endif
+
+      // buffer wrap, and a marked frame released after it
+      always @(posedge clk) begin
+        if (init) begin
+          wrapped[link]      <= 1'b0;
+          wrap_release[link] <= 1'b0;
+        end else begin
+          if (dut.g_lane[link].u_lane.wr_ptr_reg == 4'd15 && dut.g_lane[link].u_lane.write) begin
+            wrapped[link] <= 1'b1;
+          end
+          if (wrapped[link] && start && m_data[64*link+:2] == SECOND && first_released[link]) begin
+            wrap_release[link] <= 1'b1;
+          end
+        end
       end
     end
   endgenerate
@@ -107,6 +245,45 @@ module align_formal (
     if (!init && m_valid && m_index == 4'd0) assert (since_word0 >= 5'd10);
 `endif
   end
+
+  // flush, and a marked frame released after it
+  always @(posedge clk) begin
+    if (init) begin
+      flushed       <= 1'b0;
+      flush_release <= 1'b0;
+    end else begin
+      if (dut.flush_now) flushed <= 1'b1;
+      if (flushed && m_valid && m_index == 4'd0 && m_data[1:0] == SECOND && first_released[0]) begin
+        flush_release <= 1'b1;
+      end
+    end
+  end
+
+`ifdef CHECK_ORDER
+  // release schedule
+  always @(posedge clk) begin
+    if (!init) begin
+      assert (dut.release_word_reg <= 4'd9);
+      assert (dut.release_active_reg == (dut.release_word_reg != 4'd0));
+      assert (!dut.release_active_reg || dut.since_reg == {1'b0, dut.release_word_reg});
+      assert (dut.release_active_reg || dut.since_reg >= 4'd10);
+      assert (!dut.read_valid_reg || dut.since_reg == dut.read_index_reg + 4'd1);
+      assert (!m_valid || m_index <= 4'd9);
+      assert (!dut.read_valid_reg || dut.read_index_reg == 4'd0 || (m_valid && m_index == dut.read_index_reg - 4'd1));
+      assert (!m_valid || m_index == 4'd9 || (dut.read_valid_reg && dut.read_index_reg == m_index + 4'd1));
+      assert (!m_valid || dut.since_reg == m_index + 4'd2 || (m_index == 4'd9 && dut.since_reg == 4'd1));
+    end
+  end
+`endif
+
+`ifdef CHECK_COVER
+  always @(posedge clk) begin
+    if (!init) begin
+      cover (wrap_release[0] && flush_release);
+      cover (wrap_release[0] && wrap_release[1]);
+    end
+  end
+`endif
 
   bcp_link_align #(
       .LINKS        (LINKS),
