@@ -54,9 +54,6 @@ module bcp_derand_sva #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && m_axis_tready && m_axis_tlast |-> head != tail && m_axis_tdata[39:16] == accepted[head%256]);
-
   // the header that opens an event names the same oldest event
   logic in_event;
 
@@ -72,9 +69,25 @@ module bcp_derand_sva #(
     m_axis_tvalid && m_axis_tready && !in_event |->
       head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
 
+  // the trailer closes the event that the header opened
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && m_axis_tlast |->
+      in_event && head != tail && m_axis_tdata[63:56] == 8'hE0 && m_axis_tdata[39:16] == accepted[head%256]);
+
   // every accept is answered in the next cycle
   assert property (@(posedge clk) disable iff (!rst_n) s_acc_valid |=> m_acc_resp_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !s_acc_valid |=> !m_acc_resp_valid);
+
+  // queued accepts take the slots in turn
+  logic       slot_due;
+  logic [5:0] expected_slot;
+
+  always @(posedge clk) begin
+    slot_due      <= rst_n && acc_alloc;
+    expected_slot <= 6'(tail % EVQ_DEPTH);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_due |-> m_acc_resp_slot == expected_slot);
 
   // progress: once every slice of the oldest event is copied, its trailer
   // leaves within WAIT_LIMIT cycles that have tready high and no copy in

@@ -101,6 +101,7 @@ module bcp_link_align_lane_sva #(
     input logic [DESC_W-1:0] desc_head_reg,
     input logic [DESC_W-1:0] desc_tail_reg,
     input logic [ADDR_W-1:0] occupancy_reg,
+    input logic              s_first,
     input logic [      11:0] head_tag_reg,
     input logic [      11:0] head_entry_tag,
     input logic              match,
@@ -164,6 +165,18 @@ module bcp_link_align_lane_sva #(
   a_release_order :
   assert property (match |-> frame_number[desc_head_reg] > last_released);
 
+  // a release reads word 0 of a frame first and no word 0 after it
+  logic first_word[1 << ADDR_W];
+
+  always_ff @(posedge clk) begin
+    if (write) first_word[wr_ptr_reg] <= s_first;
+  end
+
+  a_release_starts_frame :
+  assert property (match && word_ok |-> first_word[rd_ptr_reg]);
+  a_release_within_frame :
+  assert property (active_reg && word_ok |-> !first_word[rd_ptr_reg]);
+
 endmodule
 
 bind bcp_link_align bcp_link_align_sva #(
@@ -197,6 +210,7 @@ bind bcp_link_align_lane bcp_link_align_lane_sva #(
     .desc_head_reg  (desc_head_reg),
     .desc_tail_reg  (desc_tail_reg),
     .occupancy_reg  (occupancy_reg),
+    .s_first        (s_first),
     .head_tag_reg   (head_tag_reg),
     .head_entry_tag (desc_tag[desc_head_reg]),
     .match          (match),
