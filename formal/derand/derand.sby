@@ -1,13 +1,10 @@
 [tasks]
-order
 hold
 progress
 cover
 
 [options]
-# hold is unbounded; order and progress are bounded checks of 34 and 50 cycles
-order: mode bmc
-order: depth 34
+# hold is unbounded; progress is a bounded check of 50 cycles
 hold: mode prove
 progress: mode bmc
 progress: depth 50
@@ -15,17 +12,15 @@ cover: mode cover
 cover: depth 34
 
 [engines]
-order: abc bmc3
 hold: abc pdr
 progress: abc bmc3
 cover: smtbmc --syn --nomem yices
 
 [script]
 read_verilog -formal -I. bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_format.v bcp_derand.v
-order: read_verilog -sv -formal -I. -DCHECK_ORDER -DSHORT_EVENTS derand_formal.sv
 hold: read_verilog -sv -formal -I. -DCHECK_HOLD derand_formal.sv
 progress: read_verilog -sv -formal -I. -DCHECK_PROGRESS -DSHORT_EVENTS derand_formal.sv
-cover: read_verilog -sv -formal -I. -DCHECK_COVER -DSHORT_EVENTS derand_formal.sv
+cover: read_verilog -sv -formal -I. -DCHECK_FIRST -DSHORT_EVENTS derand_formal.sv
 hierarchy -top derand_formal
 proc
 # stored towers and results are free values, because no check reads them

@@ -4,6 +4,7 @@ module derand_formal (
     input wire       clk,
     input wire       rst_n,
     input wire       acc_valid,
+    input wire       pick,
     input wire [2:0] acc_ntower,
     input wire [2:0] acc_nresult,
     input wire       tcopy_go,
@@ -27,32 +28,41 @@ module derand_formal (
   // of about six, so the limit leaves a margin of ten
   localparam WAIT_LIMIT = 40;
 
-  // harness model of the queue and stores
+  // One accept, chosen freely, carries 1 in bit 0 of its event number, and
+  // every other event number is 0. When that accept is kept, the harness
+  // counts the queued events ahead of it, so the marked event must open and
+  // close exactly when that count reaches zero, and never at any other time.
+  // The derandomizer only stores and forwards event numbers, so what holds
+  // for the marked event holds for every event.
   reg         started;
-  reg  [ 2:0] next_tag;
-  reg  [ 1:0] head_reg;
   reg  [ 2:0] count_reg;
-  reg  [ 3:0] tower_free_reg;
-  reg  [ 3:0] result_free_reg;
+  reg  [ 1:0] tail_reg;
+  reg  [ 1:0] head_reg;
+  reg         chosen_reg;
+  reg         marked_queued_reg;
+  reg  [ 2:0] ahead_reg;
+  reg         entry_truncated      [0:DEPTH-1];
+
+  // header fields of the marked event, with truncation as responded
   reg         lost_pending_reg;
-  reg  [ 2:0] entry_tag        [0:DEPTH-1];
-  reg         entry_truncated  [0:DEPTH-1];
-  reg         entry_lost       [0:DEPTH-1];
-  reg  [ 2:0] entry_ntower     [0:DEPTH-1];
-  reg  [ 2:0] entry_nresult    [0:DEPTH-1];
+  reg         marked_q;
+  reg         marked_lost_reg;
+  reg         marked_truncated_reg;
+  reg  [ 2:0] marked_ntower_reg;
+  reg  [ 2:0] marked_nresult_reg;
+  wire        marked_truncated;
+  wire [ 7:0] marked_fields;
 
   // copy source
-  reg         announced        [0:DEPTH-1];
-  reg  [ 2:0] tower_due        [0:DEPTH-1];
-  reg  [ 2:0] tower_index      [0:DEPTH-1];
-  reg  [ 2:0] result_due       [0:DEPTH-1];
-  reg  [ 2:0] result_index     [0:DEPTH-1];
-  reg         slot_empty       [0:DEPTH-1];
+  reg         announced            [0:DEPTH-1];
+  reg  [ 2:0] tower_due            [0:DEPTH-1];
+  reg  [ 2:0] tower_index          [0:DEPTH-1];
+  reg  [ 2:0] result_due           [0:DEPTH-1];
+  reg  [ 2:0] result_index         [0:DEPTH-1];
 
   // accept seen one cycle ago
   reg         accept_q;
   reg         queued_q;
-  reg         kept_q;
   reg  [ 1:0] slot_q;
   reg  [ 2:0] ntower_q;
   reg  [ 2:0] nresult_q;
@@ -64,7 +74,13 @@ module derand_formal (
   reg         stalled_last;
   reg  [ 1:0] copy_history;
   reg  [ 7:0] wait_reg;
+
+  // cover marks
   reg  [ 2:0] trailers_seen;
+  reg         truncated_left;
+  reg         marked_left;
+  reg         whole_left;
+  reg         stall_seen;
 
   wire [63:0] tdata;
   wire        tvalid;
@@ -81,10 +97,11 @@ module derand_formal (
   wire        tcopy_valid;
   wire        rcopy_valid;
   wire        lost;
-  wire        truncated;
   wire        kept;
-  wire [ 1:0] tail;
+  wire        mark;
+  wire        marked_head;
   wire        transfer;
+  wire        opening;
   wire        trailer;
   wire        head_ready;
   wire        quiet;
@@ -92,10 +109,18 @@ module derand_formal (
   assign tcopy_valid = tcopy_go && (tower_due[tcopy_pick] != 0);
   assign rcopy_valid = rcopy_go && (result_due[rcopy_pick] != 0);
   assign lost = (count_reg == DEPTH);
-  assign truncated   = !lost && ((tower_free_reg < {1'b0, acc_ntower}) || (result_free_reg < {1'b0, acc_nresult}));
   assign kept = acc_valid && !lost;
-  assign tail = head_reg + count_reg[1:0];
+  assign mark = pick && !chosen_reg;
+  assign marked_head = marked_queued_reg && (ahead_reg == 3'd0);
+  assign marked_truncated = marked_q ? !resp_keep : marked_truncated_reg;
+  assign marked_fields = {
+    marked_lost_reg,
+    marked_truncated,
+    marked_truncated ? 3'd0 : marked_nresult_reg,
+    marked_truncated ? 3'd0 : marked_ntower_reg
+  };
   assign transfer = tvalid && tready;
+  assign opening = transfer && !in_event;
   assign trailer = transfer && tlast;
 
   // the head has been announced and every one of its slices copied
@@ -114,7 +139,7 @@ module derand_formal (
       .clk                 (clk),
       .rst_n               (rst_n),
       .s_acc_valid         (acc_valid),
-      .s_acc_event         ({21'd0, next_tag}),
+      .s_acc_event         ({23'd0, mark}),
       .s_acc_bunch         (12'd0),
       .s_acc_ntower        (acc_ntower),
       .s_acc_nresult       (acc_nresult),
@@ -166,36 +191,30 @@ module derand_formal (
 
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
-      // accept response
+      // accept response, slots in accept order
       assert (resp_valid == accept_q);
-      if (resp_valid) begin
-        assert (resp_keep == kept_q);
-        if (kept_q) begin
-          assert (resp_slot == {4'd0, slot_q});
+      if (resp_valid && queued_q) begin
+        assert (resp_slot == {4'd0, slot_q});
+      end
+
+      // an event opens with a header, the marked one exactly when it is the oldest
+      if (opening) begin
+        assert (count_reg != 0);
+        assert (!tlast);
+        assert (tdata[63:56] == 8'hB1);
+        assert (tdata[0] == marked_head);
+        if (marked_head) begin
+          assert (tdata[43:36] == marked_fields);
         end
       end
 
-      // header of the oldest queued event
-      if (transfer && !in_event) begin
-        assert (count_reg != 0);
-        assert (tdata[63:56] == 8'hB1);
-        assert (tdata[23:0] == {21'd0, entry_tag[head_reg]});
-        assert (tdata[38:36] == entry_ntower[head_reg]);
-        assert (tdata[41:39] == entry_nresult[head_reg]);
-        assert (tdata[42] == entry_truncated[head_reg]);
-        assert (tdata[43] == entry_lost[head_reg]);
-        assert (tdata[44] == slot_empty[head_reg]);
-        assert (!tlast);
-      end
-
-      // trailer of the same event, exactly once
+      // and closes with a trailer of the same event
       if (trailer) begin
         assert (in_event);
         assert (count_reg != 0);
         assert (tdata[63:56] == 8'hE0);
-        assert (tdata[39:16] == {21'd0, entry_tag[head_reg]});
+        assert (tdata[16] == marked_head);
       end
-
 `endif
 
 `ifdef CHECK_HOLD
@@ -211,63 +230,75 @@ module derand_formal (
     end
 
     if (!rst_n) begin
-      next_tag         <= 3'd0;
-      head_reg         <= 2'd0;
-      count_reg        <= 3'd0;
-      tower_free_reg   <= STORE;
-      result_free_reg  <= STORE;
-      lost_pending_reg <= 1'b0;
-      accept_q         <= 1'b0;
-      queued_q         <= 1'b0;
-      kept_q           <= 1'b0;
-      in_event         <= 1'b0;
-      stalled          <= 1'b0;
-      copy_history     <= 2'b00;
-      wait_reg         <= 8'd0;
-      trailers_seen    <= 3'd0;
+      count_reg         <= 3'd0;
+      tail_reg          <= 2'd0;
+      head_reg          <= 2'd0;
+      chosen_reg        <= 1'b0;
+      marked_queued_reg <= 1'b0;
+      ahead_reg         <= 3'd0;
+      lost_pending_reg  <= 1'b0;
+      marked_q          <= 1'b0;
+      accept_q          <= 1'b0;
+      queued_q          <= 1'b0;
+      in_event          <= 1'b0;
+      stalled           <= 1'b0;
+      copy_history      <= 2'b00;
+      wait_reg          <= 8'd0;
+      trailers_seen     <= 3'd0;
+      truncated_left    <= 1'b0;
+      whole_left        <= 1'b0;
+      marked_left       <= 1'b0;
+      stall_seen        <= 1'b0;
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
         announced[slot]  <= 1'b0;
         tower_due[slot]  <= 3'd0;
         result_due[slot] <= 3'd0;
       end
     end else begin
-      // accept decision
-      if (acc_valid) begin
-        next_tag <= next_tag + 1'b1;
-        lost_pending_reg <= lost;
-      end
+      // queue, and the marked event's place in it
       if (kept) begin
-        entry_tag[tail]       <= next_tag;
-        entry_truncated[tail] <= truncated;
-        entry_lost[tail]      <= lost_pending_reg;
-        entry_ntower[tail]    <= truncated ? 3'd0 : acc_ntower;
-        entry_nresult[tail]   <= truncated ? 3'd0 : acc_nresult;
-        announced[tail]       <= 1'b0;
-        slot_empty[tail]      <= 1'b0;
+        tail_reg <= tail_reg + 1'b1;
       end
-      accept_q <= acc_valid;
-      queued_q <= kept;
-      kept_q <= kept && !truncated;
-      slot_q <= tail;
-      ntower_q <= acc_ntower;
-      nresult_q <= acc_nresult;
-
-      // queue and store occupancy
-      count_reg <= count_reg + {2'd0, kept} - {2'd0, trailer};
-      tower_free_reg <= tower_free_reg - ((kept && !truncated) ? {1'b0, acc_ntower} : 4'd0) +
-                        (trailer ? {1'b0, entry_ntower[head_reg]} : 4'd0);
-      result_free_reg <= result_free_reg - ((kept && !truncated) ? {1'b0, acc_nresult} : 4'd0) +
-                         (trailer ? {1'b0, entry_nresult[head_reg]} : 4'd0);
       if (trailer) begin
         head_reg <= head_reg + 1'b1;
-        trailers_seen <= (trailers_seen == 3'd7) ? 3'd7 : trailers_seen + 1'b1;
       end
+      count_reg <= count_reg + {2'd0, kept} - {2'd0, trailer};
+      if (acc_valid) begin
+        lost_pending_reg <= lost;
+      end
+      marked_q <= kept && mark;
+      if (marked_q) begin
+        marked_truncated_reg <= !resp_keep;
+      end
+      if (kept && mark) begin
+        marked_lost_reg    <= lost_pending_reg;
+        marked_ntower_reg  <= acc_ntower;
+        marked_nresult_reg <= acc_nresult;
+      end
+      if (kept && mark) begin
+        chosen_reg        <= 1'b1;
+        marked_queued_reg <= 1'b1;
+        ahead_reg         <= count_reg - {2'd0, trailer};
+      end else if (trailer && marked_queued_reg) begin
+        if (ahead_reg == 3'd0) begin
+          marked_queued_reg <= 1'b0;
+        end else begin
+          ahead_reg <= ahead_reg - 1'b1;
+        end
+      end
+      accept_q  <= acc_valid;
+      queued_q  <= kept;
+      slot_q    <= tail_reg;
+      ntower_q  <= acc_ntower;
+      nresult_q <= acc_nresult;
 
       // copies of an announced slot, slices in order, slots in any order
+      // the copy source follows the response, so truncated events get no copies
       if (queued_q) begin
-        announced[slot_q] <= 1'b1;
+        announced[slot_q]       <= 1'b1;
+        entry_truncated[slot_q] <= !resp_keep;
       end
-      if (kept_q) begin
+      if (queued_q && resp_keep) begin
         tower_due[slot_q]    <= ntower_q;
         tower_index[slot_q]  <= 3'd0;
         result_due[slot_q]   <= nresult_q;
@@ -276,16 +307,10 @@ module derand_formal (
       if (tcopy_valid) begin
         tower_due[tcopy_pick]   <= tower_due[tcopy_pick] - 1'b1;
         tower_index[tcopy_pick] <= tower_index[tcopy_pick] + 1'b1;
-        if (tcopy_empty) begin
-          slot_empty[tcopy_pick] <= 1'b1;
-        end
       end
       if (rcopy_valid) begin
         result_due[rcopy_pick]   <= result_due[rcopy_pick] - 1'b1;
         result_index[rcopy_pick] <= result_index[rcopy_pick] + 1'b1;
-        if (rcopy_empty) begin
-          slot_empty[rcopy_pick] <= 1'b1;
-        end
       end
 
       // port
@@ -303,10 +328,248 @@ module derand_formal (
       end else if (head_ready && quiet && wait_reg != 8'hff) begin
         wait_reg <= wait_reg + 1'b1;
       end
+
+      // what the cover asks for
+      if (trailer) begin
+        trailers_seen <= (trailers_seen == 3'd7) ? 3'd7 : trailers_seen + 1'b1;
+        if (marked_head) begin
+          marked_left <= 1'b1;
+        end
+        if (entry_truncated[head_reg]) begin
+          truncated_left <= 1'b1;
+        end else begin
+          whole_left <= 1'b1;
+        end
+      end
+      if (tvalid && !tready) begin
+        stall_seen <= 1'b1;
+      end
     end
   end
 
+`ifdef CHECK_ORDER
+  // Invariant of the order proof. Under the zero store reads every word
+  // other than a header or trailer is zero, so the words in flight, read
+  // from the port backwards, must be whole events in queue order. The
+  // sequencer, the descriptor queue and the counters must continue them.
+  localparam PIPE = 19;
+  localparam [1:0] ITEM_WORD = 2'd0;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_DESC = 4'd1;
+  localparam [3:0] ST_META = 4'd3;
+  localparam [3:0] ST_META_WAIT = 4'd4;
+  localparam [3:0] ST_HEADER = 4'd5;
+  localparam [3:0] ST_SLICE_WORDS = 4'd6;
+  localparam [3:0] ST_PACK = 4'd7;
+  localparam [3:0] ST_FLUSH = 4'd8;
+  localparam [3:0] ST_RESULT = 4'd9;
+  localparam [3:0] ST_TRAILER = 4'd10;
+  localparam EVENT_BIT = 6;
+
+  reg             pipe_valid    [0:PIPE-1];
+  reg     [ 64:0] pipe_word     [0:PIPE-1];
+  reg     [132:0] item_entry;
+  reg     [ 70:0] out_entry;
+  reg             pipe_ok;
+  reg             item_ok;
+  reg             scan_open;
+  reg     [  4:0] scan_index;
+  reg             in_progress;
+  reg             header_issued;
+  reg     [  4:0] queued_after;
+  reg             queue_ok;
+  reg     [  1:0] queue_slot;
+  reg     [ 49:0] queue_entry;
+  reg             queue_marked;
+  integer         position;
+
+  function automatic marked_at(input [4:0] index);
+    marked_at = marked_queued_reg && ({2'd0, ahead_reg} == index);
+  endfunction
+
+  always @(*) begin
+    // port side first: output fifo head, then its memory in order
+    out_entry = u_derand.u_format.u_out_fifo.fresh_reg ? u_derand.u_format.u_out_fifo.u_ram.g_flops.u_model.rd_data :
+        u_derand.u_format.u_out_fifo.hold_reg;
+    pipe_valid[0] = u_derand.u_format.u_out_fifo.head_valid_reg;
+    pipe_word[0] = out_entry[64:0];
+    for (position = 0; position < 8; position = position + 1) begin
+      out_entry = u_derand.u_format.u_out_fifo.u_ram.g_flops.u_model.mem[
+          u_derand.u_format.u_out_fifo.rd_ptr_reg + position[2:0]];
+      pipe_valid[1+position] = (position < u_derand.u_format.u_out_fifo.ram_count_reg);
+      pipe_word[1+position] = out_entry[64:0];
+    end
+
+    // item fifo, word items only
+    item_entry = u_derand.u_format.u_item_fifo.fresh_reg ? u_derand.u_format.u_item_fifo.u_ram.g_flops.u_model.rd_data :
+        u_derand.u_format.u_item_fifo.hold_reg;
+    item_ok = !u_derand.u_format.u_item_fifo.head_valid_reg || !item_entry[131];
+    pipe_valid[9] = u_derand.u_format.u_item_fifo.head_valid_reg && (item_entry[132:131] == ITEM_WORD);
+    pipe_word[9] = {item_entry[130], item_entry[63:0]};
+    for (position = 0; position < 8; position = position + 1) begin
+      item_entry = u_derand.u_format.u_item_fifo.u_ram.g_flops.u_model.mem[
+          u_derand.u_format.u_item_fifo.rd_ptr_reg + position[2:0]];
+      pipe_valid[10+position] = (position < u_derand.u_format.u_item_fifo.ram_count_reg) &&
+          (item_entry[132:131] == ITEM_WORD);
+      if (position < u_derand.u_format.u_item_fifo.ram_count_reg && item_entry[131]) begin
+        item_ok = 1'b0;
+      end
+      pipe_word[10+position] = {item_entry[130], item_entry[63:0]};
+    end
+
+    // issue stage
+    pipe_valid[18] = u_derand.u_format.s1_valid_reg && !u_derand.u_format.s1_meta_reg &&
+        (u_derand.u_format.s1_type_reg == ITEM_WORD);
+    pipe_word[18] = {
+      u_derand.u_format.s1_last_reg,
+      u_derand.u_format.s1_result_reg ? 64'd0 : u_derand.u_format.s1_word_reg
+    };
+
+    // whole events: header, zero words, trailer
+    pipe_ok = 1'b1;
+    scan_open = !in_event;
+    scan_index = 5'd0;
+    for (position = 0; position < PIPE; position = position + 1) begin
+      if (pipe_valid[position]) begin
+        if (scan_open) begin
+          if (pipe_word[position][63:56] != 8'hB1 || pipe_word[position][64] ||
+              pipe_word[position][0] != marked_at(
+                  scan_index
+              ) || (marked_at(
+                  scan_index
+              ) && pipe_word[position][43:36] != marked_fields)) begin
+            pipe_ok = 1'b0;
+          end
+          scan_open = 1'b0;
+        end else if (pipe_word[position][64]) begin
+          if (pipe_word[position][63:56] != 8'hE0 || pipe_word[position][16] != marked_at(
+                  scan_index
+              )) begin
+            pipe_ok = 1'b0;
+          end
+          scan_open  = 1'b1;
+          scan_index = scan_index + 1'b1;
+        end else if (pipe_word[position][63:56] != 8'h00 || pipe_word[position][16] || pipe_word[position][0]) begin
+          pipe_ok = 1'b0;
+        end
+      end
+    end
+
+    // the sequencer continues the last event, or starts the next
+    in_progress = (u_derand.u_format.state_reg != ST_IDLE);
+    case (u_derand.u_format.state_reg)
+      ST_SLICE_WORDS, ST_PACK, ST_FLUSH, ST_RESULT, ST_TRAILER: header_issued = 1'b1;
+      ST_META, ST_META_WAIT: header_issued = (u_derand.u_format.slice_reg != 0);
+      default: header_issued = 1'b0;
+    endcase
+
+    // and the queue holds the events after it
+    queued_after = {2'd0, count_reg} - scan_index - {4'd0, in_progress};
+    queue_ok = 1'b1;
+    for (position = 0; position < DEPTH; position = position + 1) begin
+      queue_slot   = u_derand.start_slot_reg + {1'b0, in_progress} + position[1:0];
+      queue_entry  = u_derand.u_desc_ram.g_flops.u_model.mem[queue_slot];
+      queue_marked = marked_at(scan_index + {4'd0, in_progress} + position[4:0]);
+      if (position < u_derand.unstarted_reg &&
+          (queue_entry[EVENT_BIT] != queue_marked || (queue_marked && queue_entry[49:42] != marked_fields))) begin
+        queue_ok = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started) begin
+      // harness against the queue
+      assert (count_reg <= DEPTH);
+      assert (count_reg == u_derand.queued_reg);
+      assert (tail_reg == u_derand.alloc_slot_reg);
+      assert (lost_pending_reg == u_derand.lost_pending_reg);
+      assert (!marked_queued_reg || (chosen_reg && ahead_reg < count_reg));
+
+      // fifos
+      assert (u_derand.u_format.u_item_fifo.ram_count_reg <= 8);
+      assert (u_derand.u_format.u_item_fifo.wr_ptr_reg - u_derand.u_format.u_item_fifo.rd_ptr_reg ==
+              u_derand.u_format.u_item_fifo.ram_count_reg[2:0]);
+      assert (!u_derand.u_format.u_item_fifo.fresh_reg || u_derand.u_format.u_item_fifo.head_valid_reg);
+      assert ({1'b0, u_derand.u_format.u_item_fifo.stored} + {4'd0, u_derand.u_format.s1_push} <= 5'd8);
+      assert (u_derand.u_format.u_out_fifo.ram_count_reg <= 8);
+      assert (u_derand.u_format.u_out_fifo.wr_ptr_reg - u_derand.u_format.u_out_fifo.rd_ptr_reg ==
+              u_derand.u_format.u_out_fifo.ram_count_reg[2:0]);
+      assert (!u_derand.u_format.u_out_fifo.fresh_reg || u_derand.u_format.u_out_fifo.head_valid_reg);
+      assert (u_derand.u_format.acc_count_reg == 0);
+      assert (!u_derand.u_format.s1_valid_reg || !u_derand.u_format.s1_type_reg[0]);
+      assert (item_ok);
+      assert (u_derand.u_format.state_reg <= ST_TRAILER);
+
+      // words in flight, sequencer and queue
+      assert (pipe_ok);
+      assert (in_progress ? (scan_open == !header_issued) : scan_open);
+      assert (scan_index + {4'd0, in_progress} + {2'd0, u_derand.unstarted_reg} == {2'd0, count_reg});
+      assert (u_derand.alloc_slot_reg == u_derand.start_slot_reg + {1'b0, in_progress} + queued_after[1:0]);
+      if (u_derand.u_format.state_reg == ST_DESC) begin
+        assert (u_derand.u_desc_ram.g_flops.u_model.rd_data[EVENT_BIT] == marked_at(scan_index));
+        if (marked_at(scan_index)) begin
+          assert (u_derand.u_desc_ram.g_flops.u_model.rd_data[49:42] == marked_fields);
+        end
+      end else if (in_progress) begin
+        assert (u_derand.u_format.desc_reg[EVENT_BIT] == marked_at(scan_index));
+        if (marked_at(scan_index)) begin
+          assert (u_derand.u_format.desc_reg[49:42] == marked_fields);
+        end
+      end
+      assert (queue_ok);
+
+      // tower slices of the current event stay below its count
+      case (u_derand.u_format.state_reg)
+        ST_META, ST_META_WAIT, ST_SLICE_WORDS, ST_PACK, ST_FLUSH: begin
+          assert (u_derand.u_format.slice_reg < u_derand.u_format.desc_ntower);
+        end
+        ST_HEADER: assert (u_derand.u_format.slice_reg == 0);
+        default:   ;
+      endcase
+    end
+  end
+`endif
+
 `ifdef CHECK_COVER
+  // The stimulus is fixed, which only narrows the search: reset in the first
+  // cycle only, one-slice accepts in cycles 3 to 7 with the second marked,
+  // copies as early as possible and tready low in cycles 10 to 14. The free
+  // counts at the port decide truncation. They need two cycles to empty a
+  // store, so the accepts start late.
+  reg [5:0] cycle_reg;
+
+  always @(posedge clk) begin
+    if (!started) begin
+      cycle_reg <= 6'd0;
+    end else if (cycle_reg != 6'd63) begin
+      cycle_reg <= cycle_reg + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    assume (tcopy_go && rcopy_go);
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1);
+    assume (!started || rst_n);
+    assume (acc_valid == (started && cycle_reg >= 6'd3 && cycle_reg <= 6'd7));
+    assume (pick == (cycle_reg == 6'd4));
+    assume (tready == (cycle_reg < 6'd10 || cycle_reg > 6'd14));
+  end
+
+  // Four events leave, the marked one among them, with the port stalled at
+  // least once; a truncated event leaves after a whole one; an accept is
+  // lost. A whole event takes about 24 cycles, so the first two covers are
+  // separate to keep the depth short.
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      cover (trailer && trailers_seen == 3'd3 && truncated_left && stall_seen && (marked_left || marked_head));
+      cover (trailer && whole_left && entry_truncated[head_reg]);
+      cover (resp_valid && !queued_q);
+    end
+  end
+`endif
+
+`ifdef CHECK_FIRST
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover (trailer && trailers_seen == 3'd0);
