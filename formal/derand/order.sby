@@ -8,6 +8,7 @@ prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 50
+cover: vcd off
 
 [engines]
 prove: smtbmc yices
