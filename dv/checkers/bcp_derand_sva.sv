@@ -35,22 +35,43 @@ module bcp_derand_sva #(
 );
 
   // events in accept order, each exactly once
-  logic [23:0] accepted[0:255];
+  logic [23:0] accepted        [0:255];
+  logic [ 2:0] accepted_ntower [0:255];
+  logic [ 2:0] accepted_nresult[0:255];
+  logic        accepted_lost   [0:255];
+  logic        accepted_kept   [0:255];
+  logic        lost_pending;
+  logic        queued_q;
   int          head;
   int          tail;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head <= 0;
-      tail <= 0;
+      head         <= 0;
+      tail         <= 0;
+      lost_pending <= 1'b0;
     end else begin
       if (acc_alloc) begin
-        accepted[tail%256] <= s_acc_event;
-        tail <= tail + 1;
+        accepted[tail%256]         <= s_acc_event;
+        accepted_ntower[tail%256]  <= s_acc_ntower;
+        accepted_nresult[tail%256] <= s_acc_nresult;
+        accepted_lost[tail%256]    <= lost_pending;
+        tail                       <= tail + 1;
+      end
+      if (s_acc_valid) begin
+        lost_pending <= acc_lost;
       end
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
         head <= head + 1;
       end
+    end
+  end
+
+  // the response of a queued accept tells whether it was truncated
+  always @(posedge clk) begin
+    queued_q <= rst_n && acc_alloc;
+    if (queued_q && m_acc_resp_valid) begin
+      accepted_kept[(tail-1)%256] <= m_acc_resp_keep;
     end
   end
 
@@ -68,6 +89,21 @@ module bcp_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tready && !in_event |->
       head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
+
+  // the header carries the slice counts and flags of its accept
+  logic [7:0] header_fields;
+
+  always @(*) begin
+    header_fields = {
+      accepted_lost[head%256],
+      !accepted_kept[head%256],
+      accepted_kept[head%256] ? accepted_nresult[head%256] : 3'd0,
+      accepted_kept[head%256] ? accepted_ntower[head%256] : 3'd0
+    };
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && !in_event |-> m_axis_tdata[43:36] == header_fields);
 
   // the trailer closes the event that the header opened
   assert property (@(posedge clk) disable iff (!rst_n)
