@@ -165,12 +165,10 @@ overruns, and that an accept is lost only with the queue full and busy high.
 Formal
 ~~~~~~
 
-``formal/derand/derand.sby`` checks a derandomizer with a 4-entry queue and
-stores of 8 entries against a harness model of the queue and the free
-entries. The port holds while stalled (unbounded). The accept response, the
-header of the oldest queued event and the trailer are checked to a depth of
-34 cycles, in which only the first event can leave, so the order of later
-events is not covered by the proof. A trailer leaves within 40 ready cycles
-of a one-slice event (bounded at 50 cycles). Ordering and single delivery of
-every event are checked by the bound checker in simulation. The formal
-description lists what each task leaves out.
+``formal/derand`` checks a derandomizer with a 4-entry queue and stores of 8
+entries. Events leave in accept order, none is skipped or repeated, a lost
+accept never leaves, and every header carries the slice counts, truncated and lost
+flags of its accept (unbounded, for stores read as zero). The port holds while
+stalled (unbounded), and a trailer of a one-slice event leaves within 40 ready
+cycles (bounded at 50 cycles). The formal description lists the assumptions
+and what each task leaves out.

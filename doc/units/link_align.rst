@@ -225,26 +225,10 @@ All runs pass under the simulator and under Verilator (``make unit
 U=link_align``). Counter saturation at 65535 is not exercised.
 
 The formal harness in ``formal/align`` checks two properties for 2 links,
-16-word buffers, 4 descriptors, 8 records and a reset latency of 8. The links
-follow the receiver protocol, and the crossing records, timing resync and
-register bus are unconstrained. Word 0 of every frame carries its number, so
-the order can be read back at the output.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 20 35
-
-   * - property
-     - task
-     - result
-   * - frames of one link are released in the order they were written
-     - ``order``
-     - bounded model check, depth 24 cycles
-   * - no two releases are closer than ten cycles
-     - ``spacing``
-     - unbounded proof (PDR)
-
-The order check says nothing about traces longer than 24 cycles. Deeper
-checks grow too slow for the 900-second limit of ``make formal``. Both
-properties are also concurrent assertions in the checkers, so every bench run
-checks them on the full-size aligner.
+16-word buffers, 4 descriptors, 8 records and a reset latency of 8. Both are
+unbounded proofs. The frames of each link are released in the order they were
+written, each at most once and starting at word 0, for any release schedule
+(``order``), and no two releases are closer than ten cycles (``spacing``).
+The formal description lists the assumptions. Both properties are also
+concurrent assertions in the checkers, so every bench run checks them on the
+full-size aligner.
