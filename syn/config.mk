@@ -43,3 +43,19 @@ export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/tools/route_report.tcl
+
+# aligner register files placed by hand, pin edges toward the core, with a
+# clear band of 4 um between each pin edge and the first row
+ifeq ($(UNIT),bcp_link_align)
+export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/link_align_macros.tcl
+export MACRO_ROWS_HALO_X   = 4
+endif
+
+# Large units: the clock port mid-edge and a tree balanced to 30 ps. With the
+# default 10% skew limit the tree ran to nine levels and 430 ps on the
+# aligner, against 230 ps here, and every input paid the difference in hold
+# buffers.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe),)
+export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
+export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
+endif
