@@ -44,11 +44,30 @@ export SETUP_SLACK_MARGIN = 0
 
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/tools/route_report.tcl
 
-# aligner register files placed by hand, pin edges toward the core, with a
-# clear band of 4 um between each pin edge and the first row
-ifeq ($(UNIT),bcp_link_align)
-export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/link_align_macros.tcl
+# Macros placed by hand in columns, pin edges toward the core, with a clear
+# band of 4 um between each pin edge and the first row. The automatic placer
+# turned pin edges to the die edge or to a neighbouring macro, which left
+# hundreds of router violations at the aligner's register files.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_readout_pipe bcp_derand),)
+export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
 export MACRO_ROWS_HALO_X   = 4
+endif
+ifeq ($(UNIT),bcp_link_align)
+export MACRO_COLUMN_PAIRS = 1
+endif
+
+# The readout pipeline's 39 macros take 96% of its area. At 40% in eight
+# columns of five the die is about 530 um wide, against 670 um at 25%.
+ifeq ($(UNIT),bcp_readout_pipe)
+export CORE_UTILIZATION   = 40
+export MACRO_COLUMN_PAIRS = 3
+endif
+
+# The derandomizer's tree reached 860 ps on a 470 um die at 25%. Six columns
+# of seven macros fit a die of about 360 um at 42%.
+ifeq ($(UNIT),bcp_derand)
+export CORE_UTILIZATION   = 42
+export MACRO_COLUMN_PAIRS = 2
 endif
 
 # Large units: the clock port mid-edge and a tree balanced to 30 ps. With the
