@@ -7,9 +7,9 @@ IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engin
               bcp_decision bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand
 
 # units over 40,000 cells in make synth are not laid out whole, but for the
-# derandomizer, which is just over
+# derandomizer and the readout pipeline, which are at that line
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
-              bcp_derand
+              bcp_derand bcp_readout_pipe
 
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -24,6 +24,10 @@ impl-synth:
 	SYNTH_THREADS=$(IMPL_CORES) gatesyn tools/synth.tcl $(TOP) $(RTL_F) $(IMPL_DIR)/synth/$(TOP) \
 	  $(IMPL_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
 	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(TOP)
+
+# units checked from reset (rst_n low for two cycles) rather than from any power-up
+EQUIV_RESET_UNITS ?= bcp_derand
+EQUIV_RESET_OF     = $(if $(filter $(1),$(EQUIV_RESET_UNITS)),rst_n)
 
 # units without a layout still get their synthesized netlist checked
 EQUIV_UNITS ?= $(filter-out $(PNR_UNITS),$(IMPL_UNITS))
@@ -48,8 +52,8 @@ $(IMPL_DIR)/unit/%/result.txt: FORCE
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(IMPL_ROOT)/syn/config.mk BCP_ROOT=$(IMPL_ROOT) \
 	  UNIT=$* UNIT_NETLIST=$$results/1_2_yosys.v WORK_HOME=$$PWD NUM_CORES=$(IMPL_CORES) \
 	  OPENROAD_EXE=$$(command -v laypnr) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > flow.log 2>&1
-	-tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/synth/$*.v $(IMPL_DIR)/unit/$*/eq_synth $(ASAP7_LIBS)
-	-tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/layout/results/asap7/$*/base/6_final.v \
+	-EQUIV_RESET=$(call EQUIV_RESET_OF,$*) tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/synth/$*.v $(IMPL_DIR)/unit/$*/eq_synth $(ASAP7_LIBS)
+	-EQUIV_RESET=$(call EQUIV_RESET_OF,$*) tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/layout/results/asap7/$*/base/6_final.v \
 	  $(IMPL_DIR)/unit/$*/eq_route $(ASAP7_LIBS)
 	python3 tools/impl_report.py unit $(IMPL_DIR)/unit/$* > $@.tmp; mv $@.tmp $@
 
@@ -57,7 +61,7 @@ $(IMPL_DIR)/equiv/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/equiv/$* && mkdir -p $(IMPL_DIR)/equiv/$*
 	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 gatesyn tools/synth.tcl $* $(RTL_F) \
 	  $(IMPL_DIR)/equiv/$*/synth > $(IMPL_DIR)/equiv/$*/synth.log 2>&1
-	-tools/impl_equiv.sh $* $(IMPL_DIR)/equiv/$*/synth/$*.v $(IMPL_DIR)/equiv/$*/eq_synth $(ASAP7_LIBS)
+	-EQUIV_RESET=$(call EQUIV_RESET_OF,$*) tools/impl_equiv.sh $* $(IMPL_DIR)/equiv/$*/synth/$*.v $(IMPL_DIR)/equiv/$*/eq_synth $(ASAP7_LIBS)
 	@if [ "$$(cat $(IMPL_DIR)/equiv/$*/eq_synth/exit_code 2>/dev/null)" = 0 ]; \
 	then echo "PASS $* synthesized netlist equivalent, no layout" > $@; \
 	else echo "FAIL $* synthesized netlist equivalence (exit $$(cat $(IMPL_DIR)/equiv/$*/eq_synth/exit_code 2>/dev/null || echo none)), no layout" > $@; fi

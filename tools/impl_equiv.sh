@@ -29,6 +29,11 @@ clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: 1800
 JOB
+# units whose check finds no register relation from an arbitrary power-up
+# start both designs from reset instead
+if [ -n "$EQUIV_RESET" ]; then
+  printf 'reset: {%s: 0}\nreset_cycles: 2\n' "$EQUIV_RESET" >> "$work/job.yaml"
+fi
 
 cd "$work" && eqcheck --config job.yaml > out.txt 2>&1
 code=$?
