@@ -86,6 +86,10 @@ module bcp_readout_pipe_copy #(
   reg     [      `BCP_EVQ_W-1:0] copy_slot;
   reg     [`BCP_SLICE_CNT_W-1:0] copy_index;
   reg                            copy_hit;
+  reg                            imm_hit;
+  reg                            def_hit;
+  reg                            read_hit;
+  reg     [      `BCP_ROW_W-1:0] read_row;
 
   reg                            copy_valid_reg;
   reg     [      `BCP_EVQ_W-1:0] copy_slot_reg;
@@ -235,10 +239,17 @@ module bcp_readout_pipe_copy #(
       copy_slot  = def_slot;
       copy_index = def_first_index + def_cursor_reg;
     end
-    copy_hit = written_reg[copy_seq[`BCP_ROW_W-1:0]];
+    imm_hit  = written_reg[imm_seq[`BCP_ROW_W-1:0]];
+    def_hit  = written_reg[def_seq[`BCP_ROW_W-1:0]];
+    copy_hit = take_imm ? imm_hit : def_hit;
 
-    ram_en   = wr_valid || ((take_imm || take_def) && copy_hit);
-    ram_addr = wr_valid ? wr_seq[`BCP_ROW_W-1:0] : copy_seq[`BCP_ROW_W-1:0];
+    // The read request is formed from registers alone and the row write only
+    // overrides it, so the late row valid meets a single gate before the
+    // wide fan-out to the memory enables and addresses.
+    read_hit = imm_valid ? imm_hit : (def_ready && def_hit);
+    read_row = imm_valid ? imm_seq[`BCP_ROW_W-1:0] : def_seq[`BCP_ROW_W-1:0];
+    ram_en   = wr_valid || read_hit;
+    ram_addr = wr_valid ? wr_seq[`BCP_ROW_W-1:0] : read_row;
   end
 
   always @(posedge clk) begin
