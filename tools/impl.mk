@@ -25,9 +25,12 @@ impl-synth:
 	  $(IMPL_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
 	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(TOP)
 
-# units checked from reset (rst_n low for two cycles) rather than from any power-up
+# units checked from reset (rst_n low for two cycles) rather than from any
+# power-up, and synthesized from provable rewrites only
 EQUIV_RESET_UNITS ?= bcp_derand
 EQUIV_RESET_OF     = $(if $(filter $(1),$(EQUIV_RESET_UNITS)),rst_n)
+PROVABLE_OF        = $(if $(filter $(1),$(EQUIV_RESET_UNITS)),1,0)
+export EQUIV_THREADS = $(IMPL_CORES)
 
 # units without a layout still get their synthesized netlist checked
 EQUIV_UNITS ?= $(filter-out $(PNR_UNITS),$(IMPL_UNITS))
@@ -44,7 +47,7 @@ impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) \
 # job server.
 $(IMPL_DIR)/unit/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/unit/$* && mkdir -p $(IMPL_DIR)/unit/$*
-	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 gatesyn tools/synth.tcl $* $(RTL_F) \
+	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 SYNTH_PROVABLE=$(call PROVABLE_OF,$*) gatesyn tools/synth.tcl $* $(RTL_F) \
 	  $(IMPL_DIR)/unit/$*/synth > $(IMPL_DIR)/unit/$*/synth.log 2>&1
 	-results=$(abspath $(IMPL_DIR))/unit/$*/layout/results/asap7/$*/base; mkdir -p $$results && \
 	cp $(IMPL_DIR)/unit/$*/synth/$*.v $$results/1_2_yosys.v && cp syn/bcp.sdc $$results/1_2_yosys.sdc && \
@@ -59,7 +62,7 @@ $(IMPL_DIR)/unit/%/result.txt: FORCE
 
 $(IMPL_DIR)/equiv/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/equiv/$* && mkdir -p $(IMPL_DIR)/equiv/$*
-	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 gatesyn tools/synth.tcl $* $(RTL_F) \
+	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 SYNTH_PROVABLE=$(call PROVABLE_OF,$*) gatesyn tools/synth.tcl $* $(RTL_F) \
 	  $(IMPL_DIR)/equiv/$*/synth > $(IMPL_DIR)/equiv/$*/synth.log 2>&1
 	-EQUIV_RESET=$(call EQUIV_RESET_OF,$*) tools/impl_equiv.sh $* $(IMPL_DIR)/equiv/$*/synth/$*.v $(IMPL_DIR)/equiv/$*/eq_synth $(ASAP7_LIBS)
 	@if [ "$$(cat $(IMPL_DIR)/equiv/$*/eq_synth/exit_code 2>/dev/null)" = 0 ]; \

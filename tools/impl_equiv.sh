@@ -28,6 +28,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: 1800
+threads: ${EQUIV_THREADS:-1}
 JOB
 # units whose check finds no register relation from an arbitrary power-up
 # start both designs from reset instead

@@ -34,7 +34,12 @@ set_thread_count $threads
 if {$reference} {
   file mkdir $out_dir/ref
   write_reference -findings $out_dir/findings.txt $out_dir/ref/$top.ref.v
-  synthesize -stages $out_dir/stages
+  # units whose equivalence check needs the netlist built from provable rewrites
+  if {[info exists ::env(SYNTH_PROVABLE)] && $::env(SYNTH_PROVABLE)} {
+    synthesize -provable -stages $out_dir/stages
+  } else {
+    synthesize -stages $out_dir/stages
+  }
 } else {
   synthesize
 }
