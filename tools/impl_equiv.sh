@@ -15,6 +15,13 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$synth/stages" "$work/in/stages"
 
 libs=$(printf "'%s', " "$@")
+
+# reads past an end and other x of the RTL may take any value in the netlist,
+# as synthesis says where its findings name them
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$synth/findings.txt" 2>/dev/null; then
+  golden_x=dont_care
+fi
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/$unit.ref.v', 'in/$unit.ref.v.boxes']
@@ -23,7 +30,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [${libs%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
