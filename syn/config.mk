@@ -57,14 +57,15 @@ export MACRO_COLUMN_PAIRS = 1
 endif
 
 # The readout pipeline's 39 macros take 96% of its area. At 40% in eight
-# columns of five the die is about 530 um wide, against 670 um at 25%.
+# columns of five the core is 535 um wide, against about 670 um at 25%.
 ifeq ($(UNIT),bcp_readout_pipe)
 export CORE_UTILIZATION   = 40
 export MACRO_COLUMN_PAIRS = 3
 endif
 
-# The derandomizer's tree reached 860 ps on a 470 um die at 25%. Six columns
-# of seven macros fit a die of about 360 um at 42%.
+# The derandomizer's tree reached 860 ps on a core of about 476 um at 25%.
+# Six columns of seven macros fit a core of 367 um at 42%, where the tree
+# reaches 396 ps.
 ifeq ($(UNIT),bcp_derand)
 export CORE_UTILIZATION   = 42
 export MACRO_COLUMN_PAIRS = 2
