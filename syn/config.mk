@@ -43,3 +43,39 @@ export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
 export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/tools/route_report.tcl
+
+# Macros placed by hand in columns, pin edges toward the core, with a clear
+# band of 4 um between each pin edge and the first row. The automatic placer
+# turned pin edges to the die edge or to a neighbouring macro, which left
+# hundreds of router violations at the aligner's register files.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_readout_pipe bcp_derand),)
+export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
+export MACRO_ROWS_HALO_X   = 4
+endif
+ifeq ($(UNIT),bcp_link_align)
+export MACRO_COLUMN_PAIRS = 1
+endif
+
+# The readout pipeline's 39 macros take 96% of its area. At 40% in eight
+# columns of five the core is 535 um wide, against about 670 um at 25%.
+ifeq ($(UNIT),bcp_readout_pipe)
+export CORE_UTILIZATION   = 40
+export MACRO_COLUMN_PAIRS = 3
+endif
+
+# The derandomizer's tree reached 860 ps on a core of about 476 um at 25%.
+# Six columns of seven macros fit a core of 367 um at 42%, where the tree
+# reaches 396 ps.
+ifeq ($(UNIT),bcp_derand)
+export CORE_UTILIZATION   = 42
+export MACRO_COLUMN_PAIRS = 2
+endif
+
+# Large units: the clock port mid-edge and a tree balanced to 30 ps. With the
+# default 10% skew limit the tree ran to nine levels and 430 ps on the
+# aligner, against 230 ps here, and every input paid the difference in hold
+# buffers.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe),)
+export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
+export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
+endif
