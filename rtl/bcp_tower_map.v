@@ -1,6 +1,8 @@
 `include "bcp_defines.vh"
 
-module bcp_tower_map (
+module bcp_tower_map #(
+    parameter NUM_POS = `BCP_NUM_POS
+) (
     input wire clk,
     input wire rst_n,
 
@@ -17,13 +19,13 @@ module bcp_tower_map (
     output wire [    `BCP_NUM_SLOTS-1:0] m_row_enable,
     output wire [`BCP_MAP_VERSION_W-1:0] m_row_map_version,
 
-    output wire                      m_image_valid,
-    output wire [  `BCP_IMAGE_W-1:0] m_image_towers,
-    output wire [  `BCP_NUM_POS-1:0] m_image_link_err,
-    output wire [  `BCP_BUNCH_W-1:0] m_image_bunch,
-    output wire [    `BCP_SEQ_W-1:0] m_image_seq,
-    output wire                      m_image_token,
-    output wire [`BCP_NUM_LINKS-1:0] m_image_zeroed,
+    output wire                            m_image_valid,
+    output wire [`BCP_TOWER_W*NUM_POS-1:0] m_image_towers,
+    output wire [             NUM_POS-1:0] m_image_link_err,
+    output wire [        `BCP_BUNCH_W-1:0] m_image_bunch,
+    output wire [          `BCP_SEQ_W-1:0] m_image_seq,
+    output wire                            m_image_token,
+    output wire [      `BCP_NUM_LINKS-1:0] m_image_zeroed,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -35,7 +37,6 @@ module bcp_tower_map (
     output wire                       m_reg_err
 );
 
-  localparam NUM_POS = `BCP_NUM_POS;
   localparam NUM_LINKS = `BCP_NUM_LINKS;
   localparam TOWER_W = `BCP_TOWER_W;
   localparam TOWERS = `BCP_TOWERS_PER_WORD;
@@ -46,8 +47,8 @@ module bcp_tower_map (
   localparam LANE_W = 7;
 
   // released-word copies, each serving a block of consecutive positions
-  localparam COPIES = 11;
   localparam POS_PER_COPY = 38;
+  localparam COPIES = (NUM_POS + POS_PER_COPY - 1) / POS_PER_COPY;
   localparam LANES = NUM_LINKS * TOWERS;
   localparam LANE_SLOTS = 1 << LANE_W;
   localparam INDEX_NONE = 4'hF;
@@ -281,7 +282,9 @@ module bcp_tower_map (
   assign m_image_zeroed = image_zeroed_reg;
 
   // tables and register access
-  bcp_tower_map_tables u_tables (
+  bcp_tower_map_tables #(
+      .NUM_POS(NUM_POS)
+  ) u_tables (
       .clk          (clk),
       .rst_n        (rst_n),
       .commit_copy  (commit_copy_reg),

@@ -1,14 +1,16 @@
 `include "bcp_defines.vh"
 
-module bcp_tower_map_tables (
+module bcp_tower_map_tables #(
+    parameter NUM_POS = `BCP_NUM_POS
+) (
     input wire clk,
     input wire rst_n,
 
     input  wire                          commit_copy,
     input  wire [  2*`BCP_NUM_LINKS-1:0] probation,
     output wire [    `BCP_NUM_SLOTS-1:0] active_enable,
-    output wire [   10*`BCP_NUM_POS-1:0] active_sel,
-    output wire [      `BCP_NUM_POS-1:0] active_mask,
+    output wire [        10*NUM_POS-1:0] active_sel,
+    output wire [           NUM_POS-1:0] active_mask,
     output wire [`BCP_MAP_VERSION_W-1:0] version,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
@@ -21,7 +23,6 @@ module bcp_tower_map_tables (
     output wire                       m_reg_err
 );
 
-  localparam NUM_POS = `BCP_NUM_POS;
   localparam NUM_SLOTS = `BCP_NUM_SLOTS;
   localparam NUM_LINKS = `BCP_NUM_LINKS;
   localparam SLOTS_PER_LINK = `BCP_SLOTS_PER_LINK;
