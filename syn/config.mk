@@ -35,6 +35,11 @@ endif
 ifeq ($(UNIT),bcp_sum_engine)
 export CORE_UTILIZATION = 12
 endif
+# At 40% the whole mapper left 9.3% of the die over the global router's
+# capacity, in the wiring of its 72-to-1 selects.
+ifeq ($(UNIT),bcp_tower_map)
+export CORE_UTILIZATION = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.55
