@@ -6,10 +6,12 @@ IMPL_CORES ?= 4
 IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engine \
               bcp_decision bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand
 
-# units over 40,000 cells in make synth are not laid out whole, but for the
-# derandomizer, which is just over
+# The derandomizer and the decision engine are laid out whole. The mapper is
+# laid out at a reduced size (syn/reduced.mk), and its full netlist is only
+# checked. The readout pipeline is only checked.
+include syn/reduced.mk
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
-              bcp_derand
+              bcp_derand bcp_decision bcp_tower_map.pos76
 
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -35,23 +37,31 @@ impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) \
 	echo "pnr: $$passed passed, $$(( $(words $^) - passed )) failed"; \
 	[ $$passed -eq $(words $^) ]
 
+# A reduced build is named MODULE.SIZE and sets the top parameters listed in
+# UNIT_PARAMETERS.MODULE.SIZE.
+UNIT_MODULE = $(firstword $(subst ., ,$(1)))
+
 # one unit: synthesis with its reference, layout, two equivalence checks, report.
 # The flow runs in a make of its own because its stages break under a shared
 # job server.
 $(IMPL_DIR)/unit/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/unit/$* && mkdir -p $(IMPL_DIR)/unit/$*
-	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 gatesyn tools/synth.tcl $* $(RTL_F) \
+	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' \
+	  gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(RTL_F) \
 	  $(IMPL_DIR)/unit/$*/synth > $(IMPL_DIR)/unit/$*/synth.log 2>&1
-	-results=$(abspath $(IMPL_DIR))/unit/$*/layout/results/asap7/$*/base; mkdir -p $$results && \
-	cp $(IMPL_DIR)/unit/$*/synth/$*.v $$results/1_2_yosys.v && cp syn/bcp.sdc $$results/1_2_yosys.sdc && \
+	-module=$(call UNIT_MODULE,$*); results=$(abspath $(IMPL_DIR))/unit/$*/layout/results/asap7/$$module/base; \
+	mkdir -p $$results && \
+	cp $(IMPL_DIR)/unit/$*/synth/$$module.v $$results/1_2_yosys.v && cp syn/bcp.sdc $$results/1_2_yosys.sdc && \
 	cd $(IMPL_DIR)/unit/$*/layout && \
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(IMPL_ROOT)/syn/config.mk BCP_ROOT=$(IMPL_ROOT) \
-	  UNIT=$* UNIT_NETLIST=$$results/1_2_yosys.v WORK_HOME=$$PWD NUM_CORES=$(IMPL_CORES) \
+	  UNIT=$$module UNIT_NETLIST=$$results/1_2_yosys.v WORK_HOME=$$PWD NUM_CORES=$(IMPL_CORES) \
 	  OPENROAD_EXE=$$(command -v laypnr) -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > flow.log 2>&1
-	-tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/synth/$*.v $(IMPL_DIR)/unit/$*/eq_synth $(ASAP7_LIBS)
-	-tools/impl_equiv.sh $* $(IMPL_DIR)/unit/$*/layout/results/asap7/$*/base/6_final.v \
+	-tools/impl_equiv.sh $(call UNIT_MODULE,$*) $(IMPL_DIR)/unit/$*/synth/$(call UNIT_MODULE,$*).v \
+	  $(IMPL_DIR)/unit/$*/eq_synth $(ASAP7_LIBS)
+	-tools/impl_equiv.sh $(call UNIT_MODULE,$*) \
+	  $(IMPL_DIR)/unit/$*/layout/results/asap7/$(call UNIT_MODULE,$*)/base/6_final.v \
 	  $(IMPL_DIR)/unit/$*/eq_route $(ASAP7_LIBS)
-	python3 tools/impl_report.py unit $(IMPL_DIR)/unit/$* > $@.tmp; mv $@.tmp $@
+	python3 tools/impl_report.py unit $(IMPL_DIR)/unit/$* $(call UNIT_MODULE,$*) > $@.tmp; mv $@.tmp $@
 
 $(IMPL_DIR)/equiv/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/equiv/$* && mkdir -p $(IMPL_DIR)/equiv/$*

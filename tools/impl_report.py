@@ -64,8 +64,8 @@ def synth_report(folder):
     return figures["estimate_slack"] is not None and figures["estimate_slack"] >= 0
 
 
-def unit_report(folder):
-    unit = os.path.basename(folder.rstrip("/"))
+def unit_report(folder, module=None):
+    unit = module or os.path.basename(folder.rstrip("/"))
     figures = synth_figures(f"{folder}/synth", f"{folder}/synth.log")
     base = f"{folder}/layout"
     route = read(f"{base}/reports/asap7/{unit}/base/bcp_route.rpt")
@@ -87,12 +87,12 @@ def unit_report(folder):
             problems.append(f"{key} {figures[key]:g}")
     verdict = "FAIL" if problems else "PASS"
     text = " ".join(f"{k}={v:g}" if v is not None else f"{k}=none" for k, v in figures.items())
-    print(f"{verdict} {unit} {text}" + (f" ({'; '.join(problems)})" if problems else ""))
+    print(f"{verdict} {os.path.basename(folder.rstrip('/'))} {text}" + (f" ({'; '.join(problems)})" if problems else ""))
     return not problems
 
 
 if __name__ == "__main__":
-    passed = synth_report(sys.argv[2]) if sys.argv[1] == "synth" else unit_report(sys.argv[2])
+    passed = synth_report(sys.argv[2]) if sys.argv[1] == "synth" else unit_report(*sys.argv[2:4])
     if problems and sys.argv[1] == "synth":
         print("FAIL " + "; ".join(problems))
     sys.exit(0 if passed and not problems else 1)

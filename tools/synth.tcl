@@ -1,6 +1,7 @@
 # gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR [KEEP_MODULE...]
 # SYNTH_THREADS sets the thread count (4 if unset); SYNTH_REFERENCE=1 also
-# writes the equivalence reference and the stage hints beside the netlist.
+# writes the equivalence reference and the stage hints beside the netlist;
+# SYNTH_PARAMETERS sets parameters of the top.
 lassign $argv top file_list out_dir
 set keep [lrange $argv 3 end]
 file mkdir $out_dir
@@ -24,7 +25,12 @@ foreach line [split [read [open $file_list]] "\n"] {
   if {$line eq "" || [string match "+incdir+*" $line] || [string match "#*" $line]} { continue }
   lappend sources $line
 }
-read_rtl -top $top -include rtl -define BCP_ASAP7_MACROS {*}$sources
+# SYNTH_PARAMETERS "NAME=VALUE ..." sets parameters of the top for a reduced build
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  foreach setting $::env(SYNTH_PARAMETERS) { lappend parameters -parameter $setting }
+}
+read_rtl -top $top -include rtl -define BCP_ASAP7_MACROS {*}$parameters {*}$sources
 set_design_rules -same_polarity
 foreach module $keep { set_keep_hierarchy $module }
 read_sdc syn/bcp.sdc
