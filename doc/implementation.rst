@@ -2,11 +2,13 @@ Implementation
 ==============
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
-behind the memory wrappers and the hierarchy kept at every unit. Each unit
-under 40,000 cells, and the derandomizer, is then synthesized alone, placed
-and routed from one layout configuration (``syn/config.mk``) and one
-constraint file (``syn/bcp.sdc``), and both its synthesized and its routed
-netlist are checked against its RTL by the equivalence check. The synthesized full netlist also
+behind the memory wrappers and the hierarchy kept at every unit. Every unit
+under 40,000 cells, the derandomizer and the decision engine are then
+synthesized alone and placed and routed whole, and the mapper is laid out at a
+reduced size (below). Each layout uses one layout configuration
+(``syn/config.mk``) and one constraint file (``syn/bcp.sdc``), and both its
+synthesized and its routed netlist are checked against the RTL by the
+equivalence check. The synthesized full netlist also
 runs one top-level test and a reset check in the simulator.
 
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
@@ -145,7 +147,8 @@ Unit layouts
 ------------
 
 Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
-differs a little from the full-design figure. These runs predate the last RTL
+differs a little from the full-design figure. The runs of the decision engine
+and the mapper are on the current RTL. The others predate the last RTL
 changes that moved the full-design figures above, and were not repeated. Slack is in ps after routing.
 Routed nets counts signal nets with two or more pins, and every one of them
 has a wire. The equivalence columns give the check's exit code, where only 0
@@ -250,6 +253,30 @@ is a pass.
      - 105,573
      - 2
      - not finished
+   * - ``bcp_decision``
+     - 59,564
+     - 13,392
+     - +632
+     - +780
+     - +43
+     - +1,250
+     - +8
+     - 0
+     - 81,205
+     - 0
+     - 0
+   * - ``bcp_tower_map``, 76 of 418 positions
+     - 77,886
+     - 11,107
+     - +158
+     - +1,039
+     - +40
+     - +1,349
+     - +9
+     - 0
+     - 95,505
+     - 0
+     - 0
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
@@ -282,16 +309,50 @@ registers, so it counts as a failure. The check suggests naming the reset
 (``rst_n`` low) in the job, which has not been tried. The check of its routed
 netlist was stopped unfinished.
 
+The decision engine is laid out whole, at 25% utilization for its three
+64x256 threshold memories. Its clock tree has 132 to 264 ps of insertion
+delay at WC, and hold repair added 10,092 buffers after the clock tree. The
+worst hold path before repair (-184 ps) ran from an input to a first-stage
+register.
+
+The whole mapper was tried first by the same ``make pnr`` rule, at 40%
+utilization. Its 282,853 cells placed, and setup and hold were met by the
+estimate after the clock tree, with 17,657 hold buffers there and 9,767 more
+after global routing. Global routing left 2,572 tracks of overflow, with 9.3%
+of the die above capacity in the wiring of the 72-to-1 selects. The first
+pass of detailed routing took ten minutes and left 106,117 violations, and the
+run was stopped 40 minutes after it started, in its second pass with 155,759
+violations. The router peaked at 6.3 GB. There is no layout of the whole
+mapper.
+
+The mapper is therefore laid out at a reduced size. Its parameter
+``NUM_POS`` (418 by default) is set to 76 for this build (``syn/reduced.mk``),
+which keeps two of the eleven released-word copies and their 38 positions
+each. Every RTL line of the mapper and its tables is in this layout. It leaves
+out positions 76 to 417, which are nine released-word copies and the select,
+capture, keep and image registers of 342 positions, with their entries in
+the shadow and active selector tables and masks. The slot entry table keeps
+all 576 slots. The nets that fan out over every position or copy (the commit
+copy, the row and keep valid flags, the zeroed flags and the released word)
+carry the load of 76 positions and two copies instead of 418 and eleven, so
+their full load is not timed by this layout. The reduced build does not
+refuse a slot write to a position past 75, and it is never simulated. It is
+placed at 30% utilization because of the congestion of the whole run.
+Global routing left 48 tracks of overflow there, and detailed routing ended
+with no violation. Its clock tree has 281 to 289 ps of insertion delay at WC,
+and hold repair added 7,115 buffers after the clock tree.
+
 Units not laid out
 ------------------
 
-The mapper (290,284 cells), the decision engine (60,807) and the readout
-pipeline (40,040) are over 40,000 cells. Their RTL has no size parameters for
-a reduced build, and no split below them was made, so none of them has a
-layout or post-route timing. ``make pnr`` synthesizes each alone and checks
-that netlist against its RTL. All three were equivalent (exit code 0) on the
-same earlier RTL as the unit layouts. The
-mapper's check took about nine minutes.
+The readout pipeline (40,040 cells) is over 40,000 cells. Its RTL has no size
+parameters for a reduced build, and no split below it was made, so it has no
+layout or post-route timing. ``make pnr`` synthesizes it alone, and the whole
+mapper too, and checks each netlist against its RTL. The pipeline was
+equivalent (exit code 0) on the same earlier RTL as the older unit layouts.
+The whole mapper is equivalent (exit code 0) on the current RTL, and its
+check took eight minutes. With ``NUM_POS`` at its default it synthesizes to
+the same 282,853 cells as before the parameter was added.
 
 Netlist simulation
 ------------------
@@ -321,7 +382,7 @@ which has no reset, and stayed unknown while ``m_readout_tvalid`` was low.
 Not run
 -------
 
-- Layouts of the mapper, the decision engine and the readout pipeline.
+- Layouts of the whole mapper (above) and of the readout pipeline.
 - An equivalence check of the full netlist. Only unit netlists are checked.
 - A passing equivalence check of the derandomizer (above).
 - Simulation of routed netlists, and simulation with timing.

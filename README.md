@@ -57,7 +57,7 @@ multiply driven net). Other targets:
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutant table run against its tests |
 | `make synth` | synthesis of the full design on ASAP7 |
-| `make pnr` | layout of every unit under 40,000 cells from one config and constraint file, equivalence of its netlists, and a netlist simulation; the mapper, decision engine and readout pipeline are synthesized and checked for equivalence only |
+| `make pnr` | layout of every unit under 40,000 cells, the derandomizer and the decision engine, and of the mapper at 76 of its 418 positions, from one config and constraint file, equivalence of its netlists, and a netlist simulation; the whole mapper and the readout pipeline are synthesized and checked for equivalence only |
 
 The commands of the simulator, synthesis, the router and the equivalence
 check are kept in `tools/` (see `tools/README.rst`).
@@ -74,7 +74,7 @@ check are kept in `tools/` (see `tools/README.rst`).
 | mutants (30 deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent, 2 waived | `make mutants` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 535,351 cells, +32 ps by the synthesis estimate | `make synth` |
 | tower mapper | (design review) | 290,284 cells, +840 ps before buffering | `make synth` |
-| unit layouts | routed, no DRC, no negative slack at both corners | met for control, link receiver, output formatter, sum engine and object selector; the aligner and derandomizer fail (below) | `make pnr` |
+| unit layouts | routed, no DRC, no negative slack at both corners | met for control, link receiver, output formatter, sum engine, object selector, decision engine and the mapper at 76 of 418 positions; the aligner and derandomizer fail (below) | `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
 `formal/README.rst` the proofs.
@@ -88,10 +88,13 @@ check are kept in `tools/` (see `tools/README.rst`).
   (-36 ps) and hold (-535 ps) at its input ports, whose 100 ps minimum budget
   is far below its own clock-tree delay, and the equivalence check of its
   netlist gives no answer.
-- The mapper, decision engine and readout pipeline are over 40,000 cells and
-  have no layout. The readout pipeline and derandomizer show negative slack
-  into macro pins before buffering; no layout of the pipeline confirms or
-  clears it.
+- The whole mapper (282,853 cells) has no layout. Its detailed routing still
+  had 155,759 violations when the run was stopped after 40 minutes. It is
+  laid out at 76 of its 418 positions, which holds every RTL line but not the
+  full fan-out of its shared nets.
+- The readout pipeline is over 40,000 cells and has no layout. The readout
+  pipeline and derandomizer show negative slack into macro pins before
+  buffering; no layout of the pipeline confirms or clears it.
 - The aligner's release-order proof is bounded at 24 cycles (its release
   spacing proof is unbounded). The derandomizer's ordering proof is bounded
   at 34 cycles, in which only the first event leaves, so the order of later
