@@ -318,8 +318,10 @@ register.
 The whole mapper was tried first by the same ``make pnr`` rule, at 40%
 utilization. Its 282,853 cells placed, and setup and hold were met by the
 estimate after the clock tree, with 17,657 hold buffers there and 9,767 more
-after global routing. Global routing left 2,572 tracks of overflow, with 9.3%
-of the die above capacity in the wiring of the 72-to-1 selects. The first
+after global routing. The estimate after global routing gave +620 ps of setup
+slack at WC, on the select path from ``lane_reg`` to ``pick_reg``, and +10 ps
+of hold slack. Global routing left 2,572 tracks of overflow, with 9.3% of the
+die above capacity in the wiring of the 72-to-1 selects. The first
 pass of detailed routing took ten minutes and left 106,117 violations, and the
 run was stopped 40 minutes after it started, in its second pass with 155,759
 violations. The router peaked at 6.3 GB. There is no layout of the whole
@@ -335,7 +337,7 @@ the shadow and active selector tables and masks. The slot entry table keeps
 all 576 slots. The nets that fan out over every position or copy (the commit
 copy, the row and keep valid flags, the zeroed flags and the released word)
 carry the load of 76 positions and two copies instead of 418 and eleven, so
-their full load is not timed by this layout. The reduced build does not
+their full load is timed only by the estimate of the whole run above. The reduced build does not
 refuse a slot write to a position past 75, and it is never simulated. It is
 placed at 30% utilization because of the congestion of the whole run.
 Global routing left 48 tracks of overflow there, and detailed routing ended
