@@ -3,11 +3,12 @@ Implementation
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Each unit
-under 40,000 cells, and the derandomizer, is then synthesized alone, placed
-and routed from one layout configuration (``syn/config.mk``) and one
-constraint file (``syn/bcp.sdc``), and both its synthesized and its routed
-netlist are checked against its RTL by the equivalence check. The synthesized full netlist also
-runs one top-level test and a reset check in the simulator.
+under 40,000 cells, and the derandomizer and the readout pipeline, which are
+at that line, is then synthesized alone, placed and routed from one layout
+configuration (``syn/config.mk``) and one constraint file (``syn/bcp.sdc``),
+and both its synthesized and its routed netlist are checked against its RTL
+by the equivalence check. The synthesized full netlist also runs one
+top-level test and a reset check in the simulator.
 
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
@@ -36,15 +37,23 @@ multicycle paths or other timing exceptions.
    * - output load
      - 2 fF
 
-The minimum input delay stands for a register in a neighbouring unit on the
-same clock tree, whose data leaves after that tree's insertion delay and its
-own clock-to-output delay. With 20 ps the output formatter took 753 hold
-buffers at its inputs and still missed hold by 86 ps.
+The minimum input delay stands for a register of a neighbouring unit on the
+same clock tree. It does not grow with the unit's own tree, so a unit whose
+tree is much later pays the difference in hold buffers at its inputs.
 
 The layout runs at the slow corner (WC) for repair and reports both WC and the
-fast corner (BC). Units with macros are laid out at 25% core utilization and
-the sum engine at 12%, because its 6,807 port bits need a die perimeter of
-about 650 um. The other units use 40%. Macros are placed with a 10 um halo.
+fast corner (BC). The link aligner and the decision engine are laid out at
+25% core utilization, the readout pipeline at 40% and the derandomizer at
+42%, where macros take most of the area. The sum engine is laid out at 12%,
+because its 6,807 port bits need a die perimeter of about 650 um. The other
+units use 40%.
+
+The macros of the aligner, the derandomizer and the readout pipeline are
+placed in columns, one at each core edge and pairs back to back between them,
+so that every pin edge faces a channel of standard cells. The rows keep 4 um
+from a pin edge. In these three units the clock port sits in the middle of
+the left die edge and the clock tree is balanced to a skew of 30 ps. The
+decision engine's macros are placed by the automatic placer with a 10 um halo.
 
 Full-design synthesis
 ---------------------
@@ -132,21 +141,23 @@ decision engine has an area of 13,413 um\ :sup:`2` (60,807 cells).
 Five units show negative slack before buffering. The synthesis estimate meets
 the clock for the whole design, and the routed layouts of the control unit
 and the link receiver meet it with margin (below), so those are fan-out
-effects. The derandomizer's layout (below) meets setup inside the unit, and
-its worst setup path is a port path. The readout pipeline's path is not
-confirmed by a layout. Both end at macro pins. In the readout pipeline, the
-tower copy's queue register reaches the ``ce_in`` pins of the tower copy
-memories through fan-outs of 23, 22, 18, 16 and 36. In the derandomizer, the
-tower copy's valid register reaches the ``addr_in`` pins of the tile memories
-through fan-outs of 39, 32 and 28. These are the paths to watch when those
-units are laid out.
+effects. The derandomizer's and the readout pipeline's paths end at macro
+pins. In the readout pipeline, the tower copy's queue register reaches the
+``ce_in`` pins of the tower copy memories through fan-outs of 23, 22, 18, 16
+and 36. In the derandomizer, the tower copy's valid register reaches the
+``addr_in`` pins of the tile memories through fan-outs of 39, 32 and 28. The
+figures above predate a change of the readout copy (below), and the layouts of
+both units meet setup at these pins.
 
 Unit layouts
 ------------
 
 Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
-differs a little from the full-design figure. These runs predate the last RTL
-changes that moved the full-design figures above, and were not repeated. Slack is in ps after routing.
+differs a little from the full-design figure. The rows of the aligner, the
+readout pipeline and the derandomizer are from the current RTL and layout
+configuration. The other rows predate the last RTL changes that moved the
+full-design figures above, and were not repeated. Slack is in ps after
+routing.
 Routed nets counts signal nets with two or more pins, and every one of them
 has a wire. The equivalence columns give the check's exit code, where only 0
 is a pass.
@@ -230,68 +241,101 @@ is a pass.
      - 27,342
      - 7,078
      - +42
-     - none
-     - none
-     - none
-     - none
-     - 574
-     - none
+     - +612
+     - +40
+     - +1,209
+     - +8
+     - 0
+     - 43,287
+     - 0
+     - 0
+   * - ``bcp_readout_pipe``
+     - 40,312
+     - 113,148
+     - +310
+     - +634
+     - -357
+     - +1,105
+     - -195
+     - 0
+     - 106,087
      - 0
      - 0
    * - ``bcp_derand``
-     - 43,631
-     - 55,590
-     - +17
-     - -36
-     - -535
-     - +506
-     - -295
+     - 42,128
+     - 55,505
+     - +10
+     - +126
+     - -292
+     - +643
+     - -172
      - 0
-     - 105,573
-     - 2
-     - not finished
+     - 99,742
+     - 0
+     - 0
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
 
-The link aligner fails. Detailed routing leaves 574 violations, nearly all on
-M4 at the pin edges of its twelve 128x64 register-file macros (metal spacing,
-end-of-line and shorts against the power nets). The macro placer puts the
-macros with their pin edges facing the die edge or a neighbouring macro, and
-the count falls with the room left there: 2,634 at 40% utilization with a
-2 um halo, 2,874 at 25% with 5 um, and 574 at 25% with 10 um. Extraction then
-refuses the layout, so the final timing report and the net count are missing.
-The routed netlist is still written and is equivalent to the RTL, but the
-layout is not clean. Placing the macros with their pins toward the core is
-the next step.
+The link aligner passes. Its twelve 128x64 register files stand in four
+columns of three with every pin edge toward the core. When the automatic
+placer turned pin edges to the die edge or to a neighbouring macro, detailed
+routing left 574 to 2,874 violations on M4 at those edges. A first run of
+the column placement still left 1,046 at the east column. Where an M5 track
+passes over the pins, the router dropped a via onto each pin, and its M4
+enclosure touched the power straps 24 nm beyond the pin. With the west
+pin edges set midway between M5 tracks the layout routes clean. The clock
+tree reaches 208 to 229 ps at WC, and hold repair added 10,353 buffers.
 
-The derandomizer is just over 40,000 cells and is laid out whole. Its figures
-were taken with a 5 um macro halo, before the halo was raised to 10 um for
-the link aligner. It routes with no violation,
-but it fails timing. Its 25 macros need a core of 227,000 um\ :sup:`2`, and
-the clock tree reaches about 860 ps of insertion delay at WC. The 100 ps
-minimum input budget does not cover that, so 13,048 endpoints missed hold.
-Hold repair stopped at its limit of 16,000 buffers, which left -535 ps of
-hold slack at its inputs (``s_tcopy_index`` to ``tc1_addr_reg``) and took
-setup slack from the input path of ``s_tcopy_empty`` to ``tc1_counts_reg``
-(-36 ps). These are failures of the unit's port budget against its own clock
-tree, not paths inside the RTL, and they must be settled in a layout of the
-readout units together. The equivalence check of its synthesized netlist
-ended with no answer (exit code 2), finding no relation between the
-registers, so it counts as a failure. The check suggests naming the reset
-(``rst_n`` low) in the job, which has not been tried. The check of its routed
-netlist was stopped unfinished.
+The readout pipeline (40,312 cells, 39 macros of 256x256 that take 96% of its
+area) is laid out whole and fails hold. Before its layout the tower copy's
+memory enable went through the slice choice, whose select depends on the row
+write, so the late row valid crossed the 256-row lookup of the written flags
+before the fan-out to 36 enables. The enable and address are now formed from
+the queue heads alone, and the row write only overrides them, which leaves
+the unit's ports unchanged in every cycle. The unit bench and five top-level
+tests pass, and a separate run of the equivalence check proves the new
+netlist equivalent to the earlier RTL as well. The synthesis estimate rose
+from +87 to +310 ps, and the layout meets setup with 634 ps to spare. Its
+clock tree reaches 521 to 549 ps at WC on a core of 535 um. Against the
+100 ps minimum input delay 17,498 endpoints missed hold after the tree, the
+worst at a memory data pin by 474 ps. Hold repair added 37,115 buffers, up to
+its limit in both passes, and left -357 ps at WC and -195 ps at BC.
+
+A second run timed the ports against a virtual clock that the router keeps at
+the unit's own clock arrival, as a neighbour on the same tree would see it.
+It was stopped after the tree and not adopted. The router gives that clock
+one latency for both corners, the soonest arrival (298 ps, which only the BC
+tree reaches), so at WC the inputs still missed hold by up to 219 ps against
+a tree of 491 to 534 ps.
+
+The derandomizer (42,128 cells, 38 macros) is laid out whole and fails hold
+for the same reason. Its 28 memories of 64x256 and ten of 256x64 stand in six
+columns of seven on a core of 367 um, against about 476 um at 25% with the
+macros placed automatically, and its clock tree now reaches 374 to 396 ps at
+WC instead of about 860 ps. After the tree 9,795 endpoints missed hold, the worst
+at a tile memory data pin by 323 ps, and hold repair added 30,398 buffers, up
+to its limit in both passes, which left -292 ps at WC and -172 ps at BC. The
+paths into the macro address, enable and write pins meet setup after routing,
+the worst with 396 ps to spare (``s_rcopy_slot`` to a result memory address),
+so the derandomizer's RTL was left unchanged. Its equivalence check gave no
+answer in 30 minutes from any power-up and from reset alone. It answers in
+about two minutes with the reset ``rst_n`` low for two cycles and with the
+RTL's x as don't-care. The formatter reads past the end of the tile and
+result data and of the slot enables, where simulation gives x and the netlist
+any value. The derandomizer is synthesized with provable rewrites only, which
+the check turned out not to need (an earlier netlist without them also
+passed).
 
 Units not laid out
 ------------------
 
-The mapper (290,284 cells), the decision engine (60,807) and the readout
-pipeline (40,040) are over 40,000 cells. Their RTL has no size parameters for
-a reduced build, and no split below them was made, so none of them has a
-layout or post-route timing. ``make pnr`` synthesizes each alone and checks
-that netlist against its RTL. All three were equivalent (exit code 0) on the
-same earlier RTL as the unit layouts. The
-mapper's check took about nine minutes.
+The mapper (290,284 cells) and the decision engine (60,807) are over 40,000
+cells. Their RTL has no size parameters for a reduced build, and no split
+below them was made, so neither has a layout or post-route timing. ``make
+pnr`` synthesizes each alone and checks that netlist against its RTL. Both
+were equivalent (exit code 0) on the same earlier RTL as the older unit
+layouts. The mapper's check took about nine minutes.
 
 Netlist simulation
 ------------------
@@ -321,9 +365,8 @@ which has no reset, and stayed unknown while ``m_readout_tvalid`` was low.
 Not run
 -------
 
-- Layouts of the mapper, the decision engine and the readout pipeline.
+- Layouts of the mapper and the decision engine.
 - An equivalence check of the full netlist. Only unit netlists are checked.
-- A passing equivalence check of the derandomizer (above).
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
   check.
