@@ -44,16 +44,6 @@ module bcp_control (
     output wire                      m_xing_commit,
     output wire                      m_timing_resync,
     output wire [`BCP_NUM_LINKS-1:0] m_link_resync,
-    output wire                      m_commit_armed,
-    output wire                      m_commit_pending,
-    input  wire                      s_commit_done,
-
-    input  wire [`BCP_NUM_LINKS-1:0] s_rx_locked,
-    input  wire [`BCP_NUM_LINKS-1:0] s_rx_error,
-    input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
-    input  wire [               1:0] s_readout_error,
-    input  wire                      s_readout_busy,
-    output wire                      irq,
 
     output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
     output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
@@ -69,7 +59,18 @@ module bcp_control (
     input wire [           `BCP_LSTS_W-1:0] s_aligned_status,
     input wire                          s_row_valid,
     input wire [        `BCP_NUM_LINKS-1:0] s_row_zeroed,
-    input wire [    `BCP_MAP_VERSION_W-1:0] s_row_map_version
+    input wire [    `BCP_MAP_VERSION_W-1:0] s_row_map_version,
+
+    output wire                      m_commit_armed,
+    output wire                      m_commit_pending,
+    input  wire                      s_commit_done,
+
+    input  wire [`BCP_NUM_LINKS-1:0] s_rx_locked,
+    input  wire [`BCP_NUM_LINKS-1:0] s_rx_error,
+    input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
+    input  wire [               1:0] s_readout_error,
+    input  wire                      s_readout_busy,
+    output wire                      irq
 );
 
   localparam [31:0] VERSION_VALUE = 32'h00010000;

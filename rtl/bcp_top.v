@@ -231,15 +231,6 @@ module bcp_top (
       .m_xing_commit      (xing_commit),
       .m_timing_resync    (timing_resync),
       .m_link_resync      (link_resync),
-      .m_commit_armed     (commit_armed),
-      .m_commit_pending   (commit_pending),
-      .s_commit_done      (commit_done),
-      .s_rx_locked        (rx_locked),
-      .s_rx_error         (rx_error),
-      .s_align_error      (align_error),
-      .s_readout_error    (readout_error),
-      .s_readout_busy     (readout_busy),
-      .irq                (irq),
       .m_play_select      (play_select),
       .m_play_valid       (play_valid),
       .m_play_sof         (play_sof),
@@ -253,7 +244,16 @@ module bcp_top (
       .s_aligned_status   (aligned_status),
       .s_row_valid        (row_valid),
       .s_row_zeroed       (row_zeroed),
-      .s_row_map_version  (row_map_version)
+      .s_row_map_version  (row_map_version),
+      .m_commit_armed     (commit_armed),
+      .m_commit_pending   (commit_pending),
+      .s_commit_done      (commit_done),
+      .s_rx_locked        (rx_locked),
+      .s_rx_error         (rx_error),
+      .s_align_error      (align_error),
+      .s_readout_error    (readout_error),
+      .s_readout_busy     (readout_busy),
+      .irq                (irq)
   );
 
   // link receivers
