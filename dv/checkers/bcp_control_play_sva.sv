@@ -90,14 +90,14 @@ module bcp_control_play_sva #(
     input logic                         s_reg_read,
     input logic                         m_reg_ack,
     input logic                         m_reg_err,
-    input logic [`BCP_REG_DATA_W-1:0]   m_reg_rdata,
-    input logic [$clog2(RECORDS)-1:0]   record_wr_reg,
+    input logic [  `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic [  $clog2(RECORDS)-1:0] record_wr_reg,
     input logic                         s_xing_valid,
-    input logic [`BCP_NUM_LINKS-1:0]    slot_due,
-    input logic [$clog2(RECORDS)-1:0]   record_rd_reg [0:`BCP_NUM_LINKS-1],
-    input logic [9:0]                   record_time   [0:RECORDS-1],
-    input logic [9:0]                   now_reg,
-    input logic [`BCP_PLAY_DELAY_W-1:0] delay_reg     [0:`BCP_NUM_LINKS-1]
+    input logic [   `BCP_NUM_LINKS-1:0] slot_due,
+    input logic [  $clog2(RECORDS)-1:0] record_rd_reg[0:`BCP_NUM_LINKS-1],
+    input logic [                  9:0] record_time  [       0:RECORDS-1],
+    input logic [                  9:0] now_reg,
+    input logic [`BCP_PLAY_DELAY_W-1:0] delay_reg    [0:`BCP_NUM_LINKS-1]
 );
 
   // the unit answers every request in the next cycle, and only then
@@ -106,8 +106,9 @@ module bcp_control_play_sva #(
                    s_reg_sel && (s_reg_write || s_reg_read) |=> m_reg_ack);
 
   a_no_stray_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_reg_ack |-> $past(s_reg_sel && (s_reg_write || s_reg_read)));
+  assert property (@(posedge clk) disable iff (!rst_n) m_reg_ack |-> $past(
+      s_reg_sel && (s_reg_write || s_reg_read)
+  ));
 
   a_quiet_rdata :
   assert property (@(posedge clk) disable iff (!rst_n) !m_reg_ack |-> m_reg_rdata == 0 && !m_reg_err);

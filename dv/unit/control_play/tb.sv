@@ -38,55 +38,55 @@ module tb;
   bit clk = 0;
   always #5 clk = ~clk;
 
-  logic                                     rst_n;
-  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic                                     s_axil_awvalid;
-  logic                                     s_axil_awready;
-  logic [              `BCP_REG_DATA_W-1:0] s_axil_wdata;
-  logic [                              3:0] s_axil_wstrb;
-  logic                                     s_axil_wvalid;
-  logic                                     s_axil_wready;
-  logic [                              1:0] s_axil_bresp;
-  logic                                     s_axil_bvalid;
-  logic                                     s_axil_bready;
-  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic                                     s_axil_arvalid;
-  logic                                     s_axil_arready;
-  logic [              `BCP_REG_DATA_W-1:0] s_axil_rdata;
-  logic [                              1:0] s_axil_rresp;
-  logic                                     s_axil_rvalid;
-  logic                                     s_axil_rready;
-  logic                                     s_timing_valid;
-  logic [              `BCP_REG_ADDR_W-1:0] m_reg_addr;
-  logic [              `BCP_REG_DATA_W-1:0] m_reg_wdata;
-  logic                                     m_reg_write;
-  logic                                     m_reg_read;
-  logic [                `BCP_RB_UNITS-1:0] m_reg_sel;
-  logic                                     m_xing_valid;
-  logic [                 `BCP_BUNCH_W-1:0] m_xing_bunch;
-  logic [                   `BCP_SEQ_W-1:0] m_xing_seq;
-  logic                                     m_xing_accept;
-  logic [                 `BCP_EVENT_W-1:0] m_xing_event;
-  logic                                     m_xing_commit;
-  logic                                     m_timing_resync;
-  logic [               `BCP_NUM_LINKS-1:0] m_link_resync;
-  logic                                     m_commit_armed;
-  logic                                     m_commit_pending;
-  logic                                     irq;
-  logic [               `BCP_NUM_LINKS-1:0] m_play_select;
-  logic [               `BCP_NUM_LINKS-1:0] m_play_valid;
-  logic [               `BCP_NUM_LINKS-1:0] m_play_sof;
-  logic [            `BCP_LINKS_DATA_W-1:0] m_play_data;
-  logic                                     s_release;
-  logic [                   `BCP_SEQ_W-1:0] s_release_seq;
-  logic                                     s_aligned_valid;
-  logic [            `BCP_WORD_INDEX_W-1:0] s_aligned_index;
-  logic [            `BCP_LINKS_DATA_W-1:0] s_aligned_data;
-  logic [                 `BCP_BUNCH_W-1:0] s_aligned_bunch;
-  logic [                  `BCP_LSTS_W-1:0] s_aligned_status;
-  logic                                     s_row_valid;
-  logic [               `BCP_NUM_LINKS-1:0] s_row_zeroed;
-  logic [           `BCP_MAP_VERSION_W-1:0] s_row_map_version;
+  logic                          rst_n;
+  logic [  `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                          s_axil_awvalid;
+  logic                          s_axil_awready;
+  logic [   `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                   3:0] s_axil_wstrb;
+  logic                          s_axil_wvalid;
+  logic                          s_axil_wready;
+  logic [                   1:0] s_axil_bresp;
+  logic                          s_axil_bvalid;
+  logic                          s_axil_bready;
+  logic [  `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                          s_axil_arvalid;
+  logic                          s_axil_arready;
+  logic [   `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                   1:0] s_axil_rresp;
+  logic                          s_axil_rvalid;
+  logic                          s_axil_rready;
+  logic                          s_timing_valid;
+  logic [   `BCP_REG_ADDR_W-1:0] m_reg_addr;
+  logic [   `BCP_REG_DATA_W-1:0] m_reg_wdata;
+  logic                          m_reg_write;
+  logic                          m_reg_read;
+  logic [     `BCP_RB_UNITS-1:0] m_reg_sel;
+  logic                          m_xing_valid;
+  logic [      `BCP_BUNCH_W-1:0] m_xing_bunch;
+  logic [        `BCP_SEQ_W-1:0] m_xing_seq;
+  logic                          m_xing_accept;
+  logic [      `BCP_EVENT_W-1:0] m_xing_event;
+  logic                          m_xing_commit;
+  logic                          m_timing_resync;
+  logic [    `BCP_NUM_LINKS-1:0] m_link_resync;
+  logic                          m_commit_armed;
+  logic                          m_commit_pending;
+  logic                          irq;
+  logic [    `BCP_NUM_LINKS-1:0] m_play_select;
+  logic [    `BCP_NUM_LINKS-1:0] m_play_valid;
+  logic [    `BCP_NUM_LINKS-1:0] m_play_sof;
+  logic [ `BCP_LINKS_DATA_W-1:0] m_play_data;
+  logic                          s_release;
+  logic [        `BCP_SEQ_W-1:0] s_release_seq;
+  logic                          s_aligned_valid;
+  logic [ `BCP_WORD_INDEX_W-1:0] s_aligned_index;
+  logic [ `BCP_LINKS_DATA_W-1:0] s_aligned_data;
+  logic [      `BCP_BUNCH_W-1:0] s_aligned_bunch;
+  logic [       `BCP_LSTS_W-1:0] s_aligned_status;
+  logic                          s_row_valid;
+  logic [    `BCP_NUM_LINKS-1:0] s_row_zeroed;
+  logic [`BCP_MAP_VERSION_W-1:0] s_row_map_version;
 
   bcp_control dut (
       .clk              (clk),
@@ -154,22 +154,22 @@ module tb;
   );
 
   // bench state
-  tb_rng         bus_rng;
-  tb_rng         test_rng;
-  tb_rng         data_rng;
-  int            seed;
-  string         test_name;
-  longint        cycle;
-  int            mismatches;
-  int            cover_count   [string];
+  tb_rng  bus_rng;
+  tb_rng  test_rng;
+  tb_rng  data_rng;
+  int     seed;
+  string  test_name;
+  longint cycle;
+  int     mismatches;
+  int     cover_count    [string];
 
   // strobes and the stand-in for the aligner
-  int            strobe_offset;
-  bit            strobe_on;
-  int            latency;
-  int            skip_per_mille;
-  bit            skip_start;
-  longint        last_release;
+  int     strobe_offset;
+  bit     strobe_on;
+  int     latency;
+  int     skip_per_mille;
+  bit     skip_start;
+  longint last_release;
 
   typedef struct {
     int seq;
@@ -185,17 +185,17 @@ module tb;
     bit [LINKS-1:0] zeroed;
     bit [7:0] version;
   } release_t;
-  release_t releases[longint];
-  bit [7:0] map_version;
+  release_t             releases    [longint];
+  bit       [      7:0] map_version;
 
   // playback model
-  bit [LINKS-1:0] play_enable;
-  bit [LINKS-1:0] play_raw;
-  int             play_length   [LINKS];
-  int             play_delay    [LINKS];
-  bit [31:0]      hold;
-  bit [63:0]      buffer        [LINKS][256];
-  bit             written       [LINKS][256];
+  bit       [LINKS-1:0] play_enable;
+  bit       [LINKS-1:0] play_raw;
+  int                   play_length [LINKS];
+  int                   play_delay  [LINKS];
+  bit       [     31:0] hold;
+  bit       [     63:0] buffer      [LINKS]   [256];
+  bit                   written     [LINKS]   [256];
 
   typedef struct {
     longint slot;
@@ -203,38 +203,38 @@ module tb;
     bit raw;
     int bunch;
   } slot_t;
-  slot_t          slots         [LINKS][$];
-  bit             source        [LINKS];
-  bit             active        [LINKS];
-  longint         last_kept     [LINKS];
-  bit             resync_due    [LINKS];
-  int             frame         [LINKS];
-  bit [64:0]      expect_word   [LINKS][longint];
-  bit [LINKS-1:0] expect_resync [longint];
+  slot_t              slots           [LINKS]   [  $];
+  bit                 source          [LINKS];
+  bit                 active          [LINKS];
+  longint             last_kept       [LINKS];
+  bit                 resync_due      [LINKS];
+  int                 frame           [LINKS];
+  bit     [     64:0] expect_word     [LINKS]   [longint];
+  bit     [LINKS-1:0] expect_resync   [longint];
 
   // spy model
-  int             spy_start;
-  int             spy_crossings;
-  bit             spy_armed;
-  bit             spy_found;
-  int             spy_start_seq;
-  bit             spy_running;
-  bit             spy_stopping;
-  bit             spy_done;
-  longint         spy_claimed   [$];
-  int             spy_stored;
-  int             spy_first_bunch;
-  int             spy_high_water;
-  bit [63:0]      spy_buffer    [LINKS][256];
+  int                 spy_start;
+  int                 spy_crossings;
+  bit                 spy_armed;
+  bit                 spy_found;
+  int                 spy_start_seq;
+  bit                 spy_running;
+  bit                 spy_stopping;
+  bit                 spy_done;
+  longint             spy_claimed     [    $];
+  int                 spy_stored;
+  int                 spy_first_bunch;
+  int                 spy_high_water;
+  bit     [     63:0] spy_buffer      [LINKS]   [256];
 
   // transfer acting in this cycle (handshake in the previous one)
-  bit             act_valid;
-  bit             act_write;
-  bit [17:0]      act_addr;
-  bit [31:0]      act_data;
-  bit [1:0]       expect_resp;
-  bit [31:0]      expect_rdata;
-  bit             expect_known;
+  bit                 act_valid;
+  bit                 act_write;
+  bit     [     17:0] act_addr;
+  bit     [     31:0] act_data;
+  bit     [      1:0] expect_resp;
+  bit     [     31:0] expect_rdata;
+  bit                 expect_known;
 
   function automatic void hit(string name);
     if (cover_count.exists(name)) cover_count[name]++;
@@ -262,7 +262,7 @@ module tb;
     hold = 0;
     for (int i = 0; i < LINKS; i++) begin
       play_length[i] = 1;
-      play_delay[i] = 0;
+      play_delay[i]  = 0;
       slots[i].delete();
       source[i] = 0;
       active[i] = 0;
@@ -361,7 +361,7 @@ module tb;
   function automatic void spy_release(longint now);
     release_t r = releases[now];
     if (spy_armed && spy_found && (((r.seq - spy_start_seq) & 1023) < 512)) begin
-      spy_armed = 0;
+      spy_armed   = 0;
       spy_running = 1;
       spy_claimed.push_back(now);
       if (r.seq != spy_start_seq) hit("spy_start_skipped");
@@ -396,7 +396,7 @@ module tb;
   // ----------------------------------------------------------------------------------------
   // register access acting in this cycle
 
-  function automatic void access(longint now);
+  function automatic void access (longint now);
     bit [15:0] offset = {act_addr[15:2], 2'b00};
     bit [31:0] data = 0;
     bit err = 0;
@@ -501,15 +501,23 @@ module tb;
                   hit("spy_stop_nothing");
                 end
               end
-              2'b11: err = 1;
+              2'b11:   err = 1;
               default: ;
             endcase
           end
         end
         16'h10C: begin
           int count = spy_count(now);
-          data = {4'd0, 12'(count > 0 ? spy_first_bunch : 0), 3'd0, 5'(count), 5'd0, spy_done,
-                  spy_running, spy_armed};
+          data = {
+            4'd0,
+            12'(count > 0 ? spy_first_bunch : 0),
+            3'd0,
+            5'(count),
+            5'd0,
+            spy_done,
+            spy_running,
+            spy_armed
+          };
           err = act_write;
           if (spy_running) hit("spy_status_running");
         end
@@ -527,7 +535,7 @@ module tb;
       end else if (act_write && !offset[2]) begin
         hold = act_data;
       end else if (act_write) begin
-        buffer[link][word] = {act_data, hold};
+        buffer[link][word]  = {act_data, hold};
         written[link][word] = 1;
         hit("buffer_write");
       end else begin
@@ -613,7 +621,7 @@ module tb;
       // spy sees a release in its first cycle
       if (s_release) spy_release(cycle);
 
-      if (act_valid) access(cycle);
+      if (act_valid) access (cycle);
 
       spy_complete(cycle);
 
@@ -630,8 +638,8 @@ module tb;
               automatic bit [64:0] e = expect_word[i][cycle];
               if (m_play_valid[i] !== 1'b1 || m_play_sof[i] !== e[64]
                   || m_play_data[64*i+:64] !== e[63:0]) begin
-                $error("cycle %0d: link %0d played %0b %0b %016h, expected 1 %0b %016h", cycle,
-                       i, m_play_valid[i], m_play_sof[i], m_play_data[64*i+:64], e[64], e[63:0]);
+                $error("cycle %0d: link %0d played %0b %0b %016h, expected 1 %0b %016h", cycle, i,
+                       m_play_valid[i], m_play_sof[i], m_play_data[64*i+:64], e[64], e[63:0]);
                 mismatches++;
               end
             end else if (m_play_valid[i] !== 1'b0) begin
@@ -695,11 +703,14 @@ module tb;
       // a release in the next cycle, at least ten cycles after the previous one
       if (release_plan.exists(cycle + 1)) begin
         automatic record_t r = release_plan[cycle+1];
-        automatic bit skip = test_rng.chance(skip_per_mille)
-            || (skip_start && spy_armed && spy_found && r.seq == spy_start_seq);
+        automatic
+        bit
+        skip = test_rng.chance(
+            skip_per_mille
+        ) || (skip_start && spy_armed && spy_found && r.seq == spy_start_seq);
         if (cycle + 1 - last_release >= 10 && !skip) begin
           release_t x;
-          x.seq = r.seq;
+          x.seq   = r.seq;
           x.bunch = r.bunch;
           for (int w = 0; w < WORDS; w++) begin
             for (int i = 0; i < LINKS; i++) x.words[w][64*i+:64] = data_rng.next();
@@ -722,10 +733,10 @@ module tb;
       for (int w = 0; w < WORDS; w++) begin
         if (releases.exists(cycle + 1 - 2 - w)) begin
           automatic release_t x = releases[cycle+1-2-w];
-          s_aligned_valid <= 1;
-          s_aligned_index <= 4'(w);
-          s_aligned_data  <= x.words[w];
-          s_aligned_bunch <= 12'(x.bunch);
+          s_aligned_valid  <= 1;
+          s_aligned_index  <= 4'(w);
+          s_aligned_data   <= x.words[w];
+          s_aligned_bunch  <= 12'(x.bunch);
           s_aligned_status <= (w == 9) ? x.status : `BCP_LSTS_W'(data_rng.next());
         end
       end
@@ -825,7 +836,7 @@ module tb;
 
   task automatic rd(bit [17:0] addr);
     bit [31:0] data;
-    bit [1:0] resp;
+    bit [ 1:0] resp;
     axi_read(addr, data, resp);
   endtask
 
@@ -933,10 +944,10 @@ module tb;
   task automatic apply_reset(int length);
     #1;
     s_axil_awvalid <= 0;
-    s_axil_wvalid  <= 0;
+    s_axil_wvalid <= 0;
     s_axil_arvalid <= 0;
-    s_axil_bready  <= 0;
-    s_axil_rready  <= 0;
+    s_axil_bready <= 0;
+    s_axil_rready <= 0;
     rst_n <= 0;
     wait_cycles(length);
     rst_n <= 1;
@@ -948,14 +959,49 @@ module tb;
 
   task automatic test_registers();
     bit [17:0] listed[] = '{
-        18'h000, 18'h004, 18'h008, 18'h040, 18'h06C, 18'h080, 18'h0AC,
-        18'h100, 18'h104, 18'h108, 18'h10C
+        18'h000,
+        18'h004,
+        18'h008,
+        18'h040,
+        18'h06C,
+        18'h080,
+        18'h0AC,
+        18'h100,
+        18'h104,
+        18'h108,
+        18'h10C
     };
     bit [17:0] unlisted[] = '{
-        18'h00C, 18'h03C, 18'h070, 18'h07C, 18'h0B0, 18'h0C0, 18'h0FC, 18'h110, 18'h1FC,
-        18'h200, 18'h3FFC, 18'h3FF8
+        18'h00C,
+        18'h03C,
+        18'h070,
+        18'h07C,
+        18'h0B0,
+        18'h0C0,
+        18'h0FC,
+        18'h110,
+        18'h1FC,
+        18'h200,
+        18'h3FFC,
+        18'h3FF8
     };
-    bit [31:0] values[] = '{0, 1, 2, 12, 24, 25, 26, 31, 32, 255, 256, 3563, 3564, 4095, 32'hFFFFFFFF};
+    bit [31:0] values[] = '{
+        0,
+        1,
+        2,
+        12,
+        24,
+        25,
+        26,
+        31,
+        32,
+        255,
+        256,
+        3563,
+        3564,
+        4095,
+        32'hFFFFFFFF
+    };
 
     foreach (listed[i]) rd(BASE + listed[i]);
     for (int link = 0; link < LINKS; link++) begin
@@ -987,7 +1033,9 @@ module tb;
     for (int k = 0; k < 60; k++) begin
       int link = test_rng.range(0, LINKS - 1);
       int word = test_rng.range(0, 255);
-      case (test_rng.range(0, 4))
+      case (test_rng.range(
+          0, 4
+      ))
         0: wr(buffer_addr(link, word, 0), 32'(test_rng.next()));
         1: wr(buffer_addr(link, word, 1), 32'(test_rng.next()));
         2: write_word(link, word, test_rng.next());
@@ -997,10 +1045,10 @@ module tb;
     for (int k = 0; k < 10; k++) begin
       int link = test_rng.range(0, LINKS - 1);
       int word = test_rng.range(0, 255);
-      write_read_same_cycle(buffer_addr(link, word, 0), 32'(test_rng.next()),
-                            buffer_addr(link, word, 0));
-      write_read_same_cycle(buffer_addr(link, word, 1), 32'(test_rng.next()),
-                            buffer_addr(link, word, 0));
+      write_read_same_cycle(buffer_addr(link, word, 0), 32'(test_rng.next()), buffer_addr(
+                            link, word, 0));
+      write_read_same_cycle(buffer_addr(link, word, 1), 32'(test_rng.next()), buffer_addr(
+                            link, word, 0));
     end
     // spy windows: writes refused, unwritten words zero
     for (int k = 0; k < 10; k++) begin
@@ -1181,7 +1229,9 @@ module tb;
     for (int i = 0; i < LINKS; i++) load_pattern(i, test_rng.range(1, 3));
     repeat (operations) begin
       int link = test_rng.range(0, LINKS - 1);
-      case (test_rng.range(0, 19))
+      case (test_rng.range(
+          0, 19
+      ))
         0, 1: wr(BASE + 18'h000, 12'(test_rng.next()));
         2: wr(BASE + 18'h004, 12'(test_rng.next()));
         3: wr(BASE + 18'h040 + 18'(4 * link), test_rng.range(0, 26));
@@ -1214,7 +1264,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("ops=%d", operations)) operations = 600;
-    bus_rng  = new(64'(seed) * 3 + 1);
+    bus_rng = new(64'(seed) * 3 + 1);
     test_rng = new(64'(seed) * 3 + 2);
     data_rng = new(64'(seed) * 3 + 3);
     cycle = 0;
