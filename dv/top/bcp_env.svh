@@ -29,6 +29,7 @@ class bcp_env;
   longint unsigned reset_release_cycle;
   longint unsigned reset_start_cycle;
   longint unsigned quiet_until;
+  event cycle_done;
 
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
@@ -98,13 +99,15 @@ class bcp_env;
     reset_cycles = cycles;
   endfunction
 
+  // tests resume once the cycle loop has stepped the models, so what they poll does not depend on
+  // which process the simulator wakes first at the falling edge
   task wait_cycles(int unsigned n);
     longint unsigned limit = cycle + n;
-    while (cycle < limit) @(negedge vif.clk);
+    while (cycle < limit) @(cycle_done);
   endtask
 
   task wait_until(longint unsigned when);
-    while (cycle < when) @(negedge vif.clk);
+    while (cycle < when) @(cycle_done);
   endtask
 
   task wait_crossings(int unsigned n);
@@ -185,6 +188,7 @@ class bcp_env;
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+      ->cycle_done;
     end
   endtask
 

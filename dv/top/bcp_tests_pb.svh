@@ -230,6 +230,18 @@ class bcp_tests_pb extends bcp_tests_rt;
     commit();
   endtask
 
+  // an untruncated readout event was compared for each of count crossings from first on
+  function void check_read_out(int unsigned first, int count);
+    for (int k = 0; k < count; k++) begin
+      int unsigned bunch = bcp_bunch_add(first, k);
+      bit found = 0;
+      foreach (env.ro_scoreboard.log[i])
+      if (env.ro_scoreboard.log[i].expected.bunch == bunch && !env.ro_scoreboard.log[i].expected.truncated)
+        found = 1;
+      if (!found) bcp_error($sformatf("no readout event compared for bunch %0d", bunch));
+    end
+  endfunction
+
   // every link plays, no port traffic, every result frame and readout event checked
   task all_links();
     int frames = 1;
@@ -237,13 +249,21 @@ class bcp_tests_pb extends bcp_tests_rt;
     longint unsigned on_cycle;
     int switch_bunch;
     int used = 0, with_objects = 0;
+    bit read_switch = $test$plusargs("read_switch");
     void'($value$plusargs("length=%d", frames));
     setup(0);
     load_all(frames, 12'hFFF);
     foreach (slack[i]) slack[i] = $urandom_range(29);
+    // every crossing around the switch read out, so each release the switch resyncs shows its status
+    if (read_switch) begin
+      env.timing.min_accept_spacing = 1;
+      env.timing.request_accept(60);
+    end
     set_delays(40, slack, 12'hFFF);
-    env.timing.min_accept_spacing = 2;
-    env.timing.request_accept(14);
+    if (!read_switch) begin
+      env.timing.min_accept_spacing = 2;
+      env.timing.request_accept(14);
+    end
     on_cycle = env.cycle;
     write(PlayEnable, 12'hFFF);
     settle(2 * frames + 30);
@@ -269,6 +289,11 @@ class bcp_tests_pb extends bcp_tests_rt;
     check_link_counters();
     if (env.ro_scoreboard.events_compared < 10)
       bcp_error($sformatf("only %0d readout events compared", env.ro_scoreboard.events_compared));
+    if (read_switch) begin
+      for (int n = 0; n < 1000 && (env.ro_model.queued.size() > 0 || env.ro_scoreboard.seen.size() > 0); n++)
+        env.wait_cycles(10);
+      check_read_out(bcp_bunch_add(switch_bunch, 3560), 8);
+    end
   endtask
 
   // playback on some links, real traffic on the others; the ports of the playing links keep sending
