@@ -328,3 +328,12 @@ before its RTL was written, by working cases through the text.
      - medium
      - Each outcome is stated in the text or the collision table.
      - top-level ``pb_resync``, ``spy_control``, ``pb_access``
+   * - 31
+     - Twelve idle links switched to playback were each resynced while
+       hunting. The text promised RESTART after every resync, the design gave
+       none, and the readout of the crossings around the switch disagreed.
+     - low
+     - A resync of a receiver that is not locked only restarts its hunt. Its
+       buffer was emptied when lock was lost, so nothing is emptied and no
+       RESTART follows. The RESTART definition says so.
+     - top-level ``pb_switch_restart``

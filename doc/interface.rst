@@ -247,6 +247,9 @@ receiver is unlocked, has no expected bunch number and hunts afresh, so a
 start-of-frame presented in cycle H can be the first of the new lock. A
 locked receiver that is inside a frame at that point aborts the frame. A
 resync drops lock as a framing error does but is not counted as a lock loss.
+A resync of a receiver that is not locked only restarts its hunt. Its buffer
+was emptied when lock was lost and holds nothing, so the resync empties
+nothing and gives no RESTART.
 
 *CRC.* The CRC of words 0 to 8 is compared with word 9 bits 31:0.
 
@@ -668,8 +671,8 @@ Link status byte:
      - the head was older and the buffer was emptied
    * - 6
      - RESTART
-     - the link lost lock, resynced or was emptied since its previous
-       release
+     - the link lost lock, was resynced while locked or was emptied since
+       its previous release
    * - 7
      - ZEROED
      - the link's towers were zeroed in this crossing

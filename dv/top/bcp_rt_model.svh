@@ -321,7 +321,8 @@ class bcp_rt_model;
     // the word of the frame presented in the handshake cycle, or -1 while hunting
     resync_word[link] = links[link].locked ? links[link].position : -1;
     if (resync_word[link] >= 0) resync_word_count[resync_word[link]]++;
-    lose_lock(link, now, 0);
+    // a hunting receiver has nothing buffered, so only its hunt starts again
+    if (links[link].locked) lose_lock(link, now, 0);
     links[link].hunt_sof = 0;
     links[link].expected_valid = 0;
   endfunction
