@@ -78,3 +78,15 @@ ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe),)
 export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
+
+# The control unit's 24 playback and spy buffers take two thirds of its area.
+# They stand in six columns of four, pins toward the core, on a die of about
+# 250 um at 40%, with the clock port and tree of the large units.
+ifeq ($(UNIT),bcp_control)
+export CORE_UTILIZATION    = 40
+export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
+export MACRO_ROWS_HALO_X   = 4
+export MACRO_COLUMN_PAIRS  = 2
+export IO_CONSTRAINTS      = $(BCP_ROOT)/syn/clock_pin.tcl
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
+endif
