@@ -2,13 +2,14 @@ Implementation
 ==============
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
-behind the memory wrappers and the hierarchy kept at every unit. Each unit
-under 40,000 cells, and the derandomizer and the readout pipeline, which are
-at that line, is then synthesized alone, placed and routed from one layout
+behind the memory wrappers and the hierarchy kept at every unit. Every unit
+under 40,000 cells, the derandomizer, the readout pipeline and the decision
+engine are then synthesized alone and placed and routed whole, and the mapper
+is laid out at a reduced size (below). Each layout uses one layout
 configuration (``syn/config.mk``) and one constraint file (``syn/bcp.sdc``),
-and both its synthesized and its routed netlist are checked against its RTL
-by the equivalence check. The synthesized full netlist also runs one
-top-level test and a reset check in the simulator.
+and both its synthesized and its routed netlist are checked against the RTL by
+the equivalence check. The synthesized full netlist also runs one top-level
+test and a reset check in the simulator.
 
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
@@ -153,11 +154,7 @@ Unit layouts
 ------------
 
 Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
-differs a little from the full-design figure. The rows of the aligner, the
-readout pipeline and the derandomizer are from the current RTL and layout
-configuration. The other rows predate the last RTL changes that moved the
-full-design figures above, and were not repeated. Slack is in ps after
-routing.
+differs a little from the full-design figure. Slack is in ps after routing.
 Routed nets counts signal nets with two or more pins, and every one of them
 has a wire. The equivalence columns give the check's exit code, where only 0
 is a pass.
@@ -273,6 +270,30 @@ is a pass.
      - 99,742
      - 0
      - 0
+   * - ``bcp_decision``
+     - 59,564
+     - 13,392
+     - +632
+     - +780
+     - +43
+     - +1,250
+     - +8
+     - 0
+     - 81,205
+     - 0
+     - 0
+   * - ``bcp_tower_map``, 76 of 418 positions
+     - 77,886
+     - 11,107
+     - +158
+     - +1,039
+     - +40
+     - +1,349
+     - +9
+     - 0
+     - 95,505
+     - 0
+     - 0
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
@@ -327,15 +348,48 @@ any value. The derandomizer is synthesized with provable rewrites only, which
 the check turned out not to need (an earlier netlist without them also
 passed).
 
+The decision engine is laid out whole, at 25% utilization for its three
+64x256 threshold memories. Its clock tree has 132 to 264 ps of insertion
+delay at WC, and hold repair added 10,092 buffers after the clock tree. The
+worst hold path before repair (-184 ps) ran from an input to a first-stage
+register.
+
+The whole mapper was tried first by the same ``make pnr`` rule, at 40%
+utilization. Its 282,853 cells placed, and setup and hold were met by the
+estimate after the clock tree, with 17,657 hold buffers there and 9,767 more
+after global routing. The estimate after global routing gave +620 ps of setup
+slack at WC, on the select path from ``lane_reg`` to ``pick_reg``, and +10 ps
+of hold slack. Global routing left 2,572 tracks of overflow, with 9.3% of the
+die above capacity in the wiring of the 72-to-1 selects. The first
+pass of detailed routing took ten minutes and left 106,117 violations, and the
+run was stopped 40 minutes after it started, in its second pass with 155,759
+violations. The router peaked at 6.3 GB. There is no layout of the whole
+mapper.
+
+The mapper is therefore laid out at a reduced size. Its parameter
+``NUM_POS`` (418 by default) is set to 76 for this build (``syn/reduced.mk``),
+which keeps two of the eleven released-word copies and their 38 positions
+each. Every RTL line of the mapper and its tables is in this layout. It leaves
+out positions 76 to 417, which are nine released-word copies and the select,
+capture, keep and image registers of 342 positions, with their entries in
+the shadow and active selector tables and masks. The slot entry table keeps
+all 576 slots. The nets that fan out over every position or copy (the commit
+copy, the row and keep valid flags, the zeroed flags and the released word)
+carry the load of 76 positions and two copies instead of 418 and eleven, so
+their full load is timed only by the estimate of the whole run above. The reduced build does not
+refuse a slot write to a position past 75, and it is never simulated. It is
+placed at 30% utilization because of the congestion of the whole run.
+Global routing left 48 tracks of overflow there, and detailed routing ended
+with no violation. Its clock tree has 281 to 289 ps of insertion delay at WC,
+and hold repair added 7,115 buffers after the clock tree.
+
 Units not laid out
 ------------------
 
-The mapper (290,284 cells) and the decision engine (60,807) are over 40,000
-cells. Their RTL has no size parameters for a reduced build, and no split
-below them was made, so neither has a layout or post-route timing. ``make
-pnr`` synthesizes each alone and checks that netlist against its RTL. Both
-were equivalent (exit code 0) on the same earlier RTL as the older unit
-layouts. The mapper's check took about nine minutes.
+The whole mapper is synthesized alone by ``make pnr`` and its netlist is
+checked against its RTL. It is equivalent (exit code 0) on the current RTL,
+and the check took eight minutes. With ``NUM_POS`` at its default it
+synthesizes to the same 282,853 cells as before the parameter was added.
 
 Netlist simulation
 ------------------
@@ -365,7 +419,7 @@ which has no reset, and stayed unknown while ``m_readout_tvalid`` was low.
 Not run
 -------
 
-- Layouts of the mapper and the decision engine.
+- A layout of the whole mapper (above).
 - An equivalence check of the full netlist. Only unit netlists are checked.
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
