@@ -3,9 +3,9 @@ Implementation
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
-under 40,000 cells, the derandomizer, the readout pipeline and the decision
-engine are then synthesized alone and placed and routed whole, and the mapper
-is laid out at a reduced size (below). Each layout uses one layout
+under 40,000 cells, the control unit, the derandomizer, the readout pipeline
+and the decision engine are then synthesized alone and placed and routed
+whole, and the mapper is laid out at a reduced size (below). Each layout uses one layout
 configuration (``syn/config.mk``) and one constraint file (``syn/bcp.sdc``),
 and both its synthesized and its routed netlist are checked against the RTL by
 the equivalence check. The synthesized full netlist also runs one top-level
@@ -49,11 +49,12 @@ fast corner (BC). The link aligner and the decision engine are laid out at
 because its 6,807 port bits need a die perimeter of about 650 um. The other
 units use 40%.
 
-The macros of the aligner, the derandomizer and the readout pipeline are
-placed in columns, one at each core edge and pairs back to back between them,
-so that every pin edge faces a channel of standard cells. The rows keep 4 um
-from a pin edge. In these three units the clock port sits in the middle of
-the left die edge and the clock tree is balanced to a skew of 30 ps. The
+The macros of the aligner, the derandomizer, the readout pipeline and the
+control unit are placed in columns, one at each core edge and pairs back to
+back between them, so that every pin edge faces a channel of standard cells.
+The rows keep 4 um from a pin edge. In these four units the clock port sits in
+the middle of the left die edge and the clock tree is balanced to a skew of
+30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
 Full-design synthesis
@@ -70,11 +71,14 @@ Measured by ``make synth``. The slack is the synthesis estimate of the layout
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 535,351
-     - 88,703
-     - 240,764
-     - +32 ps
-     - link receiver 6, ``locked_reg`` to ``crc_reg``
+   * - 584,314
+     - 98,217
+     - 265,052
+     - +45 ps
+     - ``rst_n`` to ``s_axil_rvalid`` (control unit)
+
+The latest path is the reset gating of the AXI4-Lite valid and ready outputs,
+which runs from one input port to an output port through the reset net.
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -89,75 +93,82 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 290,284
-     - 40,568
-     - +840 ps
+     - 287,154
+     - 40,435
+     - +762 ps
    * - ``bcp_decision``
-     - 60,807
-     - 13,413
-     - +947 ps
-   * - ``bcp_derand``
-     - 42,887
-     - 55,559
-     - -627 ps
-   * - ``bcp_readout_pipe``
-     - 40,040
-     - 113,138
-     - -432 ps
-   * - ``bcp_object_sel``
-     - 27,270
-     - 3,838
-     - +577 ps
-   * - ``bcp_link_align``
-     - 27,055
-     - 7,071
-     - +237 ps
-   * - ``bcp_sum_engine``
-     - 21,725
-     - 3,514
-     - +986 ps
-   * - ``bcp_out_format``
-     - 2,747
-     - 405
-     - +263 ps
+     - 57,502
+     - 13,383
+     - +727 ps
    * - ``bcp_control``
-     - 1,716
-     - 231
-     - -88 ps
+     - 56,443
+     - 24,511
+     - +31 ps
+   * - ``bcp_derand``
+     - 42,260
+     - 55,589
+     - -72 ps
+   * - ``bcp_readout_pipe``
+     - 40,378
+     - 113,180
+     - -387 ps
+   * - ``bcp_link_align``
+     - 27,670
+     - 7,107
+     - +132 ps
+   * - ``bcp_object_sel``
+     - 27,332
+     - 3,847
+     - +656 ps
+   * - ``bcp_sum_engine``
+     - 21,384
+     - 3,499
+     - +1,116 ps
+   * - ``bcp_out_format``
+     - 2,740
+     - 404
+     - +229 ps
    * - ``bcp_link_rx`` (each of 12)
-     - 1,678 to 1,752
-     - 245 to 255
-     - -60 ps (link 6), -10 ps (link 7), +89 to +271 ps (others)
+     - 1,652 to 1,752
+     - 241 to 254
+     - -16 ps (link 3), -3 ps (link 7), +32 to +257 ps (others)
    * - top-level logic
-     - 133
-     - 17
+     - 955
+     - 111
      -
 
-The mapper (``bcp_tower_map``) has 290,284 cells, nearly twice the 150,000
-that the design review expected. Its worst path runs from the table address
-register (``u_tables.addr_reg``) through a fan-out of 40 and 23 further gates
-to ``u_tables.old_row_reg``, with 840 ps to spare before buffering. The
-decision engine has an area of 13,413 um\ :sup:`2` (60,807 cells).
+The control unit's 24 memories of 256x64 take 16,854 um\ :sup:`2` of its
+area, and the written flags of the twelve playback buffers add 3,072
+registers. Its worst unbuffered path runs from a playback lane's word counter
+through the bunch-number and CRC insertion and the CRC step to ``crc_reg``.
+The top-level logic holds the playback selects in front of the twelve
+receivers.
 
-Five units show negative slack before buffering. The synthesis estimate meets
-the clock for the whole design, and the routed layouts of the control unit
-and the link receiver meet it with margin (below), so those are fan-out
-effects. The derandomizer's and the readout pipeline's paths end at macro
-pins. In the readout pipeline, the tower copy's queue register reaches the
-``ce_in`` pins of the tower copy memories through fan-outs of 23, 22, 18, 16
-and 36. In the derandomizer, the tower copy's valid register reaches the
-``addr_in`` pins of the tile memories through fan-outs of 39, 32 and 28. The
-figures above predate a change of the readout copy (below), and the layouts of
-both units meet setup at these pins.
+The mapper's worst path runs from ``rst_n`` to ``u_tables.entry_reg``, with
+762 ps to spare before buffering.
+
+Three units show negative slack before buffering. In the link receivers 3
+and 7 the path ends at ``crc_reg`` (from ``hunt_count_reg`` and from
+``word_reg``), and the routed layout of the receiver meets setup with margin
+(below). The derandomizer's path starts in the readout pipeline, at its
+result copy's valid register, and reaches the ``addr_in`` pins of a result
+memory through a fan-out of 40. In the readout pipeline, the tower copy's
+queue register (``u_def_fifo.fresh_reg``) reaches the ``ce_in`` pins of the
+tower copy memories through fan-outs of 23 and 22 and a last gate driving 36
+pins. The layouts of both units meet setup at these pins.
 
 Unit layouts
 ------------
 
 Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
 differs a little from the full-design figure. Slack is in ps after routing.
-Routed nets counts signal nets with two or more pins, and every one of them
-has a wire. The equivalence columns give the check's exit code, where only 0
-is a pass.
+The control row is on the RTL of the full-design synthesis above. The other
+rows were not repeated on it. The aligner row predates the release outputs
+that spy capture reads, the derandomizer row predates the ARM margin check,
+and the rows of the link receiver, the output formatter, the sum engine and
+the object selector predate earlier RTL changes. Routed nets counts signal
+nets with two or more pins, and every one of them has a wire. The equivalence
+columns give the check's exit code, where only 0 is a pass.
 
 .. list-table::
    :header-rows: 1
@@ -175,15 +186,15 @@ is a pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 1,607
-     - 221
-     - +111
-     - +486
-     - +28
-     - +808
-     - +13
+     - 58,378
+     - 24,584
+     - +9
+     - -12
+     - +44
+     - +617
+     - -3
      - 0
-     - 2,399
+     - 82,871
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -298,6 +309,29 @@ is a pass.
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
 
+The control unit fails timing by 12 ps of setup at WC and 3 ps of hold at BC.
+Its 24 memories of 256x64 take two thirds of its area and stand in six
+columns of four on a core of about 250 um at 40% utilization. The layout
+routes with no violation, and both netlists are equivalent to the RTL. The
+clock tree reaches 200 to 329 ps at WC, against the 100 ps minimum input
+delay, and hold repair added 14,197 buffers after the tree and 1,846 after
+global routing. The failing setup path runs from the input ``s_timing_valid``
+to the event counter (``u_timing.event_reg[23]``). It starts 748.5 ps into
+the cycle and passes 28 hold buffers (939 ps), which sit on the parts it
+shares with short paths from the same input, before the counter's carry
+chain. Setup repair after global routing saw 110 ps of slack on it, before
+the last hold buffers were added. The hold miss is at the data pins of a spy
+memory, from the spy's registered copy of the aligned words
+(``u_spy.word_data_reg``), against the memory's hold time of 50 ps.
+
+A first run with the same settings, on the RTL before the ARM margin check
+and the bunch-counter recovery were merged (58,327 cells, synthesis estimate
++48 ps), met every figure: +211 ps of setup and +38 ps of hold at WC, +652
+and +3 ps at BC, 78,159 routed nets, no router violation and both
+equivalence checks passing. Its worst setup path was the same one, after
+9,130 hold buffers. Only these two runs were made. The RTL of the playback
+and spy modules was not changed for timing.
+
 The link aligner passes. Its twelve 128x64 register files stand in four
 columns of three with every pin edge toward the core. When the automatic
 placer turned pin edges to the die edge or to a neighbouring macro, detailed
@@ -394,9 +428,9 @@ synthesizes to the same 282,853 cells as before the parameter was added.
 Netlist simulation
 ------------------
 
-``make pnr`` simulates the full netlist of ``make synth`` with the standard
-cell models of the PDK and behavioral models of the four macro types
-(``syn/bcp_macros_model.v``), without timing.
+``make pnr`` (target ``impl-gate``) simulates the full netlist of
+``make synth`` above with the standard cell models of the PDK and behavioral
+models of the four macro types (``syn/bcp_macros_model.v``), without timing.
 
 .. list-table::
    :header-rows: 1
@@ -411,10 +445,9 @@ cell models of the PDK and behavioral models of the four macro types
 The reset check holds ``rst_n`` low for four cycles with every other input
 unknown, checks the reset values of the Burnisher-CP interface specification
 (Reset section) from the second edge on, then releases reset with idle inputs
-and checks that every control output is known for 40 cycles. A netlist
-synthesized before the readout ``tlast`` change failed it, because
-``m_readout_tlast`` was read from the head of the derandomizer's output queue,
-which has no reset, and stayed unknown while ``m_readout_tvalid`` was low.
+and checks that every control output is known for 40 cycles. The top-level
+test sends no playback or spy traffic, so those paths of the full netlist are
+not exercised.
 
 Not run
 -------
