@@ -6,9 +6,9 @@ IMPL_CORES ?= 4
 IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engine \
               bcp_decision bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand
 
-# The derandomizer, the readout pipeline and the decision engine are laid out
-# whole. The mapper is laid out at a reduced size (syn/reduced.mk), and its
-# full netlist is only checked.
+# The control unit, the derandomizer, the readout pipeline and the decision
+# engine are laid out whole. The mapper is laid out at a reduced size
+# (syn/reduced.mk), and its full netlist is only checked.
 include syn/reduced.mk
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
               bcp_derand bcp_readout_pipe bcp_decision bcp_tower_map.pos76
