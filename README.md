@@ -8,13 +8,13 @@ readout pipeline that trigger accepts drain over AXI4-Stream. The RTL is
 Verilog-2005 for one 400.8 MHz clock on ASAP7 with its SRAM macros.
 
 ```
- 12 links ──> link_rx x12 ──> link_align ──┬──> tower_map ──> sum_engine ──> decision
- (64-bit,                        ^         │        │                            │
-  10 words/crossing)             │         │        v                            v
- timing ──> control ─────────────┘         └──> readout_pipe <── out_format <── object_sel
- AXI4-Lite ──> control ── register bus ──> all units   │              │
-                                                       v              └──> result frames (64-bit)
-                                                    derand ──> AXI4-Stream readout, busy
+ 12 links ─> playback ─> link_rx x12 ─> link_align ─┬─> tower_map ─> sum_engine ─> decision
+ (64-bit,    mux   ^                       ^        │        │                         │
+  10 words/        │ patterns              │        ├─> spy  v                         v
+  crossing)        │                       │        └─> readout_pipe <─ out_format <─ object_sel
+ timing ─────> control ────────────────────┘                 │              │
+ AXI4-Lite ──> control ─ register bus ─> all units           v              └─> result frames (64-bit)
+                                                          derand ─> AXI4-Stream readout, busy
 ```
 
 ## Features
@@ -32,6 +32,10 @@ Verilog-2005 for one 400.8 MHz clock on ASAP7 with its SRAM macros.
   busy, packed tower slices.
 - AXI4-Lite register file with shadowed tables that commit on a chosen
   crossing.
+- Test-pattern playback of up to 25 looped frames on every link, with the
+  local bunch number and a fresh CRC or raw, and a per-link delay to play
+  skew. Spy capture of the frames the aligner releases, for up to 25
+  crossings from a chosen bunch number.
 
 The port and register specification is `doc/interface.rst`, the design
 description `doc/design.rst`, and the design review `doc/design_review.rst`.
