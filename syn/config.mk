@@ -84,3 +84,13 @@ ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe),)
 export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
+
+# The derandomizer's and the readout pipeline's data inputs meet macro write
+# data pins a whole tree after the 100 ps port budget. With BUFx2 cells the
+# hold repair stopped at its buffer limit, so it runs from hooks with the
+# kit's hold buffers.
+ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe),)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(BCP_ROOT)/syn/hold_cts.tcl
+export POST_GLOBAL_ROUTE_TCL  = $(BCP_ROOT)/syn/hold_grt.tcl
+endif
