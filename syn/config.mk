@@ -88,9 +88,12 @@ endif
 # The derandomizer's and the readout pipeline's data inputs meet macro write
 # data pins a whole tree after the 100 ps port budget. With BUFx2 cells the
 # hold repair stopped at its buffer limit, so it runs from hooks with the
-# kit's hold buffers.
+# kit's hold buffers. Routed wires took about 17 ps of hold at BC from the
+# global-route estimate, hence the wider hold margin.
 ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe),)
+export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
+export SKIP_INCREMENTAL_REPAIR = 1
 export POST_CTS_TCL           = $(BCP_ROOT)/syn/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL  = $(BCP_ROOT)/syn/hold_grt.tcl
 endif
