@@ -56,6 +56,25 @@ from a pin edge. In these three units the clock port sits in the middle of
 the left die edge and the clock tree is balanced to a skew of 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
+The trees of the derandomizer and the readout pipeline still reach 399 to
+549 ps at WC, so their inputs need several hundred picoseconds of delay to
+meet the 100 ps minimum input delay. Other tree settings were tried in the
+router on the placement of an earlier derandomizer layout, where the tree
+as set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24``
+root gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew
+limit of 60 ps with that slew aim and clusters of at most 80 um gave 367 to
+403 ps. None came near 150 ps, so the tree settings were kept. On the same
+placement, hold repair with ``BUFx2`` cells and the buffer limit at 100%
+added 69,753 buffers and still left -280 ps at WC, while the PDK's hold
+buffers closed hold at the placement estimate with 36,492.
+
+In these two units the hold repair after the clock tree and after global
+routing runs from layout hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``)
+in place of the flow's own. It may use the PDK's hold buffers (``HB1xp67``
+to ``HB4xp67``), which stay on the don't-use list for every other step, and
+aims at a hold margin of 25 ps instead of 10 ps. It keeps 60 ps of setup
+slack in hand after the tree and 80 ps after global routing.
+
 Full-design synthesis
 ---------------------
 
@@ -250,24 +269,24 @@ is a pass.
      - 40,312
      - 113,148
      - +310
-     - +634
-     - -357
-     - +1,105
-     - -195
+     - +226
+     - +25
+     - +1,055
+     - +2
      - 0
-     - 106,087
+     - 117,978
      - 0
      - 0
    * - ``bcp_derand``
-     - 42,128
-     - 55,505
-     - +10
-     - +126
-     - -292
-     - +643
-     - -172
+     - 42,478
+     - 55,511
+     - +21
+     - +7
+     - +67
+     - +559
+     - +22
      - 0
-     - 99,742
+     - 119,146
      - 0
      - 0
    * - ``bcp_decision``
@@ -309,7 +328,7 @@ pin edges set midway between M5 tracks the layout routes clean. The clock
 tree reaches 208 to 229 ps at WC, and hold repair added 10,353 buffers.
 
 The readout pipeline (40,312 cells, 39 macros of 256x256 that take 96% of its
-area) is laid out whole and fails hold. Before its layout the tower copy's
+area) is laid out whole and passes. Before its layout the tower copy's
 memory enable went through the slice choice, whose select depends on the row
 write, so the late row valid crossed the 256-row lookup of the written flags
 before the fan-out to 36 enables. The enable and address are now formed from
@@ -317,29 +336,44 @@ the queue heads alone, and the row write only overrides them, which leaves
 the unit's ports unchanged in every cycle. The unit bench and five top-level
 tests pass, and a separate run of the equivalence check proves the new
 netlist equivalent to the earlier RTL as well. The synthesis estimate rose
-from +87 to +310 ps, and the layout meets setup with 634 ps to spare. Its
-clock tree reaches 521 to 549 ps at WC on a core of 535 um. Against the
-100 ps minimum input delay 17,498 endpoints missed hold after the tree, the
-worst at a memory data pin by 474 ps. Hold repair added 37,115 buffers, up to
-its limit in both passes, and left -357 ps at WC and -195 ps at BC.
+from +87 to +310 ps. Its clock tree reaches 521 to 549 ps at WC on a core of
+535 um, and after the tree 17,696 endpoints missed hold, the worst at a
+memory data pin by 474 ps. The flow's hold repair with ``BUFx2`` cells had
+stopped at its buffer limit in both passes (37,115 buffers) and left -357 ps
+at WC and -195 ps at BC. With the hold buffers, hold repair added 38,451
+cells after the tree and 10,550 after global routing, which closed hold. The
+standard cells grew from 7,168 to 11,563 um\ :sup:`2`, and the core
+utilization from 40.9% to 42.4%. Hold at BC is met by 1.8 ps only, on a path
+from a register (``stage_link_reg``) to a tower copy memory data pin, whose
+clock arrives 30 ps after the register's. A run with a hold margin of 10 ps
+ended at -2.9 ps at BC on the neighbouring bit of that path, hence the
+margin of 25 ps.
 
-A second run timed the ports against a virtual clock that the router keeps at
-the unit's own clock arrival, as a neighbour on the same tree would see it.
-It was stopped after the tree and not adopted. The router gives that clock
-one latency for both corners, the soonest arrival (298 ps, which only the BC
-tree reaches), so at WC the inputs still missed hold by up to 219 ps against
-a tree of 491 to 534 ps.
+An earlier run timed the ports against a virtual clock that the router keeps
+at the unit's own clock arrival, as a neighbour on the same tree would see
+it. It was stopped after the tree and not adopted. The router gives that
+clock one latency for both corners, the soonest arrival (298 ps, which only
+the BC tree reaches), so at WC the inputs still missed hold by up to 219 ps
+against a tree of 491 to 534 ps.
 
-The derandomizer (42,128 cells, 38 macros) is laid out whole and fails hold
-for the same reason. Its 28 memories of 64x256 and ten of 256x64 stand in six
-columns of seven on a core of 367 um, against about 476 um at 25% with the
-macros placed automatically, and its clock tree now reaches 374 to 396 ps at
-WC instead of about 860 ps. After the tree 9,795 endpoints missed hold, the worst
-at a tile memory data pin by 323 ps, and hold repair added 30,398 buffers, up
-to its limit in both passes, which left -292 ps at WC and -172 ps at BC. The
-paths into the macro address, enable and write pins meet setup after routing,
-the worst with 396 ps to spare (``s_rcopy_slot`` to a result memory address),
-so the derandomizer's RTL was left unchanged. Its equivalence check gave no
+The derandomizer (42,478 cells, 38 macros) is laid out whole and passes.
+Its 28 memories of 64x256 and ten of 256x64 stand in six columns of seven on
+a core of 367 um, against about 476 um at 25% with the macros placed
+automatically, and its clock tree reaches 399 to 422 ps at WC instead of
+about 860 ps. After the tree 12,343 endpoints missed hold, the worst at a
+tile memory data pin by 349 ps. The flow's hold repair with ``BUFx2`` cells
+had stopped at its buffer limit in both passes (30,398 buffers) and left
+-292 ps at WC and -172 ps at BC. With the hold buffers, hold repair added
+about 42,400 cells after the tree and 6,353 after global routing. The standard
+cells grew from 7,155 to 11,633 um\ :sup:`2`, and the core utilization from
+43.3% to 46.6%. Setup is met with 7 ps to spare at WC, on the path from the
+input ``s_acc_ntower[0]`` through hold buffers and the increment of
+``truncated_count_reg``, where a counter's low bits need hold delay and its
+carry to bit 31 needs setup. A run whose hold repair after global routing
+kept 20 ps of setup in hand ended at -49.5 ps on the same kind of path
+(``lost_count_reg``). The paths into the macro address, enable and write
+pins met setup after routing in the earlier layouts as well, so the
+derandomizer's RTL was left unchanged. Its equivalence check gave no
 answer in 30 minutes from any power-up and from reset alone. It answers in
 about two minutes with the reset ``rst_n`` low for two cycles and with the
 RTL's x as don't-care. The formatter reads past the end of the tile and
