@@ -5,8 +5,9 @@ The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
 under 40,000 cells, the control unit, the derandomizer, the readout pipeline
 and the decision engine are then synthesized alone and placed and routed
-whole, and the mapper is laid out at a reduced size (below). Each layout uses one layout
-configuration (``syn/config.mk``) and one constraint file (``syn/bcp.sdc``),
+whole, and the mapper is laid out at a reduced size (below). Each layout uses
+one layout configuration (``syn/config.mk``) and one constraint file
+(``syn/bcp.sdc``),
 and both its synthesized and its routed netlist are checked against the RTL by
 the equivalence check. The synthesized full netlist also runs one top-level
 test and a reset check in the simulator.
@@ -14,7 +15,8 @@ test and a reset check in the simulator.
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
 FAIL line for each. A missing report, figure or exit code is a failure. Build
-output goes to ``build/impl/``.
+output goes to ``build/impl/``. The figures below were taken on the current
+RTL by running the steps of ``make pnr`` one unit at a time.
 
 Constraints
 -----------
@@ -69,8 +71,8 @@ placement, hold repair with ``BUFx2`` cells and the buffer limit at 100%
 added 69,753 buffers and still left -280 ps at WC, while the PDK's hold
 buffers closed hold at the placement estimate with 36,492.
 
-In these two units the hold repair after the clock tree and after global
-routing runs from layout hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``)
+In these two units and in the control unit the hold repair after the clock
+tree and after global routing runs from layout hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``)
 in place of the flow's own. It may use the PDK's hold buffers (``HB1xp67``
 to ``HB4xp67``), which stay on the don't-use list for every other step, and
 aims at a hold margin of 25 ps instead of 10 ps. It keeps 60 ps of setup
@@ -181,11 +183,7 @@ Unit layouts
 
 Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
 differs a little from the full-design figure. Slack is in ps after routing.
-The control row is on the RTL of the full-design synthesis above. The other
-rows were not repeated on it. The aligner row predates the release outputs
-that spy capture reads, the derandomizer row predates the ARM margin check,
-and the rows of the link receiver, the output formatter, the sum engine and
-the object selector predate earlier RTL changes. Routed nets counts signal
+Every row is on the RTL of the full-design synthesis above. Routed nets counts signal
 nets with two or more pins, and every one of them has a wire. The equivalence
 columns give the check's exit code, where only 0 is a pass.
 
@@ -208,12 +206,12 @@ columns give the check's exit code, where only 0 is a pass.
      - 58,378
      - 24,584
      - +9
-     - -12
-     - +44
-     - +617
-     - -3
+     - +215
+     - +74
+     - +629
+     - +13
      - 0
-     - 82,871
+     - 79,003
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -265,15 +263,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_link_align``
-     - 27,342
+     - 27,345
      - 7,078
-     - +42
-     - +612
-     - +40
-     - +1,209
+     - +7
+     - +550
+     - +38
+     - +773
      - +8
      - 0
-     - 43,287
+     - 43,525
      - 0
      - 0
    * - ``bcp_readout_pipe``
@@ -328,28 +326,17 @@ columns give the check's exit code, where only 0 is a pass.
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
 
-The control unit fails timing by 12 ps of setup at WC and 3 ps of hold at BC.
-Its 24 memories of 256x64 take two thirds of its area and stand in six
-columns of four on a core of about 250 um at 40% utilization. The layout
-routes with no violation, and both netlists are equivalent to the RTL. The
-clock tree reaches 200 to 329 ps at WC, against the 100 ps minimum input
-delay, and hold repair added 14,197 buffers after the tree and 1,846 after
-global routing. The failing setup path runs from the input ``s_timing_valid``
-to the event counter (``u_timing.event_reg[23]``). It starts 748.5 ps into
-the cycle and passes 28 hold buffers (939 ps), which sit on the parts it
-shares with short paths from the same input, before the counter's carry
-chain. Setup repair after global routing saw 110 ps of slack on it, before
-the last hold buffers were added. The hold miss is at the data pins of a spy
-memory, from the spy's registered copy of the aligned words
-(``u_spy.word_data_reg``), against the memory's hold time of 50 ps.
-
-A first run with the same settings, on the RTL before the ARM margin check
-and the bunch-counter recovery were merged (58,327 cells, synthesis estimate
-+48 ps), met every figure: +211 ps of setup and +38 ps of hold at WC, +652
-and +3 ps at BC, 78,159 routed nets, no router violation and both
-equivalence checks passing. Its worst setup path was the same one, after
-9,130 hold buffers. Only these two runs were made. The RTL of the playback
-and spy modules was not changed for timing.
+The control unit passes. Its 24 memories of 256x64 take two thirds of its
+area and stand in six columns of four on a core of about 250 um at 40%
+utilization. The clock tree reaches 200 to 329 ps at WC against the 100 ps
+minimum input delay. With the flow's own hold repair the layout missed by
+12 ps of setup at WC, on the path from the input ``s_timing_valid`` to the
+event counter (``u_timing.event_reg[23]``) through 28 hold buffers, and by
+3 ps of hold at BC at the data pins of a spy memory. It now takes the hold
+repair of the derandomizer and the readout pipeline (above), which added
+about 9,500 hold buffers after the tree and 2,700 after global routing and
+leaves +215 ps of setup at WC and +13 ps of hold at BC. The RTL of the playback and spy
+modules was not changed for timing.
 
 The link aligner passes. Its twelve 128x64 register files stand in four
 columns of three with every pin edge toward the core. When the automatic
@@ -358,8 +345,8 @@ routing left 574 to 2,874 violations on M4 at those edges. A first run of
 the column placement still left 1,046 at the east column. Where an M5 track
 passes over the pins, the router dropped a via onto each pin, and its M4
 enclosure touched the power straps 24 nm beyond the pin. With the west
-pin edges set midway between M5 tracks the layout routes clean. The clock
-tree reaches 208 to 229 ps at WC, and hold repair added 10,353 buffers.
+pin edges set midway between M5 tracks the layout routes clean. Hold repair
+added 10,538 buffers, 6,875 after the tree and 3,663 after global routing.
 
 The readout pipeline (40,312 cells, 39 macros of 256x256 that take 96% of its
 area) is laid out whole and passes. Before its layout the tower copy's

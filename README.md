@@ -61,50 +61,62 @@ multiply driven net). Other targets:
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutant table run against its tests |
 | `make synth` | synthesis of the full design on ASAP7 |
-| `make pnr` | layout of every unit under 40,000 cells, the derandomizer and the decision engine, and of the mapper at 76 of its 418 positions, from one config and constraint file, equivalence of its netlists, and a netlist simulation; the whole mapper and the readout pipeline are synthesized and checked for equivalence only |
+| `make pnr` | layout of every unit, whole except the mapper, which is laid out at 76 of its 418 positions, from one config and constraint file; equivalence of each synthesized and routed netlist and of the whole mapper's synthesized netlist; and two simulations of the full synthesized netlist |
 
 The commands of the simulator, synthesis, the router and the equivalence
 check are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
+Release 1.0. `make ci` passes, and every step of `make pnr` passes on this
+RTL. The steps of `make pnr` were run unit by unit rather than in one call.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 29 cycles for every crossing of 10 skew patterns | `make test` (`rt_latency`, `rt_latency_2`) |
+| latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 29 cycles for every crossing of 10 skew patterns, and of played patterns with skews up to 64 cycles | `make test` (`rt_latency`, `rt_latency_2`, `pb_delay`) |
 | release to result word 0 | fixed | 34 cycles on every checked frame; proved for the path from the mapper input | `make test`, `make formal` |
-| readout port use at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 78% of cycles with an event waiting carry a word, 0 truncated, 0 lost | `make test` (`ro_acceptance`) |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 98.8% of line points, 99.8% of branch points, 92 of 92 cover bins, no exclusions | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 18 of 18 tasks pass; the bounded ones are listed below | `make formal` |
-| mutants (30 deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 27 caught, 1 proved equivalent, 2 waived | `make mutants` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 535,351 cells, +32 ps by the synthesis estimate | `make synth` |
-| tower mapper | (design review) | 290,284 cells, +840 ps before buffering | `make synth` |
-| unit layouts | routed, no DRC, no negative slack at both corners | met for control, link receiver, output formatter, sum engine, object selector, decision engine and the mapper at 76 of 418 positions; the aligner and derandomizer fail (below) | `make pnr` |
+| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% of cycles with an event waiting carry a word, 0 truncated, 0 lost; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
+| unit and top-level runs, under the simulator and Verilator | all pass | 392 passed, 0 failed, no known issue | `make test` |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% of line points, 99.9% of branch points, 126 of 126 cover bins, no exclusions | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 20 of 20 tasks pass; the aligner and derandomizer order proofs are unbounded | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 36 rows: 31 caught, 2 proved equivalent, 2 waived, 1 whose line is gone | `make mutants` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 584,314 cells, +45 ps by the synthesis estimate | `make synth` |
+| tower mapper | (design review) | 287,154 cells, +762 ps before buffering | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all ten units, the mapper at 76 of its 418 positions | `make pnr` |
+| full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass | `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
 `formal/README.rst` the proofs.
 
 ## Known issues
 
-- Test-pattern playback and spy capture are not built yet.
-- `make pnr` does not pass. The aligner's layout leaves 574 router DRC
-  violations at the pins of its register-file macros, so it has no clean
-  layout or post-route timing. The derandomizer routes clean but misses setup
-  (-36 ps) and hold (-535 ps) at its input ports, whose 100 ps minimum budget
-  is far below its own clock-tree delay, and the equivalence check of its
-  netlist gives no answer.
 - The whole mapper (282,853 cells) has no layout. Its detailed routing still
   had 155,759 violations when the run was stopped after 40 minutes. It is
   laid out at 76 of its 418 positions, which holds every RTL line but not the
   full fan-out of its shared nets.
-- The readout pipeline is over 40,000 cells and has no layout. The readout
-  pipeline and derandomizer show negative slack into macro pins before
-  buffering; no layout of the pipeline confirms or clears it.
-- The aligner's release-order proof is bounded at 24 cycles (its release
-  spacing proof is unbounded). The derandomizer's ordering proof is bounded
-  at 34 cycles, in which only the first event leaves, so the order of later
-  events is checked only by the bound checker in simulation.
-- A bunch-counter reset anywhere but at the end of the orbit leaves the
-  receivers' tags newer than the local bunch number, so the links release
-  zeros until their buffers overflow and realign them.
+- The derandomizer, the readout pipeline and the control unit meet hold at
+  their inputs only with the PDK's hold buffers, which the layout hooks take
+  off the don't-use list for hold repair. About 49,000 hold cells go into
+  each of the first two. Their thinnest margins are 7 ps of setup at WC
+  (derandomizer) and 1.8 ps of hold at BC (readout pipeline).
+- A bunch-counter reset that moves the count while a latency commit is
+  between its token release and its completion is recovered with the old
+  latency, so the recovery bound of the specification does not hold then.
+- When a timing resync crowds the playback slots together, PLAY_ACTIVE can
+  stay set up to eight cycles longer than the specification says. No test
+  reaches this case.
+- A PLAY_DELAY write restarts the ten-cycle slot spacing. No test tells this
+  from the earlier rule, because the two differ only for two delay writes
+  about four cycles apart.
+- Four specification points were settled after the model and the design
+  disagreed, so their tests are not independent checks: when an emptying
+  takes effect relative to a release, BCN_OK on a CRC-bad frame, masked
+  positions raising no link error, and a resync of a receiver that is not
+  locked giving no RESTART.
+- The order proofs hold at small sizes only. The derandomizer's cuts the
+  store contents to zero, so tower packing and the data words are checked
+  only in simulation, and its progress proof is bounded.
+- The netlist simulation runs no playback or spy traffic.
 - Mutants M08 and M19 are waived as equivalent in the block, each with its
-  reason in the table.
+  reason in the table. Mutant M11 no longer applies, because a size
+  parameter of the mapper changed its line.
