@@ -201,7 +201,8 @@ cases. The last column names the runs that check the fix.
        counts until the target crossing, so the promise holds through the
        commit.
      - ``derand`` runs ``commit_1``, ``commit_2``, ``margin_be1``,
-       ``margin_be15``; ``control`` run ``arm_margin``
+       ``margin_be15``; ``control`` run ``arm_margin``; top-level
+       ``ro_arm_margin``, ``ro_arm_margin_15``, ``ro_commit_accept``
    * - 19
      - A ``bcr`` with the crossing after bunch 1200 set the local count to 0
        while the receivers tagged frames 1201, 1202 and on. Every head was
@@ -214,7 +215,8 @@ cases. The last column names the runs that check the fix.
        LINK_RESYNC would. The receivers relock, tag by header and serve
        probation, and the bound on the first crossing used again is part of
        the specification.
-     - ``control`` runs ``bcr_move``, ``bcr_move_b``
+     - ``control`` runs ``bcr_move``, ``bcr_move_b``; top-level
+       ``rt_bcr_orbit``, ``rt_bcr_orbit_2``
    * - 20
      - With the resync in the cycle after the record (P0 + 7) and latency 40,
        a link whose frames arrive in the last ten cycles before their release
@@ -226,7 +228,8 @@ cases. The last column names the runs that check the fix.
        hunt, at P0(n) + max(6, L - 22) as a handshake cycle. The control unit
        follows L from the LATENCY writes it forwards and the commits that
        complete.
-     - ``control`` runs ``bcr_move``, ``bcr_move_b`` (latencies 8 to 255)
+     - ``control`` runs ``bcr_move``, ``bcr_move_b`` (latencies 8 to 255);
+       top-level ``rt_bcr_orbit`` (latencies 20, 40 and 60)
    * - 21
      - The cycle in which a BUSY_EVENTS write or a commit of new slice counts
        reached ``readout_busy`` was not given, so a testbench had to skip a
@@ -235,7 +238,7 @@ cases. The last column names the runs that check the fix.
      - The effect cycles are stated relative to the write handshake and to
        P0 of the target crossing, and the bound checker recomputes busy and
        the ARM margin in every cycle.
-     - ``derand`` bench, every run
+     - ``derand`` bench and every top-level run
    * - 22
      - A ``bcr`` that moves the count between the release of a crossing that
        carries a latency commit and that commit's completion is resynced with

@@ -102,6 +102,7 @@ RTL. The steps of `make pnr` were run unit by unit rather than in one call.
 - A bunch-counter reset that moves the count while a latency commit is
   between its token release and its completion is recovered with the old
   latency, so the recovery bound of the specification does not hold then.
+  No test covers this case.
 - When a timing resync crowds the playback slots together, PLAY_ACTIVE can
   stay set up to eight cycles longer than the specification says. No test
   reaches this case.
