@@ -1,10 +1,13 @@
 Burnisher-CP design
 ===================
 
-The block is ten units on one clock. The real-time path runs from the twelve
-link receivers through the aligner, the tower mapper, the sum engine, the
-decision engine and the object selector to the output formatter, on a fixed
-schedule counted from the release of each crossing. The readout path copies
+The block is twelve units on one clock. The real-time path runs from the
+twelve link receivers through the aligner, the tower mapper, the sum engine,
+the decision engine and the object selector to the output formatter, on a
+fixed schedule counted from the release of each crossing. The jet finder
+takes the window sums and the local maxima beside the object selector, and
+the energy unit sweeps the core of the processing image, so the formatter
+sends the jet frame in the same cycles as the result frame. The readout path copies
 the released tower frames and the result frames into a 256-crossing pipeline
 and moves accepted slices through the derandomizer to the readout port.
 Control holds the register file, the local timing, the commit scheduler,
@@ -15,10 +18,11 @@ document describes how it is built.
 
 .. code-block:: text
 
-   links --> link_rx x12 --> link_align --+--> tower_map --> sum_engine --> decision
-                                 ^        |        |                           |
-   timing --> control -----------+        |        v                           v
-                |                         +--> readout_pipe <-- out_format <-- object_sel
+   links --> link_rx x12 --> link_align --+--> tower_map --+--> sum_engine --+--> decision
+                                 ^        |        |       |                 |        |
+   timing --> control -----------+        |        |       +--> energy --+   +--> jet <-+
+                |                         |        v                     v        |   v
+                |                         +--> readout_pipe <-- out_format <------+-- object_sel
                 +---- register bus -------------> derand --> AXI4-Stream readout
 
 Shared pieces sit beside the units: the definitions header
@@ -66,12 +70,18 @@ units pass a valid pulse along and never count cycles on their own.
    * - window column c decisions
      - R + 22 + c
      - ``dec_*``
-   * - sorted objects
+   * - energy sweep of core column e
+     - R + 15 + e
+     - inside ``bcp_energy``
+   * - jet decisions of window column c
+     - R + 22 + c
+     - inside ``bcp_jet``
+   * - sorted objects, sorted jets, energy sums
      - R + 33
-     - ``obj_*``
-   * - result word 0
+     - ``obj_*``, ``jet_*``, ``energy_*``
+   * - result and jet word 0
      - R + 34
-     - ``m_result_*``
+     - ``m_result_*``, ``m_jet_*``
 
 Bunch number, sequence number, token and zeroed-link mask travel with the data
 through every stage.
@@ -114,6 +124,14 @@ Packed buses put element 0 in the low bits.
      - object i (0 largest) in bits 64i+63:64i, object word layout
    * - ``obj_mults``
      - set k in bits 3k+2:3k
+   * - ``jet_words``
+     - jet i (0 largest) in bits 32i+31:32i, jet layout
+   * - ``jet_mults``
+     - jet set j in bits 3j+2:3j
+   * - ``col_bin_shadow``
+     - shadow COL_BIN c in bits 5c+4:5c
+   * - ``jcopy_data``
+     - jet frame word w (0 to 5) in bits 64w+63:64w
 
 Register bus
 ~~~~~~~~~~~~
@@ -139,9 +157,21 @@ settings in that cycle, for the accept in the same record and later ones. The
 aligner attaches the token to the release of that crossing, or of the first
 crossing released after it, holding ``aligned_token`` for words 0 to 9. The
 mapper switches its tables at word 0 of the token crossing, before anything of
-that crossing is captured, the decision engine before column 0 of the token
-crossing, and the output formatter pulses ``commit_done`` with word 9 of that
-crossing's result frame.
+that crossing is captured, the decision engine and the jet finder before
+column 0 of the token crossing, and the output formatter pulses
+``commit_done`` with word 9 of that crossing's result frame.
+
+The energy unit holds two crossings at once, because the row sums of one
+crossing are still being multiplied while the next image is swept. The token
+therefore travels down its pipeline, and each table is copied at the stage
+that uses it: the noise cuts and the column bins when the token crossing's
+image is swept, the weights when that crossing's row sums enter the
+multipliers. COL_BIN has one shadow, in the decision engine, which
+``col_bin_shadow`` brings to the jet finder and the energy unit. Each unit
+keeps its own active copy, because the units reach a crossing in different
+cycles. The shadow cannot change while a commit is pending, and CANCEL is
+refused once the target crossing has begun, so every copy takes the same
+values.
 
 Units
 -----
@@ -153,6 +183,8 @@ Units
 .. include:: units/sum_engine.rst
 .. include:: units/decision.rst
 .. include:: units/object_sel.rst
+.. include:: units/jet.rst
+.. include:: units/energy.rst
 .. include:: units/out_format.rst
 .. include:: units/readout_pipe.rst
 .. include:: units/derand.rst

@@ -340,3 +340,56 @@ before its RTL was written, by working cases through the text.
        buffer was emptied when lock was lost, so nothing is emptied and no
        RESTART follows. The RESTART definition says so.
      - top-level ``pb_switch_restart``
+
+Jet finder and energy sums review
+---------------------------------
+
+The plan for the jet finder and the energy sums was reviewed in the same way
+before its specification was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 32
+     - The energy unit holds two crossings. Row sums of crossing T-1 are final
+       at R+22 and are multiplied until about R+29, while the sweep of token
+       crossing T starts at R+24. One copy of the weights when crossing T
+       enters the unit gave rows 4 to 15 of crossing T-1 the new weights
+       (cos 0 to 1024 turned Ex 0 into 100), and the next sweep overwrote row
+       sums still being multiplied.
+     - high
+     - The token travels down the unit's pipeline and each table is copied
+       at the stage that uses it. Row sums are double-buffered, and at least
+       four multipliers work on them.
+     - top-level ``jet_energy_commit``
+   * - 33
+     - Three tower slices of 74 words, five result slices, header and trailer
+       make 274 words per accept. Five full jet frames added 50 words, 324 of
+       the 320 words that the port carries in 400 cycles at 80% ready, so
+       legal settings truncated steadily.
+     - high
+     - A jet slice is words 0 to 5 of the jet frame, 30 words for five
+       slices, about 95% of the port.
+     - top-level ``ro_acceptance_jets``
+   * - 34
+     - A row sum of 10,000 read as -6,384 in a 14-bit signed operand, and in
+       Verilog-2005 an unsigned row times a signed weight is evaluated
+       unsigned, so -1024 became 3,072.
+     - low
+     - Each product is a signed 15 by 12 multiply of the zero-extended row
+       sum.
+     - top-level ``jet_energy_weights``
+   * - 35
+     - If CANCEL could stop a token in flight, the energy unit would hold the
+       new bins while the decision engine and the jet finder kept the old
+       ones.
+     - low
+     - CANCEL is refused from the target crossing on, so a token that has
+       been attached always completes.
+     - top-level ``jet_commit_cancel``

@@ -5,7 +5,9 @@ Burnisher-CP is the cluster processor of one calorimeter region. It receives
 twelve tower links, releases them together once per bunch crossing, maps their
 576 tower slots onto a 19 by 11 by 2 environment, tests the 128 sliding 4x4x2
 windows of the 16 by 8 core against 16 threshold sets, and sends one ten-word
-result frame per crossing at a fixed latency. Tower and result frames also
+result frame per crossing at a fixed latency. The same windows also feed a
+jet finder, and the core towers feed energy sums, which leave in a second
+ten-word jet frame in the same cycles. Tower, result and jet frames also
 enter a 256-crossing readout pipeline, from which each trigger accept copies
 slices into a derandomizer that is drained over AXI4-Stream.
 
@@ -77,6 +79,18 @@ sampled on the rising edge of ``clk`` and every output changes only after it.
      - out
      - 1
      - word 0 of a result frame
+   * - ``m_jet_data``
+     - out
+     - 64
+     - jet frame word
+   * - ``m_jet_valid``
+     - out
+     - 1
+     - a jet frame word is present; never stalled
+   * - ``m_jet_sof``
+     - out
+     - 1
+     - word 0 of a jet frame
    * - ``m_readout_tdata``
      - out
      - 64
@@ -123,7 +137,8 @@ From the first clock edge at which ``rst_n`` is sampled low until it is
 sampled high again, the block accepts no transfer. Outputs take
 their reset values no later than the cycle after that edge: ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
-``s_axil_rvalid``, ``m_result_valid`` and ``m_readout_tvalid`` are low, link
+``s_axil_rvalid``, ``m_result_valid``, ``m_jet_valid`` and
+``m_readout_tvalid`` are low, link
 words and timing strobes are ignored, and ``readout_busy`` is high. Reset
 returns every register to the value in the register map, clears every counter,
 queue and store, drops link lock, forgets the timing phase, returns every
@@ -531,6 +546,57 @@ objects are reported, largest key first, ties broken by the lower group index.
 The overflow flag is set when more than eight groups have objects. The
 multiplicity of set k is the number of windows that hit it, saturated at 7.
 
+Jets
+~~~~
+
+A jet window is the 4x4x2 area of window (p, e), so there are 128 jet windows
+on the same grid. Its jet ET is exact, at most 32 736:
+
+.. code-block:: text
+
+   jet_et(p, e) = roi(p, e) + em ring + hadronic ring        (15 bits)
+
+There are eight jet sets. Set j has a 15-bit threshold ``jet_thr`` per eta
+bin, taken for window column e from the bin of COL_BIN e as for the cluster
+sets, and a size bit (JET_SIZE bit j). The compared sum of set j is
+``jet_et`` when the size bit is 0 and ``roi`` when it is 1. A window passes
+set j when its compared sum is greater than ``jet_thr``. A window with a
+tower of 1023 anywhere in its 4x4x2 area passes every jet set without
+comparison and is flagged saturated. Window (p, e) hits jet set j when it is a
+local maximum by the declustering rule above and passes set j.
+
+A group (the 2x2 blocks of windows defined under Objects) has a jet when its
+local maximum hits any jet set. A jet reports ``jet_et``, or 32 767 when the
+window is saturated, and that value is its sort key. Up to eight jets are
+reported, largest key first, ties broken by the lower group index. The jet
+overflow flag is set when more than eight groups have jets. The multiplicity
+of jet set j is the number of windows that hit it, saturated at 7. A jet is
+flagged with a link error under the same rule as a window.
+
+Energy sums
+~~~~~~~~~~~
+
+The energy sums cover the 256 towers of the core, ``em(p, e)`` and
+``had(p, e)`` for p = 0 to 15 and e = 0 to 7, after mapping, masking and
+zeroing. The environment outside the core is never counted. A core tower
+counts when its ET is at least the noise cut of its layer for the eta bin of
+COL_BIN e (NOISE_CUT), so a cut of 0 counts every tower. With ``c(t)`` the
+tower t if it counts and 0 otherwise:
+
+.. code-block:: text
+
+   row(p) = sum over e = 0..7 and both layers of c(t)            (14 bits)
+   ET     = sum over p of row(p)                                 (18 bits)
+   Ex     = floor( sum over p of cos(p) * row(p) / 1024 )        (signed 20 bits)
+   Ey     = floor( sum over p of sin(p) * row(p) / 1024 )        (signed 20 bits)
+
+``cos(p)`` and ``sin(p)`` are the signed 12-bit weights of phi row p
+(WEIGHT_COS and WEIGHT_SIN, -2048 to 2047, in units of 1/1024). The sums of
+products are exact and floor rounds toward minus infinity, so Ex is the
+exact sum shifted right arithmetically by ten bits. Ex and Ey cannot
+overflow. The energy saturation flag is set when any core tower is 1023,
+whether or not it counts, and the sums are still formed from the tower values.
+
 Result frame
 ------------
 
@@ -598,6 +664,82 @@ Word 0 of the result frame of crossing B leaves in cycle ``R(B) + 34``,
 identical for every crossing and every skew. At the smallest release latency
 that the latest link allows, with that link's words back to back, this is 29
 cycles after the cycle in which the latest link presents word 8.
+
+Jet frame
+---------
+
+Each released crossing also produces one frame of ten words on ``m_jet_*``,
+in exactly the cycles of that crossing's result frame: ``m_jet_valid`` is high
+in the cycles in which ``m_result_valid`` is high and ``m_jet_sof`` with
+``m_result_sof``. A crossing without a result frame has no jet frame. There
+is no backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 11:0
+     - bunch number of the crossing
+   * - 0
+     - 35:12
+     - multiplicity of jet set j in bits 3j+14:3j+12
+   * - 0
+     - 36
+     - jet overflow
+   * - 0
+     - 48:37
+     - links zeroed in this crossing, link i in bit 37+i
+   * - 1
+     - 17:0
+     - ET
+   * - 1
+     - 37:18
+     - Ex, two's complement
+   * - 1
+     - 57:38
+     - Ey, two's complement
+   * - 1
+     - 58
+     - energy saturation
+   * - 2 to 5
+     - 63:0
+     - jets, largest first, jet i in word 2 + i div 2, bits
+       32(i mod 2)+31:32(i mod 2); unused jets are zero
+   * - 6 to 8
+     - 63:0
+     - zero
+   * - 9
+     - 31:0
+     - CRC-32 of words 0 to 8
+
+Jet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - phi p of the window (0 to 15)
+   * - 6:4
+     - eta e of the window (0 to 7)
+   * - 21:7
+     - jet ET, 32 767 when saturated
+   * - 29:22
+     - hit bits, jet set j in bit 22+j
+   * - 30
+     - saturated
+   * - 31
+     - link error
+
+A jet always has at least one hit bit set, and a jet whose hit bits are all
+zero is an unused one. Unnamed bits are zero.
+
+Word 0 of the jet frame of crossing B leaves in cycle ``R(B) + 34``, the
+cycle of result word 0, so its latency is the result frame's.
 
 Readout
 -------
@@ -677,7 +819,9 @@ Link status byte:
      - ZEROED
      - the link's towers were zeroed in this crossing
 
-A result row holds the ten words of the crossing's result frame.
+A result row holds the ten words of the crossing's result frame, and a jet
+row, in the same row address of a pipeline of its own, holds words 0 to 5 of
+the crossing's jet frame.
 
 Accepts and slices
 ~~~~~~~~~~~~~~~~~~
@@ -690,8 +834,10 @@ slice count ``Nr`` reads
 
    tower slice k  (k = 0 .. Nt-1):  crossing seq_A - Ot + k
    result slice k (k = 0 .. Nr-1):  crossing seq_A - Or + k
+   jet slice k    (k = 0 .. Nj-1):  crossing seq_A - Or + k
 
-Offsets range from 0 to 255 and counts from 1 to 5. Slices of crossings not
+where ``Nj`` is the active jet slice count. Jet slices use the result offset.
+Offsets range from 0 to 255, Nt and Nr from 1 to 5 and Nj from 0 to 5. Slices of crossings not
 yet written are copied when they are written; a slice never expires before it
 is copied. Without an intervening ``bcr``, tower slice k carries bunch number
 ``(bunch_A - Ot + k) mod 3564``.
@@ -700,20 +846,23 @@ Derandomizer
 ~~~~~~~~~~~~
 
 Slices are stored in a tower store of 64 slices, a result store of 256 slices
-and an event queue of 64 events. An accept reserves Nt tower entries, Nr
-result entries and a queue entry when it is sampled. The entries are freed
+and an event queue of 64 events. Result and jet slices share the result
+store, one entry each, and ``Ns = Nr + Nj`` below is the number of result
+entries an accept needs. An accept reserves Nt tower entries, Ns result
+entries and a queue entry when it is sampled. The entries are freed
 when the event has left the port.
 
-- An accept that finds fewer than Nt free tower entries or fewer than Nr free
+- An accept that finds fewer than Nt free tower entries or fewer than Ns free
   result entries produces a truncated event: header and trailer only, with
   the truncated flag.
 - An accept that finds the event queue full is lost. It is counted (LOST) and
   flagged in the header of the next accepted event.
 - ``readout_busy`` is high while the free tower entries are fewer than
   (BUSY_EVENTS + 1) * Nt, or the free result entries fewer than
-  (BUSY_EVENTS + 1) * Nr, or the free queue entries fewer than
-  BUSY_EVENTS + 1. While a commit is armed, Nt and Nr here are the larger of
-  the active and shadow counts.
+  (BUSY_EVENTS + 1) * Ns, or the free queue entries fewer than
+  BUSY_EVENTS + 1. While a commit is armed, Nt here is the larger of the
+  active and shadow tower counts, and Ns the larger of the active Nr + Nj
+  and the shadow Nr + Nj.
 
 So an accept that arrives while busy is low is never truncated, and an
 accept source that stops within BUSY_EVENTS accepts after busy rises never
@@ -727,7 +876,8 @@ its effect cycle below.
 The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
 whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
 it. ``readout_busy`` in cycle t is computed from the free entries at the end
-of cycle t - 1 and from BUSY_EVENTS, Nt and Nr as they are in cycle t - 1:
+of cycle t - 1 and from BUSY_EVENTS, Nt, Nr and Nj as they are in cycle
+t - 1:
 
 - A BUSY_EVENTS write with handshake cycle H holds the new value from cycle
   H + 2, so ``readout_busy`` uses the old value up to cycle H + 2 and the new
@@ -756,7 +906,8 @@ of its event has been copied. An event is
 1. the header,
 2. Nt tower slices (none if truncated), in order k = 0 ..,
 3. Nr result slices of ten words (none if truncated),
-4. the trailer.
+4. Nj jet slices of six words (none if truncated),
+5. the trailer.
 
 Header:
 
@@ -779,6 +930,8 @@ Header:
      - one or more accepts were lost since the previous event
    * - 44
      - one or more slices of this event come from empty rows
+   * - 47:45
+     - jet slices in this event
    * - 63:56
      - 0xB1
 
@@ -817,7 +970,8 @@ Packed tower slice:
        word padded with zeros
 
 An empty slice has words 0 to 4 only. A result slice is the ten words of the
-result frame, or ten zero words if empty.
+result frame, or ten zero words if empty. A jet slice is words 0 to 5 of the
+jet frame, or six zero words if empty.
 
 Trailer:
 
@@ -995,8 +1149,9 @@ Configuration and commit
 
 Tables that shape the data are shadowed: software writes and reads the shadow,
 and the logic uses an active copy. The shadowed registers are the slot table,
-the masks, the thresholds, SET_MODE, COL_BIN, LATENCY, SKEW_LIMIT and the
-four readout settings. A commit copies every shadow to its active copy; the
+the masks, the thresholds, SET_MODE, COL_BIN, LATENCY, SKEW_LIMIT, the jet
+thresholds, JET_SIZE, NOISE_CUT, WEIGHT_COS, WEIGHT_SIN and the five readout
+settings. A commit copies every shadow to its active copy; the
 shadow keeps its contents.
 
 1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
@@ -1007,12 +1162,12 @@ shadow keeps its contents.
    are short when, with the free entries at the end of cycle H - 1 (H being
    the handshake cycle of the ARM write, so these are the free entries from
    which ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
-   cycle H - 1 and Nt and Nr the larger of the active and shadow counts, the
+   cycle H - 1 and Nt and Ns the larger of the active and shadow counts, the
    rule for ``readout_busy`` (section Derandomizer) gives high. Software
    retries a refused ARM once the readout has drained. When (BUSY_EVENTS + 1)
-   times the larger tower count exceeds 64, or times the larger result count
-   exceeds 256, the stores are always short, so BUSY_EVENTS must be lowered
-   before such a commit.
+   times the larger tower count exceeds 64, or times the larger Ns exceeds
+   256, the stores are always short, so BUSY_EVENTS must be lowered before
+   such a commit.
 2. From ARM until the commit completes, the commit is *pending*: every write
    to a shadowed register is refused with SLVERR and changes nothing.
 3. The first local crossing with bunch number T after ARM is the target. The
@@ -1020,7 +1175,11 @@ shadow keeps its contents.
 4. The target crossing carries the commit token. When it is released, or, if
    it is skipped, the first crossing released after it, that released
    crossing and every later one use the new real-time tables, and LATENCY and
-   SKEW_LIMIT take effect after its release.
+   SKEW_LIMIT take effect after its release. The real-time tables include
+   the jet thresholds, JET_SIZE, NOISE_CUT and the weights, and every unit
+   that uses COL_BIN takes the new bins with that crossing. Every sum, test
+   and frame of the crossing before it uses only the old tables, although
+   the units still work on it when the token crossing reaches them.
 5. The commit completes when word 9 of that crossing's result frame leaves.
    COMMIT_STATUS then shows it done and shadow writes are accepted again.
 
@@ -1056,8 +1215,8 @@ Control, base 0x00000:
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - interface version
+     - 0x00010100
+     - interface version (1.1, with the jet frame)
    * - 0x008
      - CONTROL
      - WO
@@ -1322,7 +1481,12 @@ Readout, base 0x0A000:
      - RO
      - 0x00110000
      - active values: 7:0 tower offset, 15:8 result offset, 18:16 tower
-       slices, 22:20 result slices
+       slices, 22:20 result slices, 26:24 jet slices
+   * - 0x014
+     - JET_SLICES
+     - RW S
+     - 0
+     - 2:0, 0 to 5; other values refused
    * - 0x100
      - BUSY_EVENTS
      - RW
@@ -1359,6 +1523,60 @@ Readout, base 0x0A000:
      - CLR
      - 0
      - clears EVENTS, TRUNCATED, LOST and BUSY_CYCLES
+
+Jet finder, base 0x0C000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 8 12 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000 + 0x80 j + 4 b
+     - JET_THR (set j 0 to 7, bin b 0 to 24)
+     - RW S
+     - 0x7FFF
+     - 14:0 threshold
+   * - 0x400
+     - JET_SIZE
+     - RW S
+     - 0
+     - bit j = 1 makes set j compare the RoI core instead of the jet ET
+
+Energy sums, base 0x0E000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 8 12 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000 + 4 b
+     - NOISE_CUT (bin b 0 to 24)
+     - RW S
+     - 0
+     - 9:0 em cut, 25:16 hadronic cut
+   * - 0x100 + 4 p
+     - WEIGHT_COS (row p 0 to 15)
+     - RW S
+     - 0
+     - 11:0 cos(p), two's complement
+   * - 0x140 + 4 p
+     - WEIGHT_SIN (row p 0 to 15)
+     - RW S
+     - 0
+     - 11:0 sin(p), two's complement
+
+In these two regions bits outside the named fields are ignored on writes and
+read as zero, every value of a field is accepted, and an offset not listed
+answers SLVERR. The weights are 0 after reset, so Ex and Ey are 0 until
+software loads the weights of the chip's own phi rows.
 
 Playback and spy, base 0x10000:
 
@@ -1525,3 +1743,21 @@ Collisions
    * - reset in mid-playback or mid-capture
      - every link returns to its port, the capture ends with the done flag
        clear, and buffer words read as zero until written again
+   * - jet, energy or JET_SLICES write while a commit is pending
+     - SLVERR, nothing changes
+   * - commit that changes COL_BIN, jet or energy tables
+     - the token crossing uses the new tables in its result frame, its jet
+       frame and its energy sums, and the crossing before it the old ones in
+       all three
+   * - commit target crossing carries an accept, with JET_SLICES in the
+       commit
+     - the accept uses the new jet slice count; its jet slices hold the jet
+       frames as they were produced
+   * - JET_SLICES at 0
+     - events carry no jet slices and header bits 47:45 are 0
+   * - reset in mid-frame
+     - the result and jet frames in progress stop together and both ports
+       are idle from the cycle after the first reset cycle
+   * - a local maximum that hits a jet set but no cluster set, or the
+       reverse
+     - it is a jet or an object only, the two selections are independent

@@ -16,7 +16,7 @@
 #define BCP_ID_RESET 0x42435031u
 
 #define BCP_VERSION 0x00004u
-#define BCP_VERSION_RESET 0x00010000u
+#define BCP_VERSION_RESET 0x00010100u
 
 #define BCP_CONTROL 0x00008u
 #define BCP_CONTROL_RESET 0x0u
@@ -245,6 +245,58 @@ static inline uint32_t bcp_col_bin_reset(unsigned column)
     return column;
 }
 
+/* jet finder */
+#define BCP_JET_BASE 0x0C000u
+#define BCP_NUM_JET_SETS 8u
+
+#define BCP_JET_THR_RESET 0x00007FFFu
+#define BCP_JET_THR_MASK 0x00007FFFu
+
+static inline uint32_t bcp_jet_thr_reg(unsigned set, unsigned bin)
+{
+    return BCP_JET_BASE + 0x80u * set + 4u * bin;
+}
+
+#define BCP_JET_SIZE 0x0C400u
+#define BCP_JET_SIZE_RESET 0x0u
+#define BCP_JET_SIZE_CORE(set) (1u << (unsigned)(set))
+#define BCP_JET_SIZE_MASK 0x000000FFu
+
+/* energy sums */
+#define BCP_ENERGY_BASE 0x0E000u
+#define BCP_NUM_PHI_ROWS 16u
+
+#define BCP_NOISE_CUT_RESET 0x0u
+#define BCP_NOISE_CUT_EM_MASK 0x000003FFu
+#define BCP_NOISE_CUT_HAD_SHIFT 16u
+#define BCP_NOISE_CUT_HAD_MASK 0x03FF0000u
+
+static inline uint32_t bcp_noise_cut_reg(unsigned bin)
+{
+    return BCP_ENERGY_BASE + 4u * bin;
+}
+
+/* weights are signed 12-bit values in units of 1/1024 */
+#define BCP_WEIGHT_RESET 0x0u
+#define BCP_WEIGHT_MASK 0x00000FFFu
+#define BCP_WEIGHT_COS_BASE 0x0E100u
+#define BCP_WEIGHT_SIN_BASE 0x0E140u
+
+static inline uint32_t bcp_weight_cos_reg(unsigned row)
+{
+    return BCP_WEIGHT_COS_BASE + 4u * row;
+}
+
+static inline uint32_t bcp_weight_sin_reg(unsigned row)
+{
+    return BCP_WEIGHT_SIN_BASE + 4u * row;
+}
+
+static inline uint32_t bcp_weight_field(int weight)
+{
+    return (uint32_t)weight & BCP_WEIGHT_MASK;
+}
+
 /* readout */
 #define BCP_READOUT_BASE 0x0A000u
 
@@ -271,6 +323,13 @@ static inline uint32_t bcp_col_bin_reset(unsigned column)
 #define BCP_PIPE_STATUS_TOWER_SLICES_MASK 0x00070000u
 #define BCP_PIPE_STATUS_RESULT_SLICES_SHIFT 20u
 #define BCP_PIPE_STATUS_RESULT_SLICES_MASK 0x00700000u
+#define BCP_PIPE_STATUS_JET_SLICES_SHIFT 24u
+#define BCP_PIPE_STATUS_JET_SLICES_MASK 0x07000000u
+
+#define BCP_JET_SLICES 0x0A014u
+#define BCP_JET_SLICES_RESET 0u
+#define BCP_JET_SLICES_MIN 0u
+#define BCP_JET_SLICES_MAX 5u
 
 #define BCP_BUSY_EVENTS 0x0A100u
 #define BCP_BUSY_EVENTS_RESET 2u

@@ -74,7 +74,7 @@ module bcp_control (
     output wire                      irq
 );
 
-  localparam [31:0] VERSION_VALUE = 32'h00010000;
+  localparam [31:0] VERSION_VALUE = `BCP_VERSION_VALUE;
   localparam [31:0] ERROR_MASK = 32'h0FFF001F;
   localparam [15:0] TIMING_ERRORS_MAX = 16'hFFFF;
 

@@ -110,6 +110,8 @@ module bcp_control_axil (
         unit_sel[`BCP_RB_PIPE]   = (addr_reg[9:6] == 4'd0);
         unit_sel[`BCP_RB_DERAND] = (addr_reg[9:6] != 4'd0);
       end
+      `BCP_REGION_JET:    unit_sel[`BCP_RB_JET] = 1'b1;
+      `BCP_REGION_ENERGY: unit_sel[`BCP_RB_ENERGY] = 1'b1;
       default:            unit_sel[`BCP_RB_PLAY] = (region[5:4] == `BCP_REGION_PLAY);
     endcase
   end
@@ -121,7 +123,10 @@ module bcp_control_axil (
       || ((byte_addr >= `BCP_ADDR_MAP_MASK_BASE) && (byte_addr <= MASK_LAST))
       || (region == `BCP_REGION_DEC_LO)
       || (region == `BCP_REGION_DEC_HI)
-      || ((byte_addr >= `BCP_ADDR_RO_TOWER_OFFSET) && (byte_addr <= `BCP_ADDR_RO_RESULT_SLICES));
+      || (region == `BCP_REGION_JET)
+      || (region == `BCP_REGION_ENERGY)
+      || ((byte_addr >= `BCP_ADDR_RO_TOWER_OFFSET) && (byte_addr <= `BCP_ADDR_RO_RESULT_SLICES))
+      || (byte_addr == `BCP_ADDR_RO_JET_SLICES);
 
   assign refused = write_reg && commit_pending && shadowed;
 

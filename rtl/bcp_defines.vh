@@ -92,6 +92,37 @@
 `define BCP_RES_MULT_LSB 12
 `define BCP_RES_ZEROED_LSB 33
 
+// jets, energy sums and the jet frame
+`define BCP_NUM_JET_SETS 8
+`define BCP_JET_ET_W 15
+`define BCP_JET_ET_SAT 15'd32767
+`define BCP_JET_THR_W 15
+`define BCP_JET_HITS_W 128
+`define BCP_JET_W 32
+`define BCP_JETS_W 256
+`define BCP_JET_MULTS_W 24
+`define BCP_JET_PHI_LSB 0
+`define BCP_JET_ETA_LSB 4
+`define BCP_JET_ET_LSB 7
+`define BCP_JET_HITS_LSB 22
+`define BCP_JET_SAT 30
+`define BCP_JET_LINK_ERR 31
+`define BCP_JF_MULT_LSB 12
+`define BCP_JF_OVERFLOW 36
+`define BCP_JF_ZEROED_LSB 37
+`define BCP_JF_ET_LSB 0
+`define BCP_JF_EX_LSB 18
+`define BCP_JF_EY_LSB 38
+`define BCP_JF_ENERGY_SAT 58
+`define BCP_NOISE_CUT_W 10
+`define BCP_WEIGHT_W 12
+`define BCP_ROW_SUM_W 14
+`define BCP_ENERGY_ET_W 18
+`define BCP_ENERGY_XY_W 20
+`define BCP_COL_BINS_W 40
+`define BCP_JET_SLICE_WORDS 6
+`define BCP_JET_SLICE_BITS 384
+
 // readout pipeline and derandomizer
 `define BCP_ROW_BITS 640
 `define BCP_SLICE_BITS 7680
@@ -118,6 +149,8 @@
 `define BCP_REGION_DEC_LO 6'h08
 `define BCP_REGION_DEC_HI 6'h09
 `define BCP_REGION_READOUT 6'h0A
+`define BCP_REGION_JET 6'h0C
+`define BCP_REGION_ENERGY 6'h0E
 
 `define BCP_ADDR_ID 18'h00000
 `define BCP_ADDR_VERSION 18'h00004
@@ -161,6 +194,7 @@
 `define BCP_ADDR_RO_TOWER_SLICES 18'h0A008
 `define BCP_ADDR_RO_RESULT_SLICES 18'h0A00C
 `define BCP_ADDR_RO_PIPE_STATUS 18'h0A010
+`define BCP_ADDR_RO_JET_SLICES 18'h0A014
 `define BCP_ADDR_RO_BUSY_EVENTS 18'h0A100
 `define BCP_ADDR_RO_STATUS 18'h0A104
 `define BCP_ADDR_RO_EVENTS 18'h0A108
@@ -170,6 +204,13 @@
 `define BCP_ADDR_RO_CLEAR 18'h0A118
 
 `define BCP_ID_VALUE 32'h42435031
+`define BCP_VERSION_VALUE 32'h00010100
+
+`define BCP_ADDR_JET_THR_BASE 18'h0C000
+`define BCP_ADDR_JET_SIZE 18'h0C400
+`define BCP_ADDR_NOISE_CUT_BASE 18'h0E000
+`define BCP_ADDR_WEIGHT_COS_BASE 18'h0E100
+`define BCP_ADDR_WEIGHT_SIN_BASE 18'h0E140
 
 // playback and spy, base 0x10000
 `define BCP_REGION_PLAY_W 2
@@ -196,14 +237,16 @@
 `define BCP_PLAY_BUF_STRIDE 18'h00800
 
 // register bus unit selects
-`define BCP_RB_UNITS 6
+`define BCP_RB_UNITS 8
 `define BCP_RB_RX 0
 `define BCP_RB_ALIGN 1
 `define BCP_RB_MAP 2
 `define BCP_RB_DEC 3
 `define BCP_RB_PIPE 4
 `define BCP_RB_DERAND 5
-`define BCP_RB_UNITS_ALL 7
-`define BCP_RB_PLAY 6
+`define BCP_RB_JET 6
+`define BCP_RB_ENERGY 7
+`define BCP_RB_UNITS_ALL 9
+`define BCP_RB_PLAY 8
 
 `endif

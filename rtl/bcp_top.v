@@ -553,6 +553,13 @@ module bcp_top (
       .m_reg_err           (reg_err[`BCP_RB_PIPE])
   );
 
+  // jet finder and energy unit answer here once built
+  assign reg_rdata[`BCP_RB_JET*`BCP_REG_DATA_W+:2*`BCP_REG_DATA_W] = {2 * `BCP_REG_DATA_W{1'b0}};
+  assign reg_ack[`BCP_RB_JET+:2] = 2'b00;
+  assign reg_err[`BCP_RB_JET+:2] = 2'b00;
+  wire unused_unit_sel;
+  assign unused_unit_sel = &{1'b0, reg_sel[`BCP_RB_JET+:2]};
+
   // derandomizer and readout formatter
   bcp_derand u_derand (
       .clk                 (clk),

@@ -342,7 +342,7 @@ class bcp_env;
     if (a == 18'h0A008) return s.tower_slices;
     if (a == 18'h0A00C) return s.result_slices;
     if (a == 18'h00000) return 32'h42435031;
-    if (a == 18'h00004) return 32'h00010000;
+    if (a == 18'h00004) return 32'h00010100;
     if (a == 18'h0003C) return scratch;
     if (a == 18'h00020) return rt_model.commit_target;
     known = 0;

@@ -29,6 +29,13 @@ int main(void)
     check("last MASK", bcp_mask_reg(BCP_NUM_MASK_WORDS - 1), 0x05034u);
     check("THR_B of set 15 bin 24", bcp_thr_b_reg(15, 24), 0x08FC4u);
     check("COL_BIN 7", bcp_col_bin_reg(7), 0x0902Cu);
+    check("JET_THR of set 7 bin 24", bcp_jet_thr_reg(7, 24), 0x0C3E0u);
+    check("JET_SIZE", BCP_JET_SIZE, 0x0C400u);
+    check("NOISE_CUT bin 24", bcp_noise_cut_reg(24), 0x0E060u);
+    check("WEIGHT_COS row 15", bcp_weight_cos_reg(15), 0x0E13Cu);
+    check("WEIGHT_SIN row 15", bcp_weight_sin_reg(15), 0x0E17Cu);
+    check("weight -2048", bcp_weight_field(-2048), 0x800u);
+    check("JET_SLICES", BCP_JET_SLICES, 0x0A014u);
     check("PLAY_ACTIVE", BCP_PLAY_ACTIVE, 0x10008u);
     check("PLAY_LENGTH of link 11", bcp_play_length_reg(11), 0x1006Cu);
     check("PLAY_DELAY of link 11", bcp_play_delay_reg(11), 0x100ACu);

@@ -141,7 +141,8 @@ class control_model;
     bit [17:0] a = {addr[17:2], 2'b00};
     return a == 18'h02000 || a == 18'h02004 || (a >= 18'h04000 && a <= 18'h048FC)
         || (a >= 18'h05000 && a <= 18'h05034) || (a >= 18'h08000 && a <= 18'h09FFC)
-        || (a >= 18'h0A000 && a <= 18'h0A00C);
+        || (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h0A014 || (a >= 18'h0C000 && a <= 18'h0CFFC)
+        || (a >= 18'h0E000 && a <= 18'h0EFFC);
   endfunction
 
   // which unit a transfer goes to, before any refusal
@@ -153,6 +154,8 @@ class control_model;
       6'h04, 6'h05: return `BCP_RB_MAP;
       6'h08, 6'h09: return `BCP_RB_DEC;
       6'h0A: return (addr[11:8] == 0) ? `BCP_RB_PIPE : `BCP_RB_DERAND;
+      6'h0C: return `BCP_RB_JET;
+      6'h0E: return `BCP_RB_ENERGY;
       6'h10, 6'h11, 6'h12, 6'h13, 6'h14, 6'h15, 6'h16, 6'h17, 6'h18, 6'h19, 6'h1A, 6'h1B, 6'h1C,
           6'h1D, 6'h1E, 6'h1F:
       return UNIT_PLAY;
@@ -219,7 +222,7 @@ class control_model;
           err   = write;
         end
         12'h004: begin
-          rdata = 32'h00010000;
+          rdata = 32'h00010100;
           err   = write;
         end
         12'h008: if (write) resync_now = wdata[0];
@@ -1237,7 +1240,7 @@ module tb;
   task automatic test_reset_values();
     reg_t regs[] = '{
         '{18'h000, "ID", "RO", 32'h42435031, 0},
-        '{18'h004, "VERSION", "RO", 32'h00010000, 0},
+        '{18'h004, "VERSION", "RO", 32'h00010100, 0},
         '{18'h008, "CONTROL", "WO", 0, 0},
         '{18'h00C, "STATUS", "RO", 0, 0},
         '{18'h010, "BUNCH", "RO", 0, 0},
