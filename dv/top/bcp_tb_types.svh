@@ -18,11 +18,12 @@ class bcp_released;
   bit [47:0] enable[12];
   bit [7:0] map_version;
   bcp_word_t result[10];
+  bcp_word_t jet[10];
   longint unsigned release_cycle;
 endclass
 
 class bcp_ro_settings;
-  int unsigned tower_offset, result_offset, tower_slices, result_slices;
+  int unsigned tower_offset, result_offset, tower_slices, result_slices, jet_slices;
 endclass
 
 // shared error count, read by tb before it prints the verdict
