@@ -144,7 +144,7 @@ one-cycle ``reg_ack``, one to eight cycles after the request, together with
 ``reg_rdata`` and ``reg_err``. A unit drives ``reg_rdata`` to zero when it is
 not acknowledging, so responses merge by OR. Control answers unmapped regions
 and refused shadow writes itself, and a request that gets no answer within 16
-cycles ends in SLVERR. Playback and spy answer on a seventh select inside
+cycles ends in SLVERR. Playback and spy answer on a ninth select inside
 control and never appear on this bus.
 
 Commit

@@ -369,13 +369,13 @@ before its specification was written.
        four multipliers work on them.
      - top-level ``jet_energy_commit``
    * - 33
-     - Three tower slices of 74 words, five result slices, header and trailer
-       make 274 words per accept. Five full jet frames added 50 words, 324 of
+     - Three tower slices of 75 words, five result slices, header and trailer
+       make 277 words per accept. Five full jet frames added 50 words, 327 of
        the 320 words that the port carries in 400 cycles at 80% ready, so
        legal settings truncated steadily.
      - high
      - A jet slice is words 0 to 5 of the jet frame, 30 words for five
-       slices, about 95% of the port.
+       slices, 307 words per accept or 96% of the port (see row 36).
      - top-level ``ro_acceptance_jets``
    * - 34
      - A row sum of 10,000 read as -6,384 in a 14-bit signed operand, and in
@@ -393,3 +393,77 @@ before its specification was written.
      - CANCEL is refused from the target crossing on, so a token that has
        been attached always completes.
      - top-level ``jet_commit_cancel``
+
+The specification written from that plan was then reviewed by working cases
+through its text alone, before any of its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 36
+     - A packed tower slice with all 418 positions fed is 75 words, so an
+       event at the acceptance load is 277 words (87% of the port at 80%
+       ready) and 307 words with five jet slices (96%). A queue model whose
+       accept source ignored busy truncated 0.3 to 0.6% of accepts at five
+       jet slices and none without them.
+     - high
+     - Jet slices stay six words. Five jet slices are within the port's
+       capacity only with little margin, so busy rises more often, and an
+       accept source that keeps accepting after busy can see truncated
+       events. Busy still rises before any truncation.
+     - top-level ``ro_acceptance_jets`` reports port use and truncations
+   * - 37
+     - With Nj = 3, a quiet crossing of bunch 0 and a crossing skipped by a
+       latency commit gave two jet slices of six zero words, and the header's
+       empty flag could not tell which one was empty.
+     - low
+     - Jet frame word 0 carries 0x1E in bits 63:56, so only an empty jet
+       slice is all zero.
+     - top-level ``ro_jet_slices``
+   * - 38
+     - The unit documents still routed 0x0C000 to 0x0EFFF to SLVERR, left
+       JET_SLICES out of the shadowed addresses and the commit, and counted
+       only Nr result entries, so RTL written from them would have refused
+       every jet register and never committed the jet slice count.
+     - medium
+     - The control, readout pipeline and derandomizer documents follow the
+       interface specification.
+     - top-level ``jet_registers``, ``ro_jet_slices``
+   * - 39
+     - A plateau of RoI cores of 5000 at windows (15,3) and (16,3) has its
+       maximum at (16,3), outside the core, so the chip reports no jet
+       although the text promised one maximum for every plateau.
+     - low
+     - The text promises one maximum for a plateau inside the core and says
+       that one reaching past the core edge is reported by the neighboring
+       chip.
+     - top-level ``jet_plateau``
+   * - 40
+     - A CANCEL with handshake at P0(T) + 3 was accepted by one reading
+       ("before its target crossing begins" as the record) and refused by
+       the other (the crossing begins at P0(T)), with different tables for
+       crossing T.
+     - medium
+     - A CANCEL with handshake up to P0(T) + 5 removes the commit, from
+       P0(T) + 6 it is refused.
+     - top-level ``jet_commit_cancel``
+   * - 41
+     - A shadow write in the cycle in which word 9 of the token crossing's
+       result frame leaves had no stated outcome.
+     - low
+     - A shadow write with handshake in that cycle or earlier is refused,
+       from the next cycle it is accepted.
+     - top-level ``ro_jet_slices``
+   * - 42
+     - With one result and two jet slices and only the second jet slice's
+       crossing skipped, the header's empty flag was 1 by one reading and 0
+       by the other.
+     - low
+     - Empty tower, result and jet slices all set the flag.
+     - top-level ``ro_jet_slices``

@@ -524,7 +524,10 @@ lie in the environment and are compared like the others. The corners
 (+1, -1) and (-1, +1) are each on one strict and one non-strict side, so of
 any two neighbors exactly one comparison is strict: two windows within each
 other's 3x3 neighborhood are never both local maxima, and every plateau of
-equal sums has exactly one.
+equal sums that lies wholly inside the core has exactly one. A plateau that
+reaches a neighbor window outside the core (p = 16 or e = 8) can have its
+maximum there, in which case this chip reports none and the neighboring chip
+reports it.
 
 *Saturation.* A window with a tower of 1023 anywhere in its 4x4x2 area passes
 every set's test without comparison and is flagged saturated. It must still be
@@ -692,6 +695,9 @@ is no backpressure.
    * - 0
      - 48:37
      - links zeroed in this crossing, link i in bit 37+i
+   * - 0
+     - 63:56
+     - 0x1E, so that a jet slice is never all zero
    * - 1
      - 17:0
      - ET
@@ -929,7 +935,8 @@ Header:
    * - 43
      - one or more accepts were lost since the previous event
    * - 44
-     - one or more slices of this event come from empty rows
+     - one or more tower, result or jet slices of this event come from empty
+       rows
    * - 47:45
      - jet slices in this event
    * - 63:56
@@ -1180,12 +1187,16 @@ shadow keeps its contents.
    that uses COL_BIN takes the new bins with that crossing. Every sum, test
    and frame of the crossing before it uses only the old tables, although
    the units still work on it when the token crossing reaches them.
-5. The commit completes when word 9 of that crossing's result frame leaves.
-   COMMIT_STATUS then shows it done and shadow writes are accepted again.
+5. The commit completes when word 9 of that crossing's result frame leaves,
+   in cycle C. COMMIT_STATUS then shows it done and shadow writes are
+   accepted again: a shadow write whose handshake is in cycle C or earlier is
+   refused, and one whose handshake is in cycle C + 1 or later is accepted.
 
-CANCEL removes an armed commit before its target crossing begins. From the
-target crossing until completion CANCEL is refused with SLVERR. CANCEL with
-nothing pending does nothing and answers OKAY.
+CANCEL removes an armed commit before the record of its target crossing. A
+CANCEL whose handshake is in cycle P0(T) + 5 or earlier removes it. From
+cycle P0(T) + 6, in which the target crossing's record is made, until
+completion CANCEL is refused with SLVERR. CANCEL with nothing pending does
+nothing and answers OKAY.
 
 Register map
 ------------

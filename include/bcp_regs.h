@@ -245,7 +245,10 @@ static inline uint32_t bcp_col_bin_reset(unsigned column)
     return column;
 }
 
-/* jet finder */
+/* jet finder; word 0 of every jet frame carries the marker in bits 63:56 */
+#define BCP_JET_FRAME_MARKER 0x1Eu
+#define BCP_JET_FRAME_MARKER_SHIFT 56u
+
 #define BCP_JET_BASE 0x0C000u
 #define BCP_NUM_JET_SETS 8u
 

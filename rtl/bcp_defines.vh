@@ -110,6 +110,8 @@
 `define BCP_JF_MULT_LSB 12
 `define BCP_JF_OVERFLOW 36
 `define BCP_JF_ZEROED_LSB 37
+`define BCP_JF_MARKER_LSB 56
+`define BCP_JF_MARKER 8'h1E
 `define BCP_JF_ET_LSB 0
 `define BCP_JF_EX_LSB 18
 `define BCP_JF_EY_LSB 38

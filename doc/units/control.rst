@@ -55,8 +55,14 @@ at its end. The response follows in the next cycle and is held until
    * - 0x0A100 to 0x0AFFF
      - derandomizer (bit 5)
      -
+   * - 0x0C000 to 0x0CFFF
+     - jet finder (bit 6)
+     -
+   * - 0x0E000 to 0x0EFFF
+     - energy unit (bit 7)
+     -
    * - 0x10000 to 0x1FFFF
-     - playback and spy (bit 6)
+     - playback and spy (select 8, inside control)
      -
    * - anything else
      - none
@@ -65,7 +71,8 @@ at its end. The response follows in the next cycle and is held until
 While a commit is pending, a write to a shadowed address is refused with
 SLVERR and no request is made. The shadowed addresses are 0x02000 and
 0x02004, 0x04000 to 0x048FC, 0x05000 to 0x05034, all of 0x08000 to 0x09FFF,
-and 0x0A000 to 0x0A00C. Reads of these addresses are always forwarded.
+0x0A000 to 0x0A00C, 0x0A014, and all of 0x0C000 to 0x0CFFF and 0x0E000 to
+0x0EFFF. Reads of these addresses are always forwarded.
 
 A forwarded transfer is issued on the register bus in the cycle after the
 handshake, with ``reg_write`` or ``reg_read`` high for that one cycle. The
