@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bcp_energy.v
+dv/checkers/bcp_energy_sva.sv
+dv/unit/energy/tb.sv
