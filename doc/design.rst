@@ -70,8 +70,8 @@ units pass a valid pulse along and never count cycles on their own.
    * - window column c decisions
      - R + 22 + c
      - ``dec_*``
-   * - energy sweep of core column e
-     - R + 15 + e
+   * - energy sweep, core column e read from the image
+     - R + 14 + e
      - inside ``bcp_energy``
    * - jet decisions of window column c
      - R + 22 + c
