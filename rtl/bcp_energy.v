@@ -160,6 +160,7 @@ module bcp_energy (
   reg     [ROWS*TW-1:0] col_em_next;
   reg     [ROWS*TW-1:0] col_had_next;
   reg                   col_sat_next;
+  integer               sel_col;
   integer               col;
   integer               y;
 
@@ -174,8 +175,8 @@ module bcp_energy (
   end
 
   always @(*) begin
-    for (col = 0; col < COLS; col = col + 1) begin
-      read_sel[col] = ({29'd0, read_col_reg} == col);
+    for (sel_col = 0; sel_col < COLS; sel_col = sel_col + 1) begin
+      read_sel[sel_col] = ({29'd0, read_col_reg} == sel_col);
     end
   end
 
@@ -250,16 +251,17 @@ module bcp_energy (
   reg     [COLS*CUT_PAIR_W-1:0] cut_column;
   reg     [COLS*CUT_PAIR_W-1:0] cut_active_reg;
   wire                          cut_load;
+  integer                       cut_col;
   integer                       bin;
 
   assign cut_load = s_image_valid && s_image_token;
 
   always @(*) begin
     cut_column = {COLS * CUT_PAIR_W{1'b0}};
-    for (col = 0; col < COLS; col = col + 1) begin
+    for (cut_col = 0; cut_col < COLS; cut_col = cut_col + 1) begin
       for (bin = 0; bin < BINS; bin = bin + 1) begin
-        if ({27'd0, s_col_bin_shadow[col*BW+:BW]} == bin) begin
-          cut_column[col*CUT_PAIR_W+:CUT_PAIR_W] = cut_shadow_reg[bin*CUT_PAIR_W+:CUT_PAIR_W];
+        if ({27'd0, s_col_bin_shadow[cut_col*BW+:BW]} == bin) begin
+          cut_column[cut_col*CUT_PAIR_W+:CUT_PAIR_W] = cut_shadow_reg[bin*CUT_PAIR_W+:CUT_PAIR_W];
         end
       end
     end
