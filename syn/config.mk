@@ -35,6 +35,11 @@ endif
 ifeq ($(UNIT),bcp_sum_engine)
 export CORE_UTILIZATION = 12
 endif
+# The energy unit's 4,369 port bits need a die perimeter of about 420 um at the
+# same pin spacing, against about 285 um for its 2,034 um2 of cells at 40%.
+ifeq ($(UNIT),bcp_energy)
+export CORE_UTILIZATION = 17
+endif
 # At 40% the whole mapper left 9.3% of the die over the global router's
 # capacity, in the wiring of its 72-to-1 selects.
 ifeq ($(UNIT),bcp_tower_map)
