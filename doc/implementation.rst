@@ -250,6 +250,18 @@ columns give the check's exit code, where only 0 is a pass.
      - 43,439
      - 0
      - 0
+   * - ``bcp_energy``
+     - 13,886
+     - 2,034
+     - +134
+     - +650
+     - +33
+     - +1,341
+     - +13
+     - 0
+     - 21,527
+     - 0
+     - 0
    * - ``bcp_object_sel``
      - 27,111
      - 3,878
@@ -437,6 +449,26 @@ placed at 30% utilization because of the congestion of the whole run.
 Global routing left 48 tracks of overflow there, and detailed routing ended
 with no violation. Its clock tree has 281 to 289 ps of insertion delay at WC,
 and hold repair added 7,115 buffers after the clock tree.
+
+Energy unit
+-----------
+
+The energy unit has no macros and is laid out whole by
+``make build/impl/unit/bcp_energy/result.txt``, one step of ``make pnr``. It
+passes, with the figures in the table above, and the whole step took three
+minutes.
+
+Its die is set by its 4,369 port bits, 4,180 of them the tower image. At 40%
+utilization its 2,034 um\ :sup:`2` of cells would give a die perimeter of
+about 285 um, while the pins need about 420 um at the spacing of the sum
+engine. The unit is therefore laid out at 17% utilization, on a core of
+109 um. Hold repair added 617 buffers after the clock tree and 202 after
+global routing.
+
+The worst setup path at WC runs from a weight register (``sin_active_reg``)
+through one of the four multipliers to ``sin_even_product_reg``, with 650 ps
+to spare. The thinnest hold margin is 13 ps at BC, between two weight
+registers (``cos_active_reg``).
 
 Units not laid out
 ------------------
