@@ -19,6 +19,7 @@ rtl/bcp_tower_map_tables.v
 rtl/bcp_tower_map.v
 rtl/bcp_sum_engine.v
 rtl/bcp_decision.v
+rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v
 rtl/bcp_out_format.v
 rtl/bcp_readout_pipe_fifo.v

@@ -29,6 +29,12 @@ exactly one group. A slot that falls on a group without an object reads as a
 zero word. Overflow is set when the group of rank 8 has an object, which is
 the case exactly when more than eight groups have objects.
 
+The candidates, the comparisons, the counts, the ranks, the selects and the
+overflow test sit in ``bcp_rank_sort``, which is parameterized by key and
+word width and is shared with the jet finder. The selector forms each
+window's object word, its key and its object flag, and keeps the column
+order, the multiplicities and the crossing fields.
+
 A group's candidate is the window of the group that is a local maximum and
 hits some set. The decision engine never marks two local maxima in one group,
 and hits only local maxima. If that rule were broken the selector would take

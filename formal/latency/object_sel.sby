@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc
 
 [script]
-read_slang --top bcp_fv_object_sel -I . bcp_object_sel.v bcp_fv_object_sel.sv
+read_slang --top bcp_fv_object_sel -I . bcp_rank_sort.v bcp_object_sel.v bcp_fv_object_sel.sv
 hierarchy -top bcp_fv_object_sel
 proc
 flatten
@@ -22,5 +22,6 @@ prep -top bcp_fv_object_sel
 
 [files]
 rtl/bcp_defines.vh
+rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v
 formal/latency/bcp_fv_object_sel.sv
