@@ -35,6 +35,7 @@ module bcp_decision (
     output wire [                 `BCP_SEQ_W-1:0] m_seq,
     output wire                                   m_token,
     output wire [             `BCP_NUM_LINKS-1:0] m_zeroed,
+    output wire [            `BCP_COL_BINS_W-1:0] m_col_bin_shadow,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -545,5 +546,7 @@ module bcp_decision (
   assign m_sat                               = sat_reg;
   assign m_link_err                          = err_reg_out;
   assign {m_bunch, m_seq, m_token, m_zeroed} = meta_reg;
+
+  assign m_col_bin_shadow                    = col_bin_reg;
 
 endmodule
