@@ -21,6 +21,7 @@ rtl/bcp_sum_engine.v
 rtl/bcp_decision.v
 rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v
+rtl/bcp_jet.v
 rtl/bcp_out_format.v
 rtl/bcp_readout_pipe_fifo.v
 rtl/bcp_readout_pipe_copy.v
