@@ -5,6 +5,7 @@ dv/checkers/bcp_control_sva.sv
 dv/checkers/bcp_control_play_sva.sv
 dv/checkers/bcp_decision_sva.sv
 dv/checkers/bcp_derand_sva.sv
+dv/checkers/bcp_jet_sva.sv
 dv/checkers/bcp_latency_sva.sv
 dv/checkers/bcp_link_align_sva.sv
 dv/checkers/bcp_link_rx_sva.sv
