@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/bcp_ram_1p_model.v
+rtl/bcp_ram_1p.v
+rtl/bcp_sum_engine.v
+rtl/bcp_decision.v
+rtl/bcp_rank_sort.v
+rtl/bcp_object_sel.v
+rtl/bcp_jet.v
+dv/checkers/bcp_sum_engine_sva.sv
+dv/checkers/bcp_decision_sva.sv
+dv/checkers/bcp_object_sel_sva.sv
+dv/checkers/bcp_jet_sva.sv
+dv/unit/sum_engine/sum_model_pkg.sv
+dv/unit/jet/tb.sv
