@@ -340,3 +340,29 @@ before its RTL was written, by working cases through the text.
        buffer was emptied when lock was lost, so nothing is emptied and no
        RESTART follows. The RESTART definition says so.
      - top-level ``pb_switch_restart``
+
+Findings after release 1.0
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 32
+     - The case of row 22 breaks the recovery bound. After a commit from 40
+       to 80 cycles whose token crossing x is released in R(x), a ``bcr``
+       crossing n with P0(n) + 5 up to 43 cycles later was resynced at
+       P0(n) + 18 while the aligner already released at 80, so frames of
+       crossings n - 2 and n - 1 presented up to P0(n) + 57 reached the fresh
+       hunt and reloaded the old count as in row 20. The control unit's copy
+       of the latency followed the commit only at its completion.
+     - medium
+     - The aligner exports its active release latency and the control unit
+       takes D from its value in cycle P0(n) + 4, which the recovery rule
+       now names, with the cycle in which a commit's latency becomes active.
+     - ``control`` run ``bcr_commit``

@@ -370,9 +370,11 @@ therefore recovers as follows:
 2. Every link is resynced exactly as by a LINK_RESYNC write of 0xFFF whose
    handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``. Words presented
    in cycle P0(n) + D and later are seen by the fresh hunt.
-3. L here is the LATENCY value applied by the last commit whose result word
-   9 left in cycle P0(n) + 4 or earlier, or 40 when no commit has completed
-   since reset.
+3. L here is the active release latency of the aligner in cycle P0(n) + 4,
+   the value that ALIGN_STATUS bits 7:0 report. A committed LATENCY value
+   becomes active in cycle R(x) + 1, where x is the crossing whose release
+   carries the commit token (section Configuration and commit), so L is the
+   new value when R(x) is P0(n) + 3 or earlier. After reset L is 40.
 4. A later crossing n' that moves the count is detected in cycle
    P0(n') + 5. When that cycle is before P0(n) + D, only the resync of n' is
    made. Otherwise both are made.
