@@ -29,10 +29,10 @@ module bcp_control_axil (
     input  wire                        commit_pending,
     output wire                        latency_written,
 
-    output wire [              `BCP_REG_ADDR_W-1:0] m_reg_addr,
-    output wire [              `BCP_REG_DATA_W-1:0] m_reg_wdata,
-    output wire                                     m_reg_write,
-    output wire                                     m_reg_read,
+    output wire [                  `BCP_REG_ADDR_W-1:0] m_reg_addr,
+    output wire [                  `BCP_REG_DATA_W-1:0] m_reg_wdata,
+    output wire                                         m_reg_write,
+    output wire                                         m_reg_read,
     output wire [                `BCP_RB_UNITS_ALL-1:0] m_reg_sel,
     input  wire [`BCP_RB_UNITS_ALL*`BCP_REG_DATA_W-1:0] s_reg_rdata,
     input  wire [                `BCP_RB_UNITS_ALL-1:0] s_reg_ack,
@@ -53,45 +53,45 @@ module bcp_control_axil (
   localparam [`BCP_AXIL_ADDR_W-1:0] SLOT_LAST = `BCP_ADDR_MAP_SLOT_BASE + 4 * (`BCP_NUM_SLOTS - 1);
   localparam [`BCP_AXIL_ADDR_W-1:0] MASK_LAST = `BCP_ADDR_MAP_MASK_BASE + 4 * (`BCP_MAP_MASK_WORDS - 1);
 
-  reg  [                 1:0] state_reg;
-  reg  [                 1:0] state_next;
-  reg                         write_reg;
-  reg                         write_next;
-  reg  [ `BCP_REG_ADDR_W-1:0] addr_reg;
-  reg  [ `BCP_REG_ADDR_W-1:0] addr_next;
-  reg  [ `BCP_REG_DATA_W-1:0] wdata_reg;
-  reg  [ `BCP_REG_DATA_W-1:0] wdata_next;
-  reg                         awready_reg;
-  reg                         awready_next;
-  reg                         wready_reg;
-  reg                         wready_next;
-  reg                         arready_reg;
-  reg                         arready_next;
-  reg                         bvalid_reg;
-  reg                         bvalid_next;
-  reg                         rvalid_reg;
-  reg                         rvalid_next;
-  reg  [                 1:0] resp_reg;
-  reg  [                 1:0] resp_next;
-  reg  [ `BCP_REG_DATA_W-1:0] rdata_reg;
-  reg  [ `BCP_REG_DATA_W-1:0] rdata_next;
-  reg                         reg_write_reg;
-  reg                         reg_write_next;
-  reg                         reg_read_reg;
-  reg                         reg_read_next;
-  reg  [   `BCP_RB_UNITS_ALL-1:0] sel_reg;
-  reg  [   `BCP_RB_UNITS_ALL-1:0] sel_next;
-  reg  [                 4:0] wait_reg;
-  reg  [                 4:0] wait_next;
+  reg  [                  1:0] state_reg;
+  reg  [                  1:0] state_next;
+  reg                          write_reg;
+  reg                          write_next;
+  reg  [  `BCP_REG_ADDR_W-1:0] addr_reg;
+  reg  [  `BCP_REG_ADDR_W-1:0] addr_next;
+  reg  [  `BCP_REG_DATA_W-1:0] wdata_reg;
+  reg  [  `BCP_REG_DATA_W-1:0] wdata_next;
+  reg                          awready_reg;
+  reg                          awready_next;
+  reg                          wready_reg;
+  reg                          wready_next;
+  reg                          arready_reg;
+  reg                          arready_next;
+  reg                          bvalid_reg;
+  reg                          bvalid_next;
+  reg                          rvalid_reg;
+  reg                          rvalid_next;
+  reg  [                  1:0] resp_reg;
+  reg  [                  1:0] resp_next;
+  reg  [  `BCP_REG_DATA_W-1:0] rdata_reg;
+  reg  [  `BCP_REG_DATA_W-1:0] rdata_next;
+  reg                          reg_write_reg;
+  reg                          reg_write_next;
+  reg                          reg_read_reg;
+  reg                          reg_read_next;
+  reg  [`BCP_RB_UNITS_ALL-1:0] sel_reg;
+  reg  [`BCP_RB_UNITS_ALL-1:0] sel_next;
+  reg  [                  4:0] wait_reg;
+  reg  [                  4:0] wait_next;
 
   // region decode
-  wire [                 5:0] region;
-  wire [                 5:0] rx_link;
-  wire                        is_local;
-  reg  [   `BCP_RB_UNITS_ALL-1:0] unit_sel;
-  wire [`BCP_AXIL_ADDR_W-1:0] byte_addr;
-  wire                        shadowed;
-  wire                        refused;
+  wire [                  5:0] region;
+  wire [                  5:0] rx_link;
+  wire                         is_local;
+  reg  [`BCP_RB_UNITS_ALL-1:0] unit_sel;
+  wire [ `BCP_AXIL_ADDR_W-1:0] byte_addr;
+  wire                         shadowed;
+  wire                         refused;
 
   assign region   = addr_reg[`BCP_REG_ADDR_W-1:10];
   assign rx_link  = addr_reg[9:4];
