@@ -68,6 +68,7 @@ module bcp_control (
     input  wire [`BCP_NUM_LINKS-1:0] s_rx_locked,
     input  wire [`BCP_NUM_LINKS-1:0] s_rx_error,
     input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
+    input  wire [               7:0] s_align_latency,
     input  wire [               1:0] s_readout_error,
     input  wire                      s_readout_busy,
     input  wire                      s_readout_margin_short,
@@ -85,10 +86,11 @@ module bcp_control (
   localparam ERR_LOST = 4;
   localparam ERR_LINK_LSB = 16;
 
-  // a moved bcr resyncs the links in P0 + D + 1, D = max(6, L - 22); the countdown
-  // starts in P0 + 5 and holds D - 5 = max(1, L - 27)
+  // a moved bcr resyncs the links in P0 + D + 1, D = max(6, L - 22), with L the
+  // aligner's active latency of P0 + 4; the countdown starts in P0 + 5 and holds
+  // D - 5 = max(1, L - 27)
   localparam [7:0] RECOVERY_OFFSET = 8'd27;
-  localparam [7:0] RECOVERY_RESET = 8'd13;
+  localparam [7:0] LATENCY_RESET = 8'd40;
 
   localparam CTRL_RESYNC = 0;
   localparam COMMIT_ARM = 0;
@@ -106,7 +108,6 @@ module bcp_control (
   wire                         timing_error;
   wire                         bcr_moved;
   wire                         bcr_error;
-  wire                         latency_written;
   wire [     `BCP_EVENT_W-1:0] event_count;
   wire [                 31:0] accept_count;
   wire                         record_commit;
@@ -130,10 +131,8 @@ module bcp_control (
   reg  [                 31:0] scratch_next;
   reg  [   `BCP_NUM_LINKS-1:0] link_resync_reg;
   reg  [   `BCP_NUM_LINKS-1:0] link_resync_next;
-  reg  [                  7:0] recovery_shadow_reg;
-  reg  [                  7:0] recovery_shadow_next;
-  reg  [                  7:0] recovery_active_reg;
-  reg  [                  7:0] recovery_active_next;
+  reg  [                  7:0] latency_reg;
+  wire [                  7:0] recovery_delay;
   reg  [                  7:0] recovery_wait_reg;
   reg  [                  7:0] recovery_wait_next;
 
@@ -147,39 +146,38 @@ module bcp_control (
   wire [   `BCP_NUM_LINKS-1:0] play_resync;
 
   bcp_control_axil u_axil (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .local_write    (local_write),
-      .local_addr     (local_addr),
-      .local_wdata    (local_wdata),
-      .local_rdata    (local_rdata),
-      .local_err      (local_err),
-      .commit_pending (pending_reg),
-      .latency_written(latency_written),
-      .m_reg_addr     (m_reg_addr),
-      .m_reg_wdata    (m_reg_wdata),
-      .m_reg_write    (reg_write_all),
-      .m_reg_read     (reg_read_all),
-      .m_reg_sel      (reg_sel_all),
-      .s_reg_rdata    ({play_reg_rdata, s_reg_rdata}),
-      .s_reg_ack      ({play_reg_ack, s_reg_ack}),
-      .s_reg_err      ({play_reg_err, s_reg_err})
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .local_write   (local_write),
+      .local_addr    (local_addr),
+      .local_wdata   (local_wdata),
+      .local_rdata   (local_rdata),
+      .local_err     (local_err),
+      .commit_pending(pending_reg),
+      .m_reg_addr    (m_reg_addr),
+      .m_reg_wdata   (m_reg_wdata),
+      .m_reg_write   (reg_write_all),
+      .m_reg_read    (reg_read_all),
+      .m_reg_sel     (reg_sel_all),
+      .s_reg_rdata   ({play_reg_rdata, s_reg_rdata}),
+      .s_reg_ack     ({play_reg_ack, s_reg_ack}),
+      .s_reg_err     ({play_reg_err, s_reg_err})
   );
 
   assign m_reg_sel   = reg_sel_all[`BCP_RB_UNITS-1:0];
@@ -288,6 +286,9 @@ module bcp_control (
     end
   end
 
+  // recovery delay from the latency of the cycle before the close
+  assign recovery_delay = (latency_reg > RECOVERY_OFFSET + 8'd1) ? latency_reg - RECOVERY_OFFSET : 8'd1;
+
   // register writes and status updates
   reg [31:0] error_set;
 
@@ -302,19 +303,17 @@ module bcp_control (
   end
 
   always @(*) begin
-    resync_request       = 1'b0;
-    timing_errors_next   = timing_errors_reg;
-    target_next          = target_reg;
-    armed_next           = armed_reg;
-    pending_next         = pending_reg;
-    commits_next         = commits_reg;
-    error_status_next    = error_status_reg;
-    irq_enable_next      = irq_enable_reg;
-    scratch_next         = scratch_reg;
-    link_resync_next     = {`BCP_NUM_LINKS{1'b0}};
-    recovery_shadow_next = recovery_shadow_reg;
-    recovery_active_next = recovery_active_reg;
-    recovery_wait_next   = (recovery_wait_reg == 8'd0) ? 8'd0 : recovery_wait_reg - 1'b1;
+    resync_request     = 1'b0;
+    timing_errors_next = timing_errors_reg;
+    target_next        = target_reg;
+    armed_next         = armed_reg;
+    pending_next       = pending_reg;
+    commits_next       = commits_reg;
+    error_status_next  = error_status_reg;
+    irq_enable_next    = irq_enable_reg;
+    scratch_next       = scratch_reg;
+    link_resync_next   = {`BCP_NUM_LINKS{1'b0}};
+    recovery_wait_next = (recovery_wait_reg == 8'd0) ? 8'd0 : recovery_wait_reg - 1'b1;
 
     if (local_write && !local_err) begin
       case (local_addr)
@@ -338,15 +337,11 @@ module bcp_control (
     end
 
     // bcr recovery: resync every link once the old frames are past
-    if (latency_written) begin
-      recovery_shadow_next = (local_wdata[7:0] > RECOVERY_OFFSET + 8'd1) ?
-          local_wdata[7:0] - RECOVERY_OFFSET : 8'd1;
-    end
     if (recovery_wait_reg == 8'd1) begin
       link_resync_next = {`BCP_NUM_LINKS{1'b1}};
     end
     if (bcr_moved) begin
-      recovery_wait_next = recovery_active_reg;
+      recovery_wait_next = recovery_delay;
     end
 
     error_status_next = error_status_next | error_set;
@@ -366,37 +361,34 @@ module bcp_control (
     if (s_commit_done && pending_reg && !armed_reg) begin
       pending_next = 1'b0;
       commits_next = commits_reg + 1'b1;
-      recovery_active_next = recovery_shadow_reg;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      timing_errors_reg   <= 16'd0;
-      target_reg          <= {`BCP_BUNCH_W{1'b0}};
-      armed_reg           <= 1'b0;
-      pending_reg         <= 1'b0;
-      commits_reg         <= 8'd0;
-      error_status_reg    <= 32'd0;
-      irq_enable_reg      <= 32'd0;
-      scratch_reg         <= 32'd0;
-      link_resync_reg     <= {`BCP_NUM_LINKS{1'b0}};
-      recovery_shadow_reg <= RECOVERY_RESET;
-      recovery_active_reg <= RECOVERY_RESET;
-      recovery_wait_reg   <= 8'd0;
+      timing_errors_reg <= 16'd0;
+      target_reg        <= {`BCP_BUNCH_W{1'b0}};
+      armed_reg         <= 1'b0;
+      pending_reg       <= 1'b0;
+      commits_reg       <= 8'd0;
+      error_status_reg  <= 32'd0;
+      irq_enable_reg    <= 32'd0;
+      scratch_reg       <= 32'd0;
+      link_resync_reg   <= {`BCP_NUM_LINKS{1'b0}};
+      latency_reg       <= LATENCY_RESET;
+      recovery_wait_reg <= 8'd0;
     end else begin
-      timing_errors_reg   <= timing_errors_next;
-      target_reg          <= target_next;
-      armed_reg           <= armed_next;
-      pending_reg         <= pending_next;
-      commits_reg         <= commits_next;
-      error_status_reg    <= error_status_next;
-      irq_enable_reg      <= irq_enable_next;
-      scratch_reg         <= scratch_next;
-      link_resync_reg     <= link_resync_next;
-      recovery_shadow_reg <= recovery_shadow_next;
-      recovery_active_reg <= recovery_active_next;
-      recovery_wait_reg   <= recovery_wait_next;
+      timing_errors_reg <= timing_errors_next;
+      target_reg        <= target_next;
+      armed_reg         <= armed_next;
+      pending_reg       <= pending_next;
+      commits_reg       <= commits_next;
+      error_status_reg  <= error_status_next;
+      irq_enable_reg    <= irq_enable_next;
+      scratch_reg       <= scratch_next;
+      link_resync_reg   <= link_resync_next;
+      latency_reg       <= s_align_latency;
+      recovery_wait_reg <= recovery_wait_next;
     end
   end
 

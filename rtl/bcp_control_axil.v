@@ -27,7 +27,6 @@ module bcp_control_axil (
     input  wire [ `BCP_REG_DATA_W-1:0] local_rdata,
     input  wire                        local_err,
     input  wire                        commit_pending,
-    output wire                        latency_written,
 
     output wire [                  `BCP_REG_ADDR_W-1:0] m_reg_addr,
     output wire [                  `BCP_REG_DATA_W-1:0] m_reg_wdata,
@@ -277,12 +276,6 @@ module bcp_control_axil (
   assign m_reg_write    = reg_write_reg;
   assign m_reg_read     = reg_read_reg;
   assign m_reg_sel      = sel_reg;
-
-  // aligner LATENCY writes that were accepted
-  wire latency_target;
-
-  assign latency_target = sel_reg[`BCP_RB_ALIGN] && (byte_addr == `BCP_ADDR_ALIGN_LATENCY);
-  assign latency_written = (state_reg == ST_WAIT) && write_reg && unit_ack && !unit_err && latency_target;
 
   // addresses are word aligned
   wire unused_low_bits;

@@ -37,6 +37,7 @@ module bcp_link_align #(
     output wire [            LINKS-1:0] error,
     output wire                         m_release,
     output wire [       `BCP_SEQ_W-1:0] m_release_seq,
+    output wire [                  7:0] m_latency,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -359,6 +360,7 @@ module bcp_link_align #(
   assign m_status      = out_status_reg;
   assign m_release     = release_go;
   assign m_release_seq = due_seq_reg;
+  assign m_latency     = latency_active_reg;
 
   // register bus
   assign reg_request   = s_reg_sel && (s_reg_read || s_reg_write);

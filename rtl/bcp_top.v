@@ -100,6 +100,7 @@ module bcp_top (
   wire [                `BCP_NUM_LINKS-1:0] align_error;
   wire                                      release_start;
   wire [                    `BCP_SEQ_W-1:0] release_seq;
+  wire [                               7:0] align_latency;
 
   // playback in place of the port words, without a register on the port path
   wire [                `BCP_NUM_LINKS-1:0] play_select;
@@ -252,6 +253,7 @@ module bcp_top (
       .s_rx_locked           (rx_locked),
       .s_rx_error            (rx_error),
       .s_align_error         (align_error),
+      .s_align_latency       (align_latency),
       .s_readout_error       (readout_error),
       .s_readout_busy        (readout_busy),
       .s_readout_margin_short(readout_margin_short),
@@ -336,6 +338,7 @@ module bcp_top (
       .error         (align_error),
       .m_release     (release_start),
       .m_release_seq (release_seq),
+      .m_latency     (align_latency),
       .s_reg_addr    (reg_addr),
       .s_reg_wdata   (reg_wdata),
       .s_reg_write   (reg_write),

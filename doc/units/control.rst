@@ -127,14 +127,13 @@ all twelve bits of the link resync register are set, so ``m_link_resync`` is
 A new flag reloads the countdown, and a LINK_RESYNC write in the firing cycle
 is merged by OR.
 
-The control unit has no view of the aligner's active latency, so it keeps
-its own copy. It watches the register bus for a write to the aligner's
-LATENCY address that the aligner acknowledges without error and stores
-``max(1, value - 27)`` as the shadow countdown. When ``s_commit_done`` ends a
-pending commit, the shadow countdown becomes the active one. Both reset to
-13, the value for the reset latency of 40. Between the release of a commit's
-token crossing and its completion the aligner already uses the new latency
-while the countdown still follows the old one.
+L is the release latency that the aligner is using. The aligner drives its
+active latency on ``m_latency``, and the control unit registers
+``s_align_latency`` in every cycle, so in cycle P0(n) + 5 the register holds
+the value of P0(n) + 4, the cycle that the interface specification names. The
+register resets to 40, as the aligner's copy does. A committed latency
+reaches the countdown from cycle R(x) + 2 of the token crossing x, one cycle
+after the aligner takes it, and never waits for the commit to complete.
 
 Commit
 ~~~~~~
@@ -290,7 +289,11 @@ Verification
 The bench in ``dv/unit/control`` drives the unit alone. Its expected values
 come from a cycle model written from the interface specification and the
 timing given above: the strobe assignment, crossing numbering, commit rules,
-register access types and region decode. Six register-bus units answer after
+register access types and region decode. A stand-in for the aligner drives
+``s_align_latency``: a LATENCY write that its unit accepts loads the shadow,
+which becomes active in cycle R(x) + 1 of the crossing x whose record carries
+the commit, R(x) being six cycles before the record plus the active latency.
+Six register-bus units answer after
 1 to 8 cycles (some after 9 to 16, some never), with random errors and read
 data, and check that each request holds still until its answer. The bound
 checker ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes,
@@ -329,6 +332,10 @@ must reach and fails if one is not reached.
        strobe in the closing cycle and with a second ``bcr`` before the
        resync, at latencies 8, 28, 40 and 255 set through commits; checks
        TIMING_ERRORS and the cycle of ``m_link_resync``
+   * - bcr_commit
+     - ``bcr`` between the release of a latency commit's token crossing and
+       the commit's completion, up and down, with the new latency first
+       active in P0(n) + 4 and in P0(n) + 5
    * - arm_margin
      - ARM with ``s_readout_margin_short`` high and low in the handshake
        cycle and in the cycles around it

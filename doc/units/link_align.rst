@@ -134,6 +134,8 @@ cancelled by a timing resync or passed over by a latency decrease.
 
 At the release that carries the token, the shadow LATENCY and SKEW_LIMIT
 are copied to the active copies, which take effect from the next cycle. The
+active latency is also driven on ``m_latency``, from which the control unit
+times the link resync of a ``bcr`` that moves the count. The
 overflow threshold follows one cycle later. If the active latency changes,
 every record whose new release time has already passed is dropped at once,
 and a flush is scheduled. Records still in the ring then match under the new
@@ -175,8 +177,8 @@ The bench (``dv/unit/link_align``) drives the receiver side of twelve links
 and emulates the crossing records of control, including timing resyncs and
 commit tokens. An aligner model written from the interface specification
 keeps each buffer as a queue of frames with the write cycle of every word,
-and gives the expected aligned words, status bytes, tokens, error pulses and
-register values for every cycle. Independent checks on the list of released
+and gives the expected aligned words, status bytes, tokens, error pulses,
+register values and ``m_latency`` for every cycle. Independent checks on the list of released
 crossings cover the ten-cycle spacing, the number of skipped crossings and
 RESTART on every link after a latency change, RESTART on every link after a
 timing resync, no MISSING or UNDERFLOW at the smallest latency the latest

@@ -38,7 +38,9 @@ module bcp_control_sva (
     input logic                      s_readout_margin_short,
     input logic                      bcr_moved,
     input logic                      bcr_error,
-    input logic [               7:0] recovery_active_reg,
+    input logic [               7:0] s_align_latency,
+    input logic [               7:0] latency_reg,
+    input logic [               7:0] recovery_delay,
     input logic [               7:0] recovery_wait_reg,
 
     input logic [31:0] error_status_reg,
@@ -187,12 +189,18 @@ module bcp_control_sva (
   a_recovery_load :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rst_n && bcr_moved |=> recovery_wait_reg == $past(
-      recovery_active_reg
+      recovery_delay
   ));
 
-  a_recovery_range :
+  // the countdown holds D - 5 for the aligner's latency of the cycle before the close
+  a_recovery_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   recovery_active_reg >= 8'd1 && recovery_active_reg <= 8'd228);
+                   (latency_reg >= 8'd28) ? (recovery_delay + 8'd27 == latency_reg) : (recovery_delay == 8'd1));
+
+  a_latency_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n ##1 rst_n |-> latency_reg == $past(
+      s_align_latency
+  ));
 
   a_recovery_fire :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -69,8 +69,9 @@ class control_model;
   // bunch-counter reset inside the orbit
   longint now;
   bit after_restart;
-  int latency_shadow;
-  int latency_active;
+  int latency_before;
+  int latency_last;
+  int latency_at_arm;
   longint recovery_due;
 
   int cover_count[string];
@@ -109,15 +110,10 @@ class control_model;
     link_resync = 0;
     now = 0;
     after_restart = 0;
-    latency_shadow = 40;
-    latency_active = 40;
+    latency_before = 40;
+    latency_last = 40;
+    latency_at_arm = 40;
     recovery_due = -1;
-  endfunction
-
-  // an aligner LATENCY write that the unit accepted
-  function void latency_written(bit [31:0] value);
-    latency_shadow = value[7:0];
-    hit("latency_written");
   endfunction
 
   function void hit(string name);
@@ -173,9 +169,9 @@ class control_model;
 
   // one cycle: the inputs and at most one control register access; returns the access answer
   function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [11:0] rx_error,
-                     bit [11:0] align_error, bit [1:0] readout_error, bit busy, bit margin_short,
-                     bit commit_done, bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata,
-                     output bit err, output bit [31:0] rdata);
+                     bit [11:0] align_error, bit [7:0] align_latency, bit [1:0] readout_error,
+                     bit busy, bit margin_short, bit commit_done, bit access, bit write,
+                     bit [17:0] addr_in, bit [31:0] wdata, output bit err, output bit [31:0] rdata);
     bit [17:0] addr = {addr_in[17:2], 2'b00};
     bit restart;
     int ph;
@@ -379,12 +375,16 @@ class control_model;
       bunch = bits[2] ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
 
       // a bcr that moves the count: an error unless the restart was commanded, and a resync
-      // of every link as by a LINK_RESYNC handshake in P0(n) + max(6, L - 22)
+      // of every link as by a LINK_RESYNC handshake in P0(n) + max(6, L - 22), L being the
+      // aligner's active latency in P0(n) + 4
       if (bits[2] && !numbered) hit("bcr_first_crossing");
       if (bits[2] && numbered && last_bunch != BUNCHES - 1) begin
         bcr_moved = 1;
         bcr_error = !after_restart;
-        delay = (latency_active - 22 > 6) ? latency_active - 22 : 6;
+        delay = (latency_last - 22 > 6) ? latency_last - 22 : 6;
+        if (latency_last != latency_before) hit("bcr_move_latency_new_in_p4");
+        if (align_latency != latency_last) hit("bcr_move_latency_new_in_p5");
+        if (pending && !armed && latency_last != latency_at_arm) hit("bcr_move_commit_pending");
         if (recovery_due > now) hit("bcr_move_replaces");
         if (recovery_fire) hit("bcr_move_at_resync");
         recovery_due = now - 5 + delay;
@@ -392,8 +392,8 @@ class control_model;
         if (timing_error) hit("bcr_move_with_stray");
         if (last_bunch < 10) hit("bcr_move_early_orbit");
         if (last_bunch > 3550) hit("bcr_move_late_orbit");
-        if (latency_active <= 28) hit("bcr_move_short_latency");
-        if (latency_active > 200) hit("bcr_move_long_latency");
+        if (latency_last <= 28) hit("bcr_move_short_latency");
+        if (latency_last > 200) hit("bcr_move_long_latency");
       end
       if (bits[2] && numbered && last_bunch == BUNCHES - 1) hit("bcr_orbit_end");
       after_restart = 0;
@@ -457,8 +457,9 @@ class control_model;
     end
 
     if (arm_now) begin
-      armed   = 1;
+      armed = 1;
       pending = 1;
+      latency_at_arm = align_latency;
     end
     if (cancel_now) begin
       armed   = 0;
@@ -469,9 +470,10 @@ class control_model;
     if (commit_done && pending && !armed) begin
       pending = 0;
       commits = (commits + 1) % 256;
-      latency_active = latency_shadow;
       hit("commit_done");
     end
+    latency_before = latency_last;
+    latency_last   = align_latency;
     now++;
   endfunction
 endclass
@@ -527,6 +529,7 @@ module tb;
   logic [               `BCP_NUM_LINKS-1:0] s_rx_locked;
   logic [               `BCP_NUM_LINKS-1:0] s_rx_error;
   logic [               `BCP_NUM_LINKS-1:0] s_align_error;
+  logic [                              7:0] s_align_latency;
   logic [                              1:0] s_readout_error;
   logic                                     s_readout_busy;
   logic                                     s_readout_margin_short;
@@ -578,6 +581,7 @@ module tb;
       .s_rx_locked           (s_rx_locked),
       .s_rx_error            (s_rx_error),
       .s_align_error         (s_align_error),
+      .s_align_latency       (s_align_latency),
       .s_readout_error       (s_readout_error),
       .s_readout_busy        (s_readout_busy),
       .s_readout_margin_short(s_readout_margin_short),
@@ -686,9 +690,15 @@ module tb;
   bit       [31:0] unit_data;
   longint          unit_request_cycle;
   longint          unit_ack_cycle;
-  bit       [31:0] unit_memory        [bit [21:0]];
+  bit       [31:0] unit_memory        [bit       [21:0]];
   int              last_unit;
   longint          commit_done_cycle;
+
+  // stand-in for the aligner's latency: the shadow takes accepted LATENCY writes and becomes
+  // active in R(x) + 1 of the token crossing x
+  bit       [ 7:0] align_shadow;
+  bit       [ 7:0] align_active;
+  bit       [ 7:0] latency_switch     [longint];
 
   initial begin
     clk = 1'b0;
@@ -758,6 +768,20 @@ module tb;
     if (rst_n && m_xing_valid && m_xing_commit)
       commit_done_cycle = cycle + input_rng.range(done_delay_min, done_delay_max);
     s_commit_done <= rst_n && (next_cycle == commit_done_cycle);
+
+    // the record of the token crossing is issued in P0 + 6 and released in P0 + L
+    if (!rst_n) begin
+      align_shadow = 40;
+      align_active = 40;
+      latency_switch.delete();
+    end else begin
+      if (m_xing_valid && m_xing_commit) latency_switch[cycle-5+align_active] = align_shadow;
+      if (latency_switch.exists(next_cycle)) begin
+        align_active = latency_switch[next_cycle];
+        latency_switch.delete(next_cycle);
+      end
+    end
+    s_align_latency <= align_active;
   end
 
   // expected-value model, register-bus units and checks
@@ -862,8 +886,13 @@ module tb;
           answers.push_back(answer);
         end else if (unit == UNIT_PLAY) begin
           // only the idle state of playback and spy is modelled here; their own bench covers them
-          answer = '{write: write, addr: addr, resp: play_idle_resp(addr, write), data: 0,
-                     earliest: cycle + 2};
+          answer = '{
+              write: write,
+              addr: addr,
+              resp: play_idle_resp(addr, write),
+              data: 0,
+              earliest: cycle + 2
+          };
           answers.push_back(answer);
         end else begin
           request = '{unit: unit, write: write, addr: addr[17:2], wdata: wdata};
@@ -936,7 +965,10 @@ module tb;
           unit_busy = 0;
           if (unit_write && !unit_fail) unit_memory[{unit_index[5:0], unit_addr}] = unit_wdata;
           if (unit_write && !unit_fail && unit_index == `BCP_RB_ALIGN && unit_addr == 16'h0800)
-            model.latency_written(unit_wdata);
+          begin
+            align_shadow = (unit_wdata[7:0] < 8) ? 8'd8 : unit_wdata[7:0];
+            model.hit("latency_written");
+          end
         end
         if (unit_silent && cycle == unit_request_cycle + 16) unit_busy = 0;
       end
@@ -951,8 +983,8 @@ module tb;
       end
 
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
-                 s_align_error, s_readout_error, s_readout_busy, s_readout_margin_short,
-                 s_commit_done, access, write, addr, wdata, err, rdata);
+                 s_align_error, s_align_latency, s_readout_error, s_readout_busy,
+                 s_readout_margin_short, s_commit_done, access, write, addr, wdata, err, rdata);
       if (access) begin
         answer = '{
             write: write,
@@ -1364,8 +1396,8 @@ module tb;
         if (routes[i].unit == UNIT_PLAY) begin
           if (last_unit != UNIT_NONE || resp != play_idle_resp(routes[i].addr, write)) begin
             $error("%s of %05h went to unit %0d with response %0d, expected no request and %0d",
-                   write ? "write" : "read", routes[i].addr, last_unit, resp,
-                   play_idle_resp(routes[i].addr, write));
+                   write ? "write" : "read", routes[i].addr, last_unit, resp, play_idle_resp(
+                   routes[i].addr, write));
             mismatches++;
           end
         end else if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
@@ -1774,7 +1806,7 @@ module tb;
     bit [1:0] resp;
     axi_write(18'h02000, latency, resp);
     expect_resp("LATENCY write", resp, 2'b00);
-    arm_commit(5, 60);
+    arm_commit(5, align_active + 37);
     @(posedge clk iff !m_commit_pending);
     wait_cycles(3);
   endtask
@@ -1870,6 +1902,61 @@ module tb;
             "bcr_move_with_stray", "bcr_move_replaces", "bcr_move_at_resync",
             "bcr_move_early_orbit", "bcr_move_late_orbit", "bcr_move_short_latency",
             "bcr_move_long_latency", "bcr_recovery_resync", "latency_written", "commit_done"});
+  endtask
+
+  // a bcr whose P0(n) + 4 is the given number of cycles after the release R(x) of the token
+  // crossing x of a latency commit, before the commit completes; from R(x) + 1 on the
+  // recovery takes the new latency
+  task automatic bcr_during_commit(int from, int to, int after_release);
+    bit     [1:0] resp;
+    longint       record_cycle;
+    longint       p0;
+    int           crossings = (from + after_release - 4) / 10;
+    int           latency = (after_release >= 1) ? to : from;
+    int           delay = (latency - 22 > 6) ? latency - 22 : 6;
+
+    if ((from + after_release - 4) % 10 != 0) $fatal(1, "bcr not on a crossing");
+    if (align_active != from) commit_latency(from);
+    axi_write(18'h02000, to, resp);
+    expect_resp("LATENCY write", resp, 2'b00);
+    arm_commit(5, from + 37);
+    @(posedge clk iff (m_xing_valid && m_xing_commit));
+    record_cycle = cycle;
+    p0 = record_cycle - 6 + 10 * crossings;
+    strobe_plan[p0] = 3'b100;
+    while (cycle < p0 + delay + 1) begin
+      @(posedge clk);
+      if (m_link_resync != 0 && cycle != p0 + delay + 1) begin
+        $error("cycle %0d: link resync %0d cycles after P0 of the bcr, expected %0d", cycle,
+               cycle - p0, delay + 1);
+        mismatches++;
+      end
+    end
+    if (m_link_resync != 12'hFFF) begin
+      $error("cycle %0d: no link resync in P0 + %0d after a bcr with latency %0d to %0d", cycle,
+             delay + 1, from, to);
+      mismatches++;
+    end
+    @(posedge clk iff !m_commit_pending);
+    wait_cycles(30);
+    observe();
+  endtask
+
+  task automatic test_bcr_commit();
+    regular_strobes();
+    accept_per_mille = 100;
+    wait_cycles(40);
+    // the last cycle of the old latency and the first of the new one, up and down
+    bcr_during_commit(44, 100, 0);
+    bcr_during_commit(43, 100, 1);
+    bcr_during_commit(44, 30, 0);
+    bcr_during_commit(43, 30, 1);
+    // inside the window up to completion
+    bcr_during_commit(60, 150, 34);
+    bcr_during_commit(120, 8, 14);
+    bcr_during_commit(8, 255, 36);
+    require('{"bcr_move", "bcr_move_latency_new_in_p4", "bcr_move_latency_new_in_p5",
+            "bcr_move_commit_pending", "bcr_recovery_resync", "commit_done"});
   endtask
 
   // ARM against the derandomizer's margin check, held and toggling around the handshake
@@ -1971,6 +2058,7 @@ module tb;
     s_axil_rready = 0;
     s_readout_busy = 0;
     s_readout_margin_short = 0;
+    s_align_latency = 40;
     s_reg_ack = 0;
     s_reg_err = 0;
     s_reg_rdata = 0;
@@ -1992,6 +2080,7 @@ module tb;
       "clear_race":   test_clear_race();
       "saturate":     test_saturate();
       "bcr_move":     test_bcr_move();
+      "bcr_commit":   test_bcr_commit();
       "arm_margin":   test_arm_margin();
       "random":       test_random(operations);
       default:        $fatal(1, "unknown test %s", test_name);

@@ -134,6 +134,7 @@ module tb;
       .s_rx_locked      ('0),
       .s_rx_error       ('0),
       .s_align_error    ('0),
+      .s_align_latency  (8'd40),
       .s_readout_error  ('0),
       .s_readout_busy   (1'b0),
       .irq              (irq),

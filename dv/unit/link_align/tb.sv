@@ -33,6 +33,7 @@ module tb;
   logic                       m_token;
   logic [        LINKS*8-1:0] m_status;
   logic [          LINKS-1:0] error;
+  logic [                7:0] m_latency;
   logic [`BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
   logic [`BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
   logic                       s_reg_write = 1'b0;
@@ -70,6 +71,7 @@ module tb;
       .m_token       (m_token),
       .m_status      (m_status),
       .error         (error),
+      .m_latency     (m_latency),
       .s_reg_addr    (s_reg_addr),
       .s_reg_wdata   (s_reg_wdata),
       .s_reg_write   (s_reg_write),
@@ -359,6 +361,8 @@ module tb;
     aligned_t expected;
     if (error !== model.error_next)
       fail($sformatf("error: expected %h, seen %h", model.error_next, error));
+    if (m_latency !== 8'(model.latency_active))
+      fail($sformatf("active latency: expected %0d, seen %0d", model.latency_active, m_latency));
     if (!model.expected.exists(cycle)) begin
       if (m_valid !== 0) fail("m_valid high outside a release");
       return;
