@@ -264,15 +264,23 @@ module bcp_top (
   genvar link;
   generate
     for (link = 0; link < `BCP_NUM_LINKS; link = link + 1) begin : g_rx
+      wire [`BCP_WORD_W-1:0] rx_in_data;
+      wire                   rx_in_valid;
+      wire                   rx_in_sof;
+
+      assign rx_in_data  = play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
+          s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W];
+      assign rx_in_valid = play_select[link] ? play_valid[link] : s_link_valid[link];
+      assign rx_in_sof = play_select[link] ? play_sof[link] : s_link_sof[link];
+
       bcp_link_rx #(
           .LINK(link)
       ) u_link_rx (
           .clk(clk),
           .rst_n(rst_n),
-          .s_link_data    (play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
-                           s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
-          .s_link_valid(play_select[link] ? play_valid[link] : s_link_valid[link]),
-          .s_link_sof(play_select[link] ? play_sof[link] : s_link_sof[link]),
+          .s_link_data(rx_in_data),
+          .s_link_valid(rx_in_valid),
+          .s_link_sof(rx_in_sof),
           .resync(link_resync[link]),
           .m_valid(rx_valid[link]),
           .m_data(rx_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
