@@ -40,6 +40,7 @@ module bcp_control_play_lane (
   reg  [`BCP_PLAY_FRAMES_W-1:0] frame_reg;
   reg  [  `BCP_PLAY_ADDR_W-1:0] base_reg;
   reg  [            PEND_W-1:0] pending_reg;
+  reg                           sampled_reg;
   reg                           leave_d1_reg;
   reg                           leave_d2_reg;
   reg                           select_reg;
@@ -93,6 +94,7 @@ module bcp_control_play_lane (
       frame_reg          <= {`BCP_PLAY_FRAMES_W{1'b0}};
       base_reg           <= {`BCP_PLAY_ADDR_W{1'b0}};
       pending_reg        <= {PEND_W{1'b0}};
+      sampled_reg        <= 1'b0;
       leave_d1_reg       <= 1'b0;
       leave_d2_reg       <= 1'b0;
       select_reg         <= 1'b0;
@@ -107,6 +109,10 @@ module bcp_control_play_lane (
 
       // records whose sample has the bit set and whose slot is still ahead
       pending_reg <= pending_reg + (record_enable && !discard) - (slot_due && slot_enable);
+
+      // at delay 0 a dropped slot is decided in its own sample cycle and never counts as
+      // pending, but the sample still sets PLAY_ACTIVE for one cycle
+      sampled_reg <= record_enable;
 
       if (kept) source_reg <= slot_enable;
 
@@ -227,7 +233,8 @@ module bcp_control_play_lane (
   assign stored_word = ram_rdata & {`BCP_WORD_W{written_d_reg}};
 
   assign reg_rdata = stored_word;
-  assign active = (pending_reg != {PEND_W{1'b0}}) || source_reg || leave_d1_reg || leave_d2_reg;
+  assign active = (pending_reg != {PEND_W{1'b0}}) || sampled_reg || source_reg || leave_d1_reg
+      || leave_d2_reg;
   assign m_select = select_reg;
   assign m_valid = out_valid_reg;
   assign m_sof = out_sof_reg;

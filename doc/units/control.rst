@@ -245,12 +245,19 @@ its next kept frame carries the resync.
      - ``m_play_resync``, ORed into ``m_link_resync``
 
 ``bcp_top`` selects the played word, valid and start-of-frame in front of
-each receiver's input register, so the port path keeps its timing. PLAY_ACTIVE
-is the OR of the link's source, a count of queued records whose sample had
-the enable bit, and the two cycles between a switch back and its slot. A
-record that a timing resync leaves within ten cycles of a kept slot is dropped
-at its due cycle, so PLAY_ACTIVE can stay set up to eight cycles after such a
-slot would have been known to be dropped.
+each receiver's input register, so the port path keeps its timing.
+
+PLAY_ACTIVE is the OR of the link's source, a count of queued records whose
+sample had the enable bit, a flag for the cycle after such a sample, and the
+two cycles between a switch back and its slot. The count rises at the end of
+the sample cycle and falls at the end of the due cycle S - 2, for a kept and
+a dropped slot alike. The source changes in S - 1, so a switch to playback
+joins the count without a gap, and a switch back keeps the bit through S. A
+dropped slot, including one that a timing resync crowds within ten cycles of
+the previous kept slot, therefore holds the bit until S - 2, as the interface
+specification requires. At delay 0 the due cycle is the sample cycle itself,
+so the count never rises for a dropped slot, and the flag alone sets the bit
+for the one cycle after the sample.
 
 *Memories.* Each lane has one 256 x 64 ``bcp_ram_1p`` (``fakeram_256x64`` in
 the macro build) and 256 written flags in flops, cleared by reset and set by
@@ -359,8 +366,11 @@ map versions). Its expected values come from a cycle model of the interface
 specification, section Test-pattern playback and spy capture, with its own
 byte-wise CRC-32, which is checked against the check frame before every run.
 It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
-``m_play_data`` and ``m_link_resync`` in every cycle and every response of the
-region. The bound checkers ``bcp_control_play_lane_sva``,
+``m_play_data``, ``m_link_resync`` and the PLAY_ACTIVE bits in every cycle,
+and every response of the region. The PLAY_ACTIVE bits are taken from the
+playback block, where a read in the same cycle would take them, and the model
+sets and clears them by the rule of the specification, with a dropped slot
+pending until two cycles before its slot cycle. The bound checkers ``bcp_control_play_lane_sva``,
 ``bcp_control_play_sva`` and ``bcp_control_spy_sva`` cover the one-port use of
 the buffers, frame spacing and form, the record queue, the register answer
 and the capture counts.
@@ -382,6 +392,15 @@ and the capture counts.
    * - play_resync
      - timing resyncs with strobes in other phases while links play, dropped
        slots and the resync in the next kept slot
+   * - play_crowd, play_crowd_b
+     - timing resyncs whose strobe comes 1 to 3 cycles after a record, so
+       every link's next slot is dropped, on four links at delays 0, 1, 6 and
+       23, with the enables changed around the crowded samples; PLAY_ACTIVE
+       is checked in every cycle
+   * - delay_pair
+     - two PLAY_DELAY writes of an idle link a few cycles apart, with a
+       record before, between and after them, then the link plays and its
+       slots are checked
    * - spy, spy_b
      - captures of 1 to 25 crossings at latencies 8 to 60, refused ARM, STOP
        while armed and while running, skipped start crossings, status and

@@ -199,6 +199,7 @@ module tb;
   bit                   written     [LINKS]   [256];
 
   typedef struct {
+    longint sample;
     longint slot;
     bit enable;
     bit raw;
@@ -207,6 +208,9 @@ module tb;
   slot_t              slots           [LINKS]   [  $];
   bit                 source          [LINKS];
   bit                 active          [LINKS];
+  bit                 sampled         [LINKS];
+  longint             last_record;
+  longint             last_delay_write[LINKS];
   longint             last_kept       [LINKS];
   bit                 resync_due      [LINKS];
   int                 frame           [LINKS];
@@ -267,11 +271,14 @@ module tb;
       slots[i].delete();
       source[i] = 0;
       active[i] = 0;
+      sampled[i] = 0;
+      last_delay_write[i] = NEVER;
       last_kept[i] = NEVER;
       resync_due[i] = 0;
       frame[i] = 0;
       for (int a = 0; a < 256; a++) written[i][a] = 0;
     end
+    last_record = NEVER;
     spy_start = 0;
     spy_crossings = 1;
     spy_armed = 0;
@@ -301,14 +308,14 @@ module tb;
     for (int w = 0; w < WORDS; w++) expect_word[i][slot+w] = {w == 0, words[w]};
   endfunction
 
-  // whether some pending slot with the bit set will be kept, following the ten-cycle rule
-  function automatic bit kept_enable_pending(int i);
+  // a slot is pending from its sample until its slot cycle, or, when the ten-cycle rule drops
+  // it, until two cycles before its slot cycle
+  function automatic bit enable_pending(int i, longint now);
     longint kept = last_kept[i];
     for (int k = 0; k < slots[i].size(); k++) begin
-      if (slots[i][k].slot - kept >= 10) begin
-        kept = slots[i][k].slot;
-        if (slots[i][k].enable) return 1;
-      end
+      bit keep = slots[i][k].slot - kept >= 10;
+      if (keep) kept = slots[i][k].slot;
+      if (slots[i][k].enable && now < (keep ? slots[i][k].slot : slots[i][k].slot - 2)) return 1;
     end
     return 0;
   endfunction
@@ -316,6 +323,8 @@ module tb;
   function automatic void play_slot(int i, slot_t s);
     if (s.slot - last_kept[i] < 10) begin
       hit("slot_dropped");
+      if (s.enable && !source[i]) hit("slot_dropped_enable_on_port");
+      if (s.enable && !source[i] && s.slot == s.sample + 2) hit("slot_dropped_enable_delay_0");
       if (source[i]) begin
         resync_due[i] = 1;
         hit("slot_dropped_playing");
@@ -439,6 +448,12 @@ module tb;
               err = 1;
               hit("range_refused");
             end else if (act_write) begin
+              if (now - last_delay_write[link] <= 6) begin
+                hit("delay_writes_close");
+                if (last_record > last_delay_write[link]) hit("delay_record_between");
+              end
+              if (last_kept[link] > now - 10) hit("delay_discard_recent_kept");
+              last_delay_write[link] = now;
               play_delay[link] = act_data;
               // slots of records up to this cycle are discarded and no longer count
               slots[link].delete();
@@ -586,9 +601,12 @@ module tb;
       for (int i = 0; i < LINKS; i++) expect_word[i].delete();
     end else begin
       // records sample the enables of this cycle
+      for (int i = 0; i < LINKS; i++) sampled[i] = m_xing_valid && play_enable[i];
+      if (m_xing_valid) last_record = cycle;
       if (m_xing_valid) begin
         for (int i = 0; i < LINKS; i++) begin
           slot_t s;
+          s.sample = cycle;
           s.slot = cycle + 2 + play_delay[i];
           s.enable = play_enable[i];
           s.raw = play_raw[i];
@@ -626,9 +644,15 @@ module tb;
 
       spy_complete(cycle);
 
-      // compare what the unit presents in this cycle
+      // compare what the unit presents in this cycle; PLAY_ACTIVE is the value a read in this
+      // cycle returns
       begin
         for (int i = 0; i < LINKS; i++) begin
+          if (dut.u_playspy.u_play.active[i] !== active[i]) begin
+            $error("cycle %0d: link %0d PLAY_ACTIVE %0b, expected %0b", cycle, i,
+                   dut.u_playspy.u_play.active[i], active[i]);
+            mismatches++;
+          end
           if (m_play_select[i] !== source[i]) begin
             $error("cycle %0d: link %0d select %0b, expected %0b", cycle, i, m_play_select[i],
                    source[i]);
@@ -665,9 +689,11 @@ module tb;
       end
       reset_seen = 0;
 
-      // PLAY_ACTIVE of the next cycle
+      // PLAY_ACTIVE of the next cycle: set after a sample that sees the bit, cleared after a
+      // cycle on the port with no pending slot whose sample saw it
       for (int i = 0; i < LINKS; i++) begin
-        active[i] = source[i] || kept_enable_pending(i);
+        if (sampled[i]) active[i] = 1;
+        else if (!source[i] && !enable_pending(i, cycle)) active[i] = 0;
       end
     end
 
@@ -1136,6 +1162,74 @@ module tb;
     require('{"slot_dropped", "slot_dropped_playing", "resync_after_drop"});
   endtask
 
+  // With the strobes held off, the phase runs on and a record comes every ten cycles. A timing
+  // resync whose strobe arrives 1 to 3 cycles after record r puts the next record 7 to 9 cycles
+  // after r, so every link's slot of that record falls within ten cycles of its slot of r.
+  task automatic crowd_round(int after, bit [11:0] enable_r, bit [11:0] enable_next,
+                             bit [11:0] enable_last);
+    longint r;
+    strobe_on = 0;
+    wr(18'h008, 1);
+    while (!m_xing_valid) wait_cycles(1);
+    r = cycle + 10;
+    wr(BASE + 18'h000, enable_r);
+    while (cycle < r - 3) wait_cycles(1);
+    #1;
+    strobe_offset = int'((r + after) % 10);
+    strobe_on = 1;
+    while (cycle < r) wait_cycles(1);
+    wr(BASE + 18'h000, enable_next);
+    if (test_rng.chance(500)) rd(BASE + 18'h008);
+    wait_cycles(test_rng.range(4, 8));
+    wr(BASE + 18'h000, enable_last);
+    repeat (test_rng.range(2, 8)) rd(BASE + 18'h008);
+  endtask
+
+  // PLAY_ACTIVE around slots that a timing resync crowds together, on links of different delays
+  task automatic test_play_crowd();
+    int delays[4] = '{0, 1, 6, 23};
+    latency = 0;
+    for (int i = 0; i < 4; i++) begin
+      load_pattern(i, test_rng.range(1, 3));
+      wr(BASE + 18'h080 + 18'(4 * i), delays[i]);
+    end
+    for (int round = 0; round < 120; round++) begin
+      bit [11:0] enable_r = 12'(test_rng.next()) & 12'h00F;
+      bit [11:0] enable_next = 12'(test_rng.next()) & 12'h00F;
+      bit [11:0] enable_last = test_rng.chance(300) ? 12'h000 : 12'(test_rng.next()) & 12'h00F;
+      crowd_round(test_rng.range(1, 3), enable_r, enable_next, enable_last);
+      wait_cycles(test_rng.range(0, 40));
+    end
+    wr(BASE + 18'h000, 0);
+    for (int i = 0; i < 4; i++) wait_idle(i);
+    rd(BASE + 18'h008);
+    require('{"slot_dropped", "slot_dropped_playing", "slot_dropped_enable_on_port",
+            "slot_dropped_enable_delay_0", "resync_after_drop", "switch_to_play", "switch_to_port"
+            });
+  endtask
+
+  // two PLAY_DELAY writes of an idle link a few cycles apart, around a record, then the link
+  // plays and the slots that follow are checked
+  task automatic test_play_delay_pair();
+    latency = 0;
+    for (int i = 0; i < 2; i++) load_pattern(i, 2);
+    for (int round = 0; round < 80; round++) begin
+      int link = round % 2;
+      int first = test_rng.chance(200) ? test_rng.range(0, 255) : test_rng.range(0, 8);
+      int second = test_rng.chance(200) ? test_rng.range(0, 255) : test_rng.range(0, 8);
+      while (!m_xing_valid) wait_cycles(1);
+      wait_cycles(test_rng.range(0, 9));
+      wr(BASE + 18'h080 + 18'(4 * link), first);
+      wr(BASE + 18'h080 + 18'(4 * link), second);
+      wr(BASE + 18'h000, 12'(1 << link));
+      wait_cycles(test_rng.range(30, 80));
+      wr(BASE + 18'h000, 0);
+      wait_idle(link);
+    end
+    require('{"delay_writes_close", "delay_record_between", "delay_discard_recent_kept",
+            "switch_to_play", "switch_to_port", "normal_frame"});
+  endtask
+
   // captures of 1 to 25 crossings, stops in every state, skipped crossings
   task automatic test_spy();
     for (int round = 0; round < 14; round++) begin
@@ -1321,6 +1415,8 @@ module tb;
       "registers":   test_registers();
       "play":        test_play();
       "play_resync": test_play_resync();
+      "play_crowd":  test_play_crowd();
+      "delay_pair":  test_play_delay_pair();
       "spy":         test_spy();
       "reset_mid":   test_reset_mid();
       "random":      test_random(operations);
