@@ -131,9 +131,10 @@ L is the release latency that the aligner is using. The aligner drives its
 active latency on ``m_latency``, and the control unit registers
 ``s_align_latency`` in every cycle, so in cycle P0(n) + 5 the register holds
 the value of P0(n) + 4, the cycle that the interface specification names. The
-register resets to 40, as the aligner's copy does. A committed latency
-reaches the countdown from cycle R(x) + 2 of the token crossing x, one cycle
-after the aligner takes it, and never waits for the commit to complete.
+register resets to 40, as the aligner's copy does. A committed latency is in
+the register from cycle R(x) + 2 of the token crossing x, one cycle after the
+aligner takes it, so the flag of crossing n uses it when R(x) is P0(n) + 3 or
+earlier. The completion of the commit plays no part.
 
 Commit
 ~~~~~~
