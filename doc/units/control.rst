@@ -301,12 +301,12 @@ register access types and region decode. A stand-in for the aligner drives
 ``s_align_latency``: a LATENCY write that its unit accepts loads the shadow,
 which becomes active in cycle R(x) + 1 of the crossing x whose record carries
 the commit, R(x) being six cycles before the record plus the active latency.
-Six register-bus units answer after
-1 to 8 cycles (some after 9 to 16, some never), with random errors and read
-data, and check that each request holds still until its answer. The bound
-checker ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes,
-record spacing and the commit flags. Each directed test lists the cases it
-must reach and fails if one is not reached.
+Six register-bus units answer after 1 to 8 cycles (some after 9 to 16, some
+never), with random errors and read data, and check that each request holds
+still until its answer. The bound checker ``bcp_control_sva`` covers the
+AXI4-Lite and register-bus handshakes, record spacing and the commit flags.
+Each directed test lists the cases it must reach and fails if one is not
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -371,10 +371,10 @@ It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
 and every response of the region. The PLAY_ACTIVE bits are taken from the
 playback block, where a read in the same cycle would take them, and the model
 sets and clears them by the rule of the specification, with a dropped slot
-pending until two cycles before its slot cycle. The bound checkers ``bcp_control_play_lane_sva``,
-``bcp_control_play_sva`` and ``bcp_control_spy_sva`` cover the one-port use of
-the buffers, frame spacing and form, the record queue, the register answer
-and the capture counts.
+pending until two cycles before its slot cycle. The bound checkers
+``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
+``bcp_control_spy_sva`` cover the one-port use of the buffers, frame spacing
+and form, the record queue, the register answer and the capture counts.
 
 .. list-table::
    :header-rows: 1
