@@ -134,14 +134,14 @@ all twelve bits of the link resync register are set, so ``m_link_resync`` is
 A new flag reloads the countdown, and a LINK_RESYNC write in the firing cycle
 is merged by OR.
 
-The control unit has no view of the aligner's active latency, so it keeps
-its own copy. It watches the register bus for a write to the aligner's
-LATENCY address that the aligner acknowledges without error and stores
-``max(1, value - 27)`` as the shadow countdown. When ``s_commit_done`` ends a
-pending commit, the shadow countdown becomes the active one. Both reset to
-13, the value for the reset latency of 40. Between the release of a commit's
-token crossing and its completion the aligner already uses the new latency
-while the countdown still follows the old one.
+L is the release latency that the aligner is using. The aligner drives its
+active latency on ``m_latency``, and the control unit registers
+``s_align_latency`` in every cycle, so in cycle P0(n) + 5 the register holds
+the value of P0(n) + 4, the cycle that the interface specification names. The
+register resets to 40, as the aligner's copy does. A committed latency is in
+the register from cycle R(x) + 2 of the token crossing x, one cycle after the
+aligner takes it, so the flag of crossing n uses it when R(x) is P0(n) + 3 or
+earlier. The completion of the commit plays no part.
 
 Commit
 ~~~~~~
@@ -253,12 +253,19 @@ its next kept frame carries the resync.
      - ``m_play_resync``, ORed into ``m_link_resync``
 
 ``bcp_top`` selects the played word, valid and start-of-frame in front of
-each receiver's input register, so the port path keeps its timing. PLAY_ACTIVE
-is the OR of the link's source, a count of queued records whose sample had
-the enable bit, and the two cycles between a switch back and its slot. A
-record that a timing resync leaves within ten cycles of a kept slot is dropped
-at its due cycle, so PLAY_ACTIVE can stay set up to eight cycles after such a
-slot would have been known to be dropped.
+each receiver's input register, so the port path keeps its timing.
+
+PLAY_ACTIVE is the OR of the link's source, a count of queued records whose
+sample had the enable bit, a flag for the cycle after such a sample, and the
+two cycles between a switch back and its slot. The count rises at the end of
+the sample cycle and falls at the end of the due cycle S - 2, for a kept and
+a dropped slot alike. The source changes in S - 1, so a switch to playback
+joins the count without a gap, and a switch back keeps the bit through S. A
+dropped slot, including one that a timing resync crowds within ten cycles of
+the previous kept slot, therefore holds the bit until S - 2, as the interface
+specification requires. At delay 0 the due cycle is the sample cycle itself,
+so the count never rises for a dropped slot, and the flag alone sets the bit
+for the one cycle after the sample.
 
 *Memories.* Each lane has one 256 x 64 ``bcp_ram_1p`` (``fakeram_256x64`` in
 the macro build) and 256 written flags in flops, cleared by reset and set by
@@ -297,12 +304,16 @@ Verification
 The bench in ``dv/unit/control`` drives the unit alone. Its expected values
 come from a cycle model written from the interface specification and the
 timing given above: the strobe assignment, crossing numbering, commit rules,
-register access types and region decode. Six register-bus units answer after
-1 to 8 cycles (some after 9 to 16, some never), with random errors and read
-data, and check that each request holds still until its answer. The bound
-checker ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes,
-record spacing and the commit flags. Each directed test lists the cases it
-must reach and fails if one is not reached.
+register access types and region decode. A stand-in for the aligner drives
+``s_align_latency``: a LATENCY write that its unit accepts loads the shadow,
+which becomes active in cycle R(x) + 1 of the crossing x whose record carries
+the commit, R(x) being six cycles before the record plus the active latency.
+Six register-bus units answer after 1 to 8 cycles (some after 9 to 16, some
+never), with random errors and read data, and check that each request holds
+still until its answer. The bound checker ``bcp_control_sva`` covers the
+AXI4-Lite and register-bus handshakes, record spacing and the commit flags.
+Each directed test lists the cases it must reach and fails if one is not
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +347,10 @@ must reach and fails if one is not reached.
        strobe in the closing cycle and with a second ``bcr`` before the
        resync, at latencies 8, 28, 40 and 255 set through commits; checks
        TIMING_ERRORS and the cycle of ``m_link_resync``
+   * - bcr_commit
+     - ``bcr`` between the release of a latency commit's token crossing and
+       the commit's completion, up and down, with the new latency first
+       active in P0(n) + 4 and in P0(n) + 5
    * - arm_margin
      - ARM with ``s_readout_margin_short`` high and low in the handshake
        cycle and in the cycles around it
@@ -359,11 +374,14 @@ map versions). Its expected values come from a cycle model of the interface
 specification, section Test-pattern playback and spy capture, with its own
 byte-wise CRC-32, which is checked against the check frame before every run.
 It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
-``m_play_data`` and ``m_link_resync`` in every cycle and every response of the
-region. The bound checkers ``bcp_control_play_lane_sva``,
-``bcp_control_play_sva`` and ``bcp_control_spy_sva`` cover the one-port use of
-the buffers, frame spacing and form, the record queue, the register answer
-and the capture counts.
+``m_play_data``, ``m_link_resync`` and the PLAY_ACTIVE bits in every cycle,
+and every response of the region. The PLAY_ACTIVE bits are taken from the
+playback block, where a read in the same cycle would take them, and the model
+sets and clears them by the rule of the specification, with a dropped slot
+pending until two cycles before its slot cycle. The bound checkers
+``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
+``bcp_control_spy_sva`` cover the one-port use of the buffers, frame spacing
+and form, the record queue, the register answer and the capture counts.
 
 .. list-table::
    :header-rows: 1
@@ -382,6 +400,15 @@ and the capture counts.
    * - play_resync
      - timing resyncs with strobes in other phases while links play, dropped
        slots and the resync in the next kept slot
+   * - play_crowd, play_crowd_b
+     - timing resyncs whose strobe comes 1 to 3 cycles after a record, so
+       every link's next slot is dropped, on four links at delays 0, 1, 6 and
+       23, with the enables changed around the crowded samples; PLAY_ACTIVE
+       is checked in every cycle
+   * - delay_pair
+     - two PLAY_DELAY writes of an idle link a few cycles apart, with a
+       record before, between and after them, then the link plays and its
+       slots are checked
    * - spy, spy_b
      - captures of 1 to 25 crossings at latencies 8 to 60, refused ARM, STOP
        while armed and while running, skipped start crossings, status and
