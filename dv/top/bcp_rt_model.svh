@@ -149,13 +149,14 @@ class bcp_rt_model;
   int unsigned released_count, skipped_count;
   bit trace;
 
-  // bcr inside the orbit: one pending resync of every link, and the latency of completed commits
+  // bcr inside the orbit: one pending resync of every link, and the cycles in which a committed
+  // latency became active
   bit bcr_resync_due;
   longint unsigned bcr_resync_cycle;
   int unsigned bcr_resyncs, bcr_resyncs_replaced;
-  int unsigned token_latency;
-  longint unsigned latency_done_cycle[$];
-  int unsigned latency_done_value[$];
+  longint unsigned latency_active_cycle[$];
+  int unsigned latency_active_value[$];
+  int unsigned bcr_latency;
   int unsigned bcr_delay;
   int unsigned bcr_short_delay;
   int resync_word[12];
@@ -190,8 +191,8 @@ class bcp_rt_model;
     commit_done_due = 0;
     ro_settings_due = 0;
     bcr_resync_due = 0;
-    latency_done_cycle.delete();
-    latency_done_value.delete();
+    latency_active_cycle.delete();
+    latency_active_value.delete();
   endfunction
 
   // receiver
@@ -340,16 +341,19 @@ class bcp_rt_model;
     return words;
   endfunction
 
-  // the latency applied by the last commit whose result word 9 left in cycle last or earlier
-  function int unsigned completed_latency(longint unsigned last);
+  // the aligner's active release latency in a cycle
+  function int unsigned active_latency_in(longint unsigned cycle);
     int unsigned value = 40;
-    foreach (latency_done_cycle[i]) if (latency_done_cycle[i] <= last) value = latency_done_value[i];
+    foreach (latency_active_cycle[i])
+    if (latency_active_cycle[i] <= cycle) value = latency_active_value[i];
     return value;
   endfunction
 
-  // crossing with phase 0 in cycle p0 moved the bunch count: every link resyncs at p0 + D
+  // crossing with phase 0 in cycle p0 moved the bunch count: every link resyncs at p0 + D, D from the
+  // latency active in p0 + 4
   function void bcr_resync(longint unsigned p0);
-    int unsigned latency = completed_latency(p0 + 4);
+    int unsigned latency = active_latency_in(p0 + 4);
+    bcr_latency = latency;
     bcr_delay = latency > 28 ? latency - 22 : 6;
     if (bcr_delay == 6) bcr_short_delay++;
     if (bcr_resync_due) bcr_resyncs_replaced++;
@@ -406,7 +410,6 @@ class bcp_rt_model;
         if (latency_switch_due) active.latency = old_latency;
       end
       map_version = (map_version + 1) % 256;
-      token_latency = shadow.latency;
       commit_done_cycle = now + 43;
       commit_done_due = 1;
     end
@@ -471,6 +474,12 @@ class bcp_rt_model;
     if (latency_switch_due && now >= latency_switch_cycle) begin
       latency_switch_due = 0;
       active.latency = next_latency;
+      latency_active_cycle.push_back(now);
+      latency_active_value.push_back(next_latency);
+      if (latency_active_cycle.size() > 4) begin
+        void'(latency_active_cycle.pop_front());
+        void'(latency_active_value.pop_front());
+      end
     end
     if (flush_due && now == flush_cycle) begin
       for (int link = 0; link < 12; link++) empty_link(link, now);
@@ -502,12 +511,6 @@ class bcp_rt_model;
       commit_done_due = 0;
       commit_pending = 0;
       commits_done = (commits_done + 1) % 256;
-      latency_done_cycle.push_back(commit_done_cycle);
-      latency_done_value.push_back(token_latency);
-      if (latency_done_cycle.size() > 4) begin
-        void'(latency_done_cycle.pop_front());
-        void'(latency_done_value.pop_front());
-      end
     end
   endfunction
 
