@@ -170,6 +170,7 @@ class bcp_tests_rt;
       "rt_skew_limit": skew_limit();
       "rt_resync": resync();
       "rt_bcr_orbit": bcr_orbit();
+      "rt_bcr_commit": bcr_commit();
       "rt_link_resync_mid": link_resync_mid();
       "rt_resync_edge": resync_edge();
       default: bcp_error($sformatf("unknown test %s", name));
@@ -800,9 +801,13 @@ class bcp_tests_rt;
   endtask
 
   // bcr in the crossing n with sequence number seq: from n + J + 2 on every link is released intact,
-  // clean and used, J from the link's slack
-  task check_bcr_bound(int unsigned seq, int latency, int crossings = 10);
+  // clean and used, J from the link's slack. A commit in flight can leave D from a latency other than
+  // the one the crossings around n are released with. A D below that latency's own gives a fresh
+  // hunt that passes frames on early, and those that reach the buffer before the release of n - 1
+  // are dropped there as older, so J is then that of the latency's own D.
+  task check_bcr_bound(int unsigned seq, int latency, int crossings = 10, int rule_latency = 0);
     int delay = latency > 28 ? latency - 22 : 6;
+    if (rule_latency > latency) delay = rule_latency > 28 ? rule_latency - 22 : 6;
     for (int link = 0; link < 12; link++) begin
       int j = ceil_tenth(delay + 3 + slack[link] - latency) + 1;
       for (int k = j + 2; k < j + 2 + crossings; k++) begin
@@ -952,6 +957,134 @@ class bcp_tests_rt;
     if (env.ro_scoreboard.events_checked() < 80)
       bcp_error($sformatf("only %0d readout events checked after the bcr",
                           env.ro_scoreboard.events_checked()));
+  endtask
+
+  task wait_source(int unsigned bunch);
+    while (env.timing.source_bunch != bunch) env.wait_cycles(1);
+  endtask
+
+  // The links of a latency cut drop the frames of the crossings that the aligner skips, so their
+  // streams stay back to back at the new latency. They are the last frames queued, none started.
+  task drop_skipped(int frames, int latency);
+    for (int link = 0; link < 12; link++) begin
+      for (int w = 0; w < 10 * frames; w++) begin
+        bcp_link_word word = env.links.queue[link].pop_back();
+        if (word.earliest <= env.cycle)
+          bcp_error($sformatf("testbench: link %0d had started a frame it drops", link));
+      end
+      env.links.skew[link] = latency - 3 - slack[link];
+      env.links.skew_cap[link] = env.links.skew[link];
+    end
+  endtask
+
+  // A bcr inside the orbit while a latency commit is in flight. Each case puts P0(n) + 4 at a set
+  // distance from R(x), x being the token crossing. At distance 0 the old latency is still active,
+  // from 1 to 42 the new one is active and the commit has not completed, which it does with word 9
+  // of the result frame of x in R(x) + 43. The links follow the new latency with their slack, except
+  // at distance 0 upwards: there they keep their timing and gain twenty cycles of slack, because the
+  // resync that the old latency gives would let frames of crossing n - 2 sent at the new latency
+  // into the fresh hunt.
+  task bcr_commit();
+    // old latency, new latency, crossings from the token crossing to the bcr
+    int cases[10][3] = '{
+        '{43, 63, 4},
+        '{42, 62, 8},
+        '{44, 64, 4},
+        '{41, 61, 8},
+        '{40, 60, 5},
+        '{63, 43, 6},
+        '{62, 42, 10},
+        '{64, 44, 6},
+        '{61, 41, 10},
+        '{60, 40, 7}
+    };
+    int base_slack[12];
+    bit [31:0] errors;
+
+    start(200);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    foreach (base_slack[link])
+      base_slack[link] = link < 4 ? link * 3 : link < 8 ? 10 + 2 * (link - 4) : 20 + link - 8;
+
+    foreach (cases[i]) begin
+      int old_latency = cases[i][0];
+      int new_latency = cases[i][1];
+      int ahead = cases[i][2];
+      int distance = 10 * ahead + 4 - old_latency;
+      int rule_latency = distance >= 1 ? new_latency : old_latency;
+      int delay = rule_latency > 28 ? rule_latency - 22 : 6;
+      int unsigned target, seq;
+      longint unsigned token_p0;
+      bit [1:0] resp;
+
+      // steady at the old latency
+      slack = base_slack;
+      set_latency(old_latency);
+      commit();
+      set_slack(old_latency);
+      settle(16);
+
+      // the commit, the links' move to the new latency, and the bcr
+      set_latency(new_latency);
+      target = bcp_bunch_add(env.timing.last_bunch, 4);
+      write(18'h00020, target);
+      env.axil.write(18'h00024, 1, resp);
+      if (resp != 2'b00) begin
+        bcp_error($sformatf(
+                  "latency %0d to %0d: ARM for bunch %0d refused", old_latency, new_latency, target
+                  ));
+        continue;
+      end
+      wait_source(target);
+      token_p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+      if (new_latency < old_latency) begin
+        wait_source(bcp_bunch_add(target, 2));
+        drop_skipped(2, new_latency);
+      end else if (distance == 0) foreach (slack[link]) slack[link] += new_latency - old_latency;
+      else set_slack(new_latency);
+      wait_source(bcp_bunch_add(target, ahead - 1));
+      bcr_now(seq);
+      settle(30);
+      while (env.rt_model.commit_pending) env.wait_cycles(1);
+
+      // the plan against the model, then the bound
+      if (env.rt_model.commit_done_cycle != token_p0 + old_latency + 43)
+        bcp_error($sformatf(
+                  "latency %0d to %0d: token crossing's word 9 at %0d in the model, planned %0d",
+                  old_latency,
+                  new_latency,
+                  env.rt_model.commit_done_cycle,
+                  token_p0 + old_latency + 43
+                  ));
+      if (env.rt_model.bcr_latency != rule_latency ||
+          env.rt_model.bcr_resync_cycle != token_p0 + 10 * ahead + delay)
+        bcp_error($sformatf(
+                  "latency %0d to %0d, P0(n) + 4 at R(x) + %0d: model resyncs in %0d with L %0d, planned %0d with L %0d",
+                  old_latency,
+                  new_latency,
+                  distance,
+                  env.rt_model.bcr_resync_cycle,
+                  env.rt_model.bcr_latency,
+                  token_p0 + 10 * ahead + delay,
+                  rule_latency
+                  ));
+      $display(
+          "bcr %0d crossings after the token of latency %0d to %0d: P0(n) + 4 at R(x) + %0d, D %0d",
+          ahead, old_latency, new_latency, distance, delay);
+      check_bcr_bound(seq, new_latency, 10, rule_latency);
+    end
+
+    read(18'h00018, errors);
+    if (errors[15:0] != env.timing.timing_errors)
+      bcp_error($sformatf("TIMING_ERRORS %0d, expected %0d", errors[15:0], env.timing.timing_errors
+                ));
+    check_link_counters();
+    drain_readout();
+    if (env.ro_scoreboard.events_checked() < 100)
+      bcp_error($sformatf(
+                "only %0d readout events checked after the bcr", env.ro_scoreboard.events_checked()
+                ));
   endtask
 
   // every accepted event out of the port and compared
