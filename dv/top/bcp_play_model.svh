@@ -49,7 +49,6 @@ class bcp_play_model;
   bcp_word_t frame[12][10];
   int position[12];
   bit [11:0] active_set, active_clear;
-  bit [11:0] switched_back;
   bcp_xing records[$];
 
   // transfers to the region: acting in H + 1, writing from H + 2
@@ -76,6 +75,9 @@ class bcp_play_model;
   bcp_play_switch switch_log[$];
   int unsigned frame_index[12][int unsigned];
   int unsigned played[12], drops[12], drop_resyncs[12], raw_frames[12], enable_samples[12];
+  int unsigned drops_playing[12], drops_switching[12], discards[12];
+  longint unsigned active_change_cycle[$];
+  bit [11:0] active_change_value[$];
   int unsigned raw_bunches[12][$];
   int unsigned refusals, unchecked;
   longint unsigned p0_of_bunch[int unsigned];
@@ -105,6 +107,8 @@ class bcp_play_model;
     active = 0;
     active_set = 0;
     active_clear = 0;
+    active_change_cycle.delete();
+    active_change_value.delete();
     records.delete();
     acting.delete();
     writing.delete();
@@ -134,7 +138,12 @@ class bcp_play_model;
 
   // writes accepted in H + 1 change the state from H + 2
   function void begin_cycle(longint unsigned now);
-    active = (active & ~active_clear) | active_set;
+    bit [11:0] next = (active & ~active_clear) | active_set;
+    if (next != active) begin
+      active_change_cycle.push_back(now);
+      active_change_value.push_back(next);
+    end
+    active = next;
     active_set = 0;
     active_clear = 0;
     while (writing.size() > 0 && writing[0].accept_cycle + 2 <= now) apply_write(writing.pop_front());
@@ -157,9 +166,21 @@ class bcp_play_model;
     end
   endfunction
 
-  function bit pending_enable_slot(int link);
-    foreach (slots[link][k]) if (!slots[link][k].dropped && slots[link][k].enable) return 1;
+  // a kept slot is pending until its slot cycle, a dropped one until its drop is decided two cycles
+  // before it
+  function bit pending_enable_slot(int link, longint unsigned now);
+    foreach (slots[link][k])
+    if (slots[link][k].enable && (!slots[link][k].dropped || slots[link][k].cycle > now + 2))
+      return 1;
     return 0;
+  endfunction
+
+  // a PLAY_DELAY write, decided in H + 1, discards the slots sampled up to then, so the ten-cycle
+  // rule starts again with the new delay
+  function void discard_slots(int link);
+    discards[link] += slots[link].size();
+    slots[link].delete();
+    have_kept[link] = 0;
   endfunction
 
   function void play_frame(int link, bcp_play_slot s);
@@ -200,12 +221,13 @@ class bcp_play_model;
   function void drive(longint unsigned now, inout bcp_word_t data[12], inout bit [11:0] valid,
                       inout bit [11:0] sof, output bit [11:0] resync);
     resync = 0;
-    switched_back = 0;
     for (int link = 0; link < 12; link++) begin
       while (slots[link].size() > 0 && slots[link][0].cycle <= now) begin
         bcp_play_slot s = slots[link].pop_front();
         if (s.dropped) begin
           drops[link]++;
+          if (source[link]) drops_playing[link]++;
+          if (s.enable != source[link]) drops_switching[link]++;
           cover_q.push_back(PLAY_COVER_DROP);
           if (source[link]) resync_due[link] = 1;
           continue;
@@ -218,10 +240,7 @@ class bcp_play_model;
           if (source[link]) begin
             next_frame[link] = 0;
             play_frame(link, s);
-          end else begin
-            position[link] = 10;
-            switched_back[link] = 1;
-          end
+          end else position[link] = 10;
         end else if (source[link]) begin
           if (resync_due[link]) begin
             resync[link] = 1;
@@ -237,7 +256,7 @@ class bcp_play_model;
     while (records.size() > 0) sample(records.pop_front());
 
     for (int link = 0; link < 12; link++) begin
-      if (switched_back[link] && !pending_enable_slot(link)) active_clear[link] = 1;
+      if (!source[link] && !pending_enable_slot(link, now)) active_clear[link] = 1;
       if (!source[link]) continue;
       if (position[link] < 10) begin
         data[link] = frame[link][position[link]];
@@ -260,13 +279,15 @@ class bcp_play_model;
       s.seq = x.seq;
       s.enable = enable[link];
       s.raw = raw[link];
+      // the drop is decided here rather than two cycles before the slot, which gives the same outcome
+      // because a PLAY_DELAY write discards every older slot, so pending slots share one delay
       if (have_kept[link] && s.cycle < last_kept[link] + 10) s.dropped = 1;
       else begin
         last_kept[link] = s.cycle;
         have_kept[link] = 1;
       end
       if (s.enable) enable_samples[link]++;
-      if (s.enable && !source[link]) active_set[link] = 1;
+      if (s.enable) active_set[link] = 1;
       slots[link].push_back(s);
     end
   endfunction
@@ -360,6 +381,7 @@ class bcp_play_model;
       value = delay[link];
       ok = !busy(link);
       if (t.write && d > 255) t.expect_known = 0;
+      if (t.write && ok && d <= 255) discard_slots(link);
     end else if (a == 18'h100) begin
       value = spy_start;
       ok = !t.write || (!spy_armed && !spy_running(now) && d <= 3563);
