@@ -10,6 +10,12 @@ class bcp_tests_pb extends bcp_tests_rt;
   bcp_play_model play;
   bcp_word_t pattern[12][$];
   bit [31:0] held;
+  localparam int RoundCycles = 90;
+  bit polling;
+  longint unsigned poll_from, poll_until = BCP_NEVER;
+  bcp_axil_txn polls[$];
+  int round_kind[$];
+  longint unsigned round_p0[$];
 
   function new(bcp_env env);
     super.new(env);
@@ -200,6 +206,8 @@ class bcp_tests_pb extends bcp_tests_rt;
       "pb_access": access();
       "pb_resync": resyncs();
       "pb_reset": resets();
+      "pb_active_resync": active_resync();
+      "pb_delay_restart": delay_restart();
       "spy_capture": spy_capture();
       "spy_control": spy_control();
       default: bcp_error($sformatf("unknown test %s", name));
@@ -713,6 +721,293 @@ class bcp_tests_pb extends bcp_tests_rt;
       commit();
       settle(6);
       foreach (play.source[link]) if (play.source[link]) bcp_error("testbench: a link plays after reset");
+    end
+  endtask
+
+  // writes queued so that their handshakes fall in the given cycles, each without waiting for the
+  // response of the one before
+  task writes_at(bit [17:0] addr[$], bit [31:0] data[$], longint unsigned when[$],
+                 output bit landed);
+    bcp_axil_txn txns[$];
+    if (handshake_delay < 0) measure_handshake();
+    landed = 1;
+    foreach (addr[i]) begin
+      if (env.cycle + 1 + handshake_delay > when[i]) begin
+        bcp_error(
+            $sformatf(
+            "testbench: handshake planned for cycle %0d, already cycle %0d", when[i], env.cycle));
+        landed = 0;
+        return;
+      end
+      env.wait_until(when[i] - handshake_delay - 1);
+      txns.push_back(env.axil.write_nb(addr[i], data[i]));
+    end
+    foreach (txns[i]) begin
+      wait (txns[i].done);
+      if (txns[i].resp != 2'b00)
+        bcp_error($sformatf("write 0x%05h = %08h refused", addr[i], data[i]));
+      if (txns[i].accept_cycle != when[i]) begin
+        $display("write 0x%05h: handshake in cycle %0d, planned for %0d", addr[i],
+                 txns[i].accept_cycle, when[i]);
+        landed = 0;
+      end
+    end
+  endtask
+
+  // PLAY_ACTIVE read back to back in the background, each read presented in a cycle from poll_from to
+  // poll_until; the model checks each answer against the state of the cycle after the read's handshake
+  task poll_active();
+    while (polling) begin
+      if (env.cycle + 1 >= poll_from && env.cycle + 1 <= poll_until && env.axil.read_q.size() == 0)
+        polls.push_back(env.axil.read_nb(PlayActive));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // The register port takes one transfer at a time, a read or write every five cycles, so reads stop
+  // while the writes of a round have to meet their cycles.
+  task hold_polls();
+    poll_from = BCP_NEVER;
+    while (env.axil.read_q.size() > 0 || env.axil.ar_txn != null || env.axil.rresp_q.size() > 0)
+      env.wait_cycles(1);
+  endtask
+
+  // A read every few cycles sees only some cycles of a round, so each round is run once for every
+  // phase of the reads. Every change of PLAY_ACTIVE in links, by round and by cycle from P0(m), needs
+  // a read of the cycle before it and of its own cycle in some run of that round.
+  function void check_poll_coverage(bit [11:0] links);
+    bit seen[int][int];
+    int changes[int][int];
+    int missed = 0, total = 0, cycles = 0;
+    foreach (polls[i]) begin
+      longint unsigned c = polls[i].accept_cycle + 1;
+      if (!polls[i].done || polls[i].resp != 2'b00) continue;
+      foreach (round_p0[r])
+      if (c >= round_p0[r] && c < round_p0[r] + RoundCycles)
+        seen[round_kind[r]][int'(c-round_p0[r])] = 1;
+    end
+    foreach (play.active_change_cycle[i]) begin
+      longint unsigned t = play.active_change_cycle[i];
+      bit [11:0] was = i == 0 ? 12'h000 : play.active_change_value[i-1];
+      if (((play.active_change_value[i] ^ was) & links) == 0) continue;
+      foreach (round_p0[r])
+      if (t > round_p0[r] && t < round_p0[r] + RoundCycles)
+        changes[round_kind[r]][int'(t-round_p0[r])]++;
+    end
+    foreach (changes[kind, offset]) begin
+      total++;
+      if (!seen[kind].exists(offset - 1) || !seen[kind].exists(offset)) begin
+        missed++;
+        bcp_error($sformatf(
+                  "round %0d: PLAY_ACTIVE changes in P0(m) + %0d, not read in cycle %0d or %0d of any run",
+                  kind,
+                  offset,
+                  offset - 1,
+                  offset
+                  ));
+      end
+    end
+    foreach (seen[kind]) cycles += seen[kind].num();
+    $display(
+        "PLAY_ACTIVE: %0d reads, %0d round cycles read, %0d changes by round and cycle, %0d not read on both sides",
+        polls.size(), cycles, total, missed);
+    if (total == 0) bcp_error("PLAY_ACTIVE never changed in a round");
+  endfunction
+
+  // A timing resync whose restarting strobe comes shift cycles into local crossing m, after m's record,
+  // so that every link's slot of the crossing it begins is dropped. PLAY_ENABLE is written so that the
+  // sample of m sees for_m and the sample of the crossing after it sees for_next. The reads start
+  // phase cycles after the port is free from the last write; early places one read between the
+  // writes, in P0(m) + early or one cycle later.
+  task crowd(int kind, int phase, int shift, bit set_m, bit [11:0] for_m, bit set_next,
+             bit [11:0] for_next, int next_at = 5, int early = 0);
+    longint unsigned p0, m_p0;
+    int unsigned drops[12];
+    bit [17:0] addr[$];
+    bit [31:0] data[$];
+    longint unsigned when[$];
+    bit landed;
+    foreach (drops[link]) drops[link] = play.drops[link];
+    hold_polls();
+    next_planned(p0);
+    env.timing.shift_schedule(shift);
+    next_planned(p0);
+    m_p0 = p0 + 10;
+    round_kind.push_back(kind);
+    round_p0.push_back(m_p0);
+    addr.push_back(18'h00008);
+    data.push_back(1);
+    when.push_back(m_p0 - 8);
+    if (set_m) begin
+      addr.push_back(PlayEnable);
+      data.push_back(for_m);
+      when.push_back(m_p0 - 3);
+    end
+    if (set_next) begin
+      addr.push_back(PlayEnable);
+      data.push_back(for_next);
+      when.push_back(m_p0 + next_at);
+    end
+    if (early != 0) begin
+      poll_from  = m_p0 + early - 2 + phase % 2;
+      poll_until = poll_from;
+    end
+    writes_at(addr, data, when, landed);
+    if (!landed) bcp_error("testbench: the resync or PLAY_ENABLE missed its cycle");
+    poll_from  = when[when.size()-1] + 4 + phase;
+    poll_until = BCP_NEVER;
+    env.wait_until(m_p0 + RoundCycles);
+    if (env.timing.resync_cycle != m_p0 + shift)
+      bcp_error($sformatf(
+                "testbench: restarting strobe in cycle %0d, planned %0d",
+                env.timing.resync_cycle,
+                m_p0 + shift
+                ));
+    foreach (drops[link])
+      if (play.drops[link] == drops[link])
+        bcp_error($sformatf("link %0d: the resync dropped no slot", link));
+  endtask
+
+  // timing resyncs that drop slots of links switching to playback, playing and switching back, with
+  // PLAY_ACTIVE read back to back; the links have different delays
+  task active_resync();
+    bit [11:0] links = 12'h007;
+    int delays[3] = '{3, 17, 29};
+    int unsigned rises = 0, switches_on = 0;
+    setup(0);
+    load_all(4, links);
+    foreach (delays[link]) write(delay_addr(link), delays[link]);
+    settle(4);
+    measure_handshake();
+    polling   = 1;
+    poll_from = env.cycle;
+    fork
+      poll_active();
+    join_none
+
+    for (int phase = 0; phase < 5; phase++) begin
+      // idle links enabled in the dropped slot, then playing links
+      crowd(0, phase, 8, 0, 0, 1, links);
+      crowd(1, phase, 9, 0, 0, 0, 0);
+      // playing links disabled in the dropped slot
+      crowd(2, phase, 7, 0, 0, 1, 0);
+      // idle links enabled for m and disabled in the dropped slot, with a read of the rise after m's
+      // sample between the writes
+      crowd(3, phase, 8, 1, links, 1, 0, 12, 6);
+      write(PlayEnable, links);
+      settle(8);
+      // playing links disabled for m and enabled again in the dropped slot
+      crowd(4, phase, 9, 1, 0, 1, links);
+      write(PlayEnable, 0);
+      settle(8);
+    end
+    polling = 0;
+    foreach (polls[i]) wait (polls[i].done);
+    check_poll_coverage(links);
+
+    // the crowded cases were reached
+    for (int link = 0; link < 3; link++)
+      if (play.drops_switching[link] < 20 || play.drops_playing[link] < 10)
+        bcp_error($sformatf(
+                  "link %0d: %0d dropped slots that would switch, %0d dropped while playing",
+                  link,
+                  play.drops_switching[link],
+                  play.drops_playing[link]
+                  ));
+    foreach (play.active_change_cycle[i]) begin
+      bit was = i == 0 ? 0 : play.active_change_value[i-1][0];
+      if (play.active_change_value[i][0] && !was) rises++;
+    end
+    foreach (play.switch_log[i])
+      if (play.switch_log[i].link == 0 && play.switch_log[i].to_play) switches_on++;
+    if (rises <= switches_on)
+      bcp_error($sformatf(
+                "link 0: PLAY_ACTIVE rose %0d times for %0d switches, none for a dropped slot alone",
+                rises,
+                switches_on
+                ));
+    wait_inactive(links);
+    check_link_counters();
+  endtask
+
+  // PLAY_DELAY restart. Two writes five cycles apart, the shortest spacing the register port allows,
+  // go to an idle link with handshakes H1 and H2, and the record of crossing n is issued between
+  // their effects, so its slot takes the first delay and the second write discards it. PLAY_ENABLE is
+  // first sampled by crossing n + 1, whose slot takes the second delay and is compared with no
+  // earlier slot, so it is kept. The link switches in the slot of n + 1, passes on the frame of n + 2
+  // and serves probation on n + 2 and n + 3. The capture from n + 1 then holds nothing for n + 1 and
+  // pattern frames 1 to 5 for n + 2 to n + 6, and the link is used from n + 4. Without the discard,
+  // the slot of n + 1 would come first - second cycles (under ten) after the kept slot of n and be
+  // dropped with its sample. The link would switch in the slot of n + 2 and each outcome would come
+  // one crossing later: nothing passed on for n + 2, pattern frame 1 in n + 3, the link used from
+  // n + 5.
+  task delay_restart();
+    setup(0);
+    load_all(6, 12'h003);
+    settle(4);
+    measure_handshake();
+    // record of n in H2 + 1, the last cycle whose records the second write discards
+    restart_case(0, 20, 12, 6);
+    // record of n in H1 + 2, the first cycle whose sample takes the first delay
+    restart_case(1, 25, 18, 2);
+    write(PlayEnable, 0);
+    settle(6);
+    wait_inactive(12'h003);
+  endtask
+
+  // the record of crossing n in cycle H1 + offset
+  task restart_case(int link, int first, int second, int offset);
+    int unsigned bunch;
+    longint unsigned p0, h1;
+    bit landed;
+    bcp_word_t captured[6][10];
+    bunch = bcp_bunch_add(env.timing.last_bunch, 4);
+    write(SpyStart, bcp_bunch_add(bunch, 1));
+    write(SpyCrossings, 6);
+    write(SpyCtrl, 1);
+    wait_source(bunch);
+    p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+    h1 = p0 + 6 - offset;
+    writes_at('{delay_addr(link), delay_addr(link), PlayEnable}, '{first, second, play.enable | (1 << link)},
+              '{h1, h1 + 5, h1 + 10}, landed);
+    if (!landed)
+      bcp_error($sformatf("link %0d: the PLAY_DELAY and PLAY_ENABLE writes missed their cycles", link));
+    wait_spy_done();
+    settle(6);
+    if (play.p0_of_bunch[bunch] != p0) bcp_error($sformatf("testbench: crossing %0d not at its planned cycle", bunch));
+
+    // the capture, read back; the model checks every half as well
+    for (int k = 0; k < 6; k++)
+    for (int w = 0; w < 10; w++) begin
+      bit [31:0] low, high;
+      read(spy_addr(link, 10 * k + w, 0), low);
+      read(spy_addr(link, 10 * k + w, 1), high);
+      captured[k][w] = {high, low};
+    end
+    for (int k = 0; k < 6; k++) begin
+      bit [7:0] status = captured[k][9][39:32];
+      bit present = k >= 1;
+      bit zeroed = k <= 2;
+      if (status[0] != present || status[1] != present || status[2] != present || status[7] != zeroed)
+        bcp_error($sformatf(
+                  "link %0d, delays %0d then %0d: crossing n + %0d captured with status %08b, expected present %0d, zeroed %0d",
+                  link, first, second, k + 1, status, present, zeroed));
+      if (captured[k][9][51:40] != bcp_bunch_add(bunch, k + 1))
+        bcp_error($sformatf("link %0d: capture %0d holds bunch %0d", link, k, captured[k][9][51:40]));
+      for (int w = 0; w < 9 && present; w++) begin
+        bcp_word_t played = pattern[link][10*k+w];
+        if (w == 0) played[11:0] = bcp_bunch_add(bunch, k + 1);
+        if (captured[k][w] != played)
+          bcp_error($sformatf(
+                    "link %0d: crossing n + %0d word %0d captured %016h, expected %016h from pattern frame %0d",
+                    link, k + 1, w, captured[k][w], played, k));
+      end
+    end
+    for (int k = 1; k <= 6; k++) begin
+      int z = zeroed_bit(bcp_bunch_add(bunch, k), link);
+      if (z != (k <= 3))
+        bcp_error($sformatf("link %0d: result frame of n + %0d has the link zeroed %0d, expected %0d", link,
+                            k, z, k <= 3));
     end
   endtask
 
