@@ -16,6 +16,7 @@ class bcp_tests_pb extends bcp_tests_rt;
   bcp_axil_txn polls[$];
   int round_kind[$];
   longint unsigned round_p0[$];
+  int reads_from[int];
 
   function new(bcp_env env);
     super.new(env);
@@ -774,11 +775,12 @@ class bcp_tests_pb extends bcp_tests_rt;
 
   // A read every few cycles sees only some cycles of a round, so each round is run once for every
   // phase of the reads. Every change of PLAY_ACTIVE in links, by round and by cycle from P0(m), needs
-  // a read of the cycle before it and of its own cycle in some run of that round.
+  // a read of the cycle before it and of its own cycle in some run of that round. A change before
+  // the reads can resume after the round's last write is listed instead.
   function void check_poll_coverage(bit [11:0] links);
     bit seen[int][int];
     int changes[int][int];
-    int missed = 0, total = 0, cycles = 0;
+    int missed = 0, total = 0, cycles = 0, during_writes = 0;
     foreach (polls[i]) begin
       longint unsigned c = polls[i].accept_cycle + 1;
       if (!polls[i].done || polls[i].resp != 2'b00) continue;
@@ -791,12 +793,18 @@ class bcp_tests_pb extends bcp_tests_rt;
       bit [11:0] was = i == 0 ? 12'h000 : play.active_change_value[i-1];
       if (((play.active_change_value[i] ^ was) & links) == 0) continue;
       foreach (round_p0[r])
-      if (t > round_p0[r] && t < round_p0[r] + RoundCycles)
+      if (t >= round_p0[r] && t < round_p0[r] + RoundCycles)
         changes[round_kind[r]][int'(t-round_p0[r])]++;
     end
     foreach (changes[kind, offset]) begin
       total++;
-      if (!seen[kind].exists(offset - 1) || !seen[kind].exists(offset)) begin
+      if (seen[kind].exists(offset - 1) && seen[kind].exists(offset)) continue;
+      if (offset - 1 < reads_from[kind]) begin
+        during_writes++;
+        $display(
+            "round %0d: PLAY_ACTIVE change in P0(m) + %0d, while the port serves the round's writes",
+            kind, offset);
+      end else begin
         missed++;
         bcp_error($sformatf(
                   "round %0d: PLAY_ACTIVE changes in P0(m) + %0d, not read in cycle %0d or %0d of any run",
@@ -809,8 +817,8 @@ class bcp_tests_pb extends bcp_tests_rt;
     end
     foreach (seen[kind]) cycles += seen[kind].num();
     $display(
-        "PLAY_ACTIVE: %0d reads, %0d round cycles read, %0d changes by round and cycle, %0d not read on both sides",
-        polls.size(), cycles, total, missed);
+        "PLAY_ACTIVE: %0d reads, %0d round cycles read, %0d changes by round and cycle, %0d not read on both sides, %0d among the writes",
+        polls.size(), cycles, total, missed, during_writes);
     if (total == 0) bcp_error("PLAY_ACTIVE never changed in a round");
   endfunction
 
@@ -856,6 +864,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     if (!landed) bcp_error("testbench: the resync or PLAY_ENABLE missed its cycle");
     poll_from  = when[when.size()-1] + 4 + phase;
     poll_until = BCP_NEVER;
+    reads_from[kind] = int'(when[when.size()-1] + 6 - m_p0);
     env.wait_until(m_p0 + RoundCycles);
     if (env.timing.resync_cycle != m_p0 + shift)
       bcp_error($sformatf(
@@ -871,8 +880,8 @@ class bcp_tests_pb extends bcp_tests_rt;
   // timing resyncs that drop slots of links switching to playback, playing and switching back, with
   // PLAY_ACTIVE read back to back; the links have different delays
   task active_resync();
-    bit [11:0] links = 12'h007;
-    int delays[3] = '{3, 17, 29};
+    bit [11:0] links = 12'h00F;
+    int delays[4] = '{3, 17, 29, 0};
     int unsigned rises = 0, switches_on = 0;
     setup(0);
     load_all(4, links);
@@ -906,7 +915,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     check_poll_coverage(links);
 
     // the crowded cases were reached
-    for (int link = 0; link < 3; link++)
+    for (int link = 0; link < 4; link++)
       if (play.drops_switching[link] < 20 || play.drops_playing[link] < 10)
         bcp_error($sformatf(
                   "link %0d: %0d dropped slots that would switch, %0d dropped while playing",
