@@ -1070,7 +1070,9 @@ pattern.
 it is dropped, until two cycles before its slot cycle, where the drop is
 decided. PLAY_ACTIVE bit i is set from the cycle after a sample that sees bit
 i set, and is cleared in the cycle after a cycle in which link i is on its
-port with no pending slot whose sample saw bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
+port with no pending slot whose sample saw bit i set. When both rules act in
+one cycle, as at a PLAY_DELAY of 0 when the slot is dropped and so is never
+pending, the bit is set, and it is cleared one cycle later. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
 buffer words, PLAY_LENGTH and PLAY_DELAY can be neither read nor written: such
 an access is refused with SLVERR and changes nothing. So the buffer,
 PLAY_LENGTH and PLAY_DELAY of a link never change while it has a frame to
