@@ -100,6 +100,7 @@ module bcp_top (
   wire [                `BCP_NUM_LINKS-1:0] align_error;
   wire                                      release_start;
   wire [                    `BCP_SEQ_W-1:0] release_seq;
+  wire [                               7:0] align_latency;
 
   // playback in place of the port words, without a register on the port path
   wire [                `BCP_NUM_LINKS-1:0] play_select;
@@ -252,6 +253,7 @@ module bcp_top (
       .s_rx_locked           (rx_locked),
       .s_rx_error            (rx_error),
       .s_align_error         (align_error),
+      .s_align_latency       (align_latency),
       .s_readout_error       (readout_error),
       .s_readout_busy        (readout_busy),
       .s_readout_margin_short(readout_margin_short),
@@ -262,15 +264,23 @@ module bcp_top (
   genvar link;
   generate
     for (link = 0; link < `BCP_NUM_LINKS; link = link + 1) begin : g_rx
+      wire [`BCP_WORD_W-1:0] rx_in_data;
+      wire                   rx_in_valid;
+      wire                   rx_in_sof;
+
+      assign rx_in_data  = play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
+          s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W];
+      assign rx_in_valid = play_select[link] ? play_valid[link] : s_link_valid[link];
+      assign rx_in_sof = play_select[link] ? play_sof[link] : s_link_sof[link];
+
       bcp_link_rx #(
           .LINK(link)
       ) u_link_rx (
           .clk(clk),
           .rst_n(rst_n),
-          .s_link_data    (play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
-                           s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
-          .s_link_valid(play_select[link] ? play_valid[link] : s_link_valid[link]),
-          .s_link_sof(play_select[link] ? play_sof[link] : s_link_sof[link]),
+          .s_link_data(rx_in_data),
+          .s_link_valid(rx_in_valid),
+          .s_link_sof(rx_in_sof),
           .resync(link_resync[link]),
           .m_valid(rx_valid[link]),
           .m_data(rx_data[link*`BCP_WORD_W+:`BCP_WORD_W]),
@@ -336,6 +346,7 @@ module bcp_top (
       .error         (align_error),
       .m_release     (release_start),
       .m_release_seq (release_seq),
+      .m_latency     (align_latency),
       .s_reg_addr    (reg_addr),
       .s_reg_wdata   (reg_wdata),
       .s_reg_write   (reg_write),
