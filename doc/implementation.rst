@@ -286,6 +286,18 @@ columns give the check's exit code, where only 0 is a pass.
      - 43,525
      - 0
      - 0
+   * - ``bcp_jet``
+     - 41,303
+     - 6,025
+     - +104
+     - +797
+     - +42
+     - +1,269
+     - +7
+     - 0
+     - 49,838
+     - 0
+     - 0
    * - ``bcp_readout_pipe``
      - 40,312
      - 113,148
@@ -469,6 +481,26 @@ The worst setup path at WC runs from a weight register (``sin_active_reg``)
 through one of the four multipliers to ``sin_even_product_reg``, with 650 ps
 to spare. The thinnest hold margin is 13 ps at BC, between two weight
 registers (``cos_active_reg``).
+
+Jet finder
+----------
+
+The jet finder, with its ranking (``bcp_rank_sort``), is laid out whole by
+``make build/impl/unit/bcp_jet/result.txt`` and passes, with the figures in
+the table above. The step took six minutes. At 41,303 cells the unit is just
+above the 40,000 cells under which a unit is laid out whole by rule. It has
+no size parameter for a reduced build such as the mapper's, so it is laid
+out whole like the larger control unit and decision engine.
+
+It has no macros and uses the default 40% utilization, on a core of 122 um.
+Hold repair added 2,884 buffers after the clock tree and 453 after global
+routing. Global routing left 4 tracks of overflow, and detailed routing
+cleared its 4,557 violations of the first pass by the sixth.
+
+The worst setup path at WC runs from the local maxima input
+(``s_local_max``) into the ranking (``u_rank_sort.new_beats_reg``), with
+797 ps to spare. The thinnest hold margin is 7 ps at BC, between two stages
+of the link error flags (``err_b_reg`` to ``err_c_reg``).
 
 Units not laid out
 ------------------
