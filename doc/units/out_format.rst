@@ -2,11 +2,14 @@ Output formatter
 ----------------
 
 The output formatter (``bcp_out_format``) sends the result frame of a
-crossing on ``m_result_*``. It takes everything for the frame from the object
-selector in the cycle of ``s_valid`` (``R + 33``), puts word 0 on the port in
-the next cycle and words 1 to 9 on the nine cycles after it. The port is
-never stalled. The words follow the result frame layout of the interface
-specification.
+crossing on ``m_result_*`` and its jet frame on ``m_jet_*``. It takes
+everything for the result frame from the object selector in the cycle of
+``s_valid`` (``R + 33``), puts word 0 on the port in the next cycle and words
+1 to 9 on the nine cycles after it. The jets arrive from the jet finder with
+``s_jet_valid`` and the energy sums from the energy unit with
+``s_energy_valid``, both in the cycle of ``s_valid``. Neither port is ever
+stalled. The words follow the result frame and jet frame layouts of the
+interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +29,8 @@ specification.
      - CRC-32, overflow and zeroed-link mask
 
 The objects, overflow, token and zeroed-link mask are held in a frame register
-loaded with ``s_valid``. The next ``s_valid`` can come in cycle R + 43, the
+loaded with ``s_valid``, the jets in a register loaded with ``s_jet_valid``
+and the energy word in one loaded with ``s_energy_valid``. The next ``s_valid`` can come in cycle R + 43, the
 cycle of word 9, and word 0 of the next frame follows in R + 44 with no idle
 cycle between the frames.
 
@@ -35,6 +39,38 @@ with the seed when word 0 is loaded, and in each cycle with words 0 to 7 on
 the port it takes one step of ``bcp_crc32_d64`` over the word on the port.
 Word 9 is the step over word 8, inverted, so one 64-bit CRC step lies between
 the output register and itself.
+
+The jet frame uses the word counter of the result frame, and one valid and one
+start-of-frame register drive both ports, so a jet word is on ``m_jet_*`` in
+exactly the cycles of the result word with the same index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - cycle
+     - word
+     - source
+   * - R + 34
+     - 0
+     - bunch number, jet multiplicities, jet overflow and zeroed-link mask,
+       straight from the inputs
+   * - R + 35
+     - 1
+     - ET, Ex, Ey and the energy saturation flag, from the energy register
+   * - R + 36 to R + 39
+     - 2 to 5
+     - jets 0 to 7, two to a word, from the jet register
+   * - R + 40 to R + 42
+     - 6 to 8
+     - zero
+   * - R + 43
+     - 9
+     - CRC-32 of words 0 to 8
+
+The jet frame has a CRC register and a ``bcp_crc32_d64`` step of its own,
+which run over ``m_jet_data`` as the result CRC runs over ``m_result_data``.
+``m_jet_data`` is zero between frames.
 
 ``m_result_seq`` holds the crossing's sequence number for the ten words, for
 the readout pipeline. ``commit_done`` pulses with word 9 of a frame whose
@@ -46,9 +82,9 @@ The formatter has a depth of one cycle from ``s_valid`` to word 0.
 Errors and reset
 ~~~~~~~~~~~~~~~~
 
-Reset clears the word counter, the output register and ``commit_done``. A
-frame in progress stops, and the port is idle from the cycle after the first
-reset cycle, so a token frame cut by reset never gives ``commit_done``. A
+Reset clears the word counter, both output registers and ``commit_done``. A
+result and jet frame in progress stop together, and both ports are idle from
+the cycle after the first reset cycle, so a token frame cut by reset never gives ``commit_done``. A
 ``s_valid`` during reset is ignored. The schedule keeps ``s_valid`` at least
 ten cycles apart. If it came earlier, the new frame would cut off the one in
 progress, which keeps the framing intact on the port.
@@ -74,20 +110,32 @@ Checker
      - ``m_result_seq`` constant within a frame
    * - ``a_done_last_word``
      - ``commit_done`` only with word 9 of a token frame
+   * - ``a_jet_input_with_objects``, ``a_energy_input_with_objects``
+     - ``s_jet_valid`` and ``s_energy_valid`` in exactly the cycles of
+       ``s_valid``
+   * - ``a_jet_frame_with_result``
+     - ``m_jet_valid`` and ``m_jet_sof`` equal to ``m_result_valid`` and
+       ``m_result_sof``
 
 Verification
 ~~~~~~~~~~~~
 
-The testbench (``dv/unit/out_format``) builds each expected frame from the
-layout in the interface specification, with a byte-wise CRC-32 model over the
-72 bytes of words 0 to 8. At start the bench rebuilds the check frame of the
+The testbench (``dv/unit/out_format``) builds each expected result and jet
+frame from the layouts in the interface specification, with a byte-wise
+CRC-32 model over the 72 bytes of words 0 to 8. At start the bench rebuilds the check frame of the
 interface specification from its towers (7k mod 1024) and stops with an error
 unless the towers match the listed words and its own CRC model gives
 0xAF4881B8. Every 200th frame is the check frame, and its word 9 is compared
-with the model, which has itself been checked against the listed value. Every
-cycle is checked: the expected word, ``sof``, sequence number and
-``commit_done`` while a frame is due, an idle port otherwise. Frames are back
-to back or up to 30 cycles apart, and about one in ten carries the token.
+with the model, which has itself been checked against the listed value. The same model gives the jet frame CRC. Every
+cycle is checked on both ports: the expected word, ``sof``, sequence number
+and ``commit_done`` while a frame is due, an idle port otherwise, with
+``m_jet_data`` zero. Frames are back to back or up to 30 cycles apart, and
+about one in ten carries the token. Each frame has zero to eight jets, each
+with at least one hit bit, random multiplicities and energy sums, and about
+one in ten sets the energy saturation flag. Input data changes in the cycles
+without ``s_valid`` as well, so a holding register that loads out of turn is
+seen. A run fails unless it sent a jet frame with eight jets, a negative Ex
+or Ey and the energy saturation flag.
 
 .. list-table::
    :header-rows: 1

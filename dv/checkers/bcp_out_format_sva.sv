@@ -8,7 +8,11 @@ module bcp_out_format_sva (
     input logic                  m_result_valid,
     input logic                  m_result_sof,
     input logic [`BCP_SEQ_W-1:0] m_result_seq,
-    input logic                  commit_done
+    input logic                  commit_done,
+    input logic                  s_jet_valid,
+    input logic                  s_energy_valid,
+    input logic                  m_jet_valid,
+    input logic                  m_jet_sof
 );
 
   localparam int WORDS = `BCP_WORDS_PER_XING;
@@ -70,6 +74,17 @@ module bcp_out_format_sva (
   a_sof_follows_input :
   assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(s_valid));
 
+  // jets and energy sums arrive with the objects, and both frames leave together
+  a_jet_input_with_objects :
+  assert property (@(posedge clk) disable iff (!rst_n) s_jet_valid == s_valid);
+
+  a_energy_input_with_objects :
+  assert property (@(posedge clk) disable iff (!rst_n) s_energy_valid == s_valid);
+
+  a_jet_frame_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_jet_valid == m_result_valid && m_jet_sof == m_result_sof);
+
 endmodule
 
 bind bcp_out_format bcp_out_format_sva u_out_format_sva (
@@ -80,5 +95,9 @@ bind bcp_out_format bcp_out_format_sva u_out_format_sva (
     .m_result_valid(m_result_valid),
     .m_result_sof  (m_result_sof),
     .m_result_seq  (m_result_seq),
-    .commit_done   (commit_done)
+    .commit_done   (commit_done),
+    .s_jet_valid   (s_jet_valid),
+    .s_energy_valid(s_energy_valid),
+    .m_jet_valid   (m_jet_valid),
+    .m_jet_sof     (m_jet_sof)
 );

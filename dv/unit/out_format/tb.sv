@@ -4,6 +4,7 @@ module tb;
 
   localparam int WORDS = `BCP_WORDS_PER_XING;
   localparam int OBJECTS = `BCP_NUM_OBJECTS;
+  localparam int JETS = `BCP_JETS_W / `BCP_JET_W;
   localparam int CHECK_BUNCH = 'h123;
   localparam bit [31:0] CHECK_CRC = 32'hAF4881B8;
 
@@ -68,6 +69,14 @@ module tb;
     bit [`BCP_NUM_LINKS-1:0] zeroed;
     bit [63:0] words[WORDS];
     bit check_frame;
+    bit [`BCP_JETS_W-1:0] jets;
+    bit [`BCP_JET_MULTS_W-1:0] jet_mults;
+    bit jet_overflow;
+    bit [17:0] et;
+    bit signed [19:0] ex;
+    bit signed [19:0] ey;
+    bit energy_sat;
+    bit [63:0] jet_words[WORDS];
   endclass
 
   // expected frame, from the result frame layout of the interface specification
@@ -80,24 +89,49 @@ module tb;
     f.words[WORDS-1][31:0] = crc.frame_crc(f.words);
     f.words[WORDS-1][32] = f.overflow;
     f.words[WORDS-1][44:33] = f.zeroed;
+
+    // jet frame layout of the interface specification
+    f.jet_words = '{default: '0};
+    f.jet_words[0][11:0] = f.bunch;
+    f.jet_words[0][35:12] = f.jet_mults;
+    f.jet_words[0][36] = f.jet_overflow;
+    f.jet_words[0][48:37] = f.zeroed;
+    f.jet_words[1][17:0] = f.et;
+    f.jet_words[1][37:18] = f.ex;
+    f.jet_words[1][57:38] = f.ey;
+    f.jet_words[1][58] = f.energy_sat;
+    for (int i = 0; i < JETS; i++) f.jet_words[2+i/2][32*(i%2)+:32] = f.jets[32*i+:32];
+    f.jet_words[WORDS-1][31:0] = crc.frame_crc(f.jet_words);
   endfunction
 
   // device under test
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  logic                      s_valid;
-  logic [`BCP_OBJECTS_W-1:0] s_objects;
-  logic [  `BCP_MULTS_W-1:0] s_mults;
-  logic                      s_overflow;
-  logic [  `BCP_BUNCH_W-1:0] s_bunch;
-  logic [    `BCP_SEQ_W-1:0] s_seq;
-  logic                      s_token;
-  logic [`BCP_NUM_LINKS-1:0] s_zeroed;
-  logic [   `BCP_WORD_W-1:0] m_result_data;
-  logic                      m_result_valid;
-  logic                      m_result_sof;
-  logic [    `BCP_SEQ_W-1:0] m_result_seq;
-  logic                      commit_done;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        s_valid;
+  logic [  `BCP_OBJECTS_W-1:0] s_objects;
+  logic [    `BCP_MULTS_W-1:0] s_mults;
+  logic                        s_overflow;
+  logic [    `BCP_BUNCH_W-1:0] s_bunch;
+  logic [      `BCP_SEQ_W-1:0] s_seq;
+  logic                        s_token;
+  logic [  `BCP_NUM_LINKS-1:0] s_zeroed;
+  logic [     `BCP_WORD_W-1:0] m_result_data;
+  logic                        m_result_valid;
+  logic                        m_result_sof;
+  logic [      `BCP_SEQ_W-1:0] m_result_seq;
+  logic                        commit_done;
+  logic                        s_jet_valid;
+  logic [     `BCP_JETS_W-1:0] s_jets;
+  logic [`BCP_JET_MULTS_W-1:0] s_jet_mults;
+  logic                        s_jet_overflow;
+  logic                        s_energy_valid;
+  logic [`BCP_ENERGY_ET_W-1:0] s_energy_et;
+  logic [`BCP_ENERGY_XY_W-1:0] s_energy_ex;
+  logic [`BCP_ENERGY_XY_W-1:0] s_energy_ey;
+  logic                        s_energy_sat;
+  logic [     `BCP_WORD_W-1:0] m_jet_data;
+  logic                        m_jet_valid;
+  logic                        m_jet_sof;
 
   bcp_out_format dut (
       .clk           (clk),
@@ -110,11 +144,23 @@ module tb;
       .s_seq         (s_seq),
       .s_token       (s_token),
       .s_zeroed      (s_zeroed),
+      .s_jet_valid   (s_jet_valid),
+      .s_jets        (s_jets),
+      .s_jet_mults   (s_jet_mults),
+      .s_jet_overflow(s_jet_overflow),
+      .s_energy_valid(s_energy_valid),
+      .s_energy_et   (s_energy_et),
+      .s_energy_ex   (s_energy_ex),
+      .s_energy_ey   (s_energy_ey),
+      .s_energy_sat  (s_energy_sat),
       .m_result_data (m_result_data),
       .m_result_valid(m_result_valid),
       .m_result_sof  (m_result_sof),
       .m_result_seq  (m_result_seq),
-      .commit_done   (commit_done)
+      .commit_done   (commit_done),
+      .m_jet_data    (m_jet_data),
+      .m_jet_valid   (m_jet_valid),
+      .m_jet_sof     (m_jet_sof)
   );
 
   always #5 clk = ~clk;
@@ -140,6 +186,9 @@ module tb;
   int back_to_back = 0;
   int ignored_in_reset = 0;
   int check_frames = 0;
+  int full_jet_frames = 0;
+  int negative_energy_frames = 0;
+  int energy_sat_frames = 0;
 
   rng_t rng;
   crc_model_t crc;
@@ -175,6 +224,7 @@ module tb;
     f.seq = rng.next();
     f.token = 1'b0;
     f.check_frame = 1'b1;
+    random_jets(f);
     predict(f, crc);
     if (f.words[WORDS-1] !== {32'h0, CHECK_CRC}) begin
       $error("crc model gives %h for the check frame, the specification %h", f.words[WORDS-1],
@@ -182,6 +232,22 @@ module tb;
       errors++;
     end
     return f;
+  endfunction
+
+  // a used jet has at least one hit bit, unused jets are zero
+  function automatic void random_jets(frame_t f);
+    int used = rng.below(JETS + 1);
+    f.jets = '0;
+    for (int i = 0; i < used; i++) begin
+      f.jets[32*i+:32] = rng.chance(5) ? '1 : rng.next();
+      if (f.jets[32*i+22+:8] == 0) f.jets[32*i+22+rng.below(8)] = 1'b1;
+    end
+    for (int j = 0; j < 8; j++) f.jet_mults[3*j+:3] = rng.below(8);
+    f.jet_overflow = used == JETS && rng.chance(50);
+    f.et = rng.chance(5) ? '1 : rng.next();
+    f.ex = rng.chance(5) ? 20'h80000 : rng.next();
+    f.ey = rng.chance(5) ? 20'h7FFFF : rng.next();
+    f.energy_sat = rng.chance(10);
   endfunction
 
   function automatic frame_t random_frame(int number);
@@ -197,19 +263,30 @@ module tb;
     f.token = rng.chance(10);
     f.zeroed = rng.chance(20) ? rng.next() : 0;
     f.check_frame = 1'b0;
+    random_jets(f);
     predict(f, crc);
     return f;
   endfunction
 
   task automatic drive(frame_t f, bit valid);
-    s_valid    <= valid;
-    s_objects  <= f.objects;
-    s_mults    <= f.mults;
-    s_overflow <= f.overflow;
-    s_bunch    <= f.bunch;
-    s_seq      <= f.seq;
-    s_token    <= f.token;
-    s_zeroed   <= f.zeroed;
+    s_valid        <= valid;
+    s_objects      <= f.objects;
+    s_mults        <= f.mults;
+    s_overflow     <= f.overflow;
+    s_bunch        <= f.bunch;
+    s_seq          <= f.seq;
+    s_token        <= f.token;
+    s_zeroed       <= f.zeroed;
+
+    s_jet_valid    <= valid;
+    s_jets         <= f.jets;
+    s_jet_mults    <= f.jet_mults;
+    s_jet_overflow <= f.jet_overflow;
+    s_energy_valid <= valid;
+    s_energy_et    <= f.et;
+    s_energy_ex    <= f.ex;
+    s_energy_ey    <= f.ey;
+    s_energy_sat   <= f.energy_sat;
   endtask
 
   task automatic check_cycle();
@@ -219,6 +296,11 @@ module tb;
       if (m_result_valid !== 1'b0 || m_result_sof !== 1'b0 || commit_done !== 1'b0) begin
         $error("cycle %0d: expected idle port, seen valid %b sof %b commit_done %b", cycle,
                m_result_valid, m_result_sof, commit_done);
+        errors++;
+      end
+      if (m_jet_valid !== 1'b0 || m_jet_sof !== 1'b0 || m_jet_data !== '0) begin
+        $error("cycle %0d: expected idle jet port, seen valid %b sof %b data %h", cycle,
+               m_jet_valid, m_jet_sof, m_jet_data);
         errors++;
       end
       return;
@@ -236,8 +318,18 @@ module tb;
                m_result_valid, m_result_sof, m_result_data, m_result_seq, commit_done);
       errors++;
     end
+    expected = slot.frame.jet_words[slot.word];
+    if (m_jet_valid !== 1'b1 || m_jet_sof !== (slot.word == 0) || m_jet_data !== expected) begin
+      $error({"frame %0d jet word %0d (bunch %0d): expected valid 1 sof %0b data %h, ",
+              "seen valid %b sof %b data %h"}, slot.frame.number, slot.word, slot.frame.bunch,
+               slot.word == 0, expected, m_jet_valid, m_jet_sof, m_jet_data);
+      errors++;
+    end
     if (slot.word == WORDS - 1) begin
       frames_checked++;
+      if (slot.frame.jets[32*(JETS-1)+:32] != 0) full_jet_frames++;
+      if (slot.frame.ex < 0 || slot.frame.ey < 0) negative_energy_frames++;
+      if (slot.frame.energy_sat) energy_sat_frames++;
       if (slot.frame.token) tokens_expected++;
       if (slot.frame.check_frame) check_frames++;
     end
@@ -313,12 +405,17 @@ module tb;
 
     $display("frames %0d: checked %0d (%0d check frames), cut by reset %0d, back to back %0d",
              frames, frames_checked, check_frames, frames_cut, back_to_back);
+    $display("jet frames with eight jets %0d, negative Ex or Ey %0d, energy saturation %0d",
+             full_jet_frames, negative_energy_frames, energy_sat_frames);
     $display("words checked %0d, commit_done %0d of %0d token frames, inputs during reset %0d",
              words_checked, tokens_done, tokens_expected, ignored_in_reset);
     require(frames_checked + frames_cut == frames, "every frame checked or cut by reset");
     require(check_frames > 0, "check frame");
     require(tokens_expected > 0 && tokens_done == tokens_expected, "commit_done on token frames");
     require(back_to_back > 0, "back-to-back frames");
+    require(full_jet_frames > 0, "jet frame with eight jets");
+    require(negative_energy_frames > 0, "negative Ex or Ey");
+    require(energy_sat_frames > 0, "energy saturation flag");
     if (reset_percent > 0) require(frames_cut > 0, "reset in mid-frame");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
