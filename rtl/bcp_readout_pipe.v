@@ -28,29 +28,41 @@ module bcp_readout_pipe (
     input wire                   s_result_sof,
     input wire [ `BCP_SEQ_W-1:0] s_result_seq,
 
+    input wire [`BCP_WORD_W-1:0] s_jet_data,
+    input wire                   s_jet_valid,
+    input wire                   s_jet_sof,
+
     output wire                        m_acc_valid,
     output wire [    `BCP_EVENT_W-1:0] m_acc_event,
     output wire [    `BCP_BUNCH_W-1:0] m_acc_bunch,
     output wire [`BCP_SLICE_CNT_W-1:0] m_acc_ntower,
     output wire [`BCP_SLICE_CNT_W-1:0] m_acc_nresult,
+    output wire [`BCP_SLICE_CNT_W-1:0] m_acc_njet,
     input  wire                        s_acc_resp_valid,
     input  wire [      `BCP_EVQ_W-1:0] s_acc_resp_slot,
     input  wire                        s_acc_resp_keep,
 
-    output wire                        m_tcopy_valid,
-    output wire [      `BCP_EVQ_W-1:0] m_tcopy_slot,
-    output wire [`BCP_SLICE_CNT_W-1:0] m_tcopy_index,
-    output wire                        m_tcopy_empty,
-    output wire [ `BCP_SLICE_BITS-1:0] m_tcopy_data,
-    output wire                        m_rcopy_valid,
-    output wire [      `BCP_EVQ_W-1:0] m_rcopy_slot,
-    output wire [`BCP_SLICE_CNT_W-1:0] m_rcopy_index,
-    output wire                        m_rcopy_empty,
-    output wire [   `BCP_ROW_BITS-1:0] m_rcopy_data,
-    output wire [`BCP_SLICE_CNT_W-1:0] m_cfg_ntower_active,
-    output wire [`BCP_SLICE_CNT_W-1:0] m_cfg_nresult_active,
-    output wire [`BCP_SLICE_CNT_W-1:0] m_cfg_ntower_shadow,
-    output wire [`BCP_SLICE_CNT_W-1:0] m_cfg_nresult_shadow,
+    output wire                           m_tcopy_valid,
+    output wire [         `BCP_EVQ_W-1:0] m_tcopy_slot,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_tcopy_index,
+    output wire                           m_tcopy_empty,
+    output wire [    `BCP_SLICE_BITS-1:0] m_tcopy_data,
+    output wire                           m_rcopy_valid,
+    output wire [         `BCP_EVQ_W-1:0] m_rcopy_slot,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_rcopy_index,
+    output wire                           m_rcopy_empty,
+    output wire [      `BCP_ROW_BITS-1:0] m_rcopy_data,
+    output wire                           m_jcopy_valid,
+    output wire [         `BCP_EVQ_W-1:0] m_jcopy_slot,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_jcopy_index,
+    output wire                           m_jcopy_empty,
+    output wire [`BCP_JET_SLICE_BITS-1:0] m_jcopy_data,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_cfg_ntower_active,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_cfg_nresult_active,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_cfg_ntower_shadow,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_cfg_nresult_shadow,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_cfg_njet_active,
+    output wire [   `BCP_SLICE_CNT_W-1:0] m_cfg_njet_shadow,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -66,16 +78,19 @@ module bcp_readout_pipe (
   localparam TOWER_WORDS = 8;
   localparam STAGE_LINK_W = `BCP_HEADER_W + TOWER_WORDS * TOWER_BITS + `BCP_CRC_W + `BCP_LST_W;
   localparam ROWS_W = `BCP_NUM_LINKS * `BCP_ROW_BITS;
+  localparam ROWS = 1 << `BCP_ROW_W;
 
   // readout settings
   reg     [            `BCP_OFFSET_W-1:0] tower_offset_reg;
   reg     [            `BCP_OFFSET_W-1:0] result_offset_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] tower_slices_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] result_slices_reg;
+  reg     [         `BCP_SLICE_CNT_W-1:0] jet_slices_reg;
   reg     [            `BCP_OFFSET_W-1:0] tower_offset_active_reg;
   reg     [            `BCP_OFFSET_W-1:0] result_offset_active_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] tower_slices_active_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] result_slices_active_reg;
+  reg     [         `BCP_SLICE_CNT_W-1:0] jet_slices_active_reg;
 
   // register bus
   reg                                     reg_ack_reg;
@@ -85,6 +100,7 @@ module bcp_readout_pipe (
   reg     [          `BCP_REG_DATA_W-1:0] reg_rdata_next;
   wire                                    reg_request;
   wire                                    slices_value_ok;
+  wire                                    jet_slices_value_ok;
 
   // accepts
   reg                                     record_accept_reg;
@@ -96,6 +112,7 @@ module bcp_readout_pipe (
   reg     [             `BCP_BUNCH_W-1:0] acc_bunch_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] acc_ntower_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] acc_nresult_reg;
+  reg     [         `BCP_SLICE_CNT_W-1:0] acc_njet_reg;
   reg     [               `BCP_SEQ_W-1:0] acc_tower_first_reg;
   reg     [               `BCP_SEQ_W-1:0] acc_result_first_reg;
   wire                                    acc_kept;
@@ -111,12 +128,24 @@ module bcp_readout_pipe (
   reg     [        `BCP_WORD_INDEX_W-1:0] result_index_reg;
   wire                                    result_last;
 
+  // jet staging, words 0 to 5 of the jet frame
+  reg     [      `BCP_JET_SLICE_BITS-1:0] jet_stage_reg;
+  reg     [        `BCP_WORD_INDEX_W-1:0] jet_index_reg;
+
+  // pipeline memory ports
+  wire                                    tower_ram_en;
+  wire    [               `BCP_ROW_W-1:0] tower_ram_addr;
+  wire    [                          1:0] result_ram_en;
+  wire    [               `BCP_ROW_W-1:0] result_ram_addr;
+  wire    [                          1:0] result_copy_valid;
+
   integer                                 link;
   integer                                 word;
 
   // register access
-  assign reg_request     = s_reg_sel && (s_reg_write || s_reg_read);
-  assign slices_value_ok = (s_reg_wdata >= 1) && (s_reg_wdata <= `BCP_MAX_SLICES);
+  assign reg_request         = s_reg_sel && (s_reg_write || s_reg_read);
+  assign slices_value_ok     = (s_reg_wdata >= 1) && (s_reg_wdata <= `BCP_MAX_SLICES);
+  assign jet_slices_value_ok = s_reg_wdata <= `BCP_MAX_SLICES;
 
   always @(*) begin
     reg_err_next   = 1'b0;
@@ -139,7 +168,12 @@ module bcp_readout_pipe (
         reg_rdata_next[15:8]  = result_offset_active_reg;
         reg_rdata_next[18:16] = tower_slices_active_reg;
         reg_rdata_next[22:20] = result_slices_active_reg;
+        reg_rdata_next[26:24] = jet_slices_active_reg;
         reg_err_next          = s_reg_write;
+      end
+      `BCP_ADDR_RO_JET_SLICES: begin
+        reg_rdata_next[`BCP_SLICE_CNT_W-1:0] = jet_slices_reg;
+        reg_err_next = s_reg_write && !jet_slices_value_ok;
       end
       default:                    reg_err_next = 1'b1;
     endcase
@@ -157,10 +191,12 @@ module bcp_readout_pipe (
       result_offset_reg        <= {`BCP_OFFSET_W{1'b0}};
       tower_slices_reg         <= 3'd1;
       result_slices_reg        <= 3'd1;
+      jet_slices_reg           <= 3'd0;
       tower_offset_active_reg  <= {`BCP_OFFSET_W{1'b0}};
       result_offset_active_reg <= {`BCP_OFFSET_W{1'b0}};
       tower_slices_active_reg  <= 3'd1;
       result_slices_active_reg <= 3'd1;
+      jet_slices_active_reg    <= 3'd0;
     end else begin
       reg_ack_reg   <= reg_request;
       reg_err_reg   <= reg_request && reg_err_next;
@@ -173,6 +209,7 @@ module bcp_readout_pipe (
           `BCP_ADDR_RO_RESULT_OFFSET: result_offset_reg <= s_reg_wdata[`BCP_OFFSET_W-1:0];
           `BCP_ADDR_RO_TOWER_SLICES: tower_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
           `BCP_ADDR_RO_RESULT_SLICES: result_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
+          `BCP_ADDR_RO_JET_SLICES: jet_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
           default: ;
         endcase
       end
@@ -183,6 +220,7 @@ module bcp_readout_pipe (
         result_offset_active_reg <= result_offset_reg;
         tower_slices_active_reg  <= tower_slices_reg;
         result_slices_active_reg <= result_slices_reg;
+        jet_slices_active_reg    <= jet_slices_reg;
       end
     end
   end
@@ -195,6 +233,8 @@ module bcp_readout_pipe (
   assign m_cfg_nresult_active = result_slices_active_reg;
   assign m_cfg_ntower_shadow = tower_slices_reg;
   assign m_cfg_nresult_shadow = result_slices_reg;
+  assign m_cfg_njet_active = jet_slices_active_reg;
+  assign m_cfg_njet_shadow = jet_slices_reg;
 
   // accept decided two cycles after its record, with the settings the record left active
   always @(posedge clk) begin
@@ -218,6 +258,7 @@ module bcp_readout_pipe (
       acc_bunch_reg <= record_bunch_reg;
       acc_ntower_reg <= tower_slices_active_reg;
       acc_nresult_reg <= result_slices_active_reg;
+      acc_njet_reg <= jet_slices_active_reg;
       acc_tower_first_reg  <= record_seq_reg - {{(`BCP_SEQ_W - `BCP_OFFSET_W) {1'b0}}, tower_offset_active_reg};
       acc_result_first_reg <= record_seq_reg - {{(`BCP_SEQ_W - `BCP_OFFSET_W) {1'b0}}, result_offset_active_reg};
     end
@@ -228,6 +269,7 @@ module bcp_readout_pipe (
   assign m_acc_bunch   = acc_bunch_reg;
   assign m_acc_ntower  = acc_ntower_reg;
   assign m_acc_nresult = acc_nresult_reg;
+  assign m_acc_njet    = acc_njet_reg;
   assign acc_kept      = s_acc_resp_valid && s_acc_resp_keep;
 
   // tower staging from the aligned words
@@ -306,42 +348,117 @@ module bcp_readout_pipe (
   assign result_last = s_result_valid && !s_result_sof &&
                        (result_index_reg == `BCP_WORDS_PER_XING - 1);
 
+  // jet staging from the formatter's jet port; the jet row is written with the result row
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jet_index_reg <= {`BCP_WORD_INDEX_W{1'b0}};
+    end else if (s_jet_valid) begin
+      jet_index_reg <= s_jet_sof ? 4'd1 : jet_index_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_jet_valid) begin
+      if (s_jet_sof) begin
+        jet_stage_reg[0+:`BCP_WORD_W] <= s_jet_data;
+      end else begin
+        for (word = 1; word < `BCP_JET_SLICE_WORDS; word = word + 1) begin
+          if (jet_index_reg == word[`BCP_WORD_INDEX_W-1:0]) begin
+            jet_stage_reg[word*`BCP_WORD_W+:`BCP_WORD_W] <= s_jet_data;
+          end
+        end
+      end
+    end
+  end
+
   bcp_readout_pipe_copy #(
-      .MEMS(`BCP_NUM_LINKS)
+      .LANES(1)
   ) u_tower_copy (
       .clk         (clk),
       .rst_n       (rst_n),
       .wr_valid    (s_row_valid),
       .wr_seq      (stage_seq_reg),
-      .wr_data     (tower_row),
       .acc_valid   (acc_kept),
       .acc_slot    (s_acc_resp_slot),
       .acc_first   (acc_tower_first_reg),
       .acc_count   (acc_ntower_reg),
+      .ram_en      (tower_ram_en),
+      .ram_addr    (tower_ram_addr),
       .m_copy_valid(m_tcopy_valid),
       .m_copy_slot (m_tcopy_slot),
       .m_copy_index(m_tcopy_index),
-      .m_copy_empty(m_tcopy_empty),
-      .m_copy_data (m_tcopy_data)
+      .m_copy_empty(m_tcopy_empty)
   );
 
+  // result slice k and jet slice k are read in the same cycle
   bcp_readout_pipe_copy #(
-      .MEMS(1)
+      .LANES(2)
   ) u_result_copy (
       .clk         (clk),
       .rst_n       (rst_n),
       .wr_valid    (result_last),
       .wr_seq      (s_result_seq),
-      .wr_data     ({s_result_data, result_stage_reg}),
       .acc_valid   (acc_kept),
       .acc_slot    (s_acc_resp_slot),
       .acc_first   (acc_result_first_reg),
-      .acc_count   (acc_nresult_reg),
-      .m_copy_valid(m_rcopy_valid),
+      .acc_count   ({acc_njet_reg, acc_nresult_reg}),
+      .ram_en      (result_ram_en),
+      .ram_addr    (result_ram_addr),
+      .m_copy_valid(result_copy_valid),
       .m_copy_slot (m_rcopy_slot),
       .m_copy_index(m_rcopy_index),
-      .m_copy_empty(m_rcopy_empty),
-      .m_copy_data (m_rcopy_data)
+      .m_copy_empty(m_rcopy_empty)
+  );
+
+  assign m_rcopy_valid = result_copy_valid[0];
+  assign m_jcopy_valid = result_copy_valid[1];
+  assign m_jcopy_slot  = m_rcopy_slot;
+  assign m_jcopy_index = m_rcopy_index;
+  assign m_jcopy_empty = m_rcopy_empty;
+
+  // pipeline memories: one per link, the results and the jets
+  genvar link_mem;
+  generate
+    for (link_mem = 0; link_mem < `BCP_NUM_LINKS; link_mem = link_mem + 1) begin : g_tower_mem
+      bcp_ram_1p #(
+          .WIDTH (`BCP_ROW_BITS),
+          .DEPTH (ROWS),
+          .ADDR_W(`BCP_ROW_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (tower_ram_en),
+          .we   (s_row_valid),
+          .addr (tower_ram_addr),
+          .wdata(tower_row[link_mem*`BCP_ROW_BITS+:`BCP_ROW_BITS]),
+          .rdata(m_tcopy_data[link_mem*`BCP_ROW_BITS+:`BCP_ROW_BITS])
+      );
+    end
+  endgenerate
+
+  bcp_ram_1p #(
+      .WIDTH (`BCP_ROW_BITS),
+      .DEPTH (ROWS),
+      .ADDR_W(`BCP_ROW_W)
+  ) u_result_ram (
+      .clk  (clk),
+      .en   (result_ram_en[0]),
+      .we   (result_last),
+      .addr (result_ram_addr),
+      .wdata({s_result_data, result_stage_reg}),
+      .rdata(m_rcopy_data)
+  );
+
+  bcp_ram_1p #(
+      .WIDTH (`BCP_JET_SLICE_BITS),
+      .DEPTH (ROWS),
+      .ADDR_W(`BCP_ROW_W)
+  ) u_jet_ram (
+      .clk  (clk),
+      .en   (result_ram_en[1]),
+      .we   (result_last),
+      .addr (result_ram_addr),
+      .wdata(jet_stage_reg),
+      .rdata(m_jcopy_data)
   );
 
 endmodule

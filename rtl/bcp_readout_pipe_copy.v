@@ -1,31 +1,35 @@
 `include "bcp_defines.vh"
 
 module bcp_readout_pipe_copy #(
-    parameter MEMS = 1
+    parameter LANES = 1
 ) (
     input wire clk,
     input wire rst_n,
 
     // row write, wins the ram port
-    input wire                          wr_valid,
-    input wire [        `BCP_SEQ_W-1:0] wr_seq,
-    input wire [MEMS*`BCP_ROW_BITS-1:0] wr_data,
+    input wire                  wr_valid,
+    input wire [`BCP_SEQ_W-1:0] wr_seq,
 
-    // slices of one kept accept
-    input wire                        acc_valid,
-    input wire [      `BCP_EVQ_W-1:0] acc_slot,
-    input wire [      `BCP_SEQ_W-1:0] acc_first,
-    input wire [`BCP_SLICE_CNT_W-1:0] acc_count,
+    // slices of one kept accept, a slice count per lane
+    input wire                              acc_valid,
+    input wire [            `BCP_EVQ_W-1:0] acc_slot,
+    input wire [            `BCP_SEQ_W-1:0] acc_first,
+    input wire [LANES*`BCP_SLICE_CNT_W-1:0] acc_count,
 
-    output wire                          m_copy_valid,
-    output wire [        `BCP_EVQ_W-1:0] m_copy_slot,
-    output wire [  `BCP_SLICE_CNT_W-1:0] m_copy_index,
-    output wire                          m_copy_empty,
-    output wire [MEMS*`BCP_ROW_BITS-1:0] m_copy_data
+    // one row address for the memories of every lane
+    output wire [     LANES-1:0] ram_en,
+    output wire [`BCP_ROW_W-1:0] ram_addr,
+
+    output wire [           LANES-1:0] m_copy_valid,
+    output wire [      `BCP_EVQ_W-1:0] m_copy_slot,
+    output wire [`BCP_SLICE_CNT_W-1:0] m_copy_index,
+    output wire                        m_copy_empty
 );
 
   localparam ROWS = 1 << `BCP_ROW_W;
-  localparam REC_W = `BCP_EVQ_W + `BCP_SEQ_W + 2 * `BCP_SLICE_CNT_W;
+  localparam CNT_W = `BCP_SLICE_CNT_W;
+  localparam COUNTS_W = LANES * CNT_W;
+  localparam REC_W = `BCP_EVQ_W + `BCP_SEQ_W + 2 * CNT_W + COUNTS_W;
   localparam IMM_DEPTH = 8;
   localparam IMM_ADDR_W = 3;
   localparam DEF_DEPTH = `BCP_EVQ_DEPTH;
@@ -43,6 +47,7 @@ module bcp_readout_pipe_copy #(
   reg     [      `BCP_ROW_W-1:0] row_distance;
 
   // accept split into a ready prefix and a deferred rest
+  reg     [`BCP_SLICE_CNT_W-1:0] acc_walk;
   reg     [      `BCP_SEQ_W-1:0] acc_lag;
   reg     [`BCP_SLICE_CNT_W-1:0] ready_count;
   reg                            imm_push;
@@ -66,10 +71,12 @@ module bcp_readout_pipe_copy #(
   wire    [      `BCP_SEQ_W-1:0] imm_first;
   wire    [`BCP_SLICE_CNT_W-1:0] imm_first_index;
   wire    [`BCP_SLICE_CNT_W-1:0] imm_count;
+  wire    [        COUNTS_W-1:0] imm_lane_counts;
   wire    [      `BCP_EVQ_W-1:0] def_slot;
   wire    [      `BCP_SEQ_W-1:0] def_first;
   wire    [`BCP_SLICE_CNT_W-1:0] def_first_index;
   wire    [`BCP_SLICE_CNT_W-1:0] def_count;
+  wire    [        COUNTS_W-1:0] def_lane_counts;
 
   // copy selection
   reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_reg;
@@ -90,20 +97,27 @@ module bcp_readout_pipe_copy #(
   reg                            def_hit;
   reg                            read_hit;
   reg     [      `BCP_ROW_W-1:0] read_row;
+  reg     [`BCP_SLICE_CNT_W-1:0] read_index;
+  reg     [        COUNTS_W-1:0] read_counts;
+  reg     [           LANES-1:0] read_lanes;
+  reg     [        COUNTS_W-1:0] copy_counts;
+  reg     [           LANES-1:0] copy_lanes;
 
   reg                            copy_valid_reg;
+  reg     [           LANES-1:0] copy_lanes_reg;
   reg     [      `BCP_EVQ_W-1:0] copy_slot_reg;
   reg     [`BCP_SLICE_CNT_W-1:0] copy_index_reg;
   reg                            copy_empty_reg;
 
-  reg                            ram_en;
-  reg     [      `BCP_ROW_W-1:0] ram_addr;
+  reg     [           LANES-1:0] ram_en_next;
+  reg     [      `BCP_ROW_W-1:0] ram_addr_next;
 
   integer                        row;
+  integer                        lane;
 
   // record fields
-  assign {imm_slot, imm_first, imm_first_index, imm_count} = imm_head;
-  assign {def_slot, def_first, def_first_index, def_count} = def_head;
+  assign {imm_slot, imm_first, imm_first_index, imm_count, imm_lane_counts} = imm_head;
+  assign {def_slot, def_first, def_first_index, def_count, def_lane_counts} = def_head;
 
   // written flags: set the new row and clear the rows of skipped crossings
   always @(*) begin
@@ -147,24 +161,33 @@ module bcp_readout_pipe_copy #(
     end
   end
 
+  // the engine walks the slices of the lane with the most
+  always @(*) begin
+    acc_walk = {`BCP_SLICE_CNT_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (acc_count[lane*CNT_W+:CNT_W] > acc_walk) acc_walk = acc_count[lane*CNT_W+:CNT_W];
+    end
+  end
+
   // split the accept
   always @(*) begin
     acc_lag = last_seq_reg - acc_first;
     if (!any_written_reg || acc_lag[`BCP_SEQ_W-1]) begin
       ready_count = {`BCP_SLICE_CNT_W{1'b0}};
-    end else if (acc_lag >= {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, acc_count}) begin
-      ready_count = acc_count;
+    end else if (acc_lag >= {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, acc_walk}) begin
+      ready_count = acc_walk;
     end else begin
       ready_count = acc_lag[`BCP_SLICE_CNT_W-1:0] + 1'b1;
     end
     imm_push = acc_valid && (ready_count != 0);
-    def_push = acc_valid && (ready_count != acc_count);
-    imm_rec = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count};
+    def_push = acc_valid && (ready_count != acc_walk);
+    imm_rec = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count, acc_count};
     def_rec = {
       acc_slot,
       acc_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, ready_count},
       ready_count,
-      acc_count - ready_count
+      acc_walk - ready_count,
+      acc_count
     };
   end
 
@@ -231,16 +254,19 @@ module bcp_readout_pipe_copy #(
     end
 
     if (take_imm) begin
-      copy_seq   = imm_seq;
-      copy_slot  = imm_slot;
-      copy_index = imm_first_index + imm_cursor_reg;
+      copy_seq    = imm_seq;
+      copy_slot   = imm_slot;
+      copy_index  = imm_first_index + imm_cursor_reg;
+      copy_counts = imm_lane_counts;
     end else begin
-      copy_seq   = def_seq;
-      copy_slot  = def_slot;
-      copy_index = def_first_index + def_cursor_reg;
+      copy_seq    = def_seq;
+      copy_slot   = def_slot;
+      copy_index  = def_first_index + def_cursor_reg;
+      copy_counts = def_lane_counts;
     end
-    imm_hit  = written_reg[imm_seq[`BCP_ROW_W-1:0]];
-    def_hit  = written_reg[def_seq[`BCP_ROW_W-1:0]];
+
+    imm_hit = written_reg[imm_seq[`BCP_ROW_W-1:0]];
+    def_hit = written_reg[def_seq[`BCP_ROW_W-1:0]];
     copy_hit = take_imm ? imm_hit : def_hit;
 
     // The read request is formed from registers alone and the row write only
@@ -248,8 +274,17 @@ module bcp_readout_pipe_copy #(
     // wide fan-out to the memory enables and addresses.
     read_hit = imm_valid ? imm_hit : (def_ready && def_hit);
     read_row = imm_valid ? imm_seq[`BCP_ROW_W-1:0] : def_seq[`BCP_ROW_W-1:0];
-    ram_en   = wr_valid || read_hit;
-    ram_addr = wr_valid ? wr_seq[`BCP_ROW_W-1:0] : read_row;
+
+    // a lane whose count the slice is past reads nothing
+    read_index = imm_valid ? imm_first_index + imm_cursor_reg : def_first_index + def_cursor_reg;
+    read_counts = imm_valid ? imm_lane_counts : def_lane_counts;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      read_lanes[lane]  = read_index < read_counts[lane*CNT_W+:CNT_W];
+      copy_lanes[lane]  = copy_index < copy_counts[lane*CNT_W+:CNT_W];
+      ram_en_next[lane] = wr_valid || (read_hit && read_lanes[lane]);
+    end
+
+    ram_addr_next = wr_valid ? wr_seq[`BCP_ROW_W-1:0] : read_row;
   end
 
   always @(posedge clk) begin
@@ -257,10 +292,12 @@ module bcp_readout_pipe_copy #(
       imm_cursor_reg <= {`BCP_SLICE_CNT_W{1'b0}};
       def_cursor_reg <= {`BCP_SLICE_CNT_W{1'b0}};
       copy_valid_reg <= 1'b0;
+      copy_lanes_reg <= {LANES{1'b0}};
     end else begin
       imm_cursor_reg <= imm_cursor_next;
       def_cursor_reg <= def_cursor_next;
       copy_valid_reg <= take_imm || take_def;
+      copy_lanes_reg <= copy_lanes;
     end
   end
 
@@ -270,28 +307,12 @@ module bcp_readout_pipe_copy #(
     copy_empty_reg <= !copy_hit;
   end
 
-  assign m_copy_valid = copy_valid_reg;
-  assign m_copy_slot  = copy_slot_reg;
+  assign m_copy_valid = {LANES{copy_valid_reg}} & copy_lanes_reg;
+  assign m_copy_slot = copy_slot_reg;
   assign m_copy_index = copy_index_reg;
   assign m_copy_empty = copy_empty_reg;
 
-  // one pipeline memory per link
-  genvar mem;
-  generate
-    for (mem = 0; mem < MEMS; mem = mem + 1) begin : g_mem
-      bcp_ram_1p #(
-          .WIDTH (`BCP_ROW_BITS),
-          .DEPTH (ROWS),
-          .ADDR_W(`BCP_ROW_W)
-      ) u_ram (
-          .clk  (clk),
-          .en   (ram_en),
-          .we   (wr_valid),
-          .addr (ram_addr),
-          .wdata(wr_data[mem*`BCP_ROW_BITS+:`BCP_ROW_BITS]),
-          .rdata(m_copy_data[mem*`BCP_ROW_BITS+:`BCP_ROW_BITS])
-      );
-    end
-  endgenerate
+  assign ram_en = ram_en_next;
+  assign ram_addr = ram_addr_next;
 
 endmodule

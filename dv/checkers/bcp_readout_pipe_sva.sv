@@ -1,13 +1,40 @@
 module bcp_readout_pipe_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic m_acc_valid,
-    input logic s_acc_resp_valid,
-    input logic s_row_valid,
-    input logic result_last,
-    input logic s_xing_valid,
-    input logic s_xing_commit
+    input logic       clk,
+    input logic       rst_n,
+    input logic       m_acc_valid,
+    input logic       s_acc_resp_valid,
+    input logic       s_row_valid,
+    input logic       result_last,
+    input logic       s_xing_valid,
+    input logic       s_xing_commit,
+    input logic       s_result_valid,
+    input logic       s_result_sof,
+    input logic       s_jet_valid,
+    input logic       s_jet_sof,
+    input logic [2:0] m_acc_ntower,
+    input logic [2:0] m_acc_nresult,
+    input logic [2:0] m_acc_njet,
+    input logic [2:0] m_cfg_ntower_active,
+    input logic [2:0] m_cfg_nresult_active,
+    input logic [2:0] m_cfg_njet_active,
+    input logic [2:0] m_cfg_njet_shadow,
+    input logic       acc_kept,
+    input logic [5:0] s_acc_resp_slot,
+    input logic       m_tcopy_valid,
+    input logic [5:0] m_tcopy_slot,
+    input logic [2:0] m_tcopy_index,
+    input logic       m_rcopy_valid,
+    input logic [5:0] m_rcopy_slot,
+    input logic [2:0] m_rcopy_index,
+    input logic       m_rcopy_empty,
+    input logic       m_jcopy_valid,
+    input logic [5:0] m_jcopy_slot,
+    input logic [2:0] m_jcopy_index,
+    input logic       m_jcopy_empty
 );
+
+  localparam int SLOTS = 64;
+  localparam int LANES = 3;
 
   // the commit flag only ever rides a crossing record
   assert property (@(posedge clk) disable iff (!rst_n) s_xing_commit |-> s_xing_valid);
@@ -19,6 +46,86 @@ module bcp_readout_pipe_sva (
   // rows of one crossing are at least ten cycles apart
   assert property (@(posedge clk) disable iff (!rst_n) s_row_valid |=> !s_row_valid [* 9]);
   assert property (@(posedge clk) disable iff (!rst_n) result_last |=> !result_last [* 9]);
+
+  // the jet frame comes in the cycles of the result frame
+  a_jet_port_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_jet_valid == s_result_valid && (!s_jet_valid || s_jet_sof == s_result_sof));
+
+  // accepts carry the active counts, and the jet count stays within 0 to 5
+  a_accept_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |->
+      m_acc_ntower == m_cfg_ntower_active && m_acc_nresult == m_cfg_nresult_active
+      && m_acc_njet == m_cfg_njet_active);
+
+  a_jet_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cfg_njet_active <= 5 && m_cfg_njet_shadow <= 5);
+
+  // every kept accept gets each slice of each kind exactly once; a slot is
+  // reused only after its event has left, so by then every copy is in
+  logic [2:0] wanted     [SLOTS] [LANES];
+  logic [4:0] copied     [SLOTS] [LANES];
+  logic       slot_in_use[SLOTS];
+  logic [2:0] kept_count [LANES];
+
+  assign kept_count[0] = m_acc_ntower;
+  assign kept_count[1] = m_acc_nresult;
+  assign kept_count[2] = m_acc_njet;
+
+  function automatic bit complete(int slot);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (copied[slot][lane] != (5'(1) << wanted[slot][lane]) - 5'(1)) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic take_copy(int lane, logic [5:0] slot, logic [2:0] index);
+    a_copy_of_kept_accept :
+    assert (slot_in_use[slot])
+    else $error("copy of kind %0d for slot %0d, which has no kept accept", lane, slot);
+    a_copy_index_in_range :
+    assert (index < wanted[slot][lane])
+    else
+      $error("copy of kind %0d, slot %0d, index %0d of %0d", lane, slot, index, wanted[slot][lane]);
+    a_copy_once :
+    assert (!copied[slot][lane][index])
+    else $error("copy of kind %0d, slot %0d, index %0d sent twice", lane, slot, index);
+    copied[slot][lane][index] = 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) slot_in_use[slot] = 1'b0;
+    end else begin
+      if (m_tcopy_valid) take_copy(0, m_tcopy_slot, m_tcopy_index);
+      if (m_rcopy_valid) take_copy(1, m_rcopy_slot, m_rcopy_index);
+      if (m_jcopy_valid) take_copy(2, m_jcopy_slot, m_jcopy_index);
+      if (acc_kept) begin
+        a_slot_copies_complete :
+        assert (!slot_in_use[s_acc_resp_slot] || complete(s_acc_resp_slot))
+        else $error("slot %0d reused before every slice of its event was copied", s_acc_resp_slot);
+        slot_in_use[s_acc_resp_slot] = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          wanted[s_acc_resp_slot][lane] = kept_count[lane];
+          copied[s_acc_resp_slot][lane] = 5'd0;
+        end
+      end
+    end
+  end
+
+  // result slice k and jet slice k leave together, from one row
+  a_jet_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rcopy_valid && m_jcopy_valid |->
+      m_jcopy_slot == m_rcopy_slot && m_jcopy_index == m_rcopy_index
+      && m_jcopy_empty == m_rcopy_empty);
+
+  a_result_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rcopy_valid || m_jcopy_valid |->
+      m_rcopy_valid == (m_rcopy_index < wanted[m_rcopy_slot][1])
+      && m_jcopy_valid == (m_jcopy_index < wanted[m_jcopy_slot][2]));
 
 endmodule
 
@@ -34,7 +141,9 @@ module bcp_readout_pipe_copy_sva (
     input logic       wr_valid,
     input logic       any_written_reg,
     input logic [9:0] last_seq_reg,
-    input logic [9:0] copy_seq
+    input logic [9:0] copy_seq,
+    input logic       copy_valid_reg,
+    input logic       copy_any_lane
 );
 
   logic [9:0] lag;
@@ -49,17 +158,44 @@ module bcp_readout_pipe_copy_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !(take_imm && take_def));
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !take_imm && !take_def);
 
+  // every slice walked is wanted by at least one lane
+  assert property (@(posedge clk) disable iff (!rst_n) copy_valid_reg |-> copy_any_lane);
+
 endmodule
 
 bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .m_acc_valid     (m_acc_valid),
-    .s_acc_resp_valid(s_acc_resp_valid),
-    .s_row_valid     (s_row_valid),
-    .result_last     (result_last),
-    .s_xing_valid    (s_xing_valid),
-    .s_xing_commit   (s_xing_commit)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_acc_valid         (m_acc_valid),
+    .s_acc_resp_valid    (s_acc_resp_valid),
+    .s_row_valid         (s_row_valid),
+    .result_last         (result_last),
+    .s_xing_valid        (s_xing_valid),
+    .s_xing_commit       (s_xing_commit),
+    .s_result_valid      (s_result_valid),
+    .s_result_sof        (s_result_sof),
+    .s_jet_valid         (s_jet_valid),
+    .s_jet_sof           (s_jet_sof),
+    .m_acc_ntower        (m_acc_ntower),
+    .m_acc_nresult       (m_acc_nresult),
+    .m_acc_njet          (m_acc_njet),
+    .m_cfg_ntower_active (m_cfg_ntower_active),
+    .m_cfg_nresult_active(m_cfg_nresult_active),
+    .m_cfg_njet_active   (m_cfg_njet_active),
+    .m_cfg_njet_shadow   (m_cfg_njet_shadow),
+    .acc_kept            (acc_kept),
+    .s_acc_resp_slot     (s_acc_resp_slot),
+    .m_tcopy_valid       (m_tcopy_valid),
+    .m_tcopy_slot        (m_tcopy_slot),
+    .m_tcopy_index       (m_tcopy_index),
+    .m_rcopy_valid       (m_rcopy_valid),
+    .m_rcopy_slot        (m_rcopy_slot),
+    .m_rcopy_index       (m_rcopy_index),
+    .m_rcopy_empty       (m_rcopy_empty),
+    .m_jcopy_valid       (m_jcopy_valid),
+    .m_jcopy_slot        (m_jcopy_slot),
+    .m_jcopy_index       (m_jcopy_index),
+    .m_jcopy_empty       (m_jcopy_empty)
 );
 
 bind bcp_readout_pipe_copy bcp_readout_pipe_copy_sva u_sva (
@@ -74,5 +210,7 @@ bind bcp_readout_pipe_copy bcp_readout_pipe_copy_sva u_sva (
     .wr_valid       (wr_valid),
     .any_written_reg(any_written_reg),
     .last_seq_reg   (last_seq_reg),
-    .copy_seq       (copy_seq)
+    .copy_seq       (copy_seq),
+    .copy_valid_reg (copy_valid_reg),
+    .copy_any_lane  (|m_copy_valid)
 );
