@@ -1,0 +1,739 @@
+`include "bcp_defines.vh"
+
+// rows of one released crossing as the pipeline must hold them
+class rp_rows;
+  bit [`BCP_SLICE_BITS-1:0] tower;
+  bit [`BCP_ROW_BITS-1:0] result;
+  bit [`BCP_JET_SLICE_BITS-1:0] jet;
+endclass
+
+// what the units upstream present for one released crossing
+class rp_release;
+  int crossing;
+  int seq;
+  int bunch;
+  longint release_cycle;
+  bit [63:0] aligned[10][12];
+  bit [7:0] status[12];
+  bit [11:0] zeroed;
+  bit [`BCP_NUM_SLOTS-1:0] enable;
+  bit [7:0] version;
+  bit [63:0] result[10];
+  bit [63:0] jet[10];
+  rp_rows rows;
+endclass
+
+// a kept accept and the copies it still waits for
+class rp_accept;
+  int crossing;
+  int event_number;
+  int count[3];
+  int offset[3];
+  bit [4:0] seen[3];
+endclass
+
+module tb;
+
+  localparam int TOWER = 0;
+  localparam int RESULT = 1;
+  localparam int JET = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // inputs
+  logic                           xing_valid = 1'b0;
+  logic [       `BCP_BUNCH_W-1:0] xing_bunch = '0;
+  logic [         `BCP_SEQ_W-1:0] xing_seq = '0;
+  logic                           xing_accept = 1'b0;
+  logic [       `BCP_EVENT_W-1:0] xing_event = '0;
+  logic                           xing_commit = 1'b0;
+  logic                           aligned_valid = 1'b0;
+  logic [  `BCP_WORD_INDEX_W-1:0] aligned_index = '0;
+  logic [  `BCP_LINKS_DATA_W-1:0] aligned_data = '0;
+  logic [       `BCP_BUNCH_W-1:0] aligned_bunch = '0;
+  logic [         `BCP_SEQ_W-1:0] aligned_seq = '0;
+  logic [        `BCP_LSTS_W-1:0] aligned_status = '0;
+  logic                           row_valid = 1'b0;
+  logic [     `BCP_NUM_LINKS-1:0] row_zeroed = '0;
+  logic [     `BCP_NUM_SLOTS-1:0] row_enable = '0;
+  logic [ `BCP_MAP_VERSION_W-1:0] row_map_version = '0;
+  logic [        `BCP_WORD_W-1:0] result_data = '0;
+  logic                           result_valid = 1'b0;
+  logic                           result_sof = 1'b0;
+  logic [         `BCP_SEQ_W-1:0] result_seq = '0;
+  logic [        `BCP_WORD_W-1:0] jet_data = '0;
+  logic                           jet_valid = 1'b0;
+  logic                           jet_sof = 1'b0;
+  logic                           acc_resp_valid = 1'b0;
+  logic [         `BCP_EVQ_W-1:0] acc_resp_slot = '0;
+  logic                           acc_resp_keep = 1'b0;
+  logic [    `BCP_REG_ADDR_W-1:0] reg_addr = '0;
+  logic [    `BCP_REG_DATA_W-1:0] reg_wdata = '0;
+  logic                           reg_write = 1'b0;
+  logic                           reg_read = 1'b0;
+  logic                           reg_sel = 1'b0;
+
+  // outputs
+  wire                            acc_valid;
+  wire  [       `BCP_EVENT_W-1:0] acc_event;
+  wire  [       `BCP_BUNCH_W-1:0] acc_bunch;
+  wire  [   `BCP_SLICE_CNT_W-1:0] acc_ntower;
+  wire  [   `BCP_SLICE_CNT_W-1:0] acc_nresult;
+  wire  [   `BCP_SLICE_CNT_W-1:0] acc_njet;
+  wire                            tcopy_valid;
+  wire  [         `BCP_EVQ_W-1:0] tcopy_slot;
+  wire  [   `BCP_SLICE_CNT_W-1:0] tcopy_index;
+  wire                            tcopy_empty;
+  wire  [    `BCP_SLICE_BITS-1:0] tcopy_data;
+  wire                            rcopy_valid;
+  wire  [         `BCP_EVQ_W-1:0] rcopy_slot;
+  wire  [   `BCP_SLICE_CNT_W-1:0] rcopy_index;
+  wire                            rcopy_empty;
+  wire  [      `BCP_ROW_BITS-1:0] rcopy_data;
+  wire                            jcopy_valid;
+  wire  [         `BCP_EVQ_W-1:0] jcopy_slot;
+  wire  [   `BCP_SLICE_CNT_W-1:0] jcopy_index;
+  wire                            jcopy_empty;
+  wire  [`BCP_JET_SLICE_BITS-1:0] jcopy_data;
+  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
+  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
+  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
+  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
+  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
+  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
+  wire  [    `BCP_REG_DATA_W-1:0] reg_rdata;
+  wire                            reg_ack;
+  wire                            reg_err;
+
+  bcp_readout_pipe dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_xing_valid        (xing_valid),
+      .s_xing_bunch        (xing_bunch),
+      .s_xing_seq          (xing_seq),
+      .s_xing_accept       (xing_accept),
+      .s_xing_event        (xing_event),
+      .s_xing_commit       (xing_commit),
+      .s_aligned_valid     (aligned_valid),
+      .s_aligned_index     (aligned_index),
+      .s_aligned_data      (aligned_data),
+      .s_aligned_bunch     (aligned_bunch),
+      .s_aligned_seq       (aligned_seq),
+      .s_aligned_status    (aligned_status),
+      .s_row_valid         (row_valid),
+      .s_row_zeroed        (row_zeroed),
+      .s_row_enable        (row_enable),
+      .s_row_map_version   (row_map_version),
+      .s_result_data       (result_data),
+      .s_result_valid      (result_valid),
+      .s_result_sof        (result_sof),
+      .s_result_seq        (result_seq),
+      .s_jet_data          (jet_data),
+      .s_jet_valid         (jet_valid),
+      .s_jet_sof           (jet_sof),
+      .m_acc_valid         (acc_valid),
+      .m_acc_event         (acc_event),
+      .m_acc_bunch         (acc_bunch),
+      .m_acc_ntower        (acc_ntower),
+      .m_acc_nresult       (acc_nresult),
+      .m_acc_njet          (acc_njet),
+      .s_acc_resp_valid    (acc_resp_valid),
+      .s_acc_resp_slot     (acc_resp_slot),
+      .s_acc_resp_keep     (acc_resp_keep),
+      .m_tcopy_valid       (tcopy_valid),
+      .m_tcopy_slot        (tcopy_slot),
+      .m_tcopy_index       (tcopy_index),
+      .m_tcopy_empty       (tcopy_empty),
+      .m_tcopy_data        (tcopy_data),
+      .m_rcopy_valid       (rcopy_valid),
+      .m_rcopy_slot        (rcopy_slot),
+      .m_rcopy_index       (rcopy_index),
+      .m_rcopy_empty       (rcopy_empty),
+      .m_rcopy_data        (rcopy_data),
+      .m_jcopy_valid       (jcopy_valid),
+      .m_jcopy_slot        (jcopy_slot),
+      .m_jcopy_index       (jcopy_index),
+      .m_jcopy_empty       (jcopy_empty),
+      .m_jcopy_data        (jcopy_data),
+      .m_cfg_ntower_active (cfg_ntower_active),
+      .m_cfg_nresult_active(cfg_nresult_active),
+      .m_cfg_ntower_shadow (cfg_ntower_shadow),
+      .m_cfg_nresult_shadow(cfg_nresult_shadow),
+      .m_cfg_njet_active   (cfg_njet_active),
+      .m_cfg_njet_shadow   (cfg_njet_shadow),
+      .s_reg_addr          (reg_addr),
+      .s_reg_wdata         (reg_wdata),
+      .s_reg_write         (reg_write),
+      .s_reg_read          (reg_read),
+      .s_reg_sel           (reg_sel),
+      .m_reg_rdata         (reg_rdata),
+      .m_reg_ack           (reg_ack),
+      .m_reg_err           (reg_err)
+  );
+
+  // run settings
+  string     test_name;
+  int        seed;
+  int        crossings_to_run;
+  int        accept_percent;
+  int        keep_percent;
+  int        latency;
+  int        latency_change_percent;
+  int        commit_every;
+  int        reset_at;
+  int        shadow                 [3];
+  int        offset_shadow          [3];
+
+  // settings in force, as the pipeline holds them
+  int        active                 [3];
+  int        active_offset          [3];
+  bit        commit_seen;
+
+  // state
+  longint    cycle;
+  longint    epoch_cycle;
+  int        crossing;
+  int        epoch_start;
+  int        seq_base;
+  int        event_counter;
+  longint    last_release;
+  int        first_released;
+  bit        resetting;
+  int        errors;
+  rp_release releases               [$];
+  rp_rows    rows                   [int];
+  rp_accept  waiting                [int];
+  rp_accept  slots                  [int];
+  int        next_slot;
+  bit        skipped                [int];
+
+  // figures that show the run reached its cases
+  int        accepts;
+  int        kept;
+  int        copies                 [3];
+  int        empty_copies           [3];
+  int        skipped_crossings;
+  int        commits;
+  int        deferred_accepts;
+  int        walk_past_result;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic bit [63:0] random_word();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // a released crossing with random contents; bits the rows do not name are random as well
+  function automatic rp_release make_release(int crossing_number, longint release_cycle);
+    rp_release rel = new();
+    rel.crossing = crossing_number;
+    rel.seq = (seq_base + crossing_number - epoch_start) % 1024;
+    rel.bunch = (crossing_number - epoch_start) % 3564;
+    rel.release_cycle = release_cycle;
+    rel.zeroed = 12'($urandom());
+    rel.version = 8'($urandom());
+    for (int slot = 0; slot < `BCP_NUM_SLOTS; slot++) rel.enable[slot] = $urandom_range(0, 1);
+    for (int word = 0; word < 10; word++) begin
+      for (int link = 0; link < 12; link++) rel.aligned[word][link] = random_word();
+      rel.result[word] = random_word();
+      rel.jet[word] = random_word();
+    end
+    for (int link = 0; link < 12; link++) rel.status[link] = 8'($urandom());
+
+    // expected rows, from the pipeline row formats of the interface specification
+    rel.rows = new();
+    for (int link = 0; link < 12; link++) begin
+      bit [639:0] row = '0;
+      row[15:0]  = rel.aligned[0][link][15:0];
+      row[63:16] = rel.enable[48*link+:48];
+      for (int word = 1; word <= 8; word++) row[64*word+:60] = rel.aligned[word][link][59:0];
+      row[64*9+:32] = rel.aligned[9][link][31:0];
+      row[64*9+32+:8] = {rel.zeroed[link], rel.status[link][6:0]};
+      row[64*9+40+:12] = rel.bunch[11:0];
+      row[64*9+52+:8] = rel.version;
+      rel.rows.tower[640*link+:640] = row;
+    end
+    for (int word = 0; word < 10; word++) rel.rows.result[64*word+:64] = rel.result[word];
+    for (int word = 0; word < 6; word++) rel.rows.jet[64*word+:64] = rel.jet[word];
+    return rel;
+  endfunction
+
+  // register bus, one request at a time
+  task automatic reg_access(input bit write, input bit [17:0] byte_addr, input bit [31:0] data,
+                            output bit [31:0] rdata, output bit err);
+    @(posedge clk);
+    reg_addr  <= byte_addr[17:2];
+    reg_wdata <= data;
+    reg_write <= write;
+    reg_read  <= !write;
+    reg_sel   <= 1'b1;
+    @(posedge clk);
+    reg_write <= 1'b0;
+    reg_read  <= 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 8; wait_cycles++) begin
+      @(posedge clk);
+      if (reg_ack) begin
+        rdata = reg_rdata;
+        err   = reg_err;
+        reg_sel <= 1'b0;
+        return;
+      end
+    end
+    fail($sformatf("no register answer at 0x%05h", byte_addr));
+    rdata = 0;
+    err   = 1;
+  endtask
+
+  task automatic reg_write_check(input bit [17:0] byte_addr, input bit [31:0] data,
+                                 input bit expect_err);
+    bit [31:0] rdata;
+    bit        err;
+    reg_access(1, byte_addr, data, rdata, err);
+    if (err !== expect_err)
+      fail($sformatf(
+           "write 0x%08h to 0x%05h: expected err %0d, seen %0d", data, byte_addr, expect_err, err));
+  endtask
+
+  task automatic reg_read_check(input bit [17:0] byte_addr, input bit [31:0] expected);
+    bit [31:0] rdata;
+    bit        err;
+    reg_access(0, byte_addr, 0, rdata, err);
+    if (err || rdata !== expected)
+      fail($sformatf(
+           "read 0x%05h: expected 0x%08h, seen 0x%08h err %0d", byte_addr, expected, rdata, err));
+  endtask
+
+  function automatic bit [31:0] pipe_status();
+    return {
+      5'd0,
+      3'(active[JET]),
+      1'b0,
+      3'(active[RESULT]),
+      1'b0,
+      3'(active[TOWER]),
+      8'(active_offset[RESULT]),
+      8'(active_offset[TOWER])
+    };
+  endfunction
+
+  task automatic write_shadows();
+    reg_write_check(`BCP_ADDR_RO_TOWER_OFFSET, offset_shadow[TOWER], 0);
+    reg_write_check(`BCP_ADDR_RO_RESULT_OFFSET, offset_shadow[RESULT], 0);
+    reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, shadow[TOWER], 0);
+    reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, shadow[RESULT], 0);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, shadow[JET], 0);
+    reg_read_check(`BCP_ADDR_RO_JET_SLICES, shadow[JET]);
+  endtask
+
+  // one copy port: the slot must wait for this slice, and the slice must hold its crossing
+  function automatic void check_copy(int kind, bit [5:0] slot, bit [2:0] index, bit empty,
+                                     bit [`BCP_SLICE_BITS-1:0] data);
+    rp_accept acc;
+    int slice;
+    bit expect_empty;
+    bit [`BCP_SLICE_BITS-1:0] expected;
+    string name = kind == TOWER ? "tower" : kind == RESULT ? "result" : "jet";
+    if (!slots.exists(slot)) begin
+      fail($sformatf("%s copy for slot %0d, which waits for nothing", name, slot));
+      return;
+    end
+    acc = slots[slot];
+    if (index >= acc.count[kind] || acc.seen[kind][index]) begin
+      fail($sformatf(
+           "%s copy %0d of slot %0d: %0d wanted, seen mask %b",
+           name,
+           index,
+           slot,
+           acc.count[kind],
+           acc.seen[kind]
+           ));
+      return;
+    end
+    acc.seen[kind][index] = 1'b1;
+    copies[kind]++;
+    slice = acc.crossing - acc.offset[kind] + index;
+    expect_empty = slice < first_released || !rows.exists(slice);
+    if (expect_empty) empty_copies[kind]++;
+    if (empty !== expect_empty) begin
+      fail($sformatf(
+           "%s copy %0d of event %0d (crossing %0d): empty %b, expected %b",
+           name,
+           index,
+           acc.event_number,
+           slice,
+           empty,
+           expect_empty
+           ));
+      return;
+    end
+    if (expect_empty) return;
+    expected = kind == TOWER ? rows[slice].tower : kind == RESULT ? rows[slice].result :
+        rows[slice].jet;
+    if (data !== expected)
+      fail($sformatf(
+           "%s copy %0d of event %0d (crossing %0d): data differs",
+           name,
+           index,
+           acc.event_number,
+           slice
+           ));
+  endfunction
+
+  function automatic bit accept_done(rp_accept acc);
+    for (int kind = 0; kind < 3; kind++)
+    if (acc.seen[kind] != (5'(1) << acc.count[kind]) - 5'(1)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void start_crossing();
+    longint    p0 = epoch_cycle + 10 * (crossing - epoch_start);
+    rp_release rel;
+    bit        accept;
+    accept = ($urandom_range(0, 99) < accept_percent) && (crossing - epoch_start >= 1) &&
+        (crossing - epoch_start < crossings_to_run - 40);
+    xing_accept <= accept;
+    xing_bunch  <= 12'((crossing - epoch_start) % 3564);
+    xing_seq    <= 10'((seq_base + crossing - epoch_start) % 1024);
+    xing_event  <= 24'(event_counter);
+    if (accept) begin
+      rp_accept acc = new();
+      acc.crossing = crossing;
+      acc.event_number = event_counter;
+      waiting[p0+8] = acc;
+      event_counter++;
+    end
+
+    // release, unless closer than ten cycles to the previous one
+    if (latency_change_percent > 0 && $urandom_range(0, 99) < latency_change_percent)
+      latency = $urandom_range(8, 255);
+    if (p0 + latency >= last_release + 10) begin
+      rel = make_release(crossing, p0 + latency);
+      releases.push_back(rel);
+      last_release = p0 + latency;
+      if (first_released < 0) first_released = crossing;
+    end else begin
+      skipped[crossing] = 1'b1;
+      skipped_crossings++;
+    end
+  endfunction
+
+  // drive what the release schedule has for the next cycle
+  function automatic void drive_releases(longint next_cycle);
+    bit any_aligned = 0;
+    bit any_row = 0;
+    bit any_frame = 0;
+    foreach (releases[i]) begin
+      rp_release rel = releases[i];
+      longint    offset = next_cycle - rel.release_cycle;
+      if (offset >= 2 && offset <= 11) begin
+        int word = offset - 2;
+        any_aligned = 1;
+        aligned_valid <= 1'b1;
+        aligned_index <= word[3:0];
+        for (int link = 0; link < 12; link++) aligned_data[64*link+:64] <= rel.aligned[word][link];
+        aligned_bunch <= rel.bunch[11:0];
+        aligned_seq   <= rel.seq[9:0];
+        for (int link = 0; link < 12; link++)
+        aligned_status[8*link+:8] <= (word == 9) ? {1'b0, rel.status[link][6:0]} : 8'($urandom());
+      end
+      if (offset == 12) begin
+        any_row = 1;
+        row_valid       <= 1'b1;
+        row_zeroed      <= rel.zeroed;
+        row_enable      <= rel.enable;
+        row_map_version <= rel.version;
+        rows[rel.crossing] = rel.rows;
+      end
+      if (offset >= 34 && offset <= 43) begin
+        any_frame = 1;
+        result_valid <= 1'b1;
+        result_sof   <= offset == 34;
+        result_data  <= rel.result[offset-34];
+        result_seq   <= rel.seq[9:0];
+        jet_valid    <= 1'b1;
+        jet_sof      <= offset == 34;
+        jet_data     <= rel.jet[offset-34];
+      end
+    end
+    if (!any_aligned) aligned_valid <= 1'b0;
+    if (!any_row) row_valid <= 1'b0;
+    if (!any_frame) begin
+      result_valid <= 1'b0;
+      result_sof   <= 1'b0;
+      jet_valid    <= 1'b0;
+      jet_sof      <= 1'b0;
+      jet_data     <= random_word();
+    end
+    while (releases.size() > 0 && next_cycle > releases[0].release_cycle + 43)
+    void'(releases.pop_front());
+  endfunction
+
+  // observe cycle `cycle`, then drive cycle + 1
+  always @(posedge clk) begin
+    if (rst_n && !resetting) begin
+      // accept offered two cycles after its record, with the settings active then
+      if (acc_valid !== waiting.exists(cycle)) fail("accept not in P0 + 8");
+      acc_resp_valid <= 1'b0;
+      if (waiting.exists(cycle)) begin
+        rp_accept acc;
+        bit       keep;
+        acc = waiting[cycle];
+        for (int kind = 0; kind < 3; kind++) begin
+          acc.count[kind]  = active[kind];
+          acc.offset[kind] = kind == JET ? active_offset[RESULT] : active_offset[kind];
+        end
+        if (acc_event !== acc.event_number[23:0] || acc_bunch !== 12'((acc.crossing - epoch_start) % 3564)
+            || acc_ntower !== acc.count[TOWER] || acc_nresult !== acc.count[RESULT]
+            || acc_njet !== acc.count[JET])
+          fail($sformatf(
+               "accept of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d, expected %0d/%0d/%0d",
+               acc.event_number,
+               acc_event,
+               acc_bunch,
+               acc_ntower,
+               acc_nresult,
+               acc_njet,
+               acc.count[TOWER],
+               acc.count[RESULT],
+               acc.count[JET]
+               ));
+        accepts++;
+        keep = ($urandom_range(0, 99) < keep_percent) && !slots.exists(next_slot);
+        acc_resp_valid <= 1'b1;
+        acc_resp_slot  <= 6'(next_slot);
+        acc_resp_keep  <= keep;
+        if (keep) begin
+          slots[next_slot] = acc;
+          kept++;
+          if (acc.count[JET] > acc.count[RESULT]) walk_past_result++;
+          if (!rows.exists(acc.crossing - acc.offset[RESULT] + acc.count[RESULT] - 1))
+            deferred_accepts++;
+        end
+        next_slot = (next_slot + 1) % 64;
+        waiting.delete(cycle);
+      end
+
+      if (tcopy_valid) check_copy(TOWER, tcopy_slot, tcopy_index, tcopy_empty, tcopy_data);
+      if (rcopy_valid) check_copy(RESULT, rcopy_slot, rcopy_index, rcopy_empty, rcopy_data);
+      if (jcopy_valid) check_copy(JET, jcopy_slot, jcopy_index, jcopy_empty, jcopy_data);
+      begin
+        int done[$];
+        done.delete();
+        foreach (slots[slot]) if (accept_done(slots[slot])) done.push_back(slot);
+        foreach (done[i]) slots.delete(done[i]);
+      end
+
+      // the commit of the previous record is in force, and the outputs follow it
+      if (commit_seen) begin
+        active = shadow;
+        active_offset = offset_shadow;
+        commits++;
+      end
+      commit_seen = xing_valid && xing_commit;
+      if (cfg_ntower_active !== active[TOWER] || cfg_nresult_active !== active[RESULT] ||
+          cfg_njet_active !== active[JET])
+        fail("active slice counts differ from the last commit");
+    end else begin
+      acc_resp_valid <= 1'b0;
+    end
+
+    cycle++;
+    if (rst_n && !resetting) begin
+      longint phase;
+      phase = cycle - epoch_cycle;
+      if (phase >= 0 && phase % 10 == 0 && crossing - epoch_start < crossings_to_run) begin
+        start_crossing();
+      end
+      if (phase >= 0 && phase % 10 == 6 && crossing - epoch_start < crossings_to_run) begin
+        xing_valid  <= 1'b1;
+        xing_commit <= commit_every > 0 && (crossing - epoch_start) % commit_every == 0;
+        crossing++;
+      end else begin
+        xing_valid  <= 1'b0;
+        xing_commit <= 1'b0;
+      end
+      drive_releases(cycle);
+    end else begin
+      xing_valid    <= 1'b0;
+      xing_commit   <= 1'b0;
+      aligned_valid <= 1'b0;
+      row_valid     <= 1'b0;
+      result_valid  <= 1'b0;
+      result_sof    <= 1'b0;
+      jet_valid     <= 1'b0;
+      jet_sof       <= 1'b0;
+    end
+  end
+
+  function automatic void begin_epoch(longint start_cycle);
+    epoch_cycle = start_cycle;
+    epoch_start = crossing;
+    seq_base = $urandom_range(0, 1023);
+    event_counter = 0;
+    last_release = -1000;
+    first_released = -1;
+    commit_seen = 0;
+    active = '{1, 1, 0};
+    active_offset = '{0, 0, 0};
+    next_slot = $urandom_range(0, 63);
+    resetting = 0;
+  endfunction
+
+  // new shadow settings between commits
+  function automatic void pick_settings();
+    shadow[TOWER] = $urandom_range(1, 5);
+    shadow[RESULT] = $urandom_range(1, 5);
+    shadow[JET] = $urandom_range(0, 5);
+    offset_shadow[TOWER] = $urandom_range(0, 255);
+    offset_shadow[RESULT] = $urandom_range(0, 255);
+  endfunction
+
+  task automatic shadow_writer();
+    forever begin
+      @(posedge clk);
+      if (!resetting && crossing - epoch_start < crossings_to_run &&
+          (crossing - epoch_start) % commit_every == commit_every / 2) begin
+        pick_settings();
+        write_shadows();
+        repeat (20) @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic register_checks();
+    reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, 32'h00110000);
+    reg_read_check(`BCP_ADDR_RO_JET_SLICES, 0);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, 6, 1);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, 32'h103, 1);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, 32'h80000000, 1);
+    reg_read_check(`BCP_ADDR_RO_JET_SLICES, 0);
+    for (int count = 0; count <= 5; count++) begin
+      reg_write_check(`BCP_ADDR_RO_JET_SLICES, count, 0);
+      reg_read_check(`BCP_ADDR_RO_JET_SLICES, count);
+      if (cfg_njet_shadow !== count) fail("m_cfg_njet_shadow does not follow JET_SLICES");
+    end
+    reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, 0, 1);
+    reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, 6, 1);
+    reg_write_check(`BCP_ADDR_RO_PIPE_STATUS, 0, 1);
+    reg_write_check(18'h0A018, 0, 1);
+    reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, 32'h00110000);
+  endtask
+
+  task automatic mid_run_reset();
+    $display("reset at crossing %0d", crossing - epoch_start);
+    resetting = 1;
+    rst_n <= 1'b0;
+    repeat ($urandom_range(1, 5)) @(posedge clk);
+    rst_n <= 1'b1;
+    waiting.delete();
+    slots.delete();
+    releases.delete();
+    rows.delete();
+    write_shadows();
+    begin_epoch(cycle + 40);
+    crossings_to_run = crossings_to_run - reset_at;
+    reset_at = -1;
+  endtask
+
+  initial begin
+    longint watchdog;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    crossings_to_run = 2000;
+    accept_percent = 20;
+    keep_percent = 90;
+    latency = $urandom_range(8, 255);
+    latency_change_percent = 0;
+    commit_every = 0;
+    reset_at = -1;
+    pick_settings();
+    case (test_name)
+      "gaps":  latency_change_percent = 4;
+      "wrap": begin
+        crossings_to_run = 3000;
+        accept_percent   = 30;
+      end
+      "every": begin
+        accept_percent   = 100;
+        crossings_to_run = 1500;
+      end
+      "commit": begin
+        commit_every = 23;
+        accept_percent = 50;
+        latency_change_percent = 2;
+      end
+      "reset": begin
+        reset_at = $urandom_range(300, 1500);
+        accept_percent = 40;
+        latency_change_percent = 2;
+      end
+      default: ;
+    endcase
+    void'($value$plusargs("tower_offset=%d", offset_shadow[TOWER]));
+    void'($value$plusargs("result_offset=%d", offset_shadow[RESULT]));
+    void'($value$plusargs("tower_slices=%d", shadow[TOWER]));
+    void'($value$plusargs("result_slices=%d", shadow[RESULT]));
+    void'($value$plusargs("jet_slices=%d", shadow[JET]));
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("crossings=%d", crossings_to_run));
+    $display("test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d latency %0d", test_name, seed,
+             offset_shadow[TOWER], offset_shadow[RESULT], shadow[TOWER], shadow[RESULT],
+             shadow[JET], latency);
+
+    resetting = 1;
+    crossing  = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    register_checks();
+    write_shadows();
+
+    // the first record commits the settings
+    begin_epoch(cycle + 40);
+    if (commit_every > 0)
+      fork
+        shadow_writer();
+      join_none
+    else commit_every = crossings_to_run + 1;
+
+    watchdog = 0;
+    while (!(crossing - epoch_start >= crossings_to_run && waiting.size() == 0 && slots.size() == 0
+             && releases.size() == 0)) begin
+      @(posedge clk);
+      watchdog++;
+      if (reset_at >= 0 && crossing - epoch_start == reset_at && !resetting) mid_run_reset();
+      if (watchdog > 12 * crossings_to_run + 20_000)
+        $fatal(
+            1,
+            "watchdog: %0d accepts still wait for copies, crossing %0d of %0d",
+            slots.size(),
+            crossing - epoch_start,
+            crossings_to_run
+        );
+    end
+    repeat (20) @(posedge clk);
+    reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, pipe_status());
+
+    $display("accepts %0d, kept %0d (%0d walk past the result count), commits %0d", accepts, kept,
+             walk_past_result, commits);
+    $display("accepts with result slices not yet written %0d", deferred_accepts);
+    $display("copies tower %0d result %0d jet %0d, empty %0d/%0d/%0d, skipped crossings %0d",
+             copies[TOWER], copies[RESULT], copies[JET], empty_copies[TOWER], empty_copies[RESULT],
+             empty_copies[JET], skipped_crossings);
+    if (kept == 0) fail("no accept kept");
+    if (active[JET] > 0 && copies[JET] == 0) fail("no jet copy");
+    if (test_name == "gaps" && skipped_crossings == 0) fail("no crossing skipped");
+    if (test_name == "commit" && (commits < 10 || walk_past_result == 0 || copies[JET] == 0))
+      fail("commits did not reach a jet count above the result count");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
