@@ -2,11 +2,14 @@ Readout pipeline
 ----------------
 
 The readout pipeline keeps the last 256 released crossings and copies the
-slices of each accept into the derandomizer. It holds thirteen pipeline
-memories of 256 rows by 640 bits, one for each tower link and one for the
-results, each a one-port ``bcp_ram_1p``. A crossing is written at row
-``seq mod 256`` and slices are read by crossing, so a distance in rows is a
-distance in crossings.
+slices of each accept into the derandomizer. It holds fourteen pipeline
+memories of 256 rows, each a one-port ``bcp_ram_1p``: one of 640 bits for
+each tower link, one of 640 bits for the results and one of 384 bits for the
+jets. A crossing is written at row ``seq mod 256`` and slices are read by
+crossing, so a distance in rows is a distance in crossings.
+
+With the ASAP7 macros each 640-bit memory takes three ``fakeram7_256x256``
+and the jet memory two, 41 macros in all.
 
 Row writes
 ~~~~~~~~~~
@@ -20,14 +23,17 @@ sequence number are taken with word 9. Bits that the row format does not
 name (word 0 above the header on the link, bits 63:60 of the tower words,
 bits 63:32 of word 9) are dropped. The result row is written in the cycle of
 result word 9, from a staging register of words 0 to 8 and the word itself,
-at ``s_result_seq mod 256``. A row write always wins the memory port, so the
-staging register is never held.
+at ``s_result_seq mod 256``. The formatter's jet port runs in the cycles of
+the result frame, and words 0 to 5 of the jet frame are collected in a staging
+register of their own, so the jet row is written in the same cycle and row as
+the result row. A row write always wins the memory port, so the staging
+registers are never held.
 
 Row validity
 ~~~~~~~~~~~~
 
-Each of the two copy engines (towers and results) keeps a written flag per
-row and the sequence number of the last crossing written. One cycle after a
+Each of the two copy engines (``bcp_readout_pipe_copy``, one for the towers
+and one for the results and jets) keeps a written flag per row and the sequence number of the last crossing written. One cycle after a
 row write, the flag of the new row is set and the flags of every sequence
 number skipped since the previous write are cleared. A crossing X is settled
 once X or a later crossing has been written, that is when
@@ -40,23 +46,35 @@ Accepts and copies
 ~~~~~~~~~~~~~~~~~~
 
 The crossing record of cycle P0 + 6 is registered, and a record with the
-commit flag copies the four shadow settings to the active ones at the same
+commit flag copies the five shadow settings to the active ones at the same
 edge, so the accept in that record already uses the new settings. The
 accept is offered to the derandomizer in P0 + 8 with the active slice
 counts. The answer in P0 + 9 gives the event queue slot and whether slices
 are wanted (not for truncated or lost accepts).
 
-The slices of an accept are ``first = seq_A - O`` to ``first + N - 1``.
+The slices of an accept are ``first = seq_A - O`` to ``first + N - 1``. Jet
+slices use the result offset, so jet slice k is the crossing of result slice
+k, and the result engine walks ``max(Nr, Nj)`` slices of each accept. Each
+record of the engine carries the slice count of each of its lanes (result and
+jet), and a walked slice is read from the memory of every lane whose count it
+is below.
 Because rows are written in sequence order, the settled slices are a prefix
 of that range. The prefix goes into a short queue of ready records and the
 rest into a deferred queue of 64 records, one record each. Every cycle
 without a row write, the engine copies one slice: the next slice of the
 oldest ready record, otherwise the next slice of the oldest deferred record
 once its crossing is settled. A copy reads the row of all memories of the
-group in one cycle (one whole tower slice of twelve links) and presents it on
-``m_tcopy_*`` or ``m_rcopy_*`` the next cycle. Empty slices are sent without
-a read and with the empty flag. The tower and result engines run
-independently.
+group in one cycle (one whole tower slice of twelve links, or the result and
+jet rows of one crossing) and presents it on ``m_tcopy_*``, or on
+``m_rcopy_*`` and ``m_jcopy_*``, the next cycle. A jet copy and a result copy
+of the same index therefore leave in the same cycle with the same slot, index
+and empty flag, and the copy rate of the result engine is that of a result
+engine alone with ``max(Nr, Nj)`` slices. Empty slices are sent without a read
+and with the empty flag. The tower and result engines run independently.
+
+The engine drives the enable and address of its memories. Each lane has its
+own enable, formed like the shared address from the queue heads and the
+row write.
 
 Ready slices go first to avoid overwriting. The oldest slice at tower offset
 255 is overwritten by the release of crossing A + 1, at least 26 cycles
@@ -75,7 +93,8 @@ Interface to the derandomizer
    * - signal
      - cycle
      - meaning
-   * - ``acc_valid``, ``acc_event``, ``acc_bunch``, ``acc_ntower``, ``acc_nresult``
+   * - ``acc_valid``, ``acc_event``, ``acc_bunch``, ``acc_ntower``,
+       ``acc_nresult``, ``acc_njet``
      - P0 + 8
      - accept with its event number, bunch number and active slice counts
    * - ``acc_resp_valid``, ``acc_resp_slot``, ``acc_resp_keep``
@@ -87,19 +106,25 @@ Interface to the derandomizer
    * - ``rcopy_valid``, ``rcopy_slot``, ``rcopy_index``, ``rcopy_empty``, ``rcopy_data``
      - any
      - result slice, one result row
-   * - ``cfg_ntower_active`` and the other three counts
+   * - ``jcopy_valid``, ``jcopy_slot``, ``jcopy_index``, ``jcopy_empty``, ``jcopy_data``
      - any
-     - active and shadow slice counts for the busy rule
+     - jet slice, one jet row (word w in bits 64w+63:64w)
+   * - ``cfg_ntower_active`` and the other five counts
+     - any
+     - active and shadow slice counts of towers, results and jets, for the
+       busy rule
 
-Every kept accept receives exactly Nt tower copies and Nr result copies. The
-derandomizer accepts a copy in every cycle.
+Every kept accept receives exactly Nt tower copies, Nr result copies and Nj
+jet copies. The derandomizer accepts a copy of each kind in every cycle.
 
 Registers and reset
 ~~~~~~~~~~~~~~~~~~~
 
-TOWER_OFFSET, RESULT_OFFSET, TOWER_SLICES and RESULT_SLICES are the shadows,
-PIPE_STATUS shows the active copies. A slice-count write whose 32-bit value
-is not 1 to 5 is refused, and an offset write keeps bits 7:0. Register
+TOWER_OFFSET, RESULT_OFFSET, TOWER_SLICES, RESULT_SLICES and JET_SLICES are
+the shadows, PIPE_STATUS shows the active copies. A tower or result
+slice-count write whose 32-bit value is not 1 to 5 is refused, as is a
+JET_SLICES write whose value is not 0 to 5, and an offset write keeps bits
+7:0. Register
 answers come one cycle after the request. Reset clears the written flags,
 both queues and the settings. Memory contents are not cleared and are read
 only for settled crossings with their flag set.
@@ -107,10 +132,57 @@ only for settled crossings with their flag set.
 Verification
 ~~~~~~~~~~~~
 
-The pipeline is tested together with the derandomizer by the derandomizer
-bench, whose model holds rows by crossing number. The run list
-``dv/unit/readout_pipe/runs`` uses that bench for release gaps from latency
-changes, latency 255 with offset 0 and five slices, and an accept on every
-crossing at offsets 0 and 255. The bound checker asserts that no slice queue
-overruns, that a slice is read only when settled and less than 256 crossings
-old, and that row writes are at least ten cycles apart.
+The pipeline has a testbench of its own (``dv/unit/readout_pipe``). It plays
+the crossing records, the aligned words, the row records and the result and
+jet frames of released crossings on the internal schedule, with random
+contents in every bit, including those the rows drop. Its model holds the
+expected tower, result and jet rows by crossing, built from the row formats of
+the interface specification, and marks skipped crossings and crossings
+before the first release as empty. The bench answers every accept in the next
+cycle with a free queue slot, keeping about nine in ten. Every copy is
+checked against the model: the slot must wait for it, the index must be below
+the count of its kind and not yet copied, and the empty flag and data must
+match the slice's crossing. A run ends only when every kept accept has all
+its copies. Each accept is checked for its cycle, event number, bunch number
+and active counts, and the active counts are checked in every cycle against
+the last commit. The registers are checked at reset, for refused and accepted
+JET_SLICES values and in PIPE_STATUS at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - run
+     - stimulus
+   * - ``release_gap_1`` to ``_3``
+     - release latency changes that skip crossings, at random offsets, at
+       tower offset 255 and at offsets 0 with five slices
+   * - ``deferred_l255``
+     - latency 255 with offsets 2 and five slices, so every result slice is
+       deferred
+   * - ``every_offset_0``, ``every_offset_255``
+     - an accept on every crossing with five slices, at offsets 0 (latency
+       255) and 255 (latency 8)
+   * - ``jets_random``, ``jets_none``
+     - random settings, and no jet slices
+   * - ``jets_past_result``, ``jets_every``
+     - five jet slices with one or two result slices, so the result engine
+       walks past the result count, with skipped crossings and with an accept
+       on every crossing
+   * - ``commit_1``, ``commit_2``
+     - new shadow settings and a commit every 23 crossings
+   * - ``reset_1``, ``reset_2``
+     - reset in mid-run, after which rows written before it read as empty
+
+The runs pass under the simulator and under Verilator
+(``make unit U=readout_pipe``). The derandomizer bench runs the pipeline
+together with the derandomizer as well.
+
+The bound checker asserts that no slice queue overruns, that a slice is read
+only when settled and less than 256 crossings old, that row writes are at
+least ten cycles apart and that the jet port runs in the cycles of the result
+frame. It also keeps the counts of every kept accept by slot and asserts that
+each copy is wanted and new, that a slot is reused only after all copies of
+its accept were sent, that a jet copy and a result copy leave together with
+the same slot, index and empty flag, and that the result engine sends a
+result or jet copy exactly when the index is below that kind's count.
