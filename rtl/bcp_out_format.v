@@ -42,7 +42,8 @@ module bcp_out_format (
   localparam TRAILER_W = `BCP_RES_ZEROED_LSB + `BCP_NUM_LINKS;
   localparam [INDEX_W-1:0] LAST_CRC_WORD = CRC_WORD - 1'b1;
   localparam [INDEX_W-1:0] LAST_JET_WORD = `BCP_JET_SLICE_WORDS - 1;
-  localparam JET_HEADER_W = `BCP_JF_ZEROED_LSB + `BCP_NUM_LINKS;
+  localparam JET_HEADER_W = `BCP_JF_MARKER_LSB + 8;
+  localparam JET_GAP_W = `BCP_JF_MARKER_LSB - `BCP_JF_ZEROED_LSB - `BCP_NUM_LINKS;
   localparam ENERGY_W = `BCP_JF_ENERGY_SAT + 1;
 
   // frame held while its words leave
@@ -69,33 +70,35 @@ module bcp_out_format (
   end
 
   // word sequencer
-  reg  [      WORD_W-1:0] data_reg;
-  reg  [      WORD_W-1:0] data_next;
-  reg                     valid_reg;
-  reg                     valid_next;
-  reg                     sof_reg;
-  reg                     sof_next;
-  reg  [     INDEX_W-1:0] index_reg;
-  reg  [     INDEX_W-1:0] index_next;
-  reg  [  `BCP_SEQ_W-1:0] seq_reg;
-  reg  [  `BCP_SEQ_W-1:0] seq_next;
-  reg                     done_reg;
-  reg                     done_next;
-  reg  [  `BCP_CRC_W-1:0] crc_reg;
-  reg  [  `BCP_CRC_W-1:0] crc_next;
-  wire [  `BCP_CRC_W-1:0] crc_step;
+  reg [WORD_W-1:0] data_reg;
+  reg [WORD_W-1:0] data_next;
+  reg valid_reg;
+  reg valid_next;
+  reg sof_reg;
+  reg sof_next;
+  reg [INDEX_W-1:0] index_reg;
+  reg [INDEX_W-1:0] index_next;
+  reg [`BCP_SEQ_W-1:0] seq_reg;
+  reg [`BCP_SEQ_W-1:0] seq_next;
+  reg done_reg;
+  reg done_next;
+  reg [`BCP_CRC_W-1:0] crc_reg;
+  reg [`BCP_CRC_W-1:0] crc_next;
+  wire [`BCP_CRC_W-1:0] crc_step;
 
   // jet frame, in the cycles of the result frame
-  reg  [      WORD_W-1:0] jet_data_reg;
-  reg  [      WORD_W-1:0] jet_data_next;
-  reg  [  `BCP_CRC_W-1:0] jet_crc_reg;
-  reg  [  `BCP_CRC_W-1:0] jet_crc_next;
-  wire [  `BCP_CRC_W-1:0] jet_crc_step;
-  wire [             1:0] jet_word;
+  reg [WORD_W-1:0] jet_data_reg;
+  reg [WORD_W-1:0] jet_data_next;
+  reg [`BCP_CRC_W-1:0] jet_crc_reg;
+  reg [`BCP_CRC_W-1:0] jet_crc_next;
+  wire [`BCP_CRC_W-1:0] jet_crc_step;
+  wire [1:0] jet_word;
 
-  wire [    HEADER_W-1:0] header = {s_mults, s_bunch};
-  wire [   TRAILER_W-1:0] trailer = {zeroed_reg, overflow_reg, crc_step ^ `BCP_CRC_XOROUT};
-  wire [JET_HEADER_W-1:0] jet_header = {s_zeroed, s_jet_overflow, s_jet_mults, s_bunch};
+  wire [HEADER_W-1:0] header = {s_mults, s_bunch};
+  wire [TRAILER_W-1:0] trailer = {zeroed_reg, overflow_reg, crc_step ^ `BCP_CRC_XOROUT};
+  wire [JET_HEADER_W-1:0] jet_header = {
+    `BCP_JF_MARKER, {JET_GAP_W{1'b0}}, s_zeroed, s_jet_overflow, s_jet_mults, s_bunch
+  };
 
   // words 2 to 5 follow index 1 to 4 on the port
   assign jet_word = index_reg[1:0] - 1'b1;

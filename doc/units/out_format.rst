@@ -53,8 +53,8 @@ exactly the cycles of the result word with the same index.
      - source
    * - R + 34
      - 0
-     - bunch number, jet multiplicities, jet overflow and zeroed-link mask,
-       straight from the inputs
+     - bunch number, jet multiplicities, jet overflow, zeroed-link mask and
+       the marker 0x1E, straight from the inputs
    * - R + 35
      - 1
      - ET, Ex, Ey and the energy saturation flag, from the energy register

@@ -96,6 +96,7 @@ module tb;
     f.jet_words[0][35:12] = f.jet_mults;
     f.jet_words[0][36] = f.jet_overflow;
     f.jet_words[0][48:37] = f.zeroed;
+    f.jet_words[0][63:56] = 8'h1E;
     f.jet_words[1][17:0] = f.et;
     f.jet_words[1][37:18] = f.ex;
     f.jet_words[1][57:38] = f.ey;
