@@ -20,6 +20,11 @@ module bcp_top (
     output wire                   m_result_valid,
     output wire                   m_result_sof,
 
+    // jet frames
+    output wire [`BCP_WORD_W-1:0] m_jet_data,
+    output wire                   m_jet_valid,
+    output wire                   m_jet_sof,
+
     // readout
     output wire [`BCP_WORD_W-1:0] m_readout_tdata,
     output wire                   m_readout_tvalid,
@@ -152,6 +157,7 @@ module bcp_top (
   wire [                    `BCP_SEQ_W-1:0] dec_seq;
   wire                                      dec_token;
   wire [                `BCP_NUM_LINKS-1:0] dec_zeroed;
+  wire [               `BCP_COL_BINS_W-1:0] col_bin_shadow;
 
   // sorted objects of one crossing
   wire                                      obj_valid;
@@ -163,6 +169,17 @@ module bcp_top (
   wire                                      obj_token;
   wire [                `BCP_NUM_LINKS-1:0] obj_zeroed;
 
+  // sorted jets and energy sums of one crossing
+  wire                                      jet_valid;
+  wire [                   `BCP_JETS_W-1:0] jet_words;
+  wire [              `BCP_JET_MULTS_W-1:0] jet_mults;
+  wire                                      jet_overflow;
+  wire                                      energy_valid;
+  wire [              `BCP_ENERGY_ET_W-1:0] energy_et;
+  wire [              `BCP_ENERGY_XY_W-1:0] energy_ex;
+  wire [              `BCP_ENERGY_XY_W-1:0] energy_ey;
+  wire                                      energy_sat;
+
   // result frame tap for the readout pipeline
   wire [                    `BCP_SEQ_W-1:0] result_seq;
 
@@ -172,6 +189,7 @@ module bcp_top (
   wire [                  `BCP_BUNCH_W-1:0] acc_bunch;
   wire [              `BCP_SLICE_CNT_W-1:0] acc_ntower;
   wire [              `BCP_SLICE_CNT_W-1:0] acc_nresult;
+  wire [              `BCP_SLICE_CNT_W-1:0] acc_njet;
   wire                                      acc_resp_valid;
   wire [                    `BCP_EVQ_W-1:0] acc_resp_slot;
   wire                                      acc_resp_keep;
@@ -185,10 +203,17 @@ module bcp_top (
   wire [              `BCP_SLICE_CNT_W-1:0] rcopy_index;
   wire                                      rcopy_empty;
   wire [                 `BCP_ROW_BITS-1:0] rcopy_data;
+  wire                                      jcopy_valid;
+  wire [                    `BCP_EVQ_W-1:0] jcopy_slot;
+  wire [              `BCP_SLICE_CNT_W-1:0] jcopy_index;
+  wire                                      jcopy_empty;
+  wire [           `BCP_JET_SLICE_BITS-1:0] jcopy_data;
   wire [              `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
   wire [              `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
   wire [              `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
   wire [              `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
+  wire [              `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
+  wire [              `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
   wire [                               1:0] readout_error;
 
   // control
@@ -408,46 +433,47 @@ module bcp_top (
 
   // decision engine
   bcp_decision u_decision (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_valid       (sums_valid),
-      .s_col         (sums_col),
-      .s_em_pairs    (sums_em_pairs),
-      .s_had_core    (sums_had_core),
-      .s_em_ring     (sums_em_ring),
-      .s_had_ring    (sums_had_ring),
-      .s_roi_prev    (sums_roi_prev),
-      .s_roi_cur     (sums_roi_cur),
-      .s_roi_next    (sums_roi_next),
-      .s_sat         (sums_sat),
-      .s_link_err    (sums_link_err),
-      .s_bunch       (sums_bunch),
-      .s_seq         (sums_seq),
-      .s_token       (sums_token),
-      .s_zeroed      (sums_zeroed),
-      .commit_pending(commit_pending),
-      .m_valid       (dec_valid),
-      .m_col         (dec_col),
-      .m_hits        (dec_hits),
-      .m_tau         (dec_tau),
-      .m_em_et       (dec_em_et),
-      .m_tau_et      (dec_tau_et),
-      .m_roi         (dec_roi),
-      .m_local_max   (dec_local_max),
-      .m_sat         (dec_sat),
-      .m_link_err    (dec_link_err),
-      .m_bunch       (dec_bunch),
-      .m_seq         (dec_seq),
-      .m_token       (dec_token),
-      .m_zeroed      (dec_zeroed),
-      .s_reg_addr    (reg_addr),
-      .s_reg_wdata   (reg_wdata),
-      .s_reg_write   (reg_write),
-      .s_reg_read    (reg_read),
-      .s_reg_sel     (reg_sel[`BCP_RB_DEC]),
-      .m_reg_rdata   (reg_rdata[`BCP_RB_DEC*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
-      .m_reg_ack     (reg_ack[`BCP_RB_DEC]),
-      .m_reg_err     (reg_err[`BCP_RB_DEC])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_valid         (sums_valid),
+      .s_col           (sums_col),
+      .s_em_pairs      (sums_em_pairs),
+      .s_had_core      (sums_had_core),
+      .s_em_ring       (sums_em_ring),
+      .s_had_ring      (sums_had_ring),
+      .s_roi_prev      (sums_roi_prev),
+      .s_roi_cur       (sums_roi_cur),
+      .s_roi_next      (sums_roi_next),
+      .s_sat           (sums_sat),
+      .s_link_err      (sums_link_err),
+      .s_bunch         (sums_bunch),
+      .s_seq           (sums_seq),
+      .s_token         (sums_token),
+      .s_zeroed        (sums_zeroed),
+      .commit_pending  (commit_pending),
+      .m_valid         (dec_valid),
+      .m_col           (dec_col),
+      .m_hits          (dec_hits),
+      .m_tau           (dec_tau),
+      .m_em_et         (dec_em_et),
+      .m_tau_et        (dec_tau_et),
+      .m_roi           (dec_roi),
+      .m_local_max     (dec_local_max),
+      .m_sat           (dec_sat),
+      .m_link_err      (dec_link_err),
+      .m_bunch         (dec_bunch),
+      .m_seq           (dec_seq),
+      .m_token         (dec_token),
+      .m_zeroed        (dec_zeroed),
+      .m_col_bin_shadow(col_bin_shadow),
+      .s_reg_addr      (reg_addr),
+      .s_reg_wdata     (reg_wdata),
+      .s_reg_write     (reg_write),
+      .s_reg_read      (reg_read),
+      .s_reg_sel       (reg_sel[`BCP_RB_DEC]),
+      .m_reg_rdata     (reg_rdata[`BCP_RB_DEC*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (reg_ack[`BCP_RB_DEC]),
+      .m_reg_err       (reg_err[`BCP_RB_DEC])
   );
 
   // object selector
@@ -478,6 +504,60 @@ module bcp_top (
       .m_zeroed   (obj_zeroed)
   );
 
+  // jet finder
+  bcp_jet u_jet (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_sums_valid    (sums_valid),
+      .s_sums_col      (sums_col),
+      .s_em_ring       (sums_em_ring),
+      .s_had_ring      (sums_had_ring),
+      .s_roi_cur       (sums_roi_cur),
+      .s_sat           (sums_sat),
+      .s_link_err      (sums_link_err),
+      .s_sums_token    (sums_token),
+      .s_dec_valid     (dec_valid),
+      .s_dec_col       (dec_col),
+      .s_local_max     (dec_local_max),
+      .s_col_bin_shadow(col_bin_shadow),
+      .commit_pending  (commit_pending),
+      .m_valid         (jet_valid),
+      .m_jets          (jet_words),
+      .m_mults         (jet_mults),
+      .m_overflow      (jet_overflow),
+      .s_reg_addr      (reg_addr),
+      .s_reg_wdata     (reg_wdata),
+      .s_reg_write     (reg_write),
+      .s_reg_read      (reg_read),
+      .s_reg_sel       (reg_sel[`BCP_RB_JET]),
+      .m_reg_rdata     (reg_rdata[`BCP_RB_JET*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (reg_ack[`BCP_RB_JET]),
+      .m_reg_err       (reg_err[`BCP_RB_JET])
+  );
+
+  // energy sums
+  bcp_energy u_energy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_image_valid   (image_valid),
+      .s_image_towers  (image_towers),
+      .s_image_token   (image_token),
+      .s_col_bin_shadow(col_bin_shadow),
+      .m_valid         (energy_valid),
+      .m_et            (energy_et),
+      .m_ex            (energy_ex),
+      .m_ey            (energy_ey),
+      .m_sat           (energy_sat),
+      .s_reg_addr      (reg_addr),
+      .s_reg_wdata     (reg_wdata),
+      .s_reg_write     (reg_write),
+      .s_reg_read      (reg_read),
+      .s_reg_sel       (reg_sel[`BCP_RB_ENERGY]),
+      .m_reg_rdata     (reg_rdata[`BCP_RB_ENERGY*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (reg_ack[`BCP_RB_ENERGY]),
+      .m_reg_err       (reg_err[`BCP_RB_ENERGY])
+  );
+
   // output formatter
   bcp_out_format u_out_format (
       .clk           (clk),
@@ -490,11 +570,23 @@ module bcp_top (
       .s_seq         (obj_seq),
       .s_token       (obj_token),
       .s_zeroed      (obj_zeroed),
+      .s_jet_valid   (jet_valid),
+      .s_jets        (jet_words),
+      .s_jet_mults   (jet_mults),
+      .s_jet_overflow(jet_overflow),
+      .s_energy_valid(energy_valid),
+      .s_energy_et   (energy_et),
+      .s_energy_ex   (energy_ex),
+      .s_energy_ey   (energy_ey),
+      .s_energy_sat  (energy_sat),
       .m_result_data (m_result_data),
       .m_result_valid(m_result_valid),
       .m_result_sof  (m_result_sof),
       .m_result_seq  (result_seq),
-      .commit_done   (commit_done)
+      .commit_done   (commit_done),
+      .m_jet_data    (m_jet_data),
+      .m_jet_valid   (m_jet_valid),
+      .m_jet_sof     (m_jet_sof)
   );
 
   // readout pipeline
@@ -521,11 +613,15 @@ module bcp_top (
       .s_result_valid      (m_result_valid),
       .s_result_sof        (m_result_sof),
       .s_result_seq        (result_seq),
+      .s_jet_data          (m_jet_data),
+      .s_jet_valid         (m_jet_valid),
+      .s_jet_sof           (m_jet_sof),
       .m_acc_valid         (acc_valid),
       .m_acc_event         (acc_event),
       .m_acc_bunch         (acc_bunch),
       .m_acc_ntower        (acc_ntower),
       .m_acc_nresult       (acc_nresult),
+      .m_acc_njet          (acc_njet),
       .s_acc_resp_valid    (acc_resp_valid),
       .s_acc_resp_slot     (acc_resp_slot),
       .s_acc_resp_keep     (acc_resp_keep),
@@ -539,10 +635,17 @@ module bcp_top (
       .m_rcopy_index       (rcopy_index),
       .m_rcopy_empty       (rcopy_empty),
       .m_rcopy_data        (rcopy_data),
+      .m_jcopy_valid       (jcopy_valid),
+      .m_jcopy_slot        (jcopy_slot),
+      .m_jcopy_index       (jcopy_index),
+      .m_jcopy_empty       (jcopy_empty),
+      .m_jcopy_data        (jcopy_data),
       .m_cfg_ntower_active (cfg_ntower_active),
       .m_cfg_nresult_active(cfg_nresult_active),
       .m_cfg_ntower_shadow (cfg_ntower_shadow),
       .m_cfg_nresult_shadow(cfg_nresult_shadow),
+      .m_cfg_njet_active   (cfg_njet_active),
+      .m_cfg_njet_shadow   (cfg_njet_shadow),
       .s_reg_addr          (reg_addr),
       .s_reg_wdata         (reg_wdata),
       .s_reg_write         (reg_write),
@@ -553,13 +656,6 @@ module bcp_top (
       .m_reg_err           (reg_err[`BCP_RB_PIPE])
   );
 
-  // jet finder and energy unit answer here once built
-  assign reg_rdata[`BCP_RB_JET*`BCP_REG_DATA_W+:2*`BCP_REG_DATA_W] = {2 * `BCP_REG_DATA_W{1'b0}};
-  assign reg_ack[`BCP_RB_JET+:2] = 2'b00;
-  assign reg_err[`BCP_RB_JET+:2] = 2'b00;
-  wire unused_unit_sel;
-  assign unused_unit_sel = &{1'b0, reg_sel[`BCP_RB_JET+:2]};
-
   // derandomizer and readout formatter
   bcp_derand u_derand (
       .clk                 (clk),
@@ -569,6 +665,7 @@ module bcp_top (
       .s_acc_bunch         (acc_bunch),
       .s_acc_ntower        (acc_ntower),
       .s_acc_nresult       (acc_nresult),
+      .s_acc_njet          (acc_njet),
       .m_acc_resp_valid    (acc_resp_valid),
       .m_acc_resp_slot     (acc_resp_slot),
       .m_acc_resp_keep     (acc_resp_keep),
@@ -582,10 +679,17 @@ module bcp_top (
       .s_rcopy_index       (rcopy_index),
       .s_rcopy_empty       (rcopy_empty),
       .s_rcopy_data        (rcopy_data),
+      .s_jcopy_valid       (jcopy_valid),
+      .s_jcopy_slot        (jcopy_slot),
+      .s_jcopy_index       (jcopy_index),
+      .s_jcopy_empty       (jcopy_empty),
+      .s_jcopy_data        (jcopy_data),
       .s_cfg_ntower_active (cfg_ntower_active),
       .s_cfg_nresult_active(cfg_nresult_active),
       .s_cfg_ntower_shadow (cfg_ntower_shadow),
       .s_cfg_nresult_shadow(cfg_nresult_shadow),
+      .s_cfg_njet_active   (cfg_njet_active),
+      .s_cfg_njet_shadow   (cfg_njet_shadow),
       .commit_armed        (commit_armed),
       .m_axis_tdata        (m_readout_tdata),
       .m_axis_tvalid       (m_readout_tvalid),
