@@ -16,25 +16,33 @@ module bcp_derand #(
     input  wire [    `BCP_BUNCH_W-1:0] s_acc_bunch,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_ntower,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_nresult,
+    input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_njet,
     output wire                        m_acc_resp_valid,
     output wire [      `BCP_EVQ_W-1:0] m_acc_resp_slot,
     output wire                        m_acc_resp_keep,
 
-    input wire                        s_tcopy_valid,
-    input wire [      `BCP_EVQ_W-1:0] s_tcopy_slot,
-    input wire [`BCP_SLICE_CNT_W-1:0] s_tcopy_index,
-    input wire                        s_tcopy_empty,
-    input wire [ `BCP_SLICE_BITS-1:0] s_tcopy_data,
-    input wire                        s_rcopy_valid,
-    input wire [      `BCP_EVQ_W-1:0] s_rcopy_slot,
-    input wire [`BCP_SLICE_CNT_W-1:0] s_rcopy_index,
-    input wire                        s_rcopy_empty,
-    input wire [   `BCP_ROW_BITS-1:0] s_rcopy_data,
-    input wire [`BCP_SLICE_CNT_W-1:0] s_cfg_ntower_active,
-    input wire [`BCP_SLICE_CNT_W-1:0] s_cfg_nresult_active,
-    input wire [`BCP_SLICE_CNT_W-1:0] s_cfg_ntower_shadow,
-    input wire [`BCP_SLICE_CNT_W-1:0] s_cfg_nresult_shadow,
-    input wire                        commit_armed,
+    input wire                           s_tcopy_valid,
+    input wire [         `BCP_EVQ_W-1:0] s_tcopy_slot,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_tcopy_index,
+    input wire                           s_tcopy_empty,
+    input wire [    `BCP_SLICE_BITS-1:0] s_tcopy_data,
+    input wire                           s_rcopy_valid,
+    input wire [         `BCP_EVQ_W-1:0] s_rcopy_slot,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_rcopy_index,
+    input wire                           s_rcopy_empty,
+    input wire [      `BCP_ROW_BITS-1:0] s_rcopy_data,
+    input wire                           s_jcopy_valid,
+    input wire [         `BCP_EVQ_W-1:0] s_jcopy_slot,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_jcopy_index,
+    input wire                           s_jcopy_empty,
+    input wire [`BCP_JET_SLICE_BITS-1:0] s_jcopy_data,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_active,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_active,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_shadow,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_shadow,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_njet_active,
+    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_njet_shadow,
+    input wire                           commit_armed,
 
     output wire [`BCP_WORD_W-1:0] m_axis_tdata,
     output wire                   m_axis_tvalid,
@@ -56,13 +64,14 @@ module bcp_derand #(
 
 
   localparam CNT = `BCP_SLICE_CNT_W;
+  localparam ENTRY_W = CNT + 1;
   localparam WORD = `BCP_WORD_W;
   localparam TOWER_BITS = `BCP_TOWERS_PER_WORD * `BCP_TOWER_W;
   localparam TILE_BITS = 4 * TOWER_BITS;
   localparam TILES = 2 * `BCP_NUM_LINKS;
   localparam STATUS_BITS = 4 * WORD;
   localparam INFO_BITS = STATUS_BITS + `BCP_NUM_SLOTS;
-  localparam DESC_W = 2 + 2 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam DESC_W = 2 + 3 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
 
   localparam [7:0] SLICE_MARK = 8'hC5;
 
@@ -105,6 +114,9 @@ module bcp_derand #(
   reg                                    acc_alloc;
   reg     [                     CNT-1:0] acc_ntower;
   reg     [                     CNT-1:0] acc_nresult;
+  reg     [                     CNT-1:0] acc_njet;
+  reg     [                 ENTRY_W-1:0] acc_entries;
+  reg     [                 ENTRY_W-1:0] acc_nentries;
 
   reg                                    resp_valid_reg;
   reg     [              EVQ_ADDR_W-1:0] resp_slot_reg;
@@ -113,13 +125,17 @@ module bcp_derand #(
 
   reg     [           TSTORE_ADDR_W-1:0] slot_tower_base_reg [0:EVQ_DEPTH-1];
   reg     [           RSTORE_ADDR_W-1:0] slot_result_base_reg[0:EVQ_DEPTH-1];
+  reg     [           RSTORE_ADDR_W-1:0] slot_jet_base_reg   [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_towers_due_reg [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_results_due_reg[0:EVQ_DEPTH-1];
+  reg     [                     CNT-1:0] slot_jets_due_reg   [0:EVQ_DEPTH-1];
   reg     [               EVQ_DEPTH-1:0] slot_empty_reg;
 
   // busy thresholds, with the active counts and with the larger counts
   reg     [                     CNT-1:0] margin_ntower;
-  reg     [                     CNT-1:0] margin_nresult;
+  reg     [                 ENTRY_W-1:0] active_nentries;
+  reg     [                 ENTRY_W-1:0] shadow_nentries;
+  reg     [                 ENTRY_W-1:0] margin_nentries;
   reg     [                         7:0] busy_tower_need;
   reg     [                         7:0] busy_result_need;
   reg     [                         7:0] margin_tower_need;
@@ -134,7 +150,7 @@ module bcp_derand #(
   // freeing at the port
   wire                                   port_free;
   wire    [                     CNT-1:0] port_free_ntower;
-  wire    [                     CNT-1:0] port_free_nresult;
+  wire    [                 ENTRY_W-1:0] port_free_nentries;
 
   // tower copy
   wire    [              EVQ_ADDR_W-1:0] tcopy_slot;
@@ -167,6 +183,10 @@ module bcp_derand #(
   wire    [              EVQ_ADDR_W-1:0] rcopy_slot;
   wire    [           RSTORE_ADDR_W-1:0] rcopy_addr;
 
+  // jet copy
+  wire    [              EVQ_ADDR_W-1:0] jcopy_slot;
+  wire    [           RSTORE_ADDR_W-1:0] jcopy_addr;
+
   // event queue read
   wire                                   desc_read;
   wire    [                  DESC_W-1:0] desc_rdata;
@@ -188,6 +208,9 @@ module bcp_derand #(
   wire    [               INFO_BITS-1:0] info_rdata;
   wire    [                    WORD-1:0] header_rdata;
   wire    [`BCP_WORDS_PER_XING*WORD-1:0] result_rdata;
+  wire                                   jet_read;
+  wire    [           RSTORE_ADDR_W-1:0] slice_jet_addr;
+  wire    [     `BCP_JET_SLICE_BITS-1:0] jet_rdata;
 
   // formatter internals, read by the bound checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
@@ -284,28 +307,32 @@ module bcp_derand #(
   // accept decision
   always @(*) begin
     acc_lost = (queued_reg == EVQ_DEPTH);
+    acc_entries = {1'b0, s_acc_nresult} + {1'b0, s_acc_njet};
     acc_truncated = !acc_lost &&
                     ((tower_free_reg < {{(TSTORE_ADDR_W + 1 - CNT) {1'b0}}, s_acc_ntower}) ||
-                     (result_free_reg < {{(RSTORE_ADDR_W + 1 - CNT) {1'b0}}, s_acc_nresult}));
+                     (result_free_reg < {{(RSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_entries}));
     acc_alloc = s_acc_valid && !acc_lost;
     acc_ntower = (acc_alloc && !acc_truncated) ? s_acc_ntower : {CNT{1'b0}};
     acc_nresult = (acc_alloc && !acc_truncated) ? s_acc_nresult : {CNT{1'b0}};
+    acc_njet = (acc_alloc && !acc_truncated) ? s_acc_njet : {CNT{1'b0}};
+    acc_nentries = (acc_alloc && !acc_truncated) ? acc_entries : {ENTRY_W{1'b0}};
 
     queued_next = queued_reg + {{EVQ_ADDR_W{1'b0}}, acc_alloc} - {{EVQ_ADDR_W{1'b0}}, port_free};
     tower_free_next  = tower_free_reg - {{(TSTORE_ADDR_W + 1 - CNT) {1'b0}}, acc_ntower} +
                        {{(TSTORE_ADDR_W + 1 - CNT) {1'b0}}, port_free_ntower};
-    result_free_next = result_free_reg - {{(RSTORE_ADDR_W + 1 - CNT) {1'b0}}, acc_nresult} +
-                       {{(RSTORE_ADDR_W + 1 - CNT) {1'b0}}, port_free_nresult};
+    result_free_next = result_free_reg - {{(RSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_nentries} +
+                       {{(RSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, port_free_nentries};
 
     // an armed commit may raise the counts, so the larger ones hold until it lands
     margin_ntower = (s_cfg_ntower_shadow > s_cfg_ntower_active) ? s_cfg_ntower_shadow :
         s_cfg_ntower_active;
-    margin_nresult = (s_cfg_nresult_shadow > s_cfg_nresult_active) ? s_cfg_nresult_shadow :
-        s_cfg_nresult_active;
+    active_nentries = {1'b0, s_cfg_nresult_active} + {1'b0, s_cfg_njet_active};
+    shadow_nentries = {1'b0, s_cfg_nresult_shadow} + {1'b0, s_cfg_njet_shadow};
+    margin_nentries = (shadow_nentries > active_nentries) ? shadow_nentries : active_nentries;
     busy_tower_need = busy_events_plus * s_cfg_ntower_active;
-    busy_result_need = busy_events_plus * s_cfg_nresult_active;
+    busy_result_need = busy_events_plus * active_nentries;
     margin_tower_need = busy_events_plus * margin_ntower;
-    margin_result_need = busy_events_plus * margin_nresult;
+    margin_result_need = busy_events_plus * margin_nentries;
     tower_free_wide = {{(10 - TSTORE_ADDR_W - 1) {1'b0}}, tower_free_next};
     result_free_wide = {{(10 - RSTORE_ADDR_W - 1) {1'b0}}, result_free_next};
     queue_free_wide = EVQ_DEPTH[9:0] - {{(10 - EVQ_ADDR_W - 1) {1'b0}}, queued_next};
@@ -320,6 +347,7 @@ module bcp_derand #(
   assign alloc_desc = {
     lost_pending_reg,
     acc_truncated,
+    acc_njet,
     acc_nresult,
     acc_ntower,
     s_acc_bunch,
@@ -358,7 +386,7 @@ module bcp_derand #(
       if (acc_alloc) begin
         alloc_slot_reg   <= alloc_slot_reg + 1'b1;
         tower_alloc_reg  <= tower_alloc_reg + {{(TSTORE_ADDR_W - CNT) {1'b0}}, acc_ntower};
-        result_alloc_reg <= result_alloc_reg + {{(RSTORE_ADDR_W - CNT) {1'b0}}, acc_nresult};
+        result_alloc_reg <= result_alloc_reg + {{(RSTORE_ADDR_W - ENTRY_W) {1'b0}}, acc_nentries};
         lost_pending_reg <= 1'b0;
       end else if (s_acc_valid) begin
         lost_pending_reg <= 1'b1;
@@ -386,6 +414,7 @@ module bcp_derand #(
       for (i = 0; i < EVQ_DEPTH; i = i + 1) begin
         slot_towers_due_reg[i]  <= {CNT{1'b0}};
         slot_results_due_reg[i] <= {CNT{1'b0}};
+        slot_jets_due_reg[i]    <= {CNT{1'b0}};
       end
       slot_empty_reg <= {EVQ_DEPTH{1'b0}};
     end else begin
@@ -401,9 +430,16 @@ module bcp_derand #(
           slot_empty_reg[rcopy_slot] <= 1'b1;
         end
       end
+      if (s_jcopy_valid) begin
+        slot_jets_due_reg[jcopy_slot] <= slot_jets_due_reg[jcopy_slot] - 1'b1;
+        if (s_jcopy_empty) begin
+          slot_empty_reg[jcopy_slot] <= 1'b1;
+        end
+      end
       if (acc_alloc) begin
         slot_towers_due_reg[alloc_slot_reg]  <= acc_ntower;
         slot_results_due_reg[alloc_slot_reg] <= acc_nresult;
+        slot_jets_due_reg[alloc_slot_reg]    <= acc_njet;
         slot_empty_reg[alloc_slot_reg]       <= 1'b0;
       end
     end
@@ -411,8 +447,10 @@ module bcp_derand #(
 
   always @(posedge clk) begin
     if (acc_alloc) begin
-      slot_tower_base_reg[alloc_slot_reg]  <= tower_alloc_reg;
+      slot_tower_base_reg[alloc_slot_reg] <= tower_alloc_reg;
       slot_result_base_reg[alloc_slot_reg] <= result_alloc_reg;
+      slot_jet_base_reg[alloc_slot_reg]    <= result_alloc_reg +
+                                              {{(RSTORE_ADDR_W - CNT) {1'b0}}, s_acc_nresult};
     end
   end
 
@@ -579,52 +617,79 @@ module bcp_derand #(
     end
   endgenerate
 
+  // jet store: one ram per jet frame word, at the result entries that follow
+  // the event's result slices, so jet and result copies never share a port
+  assign jcopy_slot = s_jcopy_slot[EVQ_ADDR_W-1:0];
+  assign jcopy_addr = slot_jet_base_reg[jcopy_slot] + {{(RSTORE_ADDR_W - CNT) {1'b0}}, s_jcopy_index};
+
+  genvar jword;
+  generate
+    for (jword = 0; jword < `BCP_JET_SLICE_WORDS; jword = jword + 1) begin : g_jet
+      bcp_ram_1p #(
+          .WIDTH (WORD),
+          .DEPTH (RSTORE_DEPTH),
+          .ADDR_W(RSTORE_ADDR_W)
+      ) u_jet_ram (
+          .clk  (clk),
+          .en   (s_jcopy_valid || (jet_read && issue_result_word == jword)),
+          .we   (s_jcopy_valid),
+          .addr (s_jcopy_valid ? jcopy_addr : slice_jet_addr),
+          .wdata(s_jcopy_empty ? {WORD{1'b0}} : s_jcopy_data[jword*WORD+:WORD]),
+          .rdata(jet_rdata[jword*WORD+:WORD])
+      );
+    end
+  endgenerate
+
   // oldest event, ready once every slice is copied
   assign event_waiting = (unstarted_reg != 0);
   assign event_empty = slot_empty_reg[start_slot_reg];
   assign event_copied = (slot_towers_due_reg[start_slot_reg] == 0) &&
-      (slot_results_due_reg[start_slot_reg] == 0);
+      (slot_results_due_reg[start_slot_reg] == 0) && (slot_jets_due_reg[start_slot_reg] == 0);
 
   // readout formatter
   bcp_derand_format #(
       .TSTORE_ADDR_W(TSTORE_ADDR_W),
       .RSTORE_ADDR_W(RSTORE_ADDR_W)
   ) u_format (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .event_waiting    (event_waiting),
-      .event_copied     (event_copied),
-      .event_empty      (event_empty),
-      .desc_read        (desc_read),
-      .desc_rdata       (desc_rdata),
-      .event_done       (event_done),
-      .tower_write      (s_tcopy_valid),
-      .header_write     (tc2_valid_reg),
-      .result_write     (s_rcopy_valid),
-      .meta_read        (meta_read),
-      .tile_read        (tile_read),
-      .issue_tile       (issue_tile),
-      .slice_tower_addr (slice_tower_addr),
-      .tile_rdata       (tile_rdata),
-      .info_rdata       (info_rdata),
-      .header_rdata     (header_rdata),
-      .result_read      (result_read),
-      .issue_result_word(issue_result_word),
-      .slice_result_addr(slice_result_addr),
-      .result_rdata     (result_rdata),
-      .m_axis_tdata     (m_axis_tdata),
-      .m_axis_tvalid    (m_axis_tvalid),
-      .m_axis_tready    (m_axis_tready),
-      .m_axis_tlast     (m_axis_tlast),
-      .port_free        (port_free),
-      .port_free_ntower (port_free_ntower),
-      .port_free_nresult(port_free_nresult),
-      .s1_push          (s1_push),
-      .item_full        (item_full),
-      .out_push         (out_push),
-      .out_full         (out_full),
-      .acc_count        (acc_count_reg),
-      .state            (state_reg)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .event_waiting     (event_waiting),
+      .event_copied      (event_copied),
+      .event_empty       (event_empty),
+      .desc_read         (desc_read),
+      .desc_rdata        (desc_rdata),
+      .event_done        (event_done),
+      .tower_write       (s_tcopy_valid),
+      .header_write      (tc2_valid_reg),
+      .result_write      (s_rcopy_valid),
+      .jet_write         (s_jcopy_valid),
+      .meta_read         (meta_read),
+      .tile_read         (tile_read),
+      .issue_tile        (issue_tile),
+      .slice_tower_addr  (slice_tower_addr),
+      .tile_rdata        (tile_rdata),
+      .info_rdata        (info_rdata),
+      .header_rdata      (header_rdata),
+      .result_read       (result_read),
+      .issue_result_word (issue_result_word),
+      .slice_result_addr (slice_result_addr),
+      .result_rdata      (result_rdata),
+      .jet_read          (jet_read),
+      .slice_jet_addr    (slice_jet_addr),
+      .jet_rdata         (jet_rdata),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .m_axis_tlast      (m_axis_tlast),
+      .port_free         (port_free),
+      .port_free_ntower  (port_free_ntower),
+      .port_free_nentries(port_free_nentries),
+      .s1_push           (s1_push),
+      .item_full         (item_full),
+      .out_push          (out_push),
+      .out_full          (out_full),
+      .acc_count         (acc_count_reg),
+      .state             (state_reg)
   );
 
 endmodule

@@ -13,11 +13,12 @@ module bcp_derand_format #(
     output reg  desc_read,
     output wire event_done,
 
-    input wire [2+2*`BCP_SLICE_CNT_W+`BCP_BUNCH_W+`BCP_EVENT_W+TSTORE_ADDR_W+RSTORE_ADDR_W-1:0] desc_rdata,
+    input wire [2+3*`BCP_SLICE_CNT_W+`BCP_BUNCH_W+`BCP_EVENT_W+TSTORE_ADDR_W+RSTORE_ADDR_W-1:0] desc_rdata,
 
     input  wire                     tower_write,
     input  wire                     header_write,
     input  wire                     result_write,
+    input  wire                     jet_write,
     output reg                      meta_read,
     output reg                      tile_read,
     output reg  [              4:0] issue_tile,
@@ -25,11 +26,14 @@ module bcp_derand_format #(
     output reg                      result_read,
     output reg  [              3:0] issue_result_word,
     output wire [RSTORE_ADDR_W-1:0] slice_result_addr,
+    output reg                      jet_read,
+    output wire [RSTORE_ADDR_W-1:0] slice_jet_addr,
 
     input wire [8*`BCP_NUM_LINKS*`BCP_TOWERS_PER_WORD*`BCP_TOWER_W-1:0] tile_rdata,
     input wire [                      4*`BCP_WORD_W+`BCP_NUM_SLOTS-1:0] info_rdata,
     input wire [                                       `BCP_WORD_W-1:0] header_rdata,
     input wire [                   `BCP_WORDS_PER_XING*`BCP_WORD_W-1:0] result_rdata,
+    input wire [                               `BCP_JET_SLICE_BITS-1:0] jet_rdata,
 
     output wire [     `BCP_WORD_W-1:0] m_axis_tdata,
     output wire                        m_axis_tvalid,
@@ -37,7 +41,7 @@ module bcp_derand_format #(
     output wire                        m_axis_tlast,
     output wire                        port_free,
     output wire [`BCP_SLICE_CNT_W-1:0] port_free_ntower,
-    output wire [`BCP_SLICE_CNT_W-1:0] port_free_nresult,
+    output wire [  `BCP_SLICE_CNT_W:0] port_free_nentries,
 
     output reg        s1_push,
     output wire       item_full,
@@ -48,6 +52,7 @@ module bcp_derand_format #(
 );
 
   localparam CNT = `BCP_SLICE_CNT_W;
+  localparam ENTRY_W = CNT + 1;
   localparam WORD = `BCP_WORD_W;
   localparam TOWER_BITS = `BCP_TOWERS_PER_WORD * `BCP_TOWER_W;
   localparam PAIR_BITS = 2 * TOWER_BITS;
@@ -58,9 +63,10 @@ module bcp_derand_format #(
   localparam STATUS_BITS = 4 * WORD;
   localparam ACC_TOWERS = 18;
   localparam ACC_BITS = ACC_TOWERS * `BCP_TOWER_W;
-  localparam DESC_W = 2 + 2 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
-  localparam ITEM_W = 2 + 1 + 2 * CNT + 4 + PAIR_BITS;
-  localparam OUT_W = WORD + 1 + 2 * CNT;
+  localparam DESC_W = 2 + 3 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam FREE_W = CNT + ENTRY_W;
+  localparam ITEM_W = 2 + 1 + FREE_W + 4 + PAIR_BITS;
+  localparam OUT_W = WORD + 1 + FREE_W;
   localparam ITEM_DEPTH = 8;
   localparam OUT_DEPTH = 8;
 
@@ -79,6 +85,7 @@ module bcp_derand_format #(
   localparam [3:0] ST_FLUSH = 4'd8;
   localparam [3:0] ST_RESULT = 4'd9;
   localparam [3:0] ST_TRAILER = 4'd10;
+  localparam [3:0] ST_JET = 4'd11;
 
   localparam [7:0] HEADER_MARK = 8'hB1;
   localparam [7:0] TRAILER_MARK = 8'hE0;
@@ -103,6 +110,9 @@ module bcp_derand_format #(
   wire [`BCP_BUNCH_W-1:0] desc_bunch;
   wire [CNT-1:0] desc_ntower;
   wire [CNT-1:0] desc_nresult;
+  wire [CNT-1:0] desc_njet;
+  wire [ENTRY_W-1:0] desc_nentries;
+  wire [RSTORE_ADDR_W-1:0] desc_jet_base;
   wire desc_truncated;
   wire desc_lost;
   wire [TSTORE_ADDR_W-1:0] desc_tower_base;
@@ -124,6 +134,7 @@ module bcp_derand_format #(
   reg issue;
   reg issue_meta;
   reg issue_result;
+  reg issue_jet;
   reg [1:0] issue_type;
   reg [WORD-1:0] issue_word;
   reg issue_last;
@@ -133,10 +144,11 @@ module bcp_derand_format #(
   reg s1_valid_reg;
   reg s1_meta_reg;
   reg s1_result_reg;
+  reg s1_jet_reg;
   reg [1:0] s1_type_reg;
   reg [WORD-1:0] s1_word_reg;
   reg s1_last_reg;
-  reg [2*CNT-1:0] s1_free_reg;
+  reg [FREE_W-1:0] s1_free_reg;
   reg [11:0] s1_mask_reg;
   reg s1_pair_half_reg;
   reg [4:0] s1_tile_reg;
@@ -154,7 +166,7 @@ module bcp_derand_format #(
   wire [3:0] item_stored;
   wire [1:0] item_type;
   wire item_last;
-  wire [2*CNT-1:0] item_free;
+  wire [FREE_W-1:0] item_free;
   wire [3:0] item_count;
   wire [PAIR_BITS-1:0] item_data;
   reg item_pop;
@@ -181,13 +193,17 @@ module bcp_derand_format #(
   assign desc_tower_base   = desc_reg[RSTORE_ADDR_W+:TSTORE_ADDR_W];
   assign desc_event        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+:`BCP_EVENT_W];
   assign desc_bunch        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+`BCP_EVENT_W+:`BCP_BUNCH_W];
-  assign desc_ntower       = desc_reg[DESC_W-2-2*CNT+:CNT];
-  assign desc_nresult      = desc_reg[DESC_W-2-CNT+:CNT];
+  assign desc_ntower       = desc_reg[DESC_W-2-3*CNT+:CNT];
+  assign desc_nresult      = desc_reg[DESC_W-2-2*CNT+:CNT];
+  assign desc_njet         = desc_reg[DESC_W-2-CNT+:CNT];
+  assign desc_nentries     = {1'b0, desc_nresult} + {1'b0, desc_njet};
+  assign desc_jet_base     = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, desc_nresult};
   assign desc_truncated    = desc_reg[DESC_W-2];
   assign desc_lost         = desc_reg[DESC_W-1];
 
   assign slice_tower_addr  = desc_tower_base + {{(TSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
   assign slice_result_addr = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
+  assign slice_jet_addr    = desc_jet_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
 
   assign meta_words        = meta_header_reg[38:32];
   assign status_pick       = word_reg[1:0] - 2'd1;
@@ -215,6 +231,7 @@ module bcp_derand_format #(
     issue             = 1'b0;
     issue_meta        = 1'b0;
     issue_result      = 1'b0;
+    issue_jet         = 1'b0;
     issue_type        = ITEM_WORD;
     issue_word        = {WORD{1'b0}};
     issue_last        = 1'b0;
@@ -225,6 +242,7 @@ module bcp_derand_format #(
     meta_read         = 1'b0;
     tile_read         = 1'b0;
     result_read       = 1'b0;
+    jet_read          = 1'b0;
 
     case (state_reg)
       ST_IDLE: begin
@@ -255,7 +273,8 @@ module bcp_derand_format #(
           issue = 1'b1;
           issue_word = {
             HEADER_MARK,
-            11'd0,
+            8'd0,
+            desc_njet,
             event_empty,
             desc_lost,
             desc_truncated,
@@ -269,6 +288,8 @@ module bcp_derand_format #(
             state_next = ST_SLICE_WORDS;
           end else if (desc_nresult != 0) begin
             state_next = ST_RESULT;
+          end else if (desc_njet != 0) begin
+            state_next = ST_JET;
           end else begin
             state_next = ST_TRAILER;
           end
@@ -313,7 +334,13 @@ module bcp_derand_format #(
             state_next = ST_META;
           end else begin
             slice_next = {CNT{1'b0}};
-            state_next = (desc_nresult != 0) ? ST_RESULT : ST_TRAILER;
+            if (desc_nresult != 0) begin
+              state_next = ST_RESULT;
+            end else if (desc_njet != 0) begin
+              state_next = ST_JET;
+            end else begin
+              state_next = ST_TRAILER;
+            end
           end
         end
       end
@@ -326,6 +353,26 @@ module bcp_derand_format #(
           if (word_reg == `BCP_WORDS_PER_XING - 1) begin
             word_next = 4'd0;
             if (slice_reg + 1'b1 != desc_nresult) begin
+              slice_next = slice_reg + 1'b1;
+            end else begin
+              slice_next = {CNT{1'b0}};
+              state_next = (desc_njet != 0) ? ST_JET : ST_TRAILER;
+            end
+          end else begin
+            word_next = word_reg + 1'b1;
+          end
+        end
+      end
+      ST_JET: begin
+        if (credit && !jet_write) begin
+          issue        = 1'b1;
+          issue_result = 1'b1;
+          issue_jet    = 1'b1;
+          jet_read     = 1'b1;
+          count_next   = count_reg + 16'd1;
+          if (word_reg == `BCP_JET_SLICE_WORDS - 1) begin
+            word_next = 4'd0;
+            if (slice_reg + 1'b1 != desc_njet) begin
               slice_next = slice_reg + 1'b1;
             end else begin
               state_next = ST_TRAILER;
@@ -366,10 +413,11 @@ module bcp_derand_format #(
     count_reg          <= count_next;
     s1_meta_reg        <= issue_meta;
     s1_result_reg      <= issue_result;
+    s1_jet_reg         <= issue_jet;
     s1_type_reg        <= issue_type;
     s1_word_reg        <= issue_word;
     s1_last_reg        <= issue_last;
-    s1_free_reg        <= {desc_nresult, desc_ntower};
+    s1_free_reg        <= {desc_nentries, desc_ntower};
     s1_mask_reg        <= issue_mask;
     s1_pair_half_reg   <= issue_pair_half;
     s1_tile_reg        <= issue_tile;
@@ -406,7 +454,13 @@ module bcp_derand_format #(
       end
     end
     s1_packed_count = s1_rank;
-    s1_data_word = s1_result_reg ? result_rdata[s1_result_word_reg*WORD+:WORD] : s1_word_reg;
+    if (!s1_result_reg) begin
+      s1_data_word = s1_word_reg;
+    end else if (s1_jet_reg) begin
+      s1_data_word = jet_rdata[s1_result_word_reg*WORD+:WORD];
+    end else begin
+      s1_data_word = result_rdata[s1_result_word_reg*WORD+:WORD];
+    end
     s1_push = s1_valid_reg && !s1_meta_reg;
     if (s1_type_reg == ITEM_PAIR) begin
       s1_item = {s1_type_reg, 1'b0, s1_free_reg, s1_packed_count, s1_packed};
@@ -435,7 +489,7 @@ module bcp_derand_format #(
 
   assign item_type  = item_head[ITEM_W-1-:2];
   assign item_last  = item_head[ITEM_W-3];
-  assign item_free  = item_head[PAIR_BITS+4+:2*CNT];
+  assign item_free  = item_head[PAIR_BITS+4+:FREE_W];
   assign item_count = item_head[PAIR_BITS+:4];
   assign item_data  = item_head[0+:PAIR_BITS];
 
@@ -448,7 +502,7 @@ module bcp_derand_format #(
     acc_count_next = acc_after_emit;
     item_pop       = 1'b0;
     out_push       = emit_full;
-    out_data       = {{(2 * CNT + 1) {1'b0}}, {(WORD - TOWER_BITS) {1'b0}}, acc_reg[0+:TOWER_BITS]};
+    out_data       = {{(FREE_W + 1) {1'b0}}, {(WORD - TOWER_BITS) {1'b0}}, acc_reg[0+:TOWER_BITS]};
     if (item_valid) begin
       case (item_type)
         ITEM_PAIR: begin
@@ -507,12 +561,12 @@ module bcp_derand_format #(
       .full      (out_full)
   );
 
-  assign m_axis_tvalid     = out_valid && rst_n;
-  assign m_axis_tdata      = out_head[0+:WORD];
-  assign m_axis_tlast      = m_axis_tvalid && out_head[WORD];
-  assign port_fire         = out_valid && m_axis_tready;
-  assign port_free         = port_fire && out_head[WORD];
-  assign port_free_ntower  = port_free ? out_head[WORD+1+:CNT] : {CNT{1'b0}};
-  assign port_free_nresult = port_free ? out_head[WORD+1+CNT+:CNT] : {CNT{1'b0}};
+  assign m_axis_tvalid      = out_valid && rst_n;
+  assign m_axis_tdata       = out_head[0+:WORD];
+  assign m_axis_tlast       = m_axis_tvalid && out_head[WORD];
+  assign port_fire          = out_valid && m_axis_tready;
+  assign port_free          = port_fire && out_head[WORD];
+  assign port_free_ntower   = port_free ? out_head[WORD+1+:CNT] : {CNT{1'b0}};
+  assign port_free_nentries = port_free ? out_head[WORD+1+CNT+:ENTRY_W] : {ENTRY_W{1'b0}};
 
 endmodule
