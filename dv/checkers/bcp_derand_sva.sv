@@ -13,12 +13,16 @@ module bcp_derand_sva #(
     input logic [23:0] s_acc_event,
     input logic [ 2:0] s_acc_ntower,
     input logic [ 2:0] s_acc_nresult,
+    input logic [ 2:0] s_acc_njet,
     input logic        m_acc_resp_valid,
     input logic [ 5:0] m_acc_resp_slot,
     input logic        m_acc_resp_keep,
     input logic        s_tcopy_valid,
     input logic [ 5:0] s_tcopy_slot,
     input logic [ 5:0] s_rcopy_slot,
+    input logic        s_jcopy_valid,
+    input logic [ 5:0] s_jcopy_slot,
+    input logic [ 2:0] s_jcopy_index,
     input logic        acc_lost,
     input logic        acc_alloc,
     input logic [31:0] queued_reg,
@@ -38,13 +42,15 @@ module bcp_derand_sva #(
     input logic [ 2:0] s_cfg_ntower_active,
     input logic [ 2:0] s_cfg_nresult_active,
     input logic [ 2:0] s_cfg_ntower_shadow,
-    input logic [ 2:0] s_cfg_nresult_shadow
+    input logic [ 2:0] s_cfg_nresult_shadow,
+    input logic [ 2:0] s_cfg_njet_active,
+    input logic [ 2:0] s_cfg_njet_shadow
 );
 
   // busy and the ARM margin from the free counts and the settings of the cycle before
   function automatic bit short_of(int free_tower, int free_result, int queued, int events,
-                                  int ntower, int nresult);
-    return free_tower < (events + 1) * ntower || free_result < (events + 1) * nresult
+                                  int ntower, int nentries);
+    return free_tower < (events + 1) * ntower || free_result < (events + 1) * nentries
         || EVQ_DEPTH - queued < events + 1;
   endfunction
 
@@ -62,13 +68,20 @@ module bcp_derand_sva #(
   int   result_larger_past;
   logic armed_past;
 
+  // result entries of one accept, Nr + Nj
+  int   active_entries;
+  int   shadow_entries;
+
+  assign active_entries = int'(s_cfg_nresult_active) + int'(s_cfg_njet_active);
+  assign shadow_entries = int'(s_cfg_nresult_shadow) + int'(s_cfg_njet_shadow);
+
   always @(posedge clk) begin
     settings_known     <= rst_n;
     events_past        <= busy_events_reg;
     tower_active_past  <= s_cfg_ntower_active;
-    result_active_past <= s_cfg_nresult_active;
+    result_active_past <= active_entries;
     tower_larger_past  <= larger(s_cfg_ntower_active, s_cfg_ntower_shadow);
-    result_larger_past <= larger(s_cfg_nresult_active, s_cfg_nresult_shadow);
+    result_larger_past <= larger(active_entries, shadow_entries);
     armed_past         <= commit_armed;
   end
 
@@ -103,6 +116,7 @@ module bcp_derand_sva #(
   logic [23:0] accepted        [0:255];
   logic [ 2:0] accepted_ntower [0:255];
   logic [ 2:0] accepted_nresult[0:255];
+  logic [ 2:0] accepted_njet   [0:255];
   logic        accepted_lost   [0:255];
   logic        accepted_kept   [0:255];
   logic        lost_pending;
@@ -120,6 +134,7 @@ module bcp_derand_sva #(
         accepted[tail%256]         <= s_acc_event;
         accepted_ntower[tail%256]  <= s_acc_ntower;
         accepted_nresult[tail%256] <= s_acc_nresult;
+        accepted_njet[tail%256]    <= s_acc_njet;
         accepted_lost[tail%256]    <= lost_pending;
         tail                       <= tail + 1;
       end
@@ -156,10 +171,11 @@ module bcp_derand_sva #(
       head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
 
   // the header carries the slice counts and flags of its accept
-  logic [7:0] header_fields;
+  logic [10:0] header_fields;
 
   always @(*) begin
     header_fields = {
+      accepted_kept[head%256] ? accepted_njet[head%256] : 3'd0,
       accepted_lost[head%256],
       !accepted_kept[head%256],
       accepted_kept[head%256] ? accepted_nresult[head%256] : 3'd0,
@@ -168,7 +184,8 @@ module bcp_derand_sva #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && m_axis_tready && !in_event |-> m_axis_tdata[43:36] == header_fields);
+    m_axis_tvalid && m_axis_tready && !in_event |->
+      {m_axis_tdata[47:45], m_axis_tdata[43:36]} == header_fields);
 
   // the trailer closes the event that the header opened
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -193,15 +210,18 @@ module bcp_derand_sva #(
   // progress: once every slice of the oldest event is copied, its trailer
   // leaves within WAIT_LIMIT cycles that have tready high and no copy in
   // flight. The limit is more than twice the longest event (five tower slices
-  // of 101 words, five result slices, header and trailer).
+  // of 101 words, five result and five jet slices, header and trailer).
   localparam WAIT_LIMIT = 2048;
 
   logic       announced    [0:63];
   logic [2:0] towers_due   [0:63];
   logic [2:0] results_due  [0:63];
+  logic [2:0] jets_expected[0:63];
+  logic [4:0] jets_copied  [0:63];
   logic       alloc_q;
   logic [2:0] ntower_q;
   logic [2:0] nresult_q;
+  logic [2:0] njet_q;
   logic [5:0] head_slot;
   logic [1:0] copy_history;
   int         wait_cycles;
@@ -209,8 +229,10 @@ module bcp_derand_sva #(
   logic       quiet;
 
   assign head_ready = head != tail && announced[head_slot] &&
-                      towers_due[head_slot] == 0 && results_due[head_slot] == 0;
-  assign quiet = m_axis_tready && !s_tcopy_valid && !s_rcopy_valid && copy_history == 2'b00;
+                      towers_due[head_slot] == 0 && results_due[head_slot] == 0 &&
+                      jets_copied[head_slot] == 5'((1 << jets_expected[head_slot]) - 1);
+  assign quiet = m_axis_tready && !s_tcopy_valid && !s_rcopy_valid && !s_jcopy_valid &&
+                 copy_history == 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -219,18 +241,23 @@ module bcp_derand_sva #(
       copy_history <= 2'b00;
       wait_cycles  <= 0;
       for (int slot = 0; slot < 64; slot++) begin
-        announced[slot]   <= 1'b0;
-        towers_due[slot]  <= 3'd0;
+        announced[slot] <= 1'b0;
+        towers_due[slot] <= 3'd0;
         results_due[slot] <= 3'd0;
+        jets_expected[slot] <= 3'd0;
+        jets_copied[slot] <= 5'd0;
       end
     end else begin
       alloc_q   <= acc_alloc;
       ntower_q  <= s_acc_ntower;
       nresult_q <= s_acc_nresult;
+      njet_q    <= s_acc_njet;
       if (m_acc_resp_valid && alloc_q) begin
-        announced[m_acc_resp_slot]   <= 1'b1;
-        towers_due[m_acc_resp_slot]  <= m_acc_resp_keep ? ntower_q : 3'd0;
+        announced[m_acc_resp_slot] <= 1'b1;
+        towers_due[m_acc_resp_slot] <= m_acc_resp_keep ? ntower_q : 3'd0;
         results_due[m_acc_resp_slot] <= m_acc_resp_keep ? nresult_q : 3'd0;
+        jets_expected[m_acc_resp_slot] <= m_acc_resp_keep ? njet_q : 3'd0;
+        jets_copied[m_acc_resp_slot] <= 5'd0;
       end
       if (s_tcopy_valid) begin
         towers_due[s_tcopy_slot] <= towers_due[s_tcopy_slot] - 3'd1;
@@ -238,7 +265,10 @@ module bcp_derand_sva #(
       if (s_rcopy_valid) begin
         results_due[s_rcopy_slot] <= results_due[s_rcopy_slot] - 3'd1;
       end
-      copy_history <= {copy_history[0], s_tcopy_valid || s_rcopy_valid};
+      if (s_jcopy_valid) begin
+        jets_copied[s_jcopy_slot][s_jcopy_index] <= 1'b1;
+      end
+      copy_history <= {copy_history[0], s_tcopy_valid || s_rcopy_valid || s_jcopy_valid};
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
         announced[head_slot] <= 1'b0;
         head_slot <= 6'((head_slot + 1) % EVQ_DEPTH);
@@ -252,6 +282,15 @@ module bcp_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < WAIT_LIMIT);
   assert property (@(posedge clk) disable iff (!rst_n) s_tcopy_valid |-> towers_due[s_tcopy_slot] != 0);
   assert property (@(posedge clk) disable iff (!rst_n) s_rcopy_valid |-> results_due[s_rcopy_slot] != 0);
+
+  // a jet copy goes to an announced event, with an index below its Nj, and each index once
+  a_jet_copy_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_jcopy_valid |-> announced[s_jcopy_slot] && s_jcopy_index < jets_expected[s_jcopy_slot]);
+
+  a_jet_copy_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_jcopy_valid |-> !jets_copied[s_jcopy_slot][s_jcopy_index]);
 
   // stream stability
   property stream_holds;
@@ -296,12 +335,16 @@ bind bcp_derand bcp_derand_sva #(
     .s_acc_event         (s_acc_event),
     .s_acc_ntower        (s_acc_ntower),
     .s_acc_nresult       (s_acc_nresult),
+    .s_acc_njet          (s_acc_njet),
     .m_acc_resp_valid    (m_acc_resp_valid),
     .m_acc_resp_slot     (m_acc_resp_slot),
     .m_acc_resp_keep     (m_acc_resp_keep),
     .s_tcopy_valid       (s_tcopy_valid),
     .s_tcopy_slot        (s_tcopy_slot),
     .s_rcopy_slot        (s_rcopy_slot),
+    .s_jcopy_valid       (s_jcopy_valid),
+    .s_jcopy_slot        (s_jcopy_slot),
+    .s_jcopy_index       (s_jcopy_index),
     .acc_lost            (acc_lost),
     .acc_alloc           (acc_alloc),
     .queued_reg          (32'(queued_reg)),
@@ -321,5 +364,7 @@ bind bcp_derand bcp_derand_sva #(
     .s_cfg_ntower_active (s_cfg_ntower_active),
     .s_cfg_nresult_active(s_cfg_nresult_active),
     .s_cfg_ntower_shadow (s_cfg_ntower_shadow),
-    .s_cfg_nresult_shadow(s_cfg_nresult_shadow)
+    .s_cfg_nresult_shadow(s_cfg_nresult_shadow),
+    .s_cfg_njet_active   (s_cfg_njet_active),
+    .s_cfg_njet_shadow   (s_cfg_njet_shadow)
 );
