@@ -102,15 +102,18 @@ module bcp_derand_sva #(
       result_active_past
   );
 
+  // The disable condition is read after the clock edge, so a one-cycle reset
+  // would be checked against the rule. The rules therefore also require
+  // rst_n as sampled before the edge.
   a_margin_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) settings_known |-> margin_short == margin_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) settings_known && rst_n |-> margin_short == margin_expected);
 
   a_busy_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) settings_known |-> busy == busy_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) settings_known && rst_n |-> busy == busy_expected);
 
   // with the commit armed in the cycle before, busy is the margin check
   a_busy_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) settings_known && armed_past |-> busy == margin_short);
+  assert property (@(posedge clk) disable iff (!rst_n) settings_known && rst_n && armed_past |-> busy == margin_short);
 
   // events in accept order, each exactly once
   logic [23:0] accepted        [0:255];
