@@ -12,7 +12,11 @@ module bcp_latency_sva (
     input logic [       `BCP_COL_W-1:0] dec_col,
     input logic                         obj_valid,
     input logic                         m_result_valid,
-    input logic                         m_result_sof
+    input logic                         m_result_sof,
+    input logic                         jet_valid,
+    input logic                         energy_valid,
+    input logic                         m_jet_valid,
+    input logic                         m_jet_sof
 );
 
   localparam int WORDS = `BCP_WORDS_PER_XING;
@@ -112,6 +116,21 @@ module bcp_latency_sva (
   a_result_only_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(word0, 32));
 
+  // jets and energy sums with the objects, and the jet frame in the cycles of the result frame
+  a_jet_with_obj :
+  assert property (@(posedge clk) disable iff (!rst_n) jet_valid == obj_valid);
+
+  a_energy_with_obj :
+  assert property (@(posedge clk) disable iff (!rst_n) energy_valid == obj_valid);
+
+  a_jet_frame_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_jet_valid == m_result_valid && m_jet_sof == m_result_sof);
+
+  a_jet_frame_after_word0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word0 |-> ##32 m_jet_valid && m_jet_sof ##1 (m_jet_valid && !m_jet_sof) [* WORDS - 1]);
+
   c_frames_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) m_result_sof && frame_word == WORDS);
 
@@ -129,5 +148,9 @@ bind bcp_top bcp_latency_sva u_latency_sva (
     .dec_col       (dec_col),
     .obj_valid     (obj_valid),
     .m_result_valid(m_result_valid),
-    .m_result_sof  (m_result_sof)
+    .m_result_sof  (m_result_sof),
+    .jet_valid     (jet_valid),
+    .energy_valid  (energy_valid),
+    .m_jet_valid   (m_jet_valid),
+    .m_jet_sof     (m_jet_sof)
 );
