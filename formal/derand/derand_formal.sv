@@ -7,25 +7,30 @@ module derand_formal (
     input wire       pick,
     input wire [2:0] acc_ntower,
     input wire [2:0] acc_nresult,
+    input wire [2:0] acc_njet,
     input wire       tcopy_go,
     input wire [1:0] tcopy_pick,
     input wire       tcopy_empty,
     input wire       rcopy_go,
     input wire [1:0] rcopy_pick,
     input wire       rcopy_empty,
+    input wire       jcopy_go,
+    input wire [1:0] jcopy_pick,
+    input wire       jcopy_empty,
     input wire       tready
 );
 
   localparam DEPTH = 4;
-  localparam STORE = 8;
+  localparam TSTORE = 8;
+  localparam RSTORE = 16;
 `ifdef SHORT_EVENTS
   localparam MAX_SLICES = 1;
 `else
   localparam MAX_SLICES = 5;
 `endif
 
-  // a one-slice event is 17 words and takes 24 sequencer cycles and a pipeline
-  // of about six, so the limit leaves a margin of ten
+  // an event of one slice of each kind is 23 words and takes 30 sequencer
+  // cycles and a pipeline of about six, so the limit leaves a margin of four
   localparam WAIT_LIMIT = 40;
 
   // One accept, chosen freely, carries 1 in bit 0 of its event number, and
@@ -42,6 +47,7 @@ module derand_formal (
   reg         marked_queued_reg;
   reg  [ 2:0] ahead_reg;
   reg         entry_truncated      [0:DEPTH-1];
+  reg         entry_jets           [0:DEPTH-1];
 
   // header fields of the marked event, with truncation as responded
   reg         lost_pending_reg;
@@ -50,8 +56,9 @@ module derand_formal (
   reg         marked_truncated_reg;
   reg  [ 2:0] marked_ntower_reg;
   reg  [ 2:0] marked_nresult_reg;
+  reg  [ 2:0] marked_njet_reg;
   wire        marked_truncated;
-  wire [ 7:0] marked_fields;
+  wire [10:0] marked_fields;
 
   // copy source
   reg         announced            [0:DEPTH-1];
@@ -59,6 +66,8 @@ module derand_formal (
   reg  [ 2:0] tower_index          [0:DEPTH-1];
   reg  [ 2:0] result_due           [0:DEPTH-1];
   reg  [ 2:0] result_index         [0:DEPTH-1];
+  reg  [ 2:0] jet_due              [0:DEPTH-1];
+  reg  [ 2:0] jet_index            [0:DEPTH-1];
 
   // accept seen one cycle ago
   reg         accept_q;
@@ -66,6 +75,7 @@ module derand_formal (
   reg  [ 1:0] slot_q;
   reg  [ 2:0] ntower_q;
   reg  [ 2:0] nresult_q;
+  reg  [ 2:0] njet_q;
 
   // port
   reg         in_event;
@@ -80,6 +90,7 @@ module derand_formal (
   reg         truncated_left;
   reg         marked_left;
   reg         whole_left;
+  reg         jets_left;
   reg         stall_seen;
 
   wire [63:0] tdata;
@@ -96,6 +107,7 @@ module derand_formal (
 
   wire        tcopy_valid;
   wire        rcopy_valid;
+  wire        jcopy_valid;
   wire        lost;
   wire        kept;
   wire        mark;
@@ -108,12 +120,14 @@ module derand_formal (
 
   assign tcopy_valid = tcopy_go && (tower_due[tcopy_pick] != 0);
   assign rcopy_valid = rcopy_go && (result_due[rcopy_pick] != 0);
+  assign jcopy_valid = jcopy_go && (jet_due[jcopy_pick] != 0);
   assign lost = (count_reg == DEPTH);
   assign kept = acc_valid && !lost;
   assign mark = pick && !chosen_reg;
   assign marked_head = marked_queued_reg && (ahead_reg == 3'd0);
   assign marked_truncated = marked_q ? !resp_keep : marked_truncated_reg;
   assign marked_fields = {
+    marked_truncated ? 3'd0 : marked_njet_reg,
     marked_lost_reg,
     marked_truncated,
     marked_truncated ? 3'd0 : marked_nresult_reg,
@@ -125,16 +139,17 @@ module derand_formal (
 
   // the head has been announced and every one of its slices copied
   assign head_ready  = (count_reg != 0) && announced[head_reg] &&
-                       (tower_due[head_reg] == 0) && (result_due[head_reg] == 0);
-  assign quiet = tready && !tcopy_valid && !rcopy_valid && (copy_history == 2'b00);
+                       (tower_due[head_reg] == 0) && (result_due[head_reg] == 0) &&
+                       (jet_due[head_reg] == 0);
+  assign quiet = tready && !tcopy_valid && !rcopy_valid && !jcopy_valid && (copy_history == 2'b00);
 
   bcp_derand #(
       .EVQ_DEPTH    (DEPTH),
       .EVQ_ADDR_W   (2),
-      .TSTORE_DEPTH (STORE),
+      .TSTORE_DEPTH (TSTORE),
       .TSTORE_ADDR_W(3),
-      .RSTORE_DEPTH (STORE),
-      .RSTORE_ADDR_W(3)
+      .RSTORE_DEPTH (RSTORE),
+      .RSTORE_ADDR_W(4)
   ) u_derand (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -143,6 +158,7 @@ module derand_formal (
       .s_acc_bunch         (12'd0),
       .s_acc_ntower        (acc_ntower),
       .s_acc_nresult       (acc_nresult),
+      .s_acc_njet          (acc_njet),
       .m_acc_resp_valid    (resp_valid),
       .m_acc_resp_slot     (resp_slot),
       .m_acc_resp_keep     (resp_keep),
@@ -156,10 +172,17 @@ module derand_formal (
       .s_rcopy_index       (result_index[rcopy_pick]),
       .s_rcopy_empty       (rcopy_empty),
       .s_rcopy_data        ({`BCP_ROW_BITS{1'b0}}),
+      .s_jcopy_valid       (jcopy_valid),
+      .s_jcopy_slot        ({4'd0, jcopy_pick}),
+      .s_jcopy_index       (jet_index[jcopy_pick]),
+      .s_jcopy_empty       (jcopy_empty),
+      .s_jcopy_data        ({`BCP_JET_SLICE_BITS{1'b0}}),
       .s_cfg_ntower_active (3'd1),
       .s_cfg_nresult_active(3'd1),
       .s_cfg_ntower_shadow (3'd1),
       .s_cfg_nresult_shadow(3'd1),
+      .s_cfg_njet_active   (3'd0),
+      .s_cfg_njet_shadow   (3'd0),
       .commit_armed        (1'b0),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -188,6 +211,7 @@ module derand_formal (
     assume (started || !rst_n);
     assume (acc_ntower >= 1 && acc_ntower <= MAX_SLICES);
     assume (acc_nresult >= 1 && acc_nresult <= MAX_SLICES);
+    assume (acc_njet <= MAX_SLICES);
 
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
@@ -204,7 +228,7 @@ module derand_formal (
         assert (tdata[63:56] == 8'hB1);
         assert (tdata[0] == marked_head);
         if (marked_head) begin
-          assert (tdata[43:36] == marked_fields);
+          assert ({tdata[47:45], tdata[43:36]} == marked_fields);
         end
       end
 
@@ -247,12 +271,14 @@ module derand_formal (
       trailers_seen     <= 3'd0;
       truncated_left    <= 1'b0;
       whole_left        <= 1'b0;
+      jets_left         <= 1'b0;
       marked_left       <= 1'b0;
       stall_seen        <= 1'b0;
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
         announced[slot]  <= 1'b0;
         tower_due[slot]  <= 3'd0;
         result_due[slot] <= 3'd0;
+        jet_due[slot]    <= 3'd0;
       end
     end else begin
       // queue, and the marked event's place in it
@@ -274,6 +300,7 @@ module derand_formal (
         marked_lost_reg    <= lost_pending_reg;
         marked_ntower_reg  <= acc_ntower;
         marked_nresult_reg <= acc_nresult;
+        marked_njet_reg    <= acc_njet;
       end
       if (kept && mark) begin
         chosen_reg        <= 1'b1;
@@ -291,18 +318,22 @@ module derand_formal (
       slot_q    <= tail_reg;
       ntower_q  <= acc_ntower;
       nresult_q <= acc_nresult;
+      njet_q    <= acc_njet;
 
       // copies of an announced slot, slices in order, slots in any order
       // the copy source follows the response, so truncated events get no copies
       if (queued_q) begin
         announced[slot_q]       <= 1'b1;
         entry_truncated[slot_q] <= !resp_keep;
+        entry_jets[slot_q]      <= resp_keep && (njet_q != 0);
       end
       if (queued_q && resp_keep) begin
         tower_due[slot_q]    <= ntower_q;
         tower_index[slot_q]  <= 3'd0;
         result_due[slot_q]   <= nresult_q;
         result_index[slot_q] <= 3'd0;
+        jet_due[slot_q]      <= njet_q;
+        jet_index[slot_q]    <= 3'd0;
       end
       if (tcopy_valid) begin
         tower_due[tcopy_pick]   <= tower_due[tcopy_pick] - 1'b1;
@@ -311,6 +342,10 @@ module derand_formal (
       if (rcopy_valid) begin
         result_due[rcopy_pick]   <= result_due[rcopy_pick] - 1'b1;
         result_index[rcopy_pick] <= result_index[rcopy_pick] + 1'b1;
+      end
+      if (jcopy_valid) begin
+        jet_due[jcopy_pick]   <= jet_due[jcopy_pick] - 1'b1;
+        jet_index[jcopy_pick] <= jet_index[jcopy_pick] + 1'b1;
       end
 
       // port
@@ -322,7 +357,7 @@ module derand_formal (
       stalled_last <= tlast;
 
       // quiet cycles spent on a ready head
-      copy_history <= {copy_history[0], tcopy_valid || rcopy_valid};
+      copy_history <= {copy_history[0], tcopy_valid || rcopy_valid || jcopy_valid};
       if (trailer) begin
         wait_reg <= 8'd0;
       end else if (head_ready && quiet && wait_reg != 8'hff) begin
@@ -339,6 +374,9 @@ module derand_formal (
           truncated_left <= 1'b1;
         end else begin
           whole_left <= 1'b1;
+        end
+        if (entry_jets[head_reg]) begin
+          jets_left <= 1'b1;
         end
       end
       if (tvalid && !tready) begin
@@ -364,27 +402,40 @@ module derand_formal (
   localparam [3:0] ST_FLUSH = 4'd8;
   localparam [3:0] ST_RESULT = 4'd9;
   localparam [3:0] ST_TRAILER = 4'd10;
-  localparam EVENT_BIT = 6;
+  localparam [3:0] ST_JET = 4'd11;
+  localparam ITEM_W = 134;
+  localparam OUT_W = 72;
+  localparam DESC_W = 54;
+  localparam EVENT_BIT = 7;
 
-  reg             pipe_valid    [0:PIPE-1];
-  reg     [ 64:0] pipe_word     [0:PIPE-1];
-  reg     [132:0] item_entry;
-  reg     [ 70:0] out_entry;
-  reg             pipe_ok;
-  reg             item_ok;
-  reg             scan_open;
-  reg     [  4:0] scan_index;
-  reg             in_progress;
-  reg             header_issued;
-  reg     [  4:0] queued_after;
-  reg             queue_ok;
-  reg     [  1:0] queue_slot;
-  reg     [ 49:0] queue_entry;
-  reg             queue_marked;
-  integer         position;
+  reg                  pipe_valid    [0:PIPE-1];
+  reg     [      64:0] pipe_word     [0:PIPE-1];
+  reg     [ITEM_W-1:0] item_entry;
+  reg     [ OUT_W-1:0] out_entry;
+  reg                  pipe_ok;
+  reg                  item_ok;
+  reg                  scan_open;
+  reg     [       4:0] scan_index;
+  reg                  in_progress;
+  reg                  header_issued;
+  reg     [       4:0] queued_after;
+  reg                  queue_ok;
+  reg     [       1:0] queue_slot;
+  reg     [DESC_W-1:0] queue_entry;
+  reg                  queue_marked;
+  integer              position;
 
   function automatic marked_at(input [4:0] index);
     marked_at = marked_queued_reg && ({2'd0, ahead_reg} == index);
+  endfunction
+
+  // jet slices, lost, truncated, result and tower slices, as the header orders them
+  function automatic [10:0] desc_fields(input [DESC_W-1:0] entry);
+    desc_fields = {entry[DESC_W-3-:3], entry[DESC_W-1-:2], entry[DESC_W-6-:6]};
+  endfunction
+
+  function automatic [10:0] header_fields(input [64:0] word);
+    header_fields = {word[47:45], word[43:36]};
   endfunction
 
   always @(*) begin
@@ -403,18 +454,19 @@ module derand_formal (
     // item fifo, word items only
     item_entry = u_derand.u_format.u_item_fifo.fresh_reg ? u_derand.u_format.u_item_fifo.u_ram.g_flops.u_model.rd_data :
         u_derand.u_format.u_item_fifo.hold_reg;
-    item_ok = !u_derand.u_format.u_item_fifo.head_valid_reg || !item_entry[131];
-    pipe_valid[9] = u_derand.u_format.u_item_fifo.head_valid_reg && (item_entry[132:131] == ITEM_WORD);
-    pipe_word[9] = {item_entry[130], item_entry[63:0]};
+    item_ok = !u_derand.u_format.u_item_fifo.head_valid_reg || !item_entry[ITEM_W-2];
+    pipe_valid[9] = u_derand.u_format.u_item_fifo.head_valid_reg &&
+        (item_entry[ITEM_W-1-:2] == ITEM_WORD);
+    pipe_word[9] = {item_entry[ITEM_W-3], item_entry[63:0]};
     for (position = 0; position < 8; position = position + 1) begin
       item_entry = u_derand.u_format.u_item_fifo.u_ram.g_flops.u_model.mem[
           u_derand.u_format.u_item_fifo.rd_ptr_reg + position[2:0]];
       pipe_valid[10+position] = (position < u_derand.u_format.u_item_fifo.ram_count_reg) &&
-          (item_entry[132:131] == ITEM_WORD);
-      if (position < u_derand.u_format.u_item_fifo.ram_count_reg && item_entry[131]) begin
+          (item_entry[ITEM_W-1-:2] == ITEM_WORD);
+      if (position < u_derand.u_format.u_item_fifo.ram_count_reg && item_entry[ITEM_W-2]) begin
         item_ok = 1'b0;
       end
-      pipe_word[10+position] = {item_entry[130], item_entry[63:0]};
+      pipe_word[10+position] = {item_entry[ITEM_W-3], item_entry[63:0]};
     end
 
     // issue stage
@@ -437,7 +489,9 @@ module derand_formal (
                   scan_index
               ) || (marked_at(
                   scan_index
-              ) && pipe_word[position][43:36] != marked_fields)) begin
+              ) && header_fields(
+                  pipe_word[position]
+              ) != marked_fields)) begin
             pipe_ok = 1'b0;
           end
           scan_open = 1'b0;
@@ -458,7 +512,7 @@ module derand_formal (
     // the sequencer continues the last event, or starts the next
     in_progress = (u_derand.u_format.state_reg != ST_IDLE);
     case (u_derand.u_format.state_reg)
-      ST_SLICE_WORDS, ST_PACK, ST_FLUSH, ST_RESULT, ST_TRAILER: header_issued = 1'b1;
+      ST_SLICE_WORDS, ST_PACK, ST_FLUSH, ST_RESULT, ST_JET, ST_TRAILER: header_issued = 1'b1;
       ST_META, ST_META_WAIT: header_issued = (u_derand.u_format.slice_reg != 0);
       default: header_issued = 1'b0;
     endcase
@@ -471,7 +525,9 @@ module derand_formal (
       queue_entry  = u_derand.u_desc_ram.g_flops.u_model.mem[queue_slot];
       queue_marked = marked_at(scan_index + {4'd0, in_progress} + position[4:0]);
       if (position < u_derand.unstarted_reg &&
-          (queue_entry[EVENT_BIT] != queue_marked || (queue_marked && queue_entry[49:42] != marked_fields))) begin
+          (queue_entry[EVENT_BIT] != queue_marked || (queue_marked && desc_fields(
+              queue_entry
+          ) != marked_fields))) begin
         queue_ok = 1'b0;
       end
     end
@@ -499,7 +555,7 @@ module derand_formal (
       assert (u_derand.u_format.acc_count_reg == 0);
       assert (!u_derand.u_format.s1_valid_reg || !u_derand.u_format.s1_type_reg[0]);
       assert (item_ok);
-      assert (u_derand.u_format.state_reg <= ST_TRAILER);
+      assert (u_derand.u_format.state_reg <= ST_JET);
 
       // words in flight, sequencer and queue
       assert (pipe_ok);
@@ -509,12 +565,12 @@ module derand_formal (
       if (u_derand.u_format.state_reg == ST_DESC) begin
         assert (u_derand.u_desc_ram.g_flops.u_model.rd_data[EVENT_BIT] == marked_at(scan_index));
         if (marked_at(scan_index)) begin
-          assert (u_derand.u_desc_ram.g_flops.u_model.rd_data[49:42] == marked_fields);
+          assert (desc_fields(u_derand.u_desc_ram.g_flops.u_model.rd_data) == marked_fields);
         end
       end else if (in_progress) begin
         assert (u_derand.u_format.desc_reg[EVENT_BIT] == marked_at(scan_index));
         if (marked_at(scan_index)) begin
-          assert (u_derand.u_format.desc_reg[49:42] == marked_fields);
+          assert (desc_fields(u_derand.u_format.desc_reg) == marked_fields);
         end
       end
       assert (queue_ok);
@@ -533,7 +589,8 @@ module derand_formal (
 
 `ifdef CHECK_COVER
   // The stimulus is fixed, which only narrows the search: reset in the first
-  // cycle only, one-slice accepts in cycles 3 to 7 with the second marked,
+  // cycle only, accepts of one tower, one result and up to one jet slice in
+  // cycles 3 to 7 with the second marked,
   // copies as early as possible and tready low in cycles 10 to 14. The free
   // counts at the port decide truncation. They need two cycles to empty a
   // store, so the accepts start late.
@@ -548,8 +605,8 @@ module derand_formal (
   end
 
   always @(*) begin
-    assume (tcopy_go && rcopy_go);
-    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1);
+    assume (tcopy_go && rcopy_go && jcopy_go);
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet <= 3'd1);
     assume (!started || rst_n);
     assume (acc_valid == (started && cycle_reg >= 6'd3 && cycle_reg <= 6'd7));
     assume (pick == (cycle_reg == 6'd4));
@@ -557,13 +614,14 @@ module derand_formal (
   end
 
   // Four events leave, the marked one among them, with the port stalled at
-  // least once; a truncated event leaves after a whole one; an accept is
-  // lost. A whole event takes about 24 cycles, so the first two covers are
+  // least once; a truncated event leaves after a whole one; an event with a
+  // jet slice leaves; an accept is lost. A whole event takes about 24 cycles, so the first two covers are
   // separate to keep the depth short.
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover (trailer && trailers_seen == 3'd3 && truncated_left && stall_seen && (marked_left || marked_head));
       cover (trailer && whole_left && entry_truncated[head_reg]);
+      cover (trailer && entry_jets[head_reg]);
       cover (resp_valid && !queued_q);
     end
   end

@@ -19,12 +19,12 @@ prove: read_slang --top derand_formal -DCHECK_ORDER -I . bcp_ram_1p_model.v bcp_
 cover: read_slang --top derand_formal -DCHECK_COVER -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_format.v bcp_derand.v derand_formal.sv
 hierarchy -top derand_formal
 proc
-# store reads return zero: slices without enabled towers, zero status and result words
-cutpoint -undef w:u_derand.tile_rdata w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata
+# store reads return zero: slices without enabled towers, zero status, result and jet words
+cutpoint -undef w:u_derand.tile_rdata w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata w:u_derand.jet_rdata
 # loaded from those reads before every use, so they are zero wherever they matter
 cutpoint -undef w:u_derand.u_format.meta_header_reg w:u_derand.u_format.meta_status_reg w:u_derand.u_format.meta_enable_reg w:u_derand.u_format.pairs_left_reg
 # the counts freed at the port are free values, so any accept can be truncated
-cutpoint w:u_derand.port_free_ntower w:u_derand.port_free_nresult
+cutpoint w:u_derand.port_free_ntower w:u_derand.port_free_nentries
 cutpoint w:u_derand.u_format.acc_reg w:u_derand.u_format.s1_packed
 setundef -zero
 flatten
