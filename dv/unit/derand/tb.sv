@@ -16,6 +16,7 @@ class ro_event;
   int     bunch;
   int     ntower;
   int     nresult;
+  int     njet;
   int     crossing;
   int     tower_offset;
   int     result_offset;
@@ -29,6 +30,7 @@ endclass
 class ro_model;
   ro_tower_row        tower_rows[int];
   bit          [63:0] result_rows[int]    [10];
+  bit          [63:0] jet_rows[int]       [ 6];
   ro_event            queue           [$];
   int                 tower_free;
   int                 result_free;
@@ -127,10 +129,18 @@ class ro_model;
         any_empty |= empty;
         for (int w = 0; w < 10; w++) body.push_back(empty ? 64'd0 : result_rows[crossing][w]);
       end
+      // jet slices use the result offset
+      for (int k = 0; k < ev.njet; k++) begin
+        int crossing = ev.crossing - ev.result_offset + k;
+        empty = (crossing < ev.epoch_start) || !jet_rows.exists(crossing);
+        any_empty |= empty;
+        for (int w = 0; w < 6; w++) body.push_back(empty ? 64'd0 : jet_rows[crossing][w]);
+      end
     end
     header = {
       8'hB1,
-      11'd0,
+      8'd0,
+      3'(ev.truncated ? 0 : ev.njet),
       any_empty,
       ev.lost_flag,
       ev.truncated,
@@ -152,14 +162,14 @@ class ro_model;
       lost_pending = 1;
       return;
     end
-    ev.truncated = (tower_free < ev.ntower) || (result_free < ev.nresult);
+    ev.truncated = (tower_free < ev.ntower) || (result_free < ev.nresult + ev.njet);
     ev.lost_flag = lost_pending;
     lost_pending = 0;
     if (ev.truncated) begin
       truncated++;
     end else begin
       tower_free -= ev.ntower;
-      result_free -= ev.nresult;
+      result_free -= ev.nresult + ev.njet;
     end
     queue.push_back(ev);
   endfunction
@@ -168,12 +178,13 @@ class ro_model;
     ro_event ev = queue.pop_front();
     if (!ev.truncated) begin
       tower_free += ev.ntower;
-      result_free += ev.nresult;
+      result_free += ev.nresult + ev.njet;
     end
   endfunction
 
-  function bit busy(int busy_events, int ntower, int nresult);
-    return (tower_free < (busy_events + 1) * ntower) || (result_free < (busy_events + 1) * nresult) ||
+  // nentries is Ns, the result entries of one accept (result and jet slices)
+  function bit busy(int busy_events, int ntower, int nentries);
+    return (tower_free < (busy_events + 1) * ntower) || (result_free < (busy_events + 1) * nentries) ||
            (`BCP_EVQ_DEPTH - queue.size() < busy_events + 1);
   endfunction
 endclass
@@ -195,69 +206,77 @@ module tb;
   always #1 clk = ~clk;
 
   // unit inputs
-  logic                         xing_valid = 0;
-  logic [     `BCP_BUNCH_W-1:0] xing_bunch = 0;
-  logic [       `BCP_SEQ_W-1:0] xing_seq = 0;
-  logic                         xing_accept = 0;
-  logic [     `BCP_EVENT_W-1:0] xing_event = 0;
-  logic                         xing_commit = 0;
-  logic                         aligned_valid = 0;
-  logic [                  3:0] aligned_index = 0;
-  logic [`BCP_LINKS_DATA_W-1:0] aligned_data = 0;
-  logic [     `BCP_BUNCH_W-1:0] aligned_bunch = 0;
-  logic [       `BCP_SEQ_W-1:0] aligned_seq = 0;
-  logic [      `BCP_LSTS_W-1:0] aligned_status = 0;
-  logic                         row_valid = 0;
-  logic [                 11:0] row_zeroed = 0;
-  logic [   `BCP_NUM_SLOTS-1:0] row_enable = 0;
-  logic [                  7:0] row_map_version = 0;
-  logic [                 63:0] result_data = 0;
-  logic                         result_valid = 0;
-  logic                         result_sof = 0;
-  logic [       `BCP_SEQ_W-1:0] result_seq = 0;
-  logic                         commit_armed = 0;
-  logic                         tready = 0;
-  logic [  `BCP_REG_ADDR_W-1:0] reg_addr = 0;
-  logic [                 31:0] reg_wdata = 0;
-  logic                         reg_write = 0;
-  logic                         reg_read = 0;
-  logic [                  1:0] reg_sel = 0;
+  logic                           xing_valid = 0;
+  logic [       `BCP_BUNCH_W-1:0] xing_bunch = 0;
+  logic [         `BCP_SEQ_W-1:0] xing_seq = 0;
+  logic                           xing_accept = 0;
+  logic [       `BCP_EVENT_W-1:0] xing_event = 0;
+  logic                           xing_commit = 0;
+  logic                           aligned_valid = 0;
+  logic [                    3:0] aligned_index = 0;
+  logic [  `BCP_LINKS_DATA_W-1:0] aligned_data = 0;
+  logic [       `BCP_BUNCH_W-1:0] aligned_bunch = 0;
+  logic [         `BCP_SEQ_W-1:0] aligned_seq = 0;
+  logic [        `BCP_LSTS_W-1:0] aligned_status = 0;
+  logic                           row_valid = 0;
+  logic [                   11:0] row_zeroed = 0;
+  logic [     `BCP_NUM_SLOTS-1:0] row_enable = 0;
+  logic [                    7:0] row_map_version = 0;
+  logic [                   63:0] result_data = 0;
+  logic                           result_valid = 0;
+  logic                           result_sof = 0;
+  logic [         `BCP_SEQ_W-1:0] result_seq = 0;
+  logic                           commit_armed = 0;
+  logic                           tready = 0;
+  logic [    `BCP_REG_ADDR_W-1:0] reg_addr = 0;
+  // jet slice count and jet copies, driven by the bench
+  logic [                    2:0] acc_njet = 0;
+  logic [                    2:0] cfg_njet = 0;
+  logic                           jcopy_valid = 0;
+  logic [                    5:0] jcopy_slot = 0;
+  logic [                    2:0] jcopy_index = 0;
+  logic                           jcopy_empty = 0;
+  logic [`BCP_JET_SLICE_BITS-1:0] jcopy_data = 0;
+  logic [                   31:0] reg_wdata = 0;
+  logic                           reg_write = 0;
+  logic                           reg_read = 0;
+  logic [                    1:0] reg_sel = 0;
 
   // unit outputs and the internal interface
-  wire                          acc_valid;
-  wire  [     `BCP_EVENT_W-1:0] acc_event;
-  wire  [     `BCP_BUNCH_W-1:0] acc_bunch;
-  wire  [                  2:0] acc_ntower;
-  wire  [                  2:0] acc_nresult;
-  wire                          acc_resp_valid;
-  wire  [                  5:0] acc_resp_slot;
-  wire                          acc_resp_keep;
-  wire                          tcopy_valid;
-  wire  [                  5:0] tcopy_slot;
-  wire  [                  2:0] tcopy_index;
-  wire                          tcopy_empty;
-  wire  [  `BCP_SLICE_BITS-1:0] tcopy_data;
-  wire                          rcopy_valid;
-  wire  [                  5:0] rcopy_slot;
-  wire  [                  2:0] rcopy_index;
-  wire                          rcopy_empty;
-  wire  [    `BCP_ROW_BITS-1:0] rcopy_data;
-  wire  [                  2:0] cfg_ntower_active;
-  wire  [                  2:0] cfg_nresult_active;
-  wire  [                  2:0] cfg_ntower_shadow;
-  wire  [                  2:0] cfg_nresult_shadow;
-  wire  [                 63:0] tdata;
-  wire                          tvalid;
-  wire                          tlast;
-  wire                          busy;
-  wire                          margin_short;
-  wire  [                  1:0] error;
-  wire  [                 31:0] pipe_rdata;
-  wire                          pipe_ack;
-  wire                          pipe_err;
-  wire  [                 31:0] derand_rdata;
-  wire                          derand_ack;
-  wire                          derand_err;
+  wire                            acc_valid;
+  wire  [       `BCP_EVENT_W-1:0] acc_event;
+  wire  [       `BCP_BUNCH_W-1:0] acc_bunch;
+  wire  [                    2:0] acc_ntower;
+  wire  [                    2:0] acc_nresult;
+  wire                            acc_resp_valid;
+  wire  [                    5:0] acc_resp_slot;
+  wire                            acc_resp_keep;
+  wire                            tcopy_valid;
+  wire  [                    5:0] tcopy_slot;
+  wire  [                    2:0] tcopy_index;
+  wire                            tcopy_empty;
+  wire  [    `BCP_SLICE_BITS-1:0] tcopy_data;
+  wire                            rcopy_valid;
+  wire  [                    5:0] rcopy_slot;
+  wire  [                    2:0] rcopy_index;
+  wire                            rcopy_empty;
+  wire  [      `BCP_ROW_BITS-1:0] rcopy_data;
+  wire  [                    2:0] cfg_ntower_active;
+  wire  [                    2:0] cfg_nresult_active;
+  wire  [                    2:0] cfg_ntower_shadow;
+  wire  [                    2:0] cfg_nresult_shadow;
+  wire  [                   63:0] tdata;
+  wire                            tvalid;
+  wire                            tlast;
+  wire                            busy;
+  wire                            margin_short;
+  wire  [                    1:0] error;
+  wire  [                   31:0] pipe_rdata;
+  wire                            pipe_ack;
+  wire                            pipe_err;
+  wire  [                   31:0] derand_rdata;
+  wire                            derand_ack;
+  wire                            derand_err;
 
   bcp_readout_pipe u_pipe (
       .clk                 (clk),
@@ -322,6 +341,7 @@ module tb;
       .s_acc_bunch         (acc_bunch),
       .s_acc_ntower        (acc_ntower),
       .s_acc_nresult       (acc_nresult),
+      .s_acc_njet          (acc_njet),
       .m_acc_resp_valid    (acc_resp_valid),
       .m_acc_resp_slot     (acc_resp_slot),
       .m_acc_resp_keep     (acc_resp_keep),
@@ -335,10 +355,17 @@ module tb;
       .s_rcopy_index       (rcopy_index),
       .s_rcopy_empty       (rcopy_empty),
       .s_rcopy_data        (rcopy_data),
+      .s_jcopy_valid       (jcopy_valid),
+      .s_jcopy_slot        (jcopy_slot),
+      .s_jcopy_index       (jcopy_index),
+      .s_jcopy_empty       (jcopy_empty),
+      .s_jcopy_data        (jcopy_data),
       .s_cfg_ntower_active (cfg_ntower_active),
       .s_cfg_nresult_active(cfg_nresult_active),
       .s_cfg_ntower_shadow (cfg_ntower_shadow),
       .s_cfg_nresult_shadow(cfg_nresult_shadow),
+      .s_cfg_njet_active   (cfg_njet),
+      .s_cfg_njet_shadow   (cfg_njet),
       .commit_armed        (commit_armed),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -372,6 +399,9 @@ module tb;
   int        result_offset;
   int        tower_slices;
   int        result_slices;
+  int        jet_slices;
+  bit        expect_jet_truncation;
+  bit        expect_jet_busy;
   int        busy_events;
   int        reset_at_event;
   int        commit_every;
@@ -400,8 +430,8 @@ module tb;
   int        busy_limit;
   bit        busy_at_strobe         [int];
   // settings in force, as the units hold them
-  int active_ntower, active_nresult, active_toffset, active_roffset;
-  int shadow_ntower, shadow_nresult, shadow_toffset, shadow_roffset;
+  int active_ntower, active_nresult, active_njet, active_toffset, active_roffset;
+  int shadow_ntower, shadow_nresult, shadow_njet, shadow_toffset, shadow_roffset;
   int             busy_events_now;
   int             commit_target;
   longint         armed_since;
@@ -414,6 +444,8 @@ module tb;
   longint         margin_only_cycles;
   longint         margin_larger_shadow_cycles;
   longint         margin_smaller_shadow_cycles;
+  longint         jet_busy_cycles;
+  int             jet_truncations;
   // port
   bit      [63:0] words_seen                   [$];
   bit             hold_valid;
@@ -424,6 +456,16 @@ module tb;
   longint         transfers;
   int             decisions_pending            [longint];
   ro_event        pending_accepts              [longint];
+  ro_event        responded;
+  // jet copies not yet made
+  typedef struct {
+    int slot;
+    int index;
+    int crossing;
+    int epoch_start;
+  } jet_copy_t;
+  jet_copy_t jet_copies_due   [$];
+  int        jet_written_upto;
 
   function void fail(string what);
     errors++;
@@ -572,6 +614,8 @@ module tb;
       releases.push_back(rel);
       last_release = p0 + latency;
       for (int w = 0; w < 10; w++) model.result_rows[crossing][w] = {$urandom(), $urandom()};
+      for (int w = 0; w < 6; w++) model.jet_rows[crossing][w] = {$urandom(), $urandom()};
+      model.jet_rows[crossing][0][63:56] = 8'h1E;
     end
   endfunction
 
@@ -614,6 +658,7 @@ module tb;
         row_map_version <= rel.row.version;
         model.tower_rows[rel.crossing] = rel.row;
       end
+      if (offset == 43) jet_written_upto = rel.crossing;
       if (offset >= 34 && offset <= 43) begin
         any_result = 1;
         result_valid <= 1;
@@ -718,6 +763,19 @@ module tb;
         if (tready) ready_waiting_cycles++;
       end
 
+      // jet copies owed to the accept answered in this cycle
+      if (acc_resp_valid && acc_resp_keep && responded != null) begin
+        for (int k = 0; k < responded.njet; k++) begin
+          jet_copy_t copy;
+          copy.slot        = acc_resp_slot;
+          copy.index       = k;
+          copy.crossing    = responded.crossing - responded.result_offset + k;
+          copy.epoch_start = responded.epoch_start;
+          jet_copies_due.push_back(copy);
+        end
+      end
+      responded = null;
+
       // decision in P0 + 8 sees trailers up to the previous cycle
       if (acc_valid !== pending_accepts.exists(cycle)) fail("accept decision not in P0 + 8");
       if (pending_accepts.exists(cycle)) begin
@@ -725,20 +783,27 @@ module tb;
         ev               = pending_accepts[cycle];
         ev.ntower        = active_ntower;
         ev.nresult       = active_nresult;
+        ev.njet          = active_njet;
         ev.tower_offset  = active_toffset;
         ev.result_offset = active_roffset;
         ev.decided       = cycle;
         if (acc_event !== ev.event_number[23:0] || acc_bunch !== ev.bunch[11:0] ||
-            acc_ntower !== ev.ntower[2:0] || acc_nresult !== ev.nresult[2:0])
+            acc_ntower !== ev.ntower[2:0] || acc_nresult !== ev.nresult[2:0] ||
+            acc_njet !== ev.njet[2:0])
           fail($sformatf(
-               "accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d",
+               "accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d",
                ev.event_number,
                acc_event,
                acc_bunch,
                acc_ntower,
-               acc_nresult
+               acc_nresult,
+               acc_njet
                ));
+        if (model.queue.size() < `BCP_EVQ_DEPTH && model.tower_free >= ev.ntower &&
+            model.result_free >= ev.nresult && model.result_free < ev.nresult + ev.njet)
+          jet_truncations++;
         model.decide(ev);
+        responded = ev;
         if (ev.truncated)
           $display(
               "cycle %0d: event %0d of crossing %0d truncated, slices %0d/%0d, busy at strobe %0b, busy events %0d, accepts in busy %0d",
@@ -796,15 +861,19 @@ module tb;
       margin_expected = model.busy(
         busy_events_now,
         shadow_ntower > active_ntower ? shadow_ntower : active_ntower,
-        shadow_nresult > active_nresult ? shadow_nresult : active_nresult
+        shadow_entries() > active_entries() ? shadow_entries() : active_entries()
       );
       busy_expected = commit_armed ? margin_expected :
-          model.busy(busy_events_now, active_ntower, active_nresult);
+          model.busy(busy_events_now, active_ntower, active_entries());
       if (margin_expected && !busy_expected) margin_only_cycles++;
-      if (margin_expected && (shadow_ntower > active_ntower || shadow_nresult > active_nresult))
+      if (margin_expected && (shadow_ntower > active_ntower || shadow_entries() > active_entries()))
         margin_larger_shadow_cycles++;
-      if (margin_expected && (shadow_ntower < active_ntower || shadow_nresult < active_nresult))
+      if (margin_expected && (shadow_ntower < active_ntower || shadow_entries() < active_entries()))
         margin_smaller_shadow_cycles++;
+      if (busy_expected && !commit_armed && !model.busy(
+              busy_events_now, active_ntower, active_nresult
+          ))
+        jet_busy_cycles++;
     end else if (!rst_n) begin
       if (tvalid) fail("tvalid high in reset");
       if (!busy) fail("busy low in reset");
@@ -841,7 +910,9 @@ module tb;
       commit_armed <= (commit_target >= 0) && (cycle >= armed_since) &&
                       (cycle <= epoch_cycle + 10 * (commit_target - epoch_start) + 6);
       drive_releases(cycle);
+      drive_jet_copy();
     end else begin
+      jcopy_valid   <= 0;
       xing_valid    <= 0;
       aligned_valid <= 0;
       row_valid     <= 0;
@@ -866,6 +937,38 @@ module tb;
     crossing++;
   endfunction
 
+  function int active_entries();
+    return active_nresult + active_njet;
+  endfunction
+
+  function int shadow_entries();
+    return shadow_nresult + shadow_njet;
+  endfunction
+
+  // The bench copies jet slices in place of the pipeline: a slice once its
+  // crossing's result row is written, in any order, often in the cycle of a
+  // tower or result copy. The jet slice count is fixed for the run.
+  function automatic void drive_jet_copy();
+    int ready[$];
+    acc_njet    <= active_njet[2:0];
+    cfg_njet    <= active_njet[2:0];
+    jcopy_valid <= 0;
+    foreach (jet_copies_due[i])
+    if (jet_copies_due[i].crossing <= jet_written_upto) ready.push_back(i);
+    if (ready.size() > 0 && $urandom_range(0, 2) != 0) begin
+      int pick = ready[$urandom_range(0, ready.size()-1)];
+      jet_copy_t copy = jet_copies_due[pick];
+      bit empty = (copy.crossing < copy.epoch_start) || !model.jet_rows.exists(copy.crossing);
+      jcopy_valid <= 1;
+      jcopy_slot  <= copy.slot[5:0];
+      jcopy_index <= copy.index[2:0];
+      jcopy_empty <= empty;
+      for (int w = 0; w < 6; w++)
+      jcopy_data[64*w+:64] <= empty ? {$urandom(), $urandom()} : model.jet_rows[copy.crossing][w];
+      jet_copies_due.delete(pick);
+    end
+  endfunction
+
   initial begin
     bit     [31:0] rdata;
     bit            err;
@@ -887,6 +990,9 @@ module tb;
     result_offset          = $urandom_range(0, 255);
     tower_slices           = $urandom_range(1, 5);
     result_slices          = $urandom_range(1, 5);
+    jet_slices             = $urandom_range(0, 5);
+    expect_jet_truncation  = 0;
+    expect_jet_busy        = 0;
     busy_events            = $urandom_range(1, 4);
     reset_at_event         = -1;
     commit_every           = 0;
@@ -905,6 +1011,7 @@ module tb;
         result_offset     = 2;
         tower_slices      = 3;
         result_slices     = 5;
+        jet_slices        = 0;
         busy_events       = 2;
         model.enable_mode = 0;
       end
@@ -964,13 +1071,16 @@ module tb;
     void'($value$plusargs("result_offset=%d", result_offset));
     void'($value$plusargs("tower_slices=%d", tower_slices));
     void'($value$plusargs("result_slices=%d", result_slices));
+    void'($value$plusargs("jet_slices=%d", jet_slices));
+    if ($test$plusargs("expect_jet_truncation")) expect_jet_truncation = 1;
+    if ($test$plusargs("expect_jet_busy")) expect_jet_busy = 1;
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("crossings=%d", crossings_to_run));
     void'($value$plusargs("busy_events=%d", busy_events));
     $display(
-        "test %s seed %0d: offsets %0d/%0d slices %0d/%0d latency %0d busy events %0d enables %0d",
-        test_name, seed, tower_offset, result_offset, tower_slices, result_slices, latency,
-        busy_events, model.enable_mode);
+        "test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d latency %0d busy events %0d enables %0d",
+        test_name, seed, tower_offset, result_offset, tower_slices, result_slices, jet_slices,
+        latency, busy_events, model.enable_mode);
 
     resetting = 1;
     repeat (5) @(posedge clk);
@@ -1048,6 +1158,13 @@ module tb;
     $display("accepts %0d, events %0d, truncated %0d, lost %0d", model.accepts, events_seen,
              model.truncated, model.lost);
     $display(
+        "truncated for want of result entries for the jet slices %0d; busy for that reason %0d cycles",
+        jet_truncations, jet_busy_cycles);
+    if (expect_jet_truncation && jet_truncations == 0)
+      fail("no accept was truncated for want of result entries for its jet slices");
+    if (expect_jet_busy && jet_busy_cycles == 0)
+      fail("busy never rose for want of result entries for the jet slices");
+    $display(
         "arms %0d taken, %0d refused; margin short cycles: %0d with busy low, %0d with a larger shadow, %0d with a smaller shadow",
         arms_taken, arms_refused, margin_only_cycles, margin_larger_shadow_cycles,
         margin_smaller_shadow_cycles);
@@ -1082,10 +1199,12 @@ module tb;
     arm_request = 0;
     active_ntower = 1;
     active_nresult = 1;
+    active_njet = jet_slices;
     active_toffset = 0;
     active_roffset = 0;
     shadow_ntower = 1;
     shadow_nresult = 1;
+    shadow_njet = jet_slices;
     shadow_toffset = 0;
     shadow_roffset = 0;
     busy_events_now = 2;
@@ -1095,6 +1214,9 @@ module tb;
     busy_events_pending = -1;
     shadow_ntower_pending = -1;
     shadow_nresult_pending = -1;
+    responded = null;
+    jet_copies_due.delete();
+    jet_written_upto = epoch_start - 1;
     resetting = 0;
   endfunction
 
