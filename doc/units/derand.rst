@@ -4,7 +4,8 @@ Derandomizer
 The derandomizer stores the copied slices of accepted events and sends every
 event on the AXI4-Stream readout port in accept order. It contains the event
 queue of 64 descriptors, a tower store of 64 slices, a result store of 256
-slices and the readout formatter.
+entries, which holds both the result and the jet slices, and the readout
+formatter.
 
 Stores
 ~~~~~~
@@ -30,20 +31,28 @@ tower store is built from one-port memories of 64 entries:
      - 64
      - slice header word 0, with the tower word count n
 
-The result store is ten one-port memories of 256 by 64 bits, one per frame
-word. A copy writes all memories of its store at ``base + index``, where base
-is the slot's allocation. The slice header is written two cycles after the
-rest, because n = ceil(enabled / 6) needs the count of enabled slots. The
-division is done as ``(count + 5) * 683 >> 12``, which is exact for counts
-below 2043. An empty slice is stored with the empty flag set and zero status
-words, and an empty result slice as ten zero words.
+A tower copy writes all tower memories at ``base + index``, where base is the
+slot's allocation. The slice header is written two cycles after the rest,
+because n = ceil(enabled / 6) needs the count of enabled slots. The division
+is done as ``(count + 5) * 683 >> 12``, which is exact for counts below 2043.
+An empty slice is stored with the empty flag set and zero status words.
+
+The result store is built from one-port memories of 256 by 64 bits, ten for
+the result frame words and six for jet frame words 0 to 5. An accept takes
+Ns = Nr + Nj consecutive entries: result slice k is entry ``base + k`` and
+jet slice k is entry ``base + Nr + k``. A result copy writes the ten result
+memories at its entry and a jet copy the six jet memories at its entry, so a
+tower, a result and a jet copy are all written in the same cycle. Each slot
+keeps the entry of its first jet slice, so the jet copy address is one add
+like the others. An empty result slice is stored as ten zero words and an
+empty jet slice as six zero words.
 
 Accept decision and busy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The accept is decided in the cycle of ``s_acc_valid`` (P0 + 8) from the
 registered free counts, which include every event whose trailer left in
-P0 + 7 or earlier.
+P0 + 7 or earlier. It carries the active counts Nt, Nr and Nj.
 
 .. list-table::
    :header-rows: 1
@@ -54,25 +63,26 @@ P0 + 7 or earlier.
    * - queue holds 64 events
      - lost: LOST counts it, ``error[1]`` pulses, the next queued event has
        header bit 43
-   * - fewer than Nt free tower or Nr free result entries
+   * - fewer than Nt free tower or Ns free result entries
      - truncated: a queue entry with no slices, TRUNCATED counts it,
        ``error[0]`` pulses
    * - otherwise
-     - Nt tower and Nr result entries are allocated
+     - Nt tower and Ns result entries are allocated
 
 ``readout_busy`` is a register computed from the free counts after the
 allocations and frees of the previous cycle, with the rule of the interface
-specification. While ``commit_armed`` is high the larger of the active and
-shadow counts is used. The active counts switch in P0 + 7 of the target
-crossing, the cycle in which ``commit_armed`` falls, so there is no cycle
-without the larger counts. ``readout_busy`` is also forced high while
-``rst_n`` is low and falls in the first cycle after reset.
+specification and Ns = Nr + Nj of the active counts. While ``commit_armed``
+is high the larger of the active and shadow tower counts is used, and the
+larger of the active Nr + Nj and the shadow Nr + Nj. The active counts switch
+in P0 + 7 of the target crossing, the cycle in which ``commit_armed`` falls,
+so there is no cycle without the larger counts. ``readout_busy`` is also
+forced high while ``rst_n`` is low and falls in the first cycle after reset.
 
 ``margin_short`` is a second register computed in the same cycle from the
-same free counts and BUSY_EVENTS, always with the larger of the active and
-shadow counts. The control unit refuses ARM while it is high. It equals
-``readout_busy`` in every cycle in which the commit was armed in the cycle
-before, and is low during and after reset until the stores fill.
+same free counts and BUSY_EVENTS, always with the larger counts. The control
+unit refuses ARM while it is high. It equals ``readout_busy`` in every cycle
+in which the commit was armed in the cycle before, and is low during and
+after reset until the stores fill.
 
 A BUSY_EVENTS write is stored at the end of the register-bus request cycle,
 which is the cycle after the AXI4-Lite handshake, so both registers use the
@@ -82,17 +92,17 @@ Formatter
 ~~~~~~~~~
 
 The formatter takes events from the queue in order. It waits until every
-slice of the event has been copied, because header bit 44 (slices from empty
-rows) is known only then. Words are produced by a sequencer that issues one
-request a cycle, a stage that takes the memory read data, an eight-entry item
-queue and a packing stage ahead of an eight-entry output queue. The port
-drives ``tdata`` and ``tlast`` from the head of the output queue, so they hold
-while ``tready`` is low.
+slice of the event, jet slices included, has been copied, because header bit
+44 (slices from empty rows) is known only then. Words are produced by a
+sequencer that issues one request a cycle, a stage that takes the memory read
+data, an eight-entry item queue and a packing stage ahead of an eight-entry
+output queue. The port drives ``tdata`` and ``tlast`` from the head of the
+output queue, so they hold while ``tready`` is low.
 
 The formatter is the module ``bcp_derand_format``, instantiated in
 ``bcp_derand``, which keeps the queue, the stores, the accept decision, busy
 and the registers. The formatter reads the stores through their memory ports
-and returns the slice counts of each transferred trailer to be freed.
+and returns the tower count and Ns of each transferred trailer to be freed.
 
 For each tower slice the header and information memories are read once. The
 slice header and the four status words are then issued, followed by one
@@ -101,24 +111,26 @@ words, twelve towers). Pairs without enabled slots and links without enabled
 slots are skipped. The packing stage moves the enabled towers of a pair to
 the bottom and appends them to an accumulator of 18 towers, which sends a
 word whenever it holds six. The last word of a slice is padded with zeros.
-Result slices are read one word a cycle. The trailer carries the word count
-kept by the sequencer, and the free counts and the queue count are released
-when the trailer is transferred.
+The result slices and then the jet slices are read one word a cycle. The
+header carries Nj in bits 47:45 (0 when truncated), and the trailer carries
+the word count kept by the sequencer. The free counts and the queue count are
+released when the trailer is transferred.
 
-A store read is held off for one cycle when a copy writes the same memory,
-and the pairs of a sparse map can bring fewer than six towers a cycle. In
-both cases ``tvalid`` can drop inside an event for a few cycles. No word is
-dropped.
+A store read is held off for one cycle when a copy writes the same memory (a
+jet word read when a jet copy is written), and the pairs of a sparse map can
+bring fewer than six towers a cycle. In both cases ``tvalid`` can drop inside
+an event for a few cycles. No word is dropped.
 
 Registers, errors and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 BUSY_EVENTS refuses any 32-bit value outside 1 to 15 and takes effect in the
-next cycle. RO_STATUS shows the queue count, the free counts and busy. The
-four counters wrap, and RO_CLEAR clears them, leaving 1 in a counter that
-counts in the cycle of the clear. Reset clears the queue, the stores'
-pointers and counts, the formatter and the output queue. An event on the
-port when reset begins is cut off.
+next cycle. RO_STATUS shows the queue count, the free counts and busy, and
+its free result entries count Ns entries for every stored event. The four
+counters wrap, and RO_CLEAR clears them, leaving 1 in a counter that counts in
+the cycle of the clear. Reset clears the queue, the stores' pointers and
+counts, the formatter and the output queue. An event on the port when reset
+begins is cut off.
 
 Verification
 ~~~~~~~~~~~~
