@@ -283,6 +283,10 @@ module bcp_derand_sva #(
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < WAIT_LIMIT);
+
+  // a header is offered only once every slice of its event is copied
+  a_header_after_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !in_event |-> head_ready);
   assert property (@(posedge clk) disable iff (!rst_n) s_tcopy_valid |-> towers_due[s_tcopy_slot] != 0);
   assert property (@(posedge clk) disable iff (!rst_n) s_rcopy_valid |-> results_due[s_rcopy_slot] != 0);
 
