@@ -463,6 +463,7 @@ module tb;
     int index;
     int crossing;
     int epoch_start;
+    longint not_before;
   } jet_copy_t;
   jet_copy_t jet_copies_due   [$];
   int        jet_written_upto;
@@ -771,6 +772,7 @@ module tb;
           copy.index       = k;
           copy.crossing    = responded.crossing - responded.result_offset + k;
           copy.epoch_start = responded.epoch_start;
+          copy.not_before  = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(1, 300) : 0);
           jet_copies_due.push_back(copy);
         end
       end
@@ -947,14 +949,16 @@ module tb;
 
   // The bench copies jet slices in place of the pipeline: a slice once its
   // crossing's result row is written, in any order, often in the cycle of a
-  // tower or result copy. The jet slice count is fixed for the run.
+  // tower or result copy, and one in four up to 300 cycles later. The jet
+  // slice count is fixed for the run.
   function automatic void drive_jet_copy();
     int ready[$];
     acc_njet    <= active_njet[2:0];
     cfg_njet    <= active_njet[2:0];
     jcopy_valid <= 0;
     foreach (jet_copies_due[i])
-    if (jet_copies_due[i].crossing <= jet_written_upto) ready.push_back(i);
+    if (jet_copies_due[i].crossing <= jet_written_upto && jet_copies_due[i].not_before <= cycle)
+      ready.push_back(i);
     if (ready.size() > 0 && $urandom_range(0, 2) != 0) begin
       int pick = ready[$urandom_range(0, ready.size()-1)];
       jet_copy_t copy = jet_copies_due[pick];
