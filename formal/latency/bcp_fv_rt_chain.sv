@@ -37,6 +37,9 @@ module bcp_fv_rt_chain (
   wire                                     m_result_valid;
   wire                                     m_result_sof;
   wire                                     commit_done;
+  wire [                  `BCP_WORD_W-1:0] m_jet_data;
+  wire                                     m_jet_valid;
+  wire                                     m_jet_sof;
 
   // mapper outputs
   wire                                     row_valid;
@@ -83,6 +86,7 @@ module bcp_fv_rt_chain (
   wire [                   `BCP_SEQ_W-1:0] dec_seq;
   wire                                     dec_token;
   wire [               `BCP_NUM_LINKS-1:0] dec_zeroed;
+  wire [              `BCP_COL_BINS_W-1:0] col_bin_shadow;
 
   // sorted objects of one crossing
   wire                                     obj_valid;
@@ -93,6 +97,17 @@ module bcp_fv_rt_chain (
   wire [                   `BCP_SEQ_W-1:0] obj_seq;
   wire                                     obj_token;
   wire [               `BCP_NUM_LINKS-1:0] obj_zeroed;
+
+  // sorted jets and energy sums of one crossing
+  wire                                     jet_valid;
+  wire [                  `BCP_JETS_W-1:0] jet_words;
+  wire [             `BCP_JET_MULTS_W-1:0] jet_mults;
+  wire                                     jet_overflow;
+  wire                                     energy_valid;
+  wire [             `BCP_ENERGY_ET_W-1:0] energy_et;
+  wire [             `BCP_ENERGY_XY_W-1:0] energy_ex;
+  wire [             `BCP_ENERGY_XY_W-1:0] energy_ey;
+  wire                                     energy_sat;
 
   wire [                   `BCP_SEQ_W-1:0] result_seq;
 
@@ -158,46 +173,47 @@ module bcp_fv_rt_chain (
 
   // decision engine
   bcp_decision u_decision (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_valid       (sums_valid),
-      .s_col         (sums_col),
-      .s_em_pairs    (sums_em_pairs),
-      .s_had_core    (sums_had_core),
-      .s_em_ring     (sums_em_ring),
-      .s_had_ring    (sums_had_ring),
-      .s_roi_prev    (sums_roi_prev),
-      .s_roi_cur     (sums_roi_cur),
-      .s_roi_next    (sums_roi_next),
-      .s_sat         (sums_sat),
-      .s_link_err    (sums_link_err),
-      .s_bunch       (sums_bunch),
-      .s_seq         (sums_seq),
-      .s_token       (sums_token),
-      .s_zeroed      (sums_zeroed),
-      .commit_pending(commit_pending),
-      .m_valid       (dec_valid),
-      .m_col         (dec_col),
-      .m_hits        (dec_hits),
-      .m_tau         (dec_tau),
-      .m_em_et       (dec_em_et),
-      .m_tau_et      (dec_tau_et),
-      .m_roi         (dec_roi),
-      .m_local_max   (dec_local_max),
-      .m_sat         (dec_sat),
-      .m_link_err    (dec_link_err),
-      .m_bunch       (dec_bunch),
-      .m_seq         (dec_seq),
-      .m_token       (dec_token),
-      .m_zeroed      (dec_zeroed),
-      .s_reg_addr    (reg_addr),
-      .s_reg_wdata   (reg_wdata),
-      .s_reg_write   (reg_write),
-      .s_reg_read    (reg_read),
-      .s_reg_sel     (reg_sel[`BCP_RB_DEC]),
-      .m_reg_rdata   (reg_rdata[`BCP_RB_DEC*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
-      .m_reg_ack     (reg_ack[`BCP_RB_DEC]),
-      .m_reg_err     (reg_err[`BCP_RB_DEC])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_valid         (sums_valid),
+      .s_col           (sums_col),
+      .s_em_pairs      (sums_em_pairs),
+      .s_had_core      (sums_had_core),
+      .s_em_ring       (sums_em_ring),
+      .s_had_ring      (sums_had_ring),
+      .s_roi_prev      (sums_roi_prev),
+      .s_roi_cur       (sums_roi_cur),
+      .s_roi_next      (sums_roi_next),
+      .s_sat           (sums_sat),
+      .s_link_err      (sums_link_err),
+      .s_bunch         (sums_bunch),
+      .s_seq           (sums_seq),
+      .s_token         (sums_token),
+      .s_zeroed        (sums_zeroed),
+      .commit_pending  (commit_pending),
+      .m_valid         (dec_valid),
+      .m_col           (dec_col),
+      .m_hits          (dec_hits),
+      .m_tau           (dec_tau),
+      .m_em_et         (dec_em_et),
+      .m_tau_et        (dec_tau_et),
+      .m_roi           (dec_roi),
+      .m_local_max     (dec_local_max),
+      .m_sat           (dec_sat),
+      .m_link_err      (dec_link_err),
+      .m_bunch         (dec_bunch),
+      .m_seq           (dec_seq),
+      .m_token         (dec_token),
+      .m_zeroed        (dec_zeroed),
+      .m_col_bin_shadow(col_bin_shadow),
+      .s_reg_addr      (reg_addr),
+      .s_reg_wdata     (reg_wdata),
+      .s_reg_write     (reg_write),
+      .s_reg_read      (reg_read),
+      .s_reg_sel       (reg_sel[`BCP_RB_DEC]),
+      .m_reg_rdata     (reg_rdata[`BCP_RB_DEC*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (reg_ack[`BCP_RB_DEC]),
+      .m_reg_err       (reg_err[`BCP_RB_DEC])
   );
 
   // object selector
@@ -228,6 +244,60 @@ module bcp_fv_rt_chain (
       .m_zeroed   (obj_zeroed)
   );
 
+  // jet finder
+  bcp_jet u_jet (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_sums_valid    (sums_valid),
+      .s_sums_col      (sums_col),
+      .s_em_ring       (sums_em_ring),
+      .s_had_ring      (sums_had_ring),
+      .s_roi_cur       (sums_roi_cur),
+      .s_sat           (sums_sat),
+      .s_link_err      (sums_link_err),
+      .s_sums_token    (sums_token),
+      .s_dec_valid     (dec_valid),
+      .s_dec_col       (dec_col),
+      .s_local_max     (dec_local_max),
+      .s_col_bin_shadow(col_bin_shadow),
+      .commit_pending  (commit_pending),
+      .m_valid         (jet_valid),
+      .m_jets          (jet_words),
+      .m_mults         (jet_mults),
+      .m_overflow      (jet_overflow),
+      .s_reg_addr      (reg_addr),
+      .s_reg_wdata     (reg_wdata),
+      .s_reg_write     (reg_write),
+      .s_reg_read      (reg_read),
+      .s_reg_sel       (reg_sel[`BCP_RB_JET]),
+      .m_reg_rdata     (reg_rdata[`BCP_RB_JET*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (reg_ack[`BCP_RB_JET]),
+      .m_reg_err       (reg_err[`BCP_RB_JET])
+  );
+
+  // energy sums
+  bcp_energy u_energy (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_image_valid   (image_valid),
+      .s_image_towers  (image_towers),
+      .s_image_token   (image_token),
+      .s_col_bin_shadow(col_bin_shadow),
+      .m_valid         (energy_valid),
+      .m_et            (energy_et),
+      .m_ex            (energy_ex),
+      .m_ey            (energy_ey),
+      .m_sat           (energy_sat),
+      .s_reg_addr      (reg_addr),
+      .s_reg_wdata     (reg_wdata),
+      .s_reg_write     (reg_write),
+      .s_reg_read      (reg_read),
+      .s_reg_sel       (reg_sel[`BCP_RB_ENERGY]),
+      .m_reg_rdata     (reg_rdata[`BCP_RB_ENERGY*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (reg_ack[`BCP_RB_ENERGY]),
+      .m_reg_err       (reg_err[`BCP_RB_ENERGY])
+  );
+
   // output formatter
   bcp_out_format u_out_format (
       .clk           (clk),
@@ -240,11 +310,23 @@ module bcp_fv_rt_chain (
       .s_seq         (obj_seq),
       .s_token       (obj_token),
       .s_zeroed      (obj_zeroed),
+      .s_jet_valid   (jet_valid),
+      .s_jets        (jet_words),
+      .s_jet_mults   (jet_mults),
+      .s_jet_overflow(jet_overflow),
+      .s_energy_valid(energy_valid),
+      .s_energy_et   (energy_et),
+      .s_energy_ex   (energy_ex),
+      .s_energy_ey   (energy_ey),
+      .s_energy_sat  (energy_sat),
       .m_result_data (m_result_data),
       .m_result_valid(m_result_valid),
       .m_result_sof  (m_result_sof),
       .m_result_seq  (result_seq),
-      .commit_done   (commit_done)
+      .commit_done   (commit_done),
+      .m_jet_data    (m_jet_data),
+      .m_jet_valid   (m_jet_valid),
+      .m_jet_sof     (m_jet_sof)
   );
 
   wire started;
@@ -277,8 +359,12 @@ module bcp_fv_rt_chain (
         if (history_reg[DEC_LATENCY+c]) assert (dec_col == c);
       end
       assert (obj_valid == history_reg[OBJ_LATENCY]);
+      assert (jet_valid == history_reg[OBJ_LATENCY]);
+      assert (energy_valid == history_reg[OBJ_LATENCY]);
       assert (m_result_sof == history_reg[RESULT_LATENCY]);
       assert (m_result_valid == |history_reg[DEPTH:RESULT_LATENCY]);
+      assert (m_jet_sof == history_reg[RESULT_LATENCY]);
+      assert (m_jet_valid == |history_reg[DEPTH:RESULT_LATENCY]);
       cover (m_result_sof && history_reg[HISTORY]);
     end
   end

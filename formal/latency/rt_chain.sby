@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc
 
 [script]
-read_slang --top bcp_fv_rt_chain -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_crc32_d64.v bcp_tower_map_tables.v bcp_tower_map.v bcp_sum_engine.v bcp_decision.v bcp_rank_sort.v bcp_object_sel.v bcp_out_format.v bcp_fv_aligned_stream.sv bcp_fv_rt_chain.sv
+read_slang --top bcp_fv_rt_chain -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_crc32_d64.v bcp_tower_map_tables.v bcp_tower_map.v bcp_sum_engine.v bcp_decision.v bcp_rank_sort.v bcp_object_sel.v bcp_jet.v bcp_energy.v bcp_out_format.v bcp_fv_aligned_stream.sv bcp_fv_rt_chain.sv
 hierarchy -top bcp_fv_rt_chain
 proc
 flatten
@@ -31,6 +31,8 @@ rtl/bcp_sum_engine.v
 rtl/bcp_decision.v
 rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v
+rtl/bcp_jet.v
+rtl/bcp_energy.v
 rtl/bcp_out_format.v
 formal/latency/bcp_fv_aligned_stream.sv
 formal/latency/bcp_fv_rt_chain.sv
