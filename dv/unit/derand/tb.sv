@@ -226,17 +226,12 @@ module tb;
   logic                           result_valid = 0;
   logic                           result_sof = 0;
   logic [         `BCP_SEQ_W-1:0] result_seq = 0;
+  logic [                   63:0] jet_data = 0;
+  logic                           jet_valid = 0;
+  logic                           jet_sof = 0;
   logic                           commit_armed = 0;
   logic                           tready = 0;
   logic [    `BCP_REG_ADDR_W-1:0] reg_addr = 0;
-  // jet slice count and jet copies, driven by the bench
-  logic [                    2:0] acc_njet = 0;
-  logic [                    2:0] cfg_njet = 0;
-  logic                           jcopy_valid = 0;
-  logic [                    5:0] jcopy_slot = 0;
-  logic [                    2:0] jcopy_index = 0;
-  logic                           jcopy_empty = 0;
-  logic [`BCP_JET_SLICE_BITS-1:0] jcopy_data = 0;
   logic [                   31:0] reg_wdata = 0;
   logic                           reg_write = 0;
   logic                           reg_read = 0;
@@ -248,6 +243,7 @@ module tb;
   wire  [       `BCP_BUNCH_W-1:0] acc_bunch;
   wire  [                    2:0] acc_ntower;
   wire  [                    2:0] acc_nresult;
+  wire  [                    2:0] acc_njet;
   wire                            acc_resp_valid;
   wire  [                    5:0] acc_resp_slot;
   wire                            acc_resp_keep;
@@ -261,22 +257,47 @@ module tb;
   wire  [                    2:0] rcopy_index;
   wire                            rcopy_empty;
   wire  [      `BCP_ROW_BITS-1:0] rcopy_data;
-  wire  [                    2:0] cfg_ntower_active;
-  wire  [                    2:0] cfg_nresult_active;
-  wire  [                    2:0] cfg_ntower_shadow;
-  wire  [                    2:0] cfg_nresult_shadow;
-  wire  [                   63:0] tdata;
-  wire                            tvalid;
-  wire                            tlast;
-  wire                            busy;
-  wire                            margin_short;
-  wire  [                    1:0] error;
-  wire  [                   31:0] pipe_rdata;
-  wire                            pipe_ack;
-  wire                            pipe_err;
-  wire  [                   31:0] derand_rdata;
-  wire                            derand_ack;
-  wire                            derand_err;
+  wire                            pipe_jcopy_valid;
+  wire  [                    5:0] pipe_jcopy_slot;
+  wire  [                    2:0] pipe_jcopy_index;
+  wire                            pipe_jcopy_empty;
+  wire  [`BCP_JET_SLICE_BITS-1:0] pipe_jcopy_data;
+  wire                            jcopy_valid;
+  wire  [                    5:0] jcopy_slot;
+  wire  [                    2:0] jcopy_index;
+  wire                            jcopy_empty;
+  wire  [`BCP_JET_SLICE_BITS-1:0] jcopy_data;
+  // jet copies made by the bench instead of the pipeline (+bench_jet_copies)
+  bit                             bench_jet_copies = 0;
+  logic                           bench_jcopy_valid = 0;
+  logic [                    5:0] bench_jcopy_slot = 0;
+  logic [                    2:0] bench_jcopy_index = 0;
+  logic                           bench_jcopy_empty = 0;
+  logic [`BCP_JET_SLICE_BITS-1:0] bench_jcopy_data = 0;
+
+  assign jcopy_valid = bench_jet_copies ? bench_jcopy_valid : pipe_jcopy_valid;
+  assign jcopy_slot  = bench_jet_copies ? bench_jcopy_slot : pipe_jcopy_slot;
+  assign jcopy_index = bench_jet_copies ? bench_jcopy_index : pipe_jcopy_index;
+  assign jcopy_empty = bench_jet_copies ? bench_jcopy_empty : pipe_jcopy_empty;
+  assign jcopy_data  = bench_jet_copies ? bench_jcopy_data : pipe_jcopy_data;
+  wire [ 2:0] cfg_ntower_active;
+  wire [ 2:0] cfg_nresult_active;
+  wire [ 2:0] cfg_ntower_shadow;
+  wire [ 2:0] cfg_nresult_shadow;
+  wire [ 2:0] cfg_njet_active;
+  wire [ 2:0] cfg_njet_shadow;
+  wire [63:0] tdata;
+  wire        tvalid;
+  wire        tlast;
+  wire        busy;
+  wire        margin_short;
+  wire [ 1:0] error;
+  wire [31:0] pipe_rdata;
+  wire        pipe_ack;
+  wire        pipe_err;
+  wire [31:0] derand_rdata;
+  wire        derand_ack;
+  wire        derand_err;
 
   bcp_readout_pipe u_pipe (
       .clk                 (clk),
@@ -301,11 +322,15 @@ module tb;
       .s_result_valid      (result_valid),
       .s_result_sof        (result_sof),
       .s_result_seq        (result_seq),
+      .s_jet_data          (jet_data),
+      .s_jet_valid         (jet_valid),
+      .s_jet_sof           (jet_sof),
       .m_acc_valid         (acc_valid),
       .m_acc_event         (acc_event),
       .m_acc_bunch         (acc_bunch),
       .m_acc_ntower        (acc_ntower),
       .m_acc_nresult       (acc_nresult),
+      .m_acc_njet          (acc_njet),
       .s_acc_resp_valid    (acc_resp_valid),
       .s_acc_resp_slot     (acc_resp_slot),
       .s_acc_resp_keep     (acc_resp_keep),
@@ -319,10 +344,17 @@ module tb;
       .m_rcopy_index       (rcopy_index),
       .m_rcopy_empty       (rcopy_empty),
       .m_rcopy_data        (rcopy_data),
+      .m_jcopy_valid       (pipe_jcopy_valid),
+      .m_jcopy_slot        (pipe_jcopy_slot),
+      .m_jcopy_index       (pipe_jcopy_index),
+      .m_jcopy_empty       (pipe_jcopy_empty),
+      .m_jcopy_data        (pipe_jcopy_data),
       .m_cfg_ntower_active (cfg_ntower_active),
       .m_cfg_nresult_active(cfg_nresult_active),
       .m_cfg_ntower_shadow (cfg_ntower_shadow),
       .m_cfg_nresult_shadow(cfg_nresult_shadow),
+      .m_cfg_njet_active   (cfg_njet_active),
+      .m_cfg_njet_shadow   (cfg_njet_shadow),
       .s_reg_addr          (reg_addr),
       .s_reg_wdata         (reg_wdata),
       .s_reg_write         (reg_write),
@@ -364,8 +396,8 @@ module tb;
       .s_cfg_nresult_active(cfg_nresult_active),
       .s_cfg_ntower_shadow (cfg_ntower_shadow),
       .s_cfg_nresult_shadow(cfg_nresult_shadow),
-      .s_cfg_njet_active   (cfg_njet),
-      .s_cfg_njet_shadow   (cfg_njet),
+      .s_cfg_njet_active   (cfg_njet_active),
+      .s_cfg_njet_shadow   (cfg_njet_shadow),
       .commit_armed        (commit_armed),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -457,7 +489,6 @@ module tb;
   int             decisions_pending            [longint];
   ro_event        pending_accepts              [longint];
   ro_event        responded;
-  // jet copies not yet made
   typedef struct {
     int slot;
     int index;
@@ -504,6 +535,7 @@ module tb;
   int busy_events_pending = -1;
   int shadow_ntower_pending = -1;
   int shadow_nresult_pending = -1;
+  int shadow_njet_pending = -1;
 
   task automatic reg_write_check(input bit [17:0] byte_addr, input bit [31:0] data,
                                  input bit expect_err);
@@ -536,6 +568,7 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_RESULT_OFFSET, result_offset, 0);
     reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 0);
     reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, result_slices, 0);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 0);
     reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 0);
   endtask
 
@@ -666,6 +699,11 @@ module tb;
         result_sof   <= (offset == 34);
         result_data  <= model.result_rows[rel.crossing][offset-34];
         result_seq   <= rel.seq[9:0];
+        jet_valid    <= 1;
+        jet_sof      <= (offset == 34);
+        if (offset - 34 < 6) jet_data <= model.jet_rows[rel.crossing][offset-34];
+        else if (offset == 43) jet_data <= {32'd0, $urandom()};
+        else jet_data <= 64'd0;
       end
     end
     if (!any_aligned) aligned_valid <= 0;
@@ -673,6 +711,8 @@ module tb;
     if (!any_result) begin
       result_valid <= 0;
       result_sof   <= 0;
+      jet_valid    <= 0;
+      jet_sof      <= 0;
     end
     while (releases.size() > 0 && next_cycle > releases[0].release_cycle + 43)
     void'(releases.pop_front());
@@ -764,8 +804,8 @@ module tb;
         if (tready) ready_waiting_cycles++;
       end
 
-      // jet copies owed to the accept answered in this cycle
-      if (acc_resp_valid && acc_resp_keep && responded != null) begin
+      // jet copies the bench owes to the accept answered in this cycle
+      if (bench_jet_copies && acc_resp_valid && acc_resp_keep && responded != null) begin
         for (int k = 0; k < responded.njet; k++) begin
           jet_copy_t copy;
           copy.slot        = acc_resp_slot;
@@ -835,15 +875,18 @@ module tb;
       if (busy_events_pending >= 0) busy_events_now = busy_events_pending;
       if (shadow_ntower_pending >= 0) shadow_ntower = shadow_ntower_pending;
       if (shadow_nresult_pending >= 0) shadow_nresult = shadow_nresult_pending;
+      if (shadow_njet_pending >= 0) shadow_njet = shadow_njet_pending;
       if (commit_seen) begin
         active_ntower  = shadow_ntower;
         active_nresult = shadow_nresult;
+        active_njet    = shadow_njet;
         active_toffset = shadow_toffset;
         active_roffset = shadow_roffset;
       end
       busy_events_pending = -1;
       shadow_ntower_pending = -1;
       shadow_nresult_pending = -1;
+      shadow_njet_pending = -1;
       commit_seen = xing_valid && xing_commit;
       if (reg_write && |reg_sel) begin
         case ({
@@ -855,6 +898,7 @@ module tb;
           if (reg_wdata >= 1 && reg_wdata <= 5) shadow_ntower_pending = reg_wdata;
           `BCP_ADDR_RO_RESULT_SLICES:
           if (reg_wdata >= 1 && reg_wdata <= 5) shadow_nresult_pending = reg_wdata;
+          `BCP_ADDR_RO_JET_SLICES: if (reg_wdata <= 5) shadow_njet_pending = reg_wdata;
           `BCP_ADDR_RO_TOWER_OFFSET: shadow_toffset = reg_wdata[7:0];
           `BCP_ADDR_RO_RESULT_OFFSET: shadow_roffset = reg_wdata[7:0];
           default: ;
@@ -912,15 +956,17 @@ module tb;
       commit_armed <= (commit_target >= 0) && (cycle >= armed_since) &&
                       (cycle <= epoch_cycle + 10 * (commit_target - epoch_start) + 6);
       drive_releases(cycle);
-      drive_jet_copy();
+      if (bench_jet_copies) drive_jet_copy();
     end else begin
-      jcopy_valid   <= 0;
-      xing_valid    <= 0;
-      aligned_valid <= 0;
-      row_valid     <= 0;
-      result_valid  <= 0;
-      result_sof    <= 0;
-      commit_armed  <= 0;
+      bench_jcopy_valid <= 0;
+      jet_valid         <= 0;
+      jet_sof           <= 0;
+      xing_valid        <= 0;
+      aligned_valid     <= 0;
+      row_valid         <= 0;
+      result_valid      <= 0;
+      result_sof        <= 0;
+      commit_armed      <= 0;
     end
 
     // readout consumer
@@ -939,23 +985,12 @@ module tb;
     crossing++;
   endfunction
 
-  function int active_entries();
-    return active_nresult + active_njet;
-  endfunction
-
-  function int shadow_entries();
-    return shadow_nresult + shadow_njet;
-  endfunction
-
   // The bench copies jet slices in place of the pipeline: a slice once its
   // crossing's result row is written, in any order, often in the cycle of a
-  // tower or result copy, and one in four up to 300 cycles later. The jet
-  // slice count is fixed for the run.
+  // tower or result copy, and one in four up to 300 cycles later.
   function automatic void drive_jet_copy();
     int ready[$];
-    acc_njet    <= active_njet[2:0];
-    cfg_njet    <= active_njet[2:0];
-    jcopy_valid <= 0;
+    bench_jcopy_valid <= 0;
     foreach (jet_copies_due[i])
     if (jet_copies_due[i].crossing <= jet_written_upto && jet_copies_due[i].not_before <= cycle)
       ready.push_back(i);
@@ -963,14 +998,22 @@ module tb;
       int pick = ready[$urandom_range(0, ready.size()-1)];
       jet_copy_t copy = jet_copies_due[pick];
       bit empty = (copy.crossing < copy.epoch_start) || !model.jet_rows.exists(copy.crossing);
-      jcopy_valid <= 1;
-      jcopy_slot  <= copy.slot[5:0];
-      jcopy_index <= copy.index[2:0];
-      jcopy_empty <= empty;
+      bench_jcopy_valid <= 1;
+      bench_jcopy_slot  <= copy.slot[5:0];
+      bench_jcopy_index <= copy.index[2:0];
+      bench_jcopy_empty <= empty;
       for (int w = 0; w < 6; w++)
-      jcopy_data[64*w+:64] <= empty ? {$urandom(), $urandom()} : model.jet_rows[copy.crossing][w];
+      bench_jcopy_data[64*w+:64] <= empty ? {$urandom(), $urandom()} : model.jet_rows[copy.crossing][w];
       jet_copies_due.delete(pick);
     end
+  endfunction
+
+  function int active_entries();
+    return active_nresult + active_njet;
+  endfunction
+
+  function int shadow_entries();
+    return shadow_nresult + shadow_njet;
   endfunction
 
   initial begin
@@ -1078,6 +1121,7 @@ module tb;
     void'($value$plusargs("jet_slices=%d", jet_slices));
     if ($test$plusargs("expect_jet_truncation")) expect_jet_truncation = 1;
     if ($test$plusargs("expect_jet_busy")) expect_jet_busy = 1;
+    if ($test$plusargs("bench_jet_copies")) bench_jet_copies = 1;
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("crossings=%d", crossings_to_run));
     void'($value$plusargs("busy_events=%d", busy_events));
@@ -1102,10 +1146,14 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, 16, 1);
     reg_write_check(`BCP_ADDR_RO_PIPE_STATUS, 0, 1);
     reg_write_check(`BCP_ADDR_RO_STATUS, 0, 1);
-    reg_write_check(18'h0A014, 0, 1);
+    reg_read_check(`BCP_ADDR_RO_JET_SLICES, 0, 32'hffffffff);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, 6, 1);
+    reg_write_check(`BCP_ADDR_RO_JET_SLICES, 32'h100, 1);
+    reg_write_check(18'h0A018, 0, 1);
     reg_write_check(18'h0A120, 0, 1);
     program_settings();
     reg_read_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 32'hffffffff);
+    reg_read_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_RESULT_OFFSET, result_offset, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 32'hffffffff);
     start_traffic();
@@ -1147,10 +1195,16 @@ module tb;
     reg_read_check(`BCP_ADDR_RO_TRUNCATED, model.truncated, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_LOST, model.lost, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_STATUS, 32'h01004000, 32'h7fffffff);
-    reg_read_check(
-        `BCP_ADDR_RO_PIPE_STATUS, {
-        9'd0, 3'(active_nresult), 1'b0, 3'(active_ntower), 8'(active_roffset), 8'(active_toffset)},
-        32'hffffffff);
+    reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, {
+                   5'd0,
+                   3'(active_njet),
+                   1'b0,
+                   3'(active_nresult),
+                   1'b0,
+                   3'(active_ntower),
+                   8'(active_roffset),
+                   8'(active_toffset)
+                   }, 32'hffffffff);
     reg_write_check(`BCP_ADDR_RO_CLEAR, 0, 0);
     reg_read_check(`BCP_ADDR_RO_EVENTS, 0, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_LOST, 0, 32'hffffffff);
@@ -1203,12 +1257,12 @@ module tb;
     arm_request = 0;
     active_ntower = 1;
     active_nresult = 1;
-    active_njet = jet_slices;
+    active_njet = 0;
     active_toffset = 0;
     active_roffset = 0;
     shadow_ntower = 1;
     shadow_nresult = 1;
-    shadow_njet = jet_slices;
+    shadow_njet = 0;
     shadow_toffset = 0;
     shadow_roffset = 0;
     busy_events_now = 2;
@@ -1218,6 +1272,7 @@ module tb;
     busy_events_pending = -1;
     shadow_ntower_pending = -1;
     shadow_nresult_pending = -1;
+    shadow_njet_pending = -1;
     responded = null;
     jet_copies_due.delete();
     jet_written_upto = epoch_start - 1;
@@ -1244,6 +1299,7 @@ module tb;
         writing_shadow = 1;
         reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, $urandom_range(1, 5), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, $urandom_range(1, 5), 0);
+        reg_write_check(`BCP_ADDR_RO_JET_SLICES, $urandom_range(0, 5), 0);
         reg_write_check(`BCP_ADDR_RO_TOWER_OFFSET, $urandom_range(0, 255), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_OFFSET, $urandom_range(0, 255), 0);
         if (!keep_busy_events && $urandom_range(0, 3) == 0)
