@@ -137,65 +137,125 @@ Verification
 
 The bench in ``dv/unit/derand`` drives the readout pipeline and the
 derandomizer together: crossing records, aligned words, row records and
-result frames on the internal schedule, a release schedule that skips
-crossings after latency changes, commits, register accesses and a consumer
-that withdraws ``tready`` at random and in long stalls. Its model, written
-from the interface specification, holds rows by crossing number, decides
-each accept in P0 + 8 from the trailers it has seen leave, builds every
-expected word and checks ``readout_busy`` in every cycle. The run list covers
-offsets 0 and 255 with 1 and 5 slices across the row wrap, latency 8 and 255,
-an accept on every crossing, bursts at a spacing of four crossings with a
-source that stops within BUSY_EVENTS accepts after busy, commits of new
-slice counts with the stores nearly full, release gaps, reset in mid-event
-and long stalls. The run ``margin`` fills the stores to near the margin at
-BUSY_EVENTS 1 and 15 with the shadow slice counts above and below the active
-ones and checks ``margin_short`` in every cycle against the model. Both
-simulators pass every run.
+result and jet frames on the internal schedule, a release schedule that skips
+crossings after latency changes, commits of all five readout settings,
+register accesses and a consumer that withdraws ``tready`` at random and in
+long stalls. Its model, written from the interface specification, holds
+tower, result and jet rows by crossing number, decides each accept in P0 + 8
+from the trailers it has seen leave with Ns = Nr + Nj, builds every expected
+word, header bits 44 and 47:45 included, and checks ``readout_busy`` in every
+cycle. Jet copies come from the pipeline, which reads jet slice k together
+with result slice k. Runs with ``+bench_jet_copies`` ignore those
+and let the bench make the jet copies in any order, often in the cycle of a
+tower or result copy and one in four up to 300 cycles late, which the
+pipeline never does.
+
+The run list covers offsets 0 and 255 with 1 and 5 slices across the row
+wrap, latency 8 and 255, an accept on every crossing, bursts at a spacing of
+four crossings with a source that stops within BUSY_EVENTS accepts after
+busy, commits of new slice counts with the stores nearly full, release gaps,
+reset in mid-event and long stalls. The run ``margin`` fills the stores to
+near the margin at BUSY_EVENTS 1 and 15 with the shadow slice counts above
+and below the active ones and checks ``margin_short`` in every cycle against
+the model. Runs without a fixed jet slice count draw it from 0 to 5, and the
+shadow writes of the commit and margin runs draw JET_SLICES from 0 to 5. The
+jet runs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - stimulus
+   * - ``jets_0``, ``jets_5``, ``bench_jets_5``
+     - random settings with Nj 0 and 5, the last with bench-made jet copies
+   * - ``every_jets``, ``every_jets_255``, ``bench_every_jets``
+     - Nt 1, Nr 5 and Nj 5 (Ns = 10) with an accept on every crossing, at
+       random offsets and at offsets 0 and 255. They fail unless an accept is
+       truncated for want of the result entries of its jet slices.
+   * - ``burst_jets``
+     - the same counts in bursts with a source that obeys busy. It fails
+       unless busy rises in cycles in which Nr alone would leave it low.
+   * - ``margin_jets``, ``commit_jets``, ``bench_commit_jets``
+     - the ARM margin with Ns, starting at BUSY_EVENTS 15 with 1, 3 and 5
+       slices, and commits of random counts
+   * - ``wrap_jets_255``, ``wrap_jets_l255``
+     - five result and jet slices at result offset 255, and at offset 0 with
+       latency 255, so that slices straddle the pipeline row wrap
+   * - ``gaps_jets``, ``bench_gaps_jets``
+     - one result and five jet slices with release gaps, so that jet slices
+       read skipped crossings that no result slice reads
+   * - ``stall_jets``, ``reset_jets``, ``bench_reset_jets``
+     - long stalls and reset in mid-event with five jet slices
+   * - ``acceptance_jets``
+     - the acceptance load below with five jet slices
+
+Both simulators pass every run (``make unit U=derand``).
 
 The acceptance load (3 tower and 5 result slices, offsets 1 and 2, accepts
 with a mean spacing of 40 crossings and a minimum of 4, a source that does
 not look at busy, ``tready`` low in a random 20% of cycles, all 418
 positions enabled, 40,000 crossings) is the run ``acceptance`` of
-``dv/run_suite vl dv/unit/derand/runs`` (seed 11), which prints:
+``dv/run_suite vl dv/unit/derand/runs`` (seed 11), and the run
+``acceptance_jets`` (seed 12) adds five jet slices. They print:
 
 .. list-table::
    :header-rows: 1
 
    * - quantity
-     - Verilator
+     - ``acceptance``, Verilator
+     - the simulator
+     - ``acceptance_jets``, Verilator
      - the simulator
    * - accepts
-     - 976
-     - 945
+     - 993
+     - 1049
+     - 935
+     - 1037
    * - port transfers per cycle with an event queued
-     - 0.762
-     - 0.758
+     - 0.768
+     - 0.777
+     - 0.778
+     - 0.795
    * - the same, counting only cycles with ``tready`` high
-     - 0.953
-     - 0.949
-   * - truncated fraction
+     - 0.958
+     - 0.973
+     - 0.971
+     - 0.994
+   * - truncated accepts
      - 0
+     - 1
      - 0
+     - 12 (1.2%)
 
-The second column is the same run under ``dv/run_suite sim``. The two
-simulators draw different random streams from one seed. An earlier version
+The simulator columns are the same runs under ``dv/run_suite sim``. The two
+simulators draw different random streams from one seed. Because the source
+ignores busy, truncation at this load depends on the draw: an earlier version
 of the run with a mean spacing of 37 crossings truncated 33 of 1160 accepts
-under the simulator, so the result depends on the draw.
+under the simulator. With five jet slices an event is 30 words longer and the
+port is busier, so truncations are more frequent. Every truncated accept in
+these runs arrived while busy was high.
 
 The bound checker also recomputes ``readout_busy`` and ``margin_short``
 from the free counts, queue count, BUSY_EVENTS and slice counts of the
-previous cycle. It asserts that the stream holds while stalled, that events
-leave in accept order and once each (against its own list of queued event
-numbers), the queue and store occupancy limits, that neither internal queue
-overruns, and that an accept is lost only with the queue full and busy high.
+previous cycle, with Ns = Nr + Nj. It asserts that the stream holds while
+stalled, that events leave in accept order and once each (against its own
+list of queued event numbers), that each header carries the tower, result
+and jet counts and the flags of its accept, that a header is offered only
+once every slice of its event is copied, that a jet copy goes to a queued
+event with an index below its Nj and each index once, the queue and store
+occupancy limits, that neither internal queue overruns, and that an accept
+is lost only with the queue full and busy high.
 
 Formal
 ~~~~~~
 
-``formal/derand`` checks a derandomizer with a 4-entry queue and stores of 8
-entries. Events leave in accept order, none is skipped or repeated, a lost
-accept never leaves, and every header carries the slice counts, truncated and lost
-flags of its accept (unbounded, for stores read as zero). The port holds while
-stalled (unbounded), and a trailer of a one-slice event leaves within 40 ready
-cycles (bounded at 50 cycles). The formal description lists the assumptions
-and what each task leaves out.
+``formal/derand`` checks a derandomizer with a 4-entry queue, a tower store
+of 8 entries and a result store of 16 entries. Events leave in accept order,
+none is skipped or repeated, a lost accept never leaves, and every header
+carries the tower, result and jet slice counts and the truncated and lost
+flags of its accept (unbounded, for stores read as zero, with jet copies in
+any cycle). The port holds while stalled (unbounded), and a trailer of an
+event of one tower, one result and at most one jet slice leaves within 40
+ready cycles (bounded at 50 cycles). The formal description lists the
+assumptions and what each task leaves out.
