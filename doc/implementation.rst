@@ -81,8 +81,9 @@ slack in hand after the tree and 80 ps after global routing.
 Full-design synthesis
 ---------------------
 
-Measured by ``make synth``. The slack is the synthesis estimate of the layout
-(wires, clock tree and port buffers).
+Measured by ``make synth`` on the RTL with the jet finder, the energy unit
+and the jet frame and slices of the readout units. The slack is the synthesis
+estimate of the layout (wires, clock tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -92,14 +93,16 @@ Measured by ``make synth``. The slack is the synthesis estimate of the layout
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 584,314
-     - 98,217
-     - 265,052
-     - +45 ps
-     - ``rst_n`` to ``s_axil_rvalid`` (control unit)
+   * - 646,790
+     - 111,943
+     - 284,159
+     - +48 ps
+     - ``rst_n`` to ``s_axil_awready`` (control unit)
 
 The latest path is the reset gating of the AXI4-Lite valid and ready outputs,
 which runs from one input port to an output port through the reset net.
+Against release 1.0 (584,314 cells, +45 ps) the design grew by 62,476 cells,
+most of them in the jet finder and the energy unit.
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -114,69 +117,83 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 287,154
-     - 40,435
-     - +762 ps
-   * - ``bcp_decision``
-     - 57,502
-     - 13,383
+     - 285,599
+     - 40,432
      - +727 ps
    * - ``bcp_control``
-     - 56,443
-     - 24,511
-     - +31 ps
+     - 57,246
+     - 24,555
+     - +8 ps
+   * - ``bcp_decision``
+     - 55,377
+     - 13,355
+     - +848 ps
    * - ``bcp_derand``
-     - 42,260
-     - 55,589
-     - -72 ps
+     - 47,069
+     - 60,297
+     - +174 ps
    * - ``bcp_readout_pipe``
-     - 40,378
-     - 113,180
-     - -387 ps
+     - 44,040
+     - 119,232
+     - -461 ps
+   * - ``bcp_jet``
+     - 40,486
+     - 5,986
+     - +409 ps
    * - ``bcp_link_align``
-     - 27,670
-     - 7,107
-     - +132 ps
+     - 27,773
+     - 7,103
+     - +85 ps
    * - ``bcp_object_sel``
-     - 27,332
-     - 3,847
-     - +656 ps
+     - 27,202
+     - 3,830
+     - +537 ps
    * - ``bcp_sum_engine``
-     - 21,384
-     - 3,499
-     - +1,116 ps
+     - 21,643
+     - 3,510
+     - +1,139 ps
+   * - ``bcp_energy``
+     - 14,220
+     - 2,067
+     - +109 ps
    * - ``bcp_out_format``
-     - 2,740
-     - 404
-     - +229 ps
+     - 4,624
+     - 692
+     - +170 ps
    * - ``bcp_link_rx`` (each of 12)
-     - 1,652 to 1,752
-     - 241 to 254
-     - -16 ps (link 3), -3 ps (link 7), +32 to +257 ps (others)
+     - 1,677 to 1,746
+     - 244 to 254
+     - -59 ps (link 1), -26 ps (link 7), +3 to +242 ps (others)
    * - top-level logic
-     - 955
-     - 111
+     - 937
+     - 110
      -
 
 The control unit's 24 memories of 256x64 take 16,854 um\ :sup:`2` of its
 area, and the written flags of the twelve playback buffers add 3,072
 registers. Its worst unbuffered path runs from a playback lane's word counter
-through the bunch-number and CRC insertion and the CRC step to ``crc_reg``.
-The top-level logic holds the playback selects in front of the twelve
-receivers.
+(``word_index_reg``) through the bunch-number and CRC insertion and the CRC
+step to ``crc_reg``. The top-level logic holds the playback selects in front
+of the twelve receivers.
 
-The mapper's worst path runs from ``rst_n`` to ``u_tables.entry_reg``, with
-762 ps to spare before buffering.
+The mapper's worst path runs between two of its selector tables
+(``u_tables.self_sel_reg`` to ``u_tables.shadow_sel_reg``), with 727 ps to
+spare before buffering.
 
-Three units show negative slack before buffering. In the link receivers 3
-and 7 the path ends at ``crc_reg`` (from ``hunt_count_reg`` and from
-``word_reg``), and the routed layout of the receiver meets setup with margin
-(below). The derandomizer's path starts in the readout pipeline, at its
-result copy's valid register, and reaches the ``addr_in`` pins of a result
-memory through a fan-out of 40. In the readout pipeline, the tower copy's
-queue register (``u_def_fifo.fresh_reg``) reaches the ``ce_in`` pins of the
-tower copy memories through fan-outs of 23 and 22 and a last gate driving 36
-pins. The layouts of both units meet setup at these pins.
+The jet finder's worst unbuffered path starts at the decision engine's local
+maxima (``local_max_reg``) and ends in the ranking
+(``u_rank_sort.new_beats_reg``). The energy unit's runs from a weight register
+(``sin_active_reg``) through a multiplier to ``sin_even_product_reg``.
+
+Two units show negative slack before buffering. In the link receivers 1 and
+7 the path runs from ``hunt_count_reg`` to ``crc_reg``, and the routed layout
+of the receiver meets setup with margin (below). In the readout pipeline, the
+tower copy's queue register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in``
+pins of the tower copy memories through fan-outs of 21 and 20 and a last gate
+driving 36 pins. The layout of the unit meets setup at these pins. The
+derandomizer's worst path, which was negative in release 1.0, now runs from
+the readout pipeline's jet slice count (``acc_njet_reg``) to ``busy_reg``
+with 174 ps to spare.
 
 Unit layouts
 ------------
@@ -266,12 +283,12 @@ columns give the check's exit code, where only 0 is a pass.
      - 27,111
      - 3,878
      - +83
-     - +757
-     - +28
-     - +1,254
+     - +735
+     - +31
+     - +1,248
      - +16
      - 0
-     - 33,878
+     - 33,998
      - 0
      - 0
    * - ``bcp_link_align``
