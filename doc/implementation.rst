@@ -316,15 +316,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_readout_pipe``
-     - 40,312
-     - 113,148
-     - +310
-     - +226
-     - +25
-     - +1,055
-     - +2
+     - 43,813
+     - 119,208
+     - +214
+     - +240
+     - +75
+     - +1,065
+     - +15
      - 0
-     - 117,978
+     - 120,306
      - 0
      - 0
    * - ``bcp_derand``
@@ -389,27 +389,33 @@ enclosure touched the power straps 24 nm beyond the pin. With the west
 pin edges set midway between M5 tracks the layout routes clean. Hold repair
 added 10,538 buffers, 6,875 after the tree and 3,663 after global routing.
 
-The readout pipeline (40,312 cells, 39 macros of 256x256 that take 96% of its
-area) is laid out whole and passes. Before its layout the tower copy's
-memory enable went through the slice choice, whose select depends on the row
-write, so the late row valid crossed the 256-row lookup of the written flags
-before the fan-out to 36 enables. The enable and address are now formed from
-the queue heads alone, and the row write only overrides them, which leaves
-the unit's ports unchanged in every cycle. The unit bench and five top-level
-tests pass, and a separate run of the equivalence check proves the new
-netlist equivalent to the earlier RTL as well. The synthesis estimate rose
-from +87 to +310 ps. Its clock tree reaches 521 to 549 ps at WC on a core of
-535 um, and after the tree 17,696 endpoints missed hold, the worst at a
-memory data pin by 474 ps. The flow's hold repair with ``BUFx2`` cells had
-stopped at its buffer limit in both passes (37,115 buffers) and left -357 ps
-at WC and -195 ps at BC. With the hold buffers, hold repair added 38,451
-cells after the tree and 10,550 after global routing, which closed hold. The
-standard cells grew from 7,168 to 11,563 um\ :sup:`2`, and the core
-utilization from 40.9% to 42.4%. Hold at BC is met by 1.8 ps only, on a path
-from a register (``stage_link_reg``) to a tower copy memory data pin, whose
-clock arrives 30 ps after the register's. A run with a hold margin of 10 ps
-ended at -2.9 ps at BC on the neighbouring bit of that path, hence the
-margin of 25 ps.
+The readout pipeline (43,813 cells, 41 macros of 256x256 that take 96% of
+its area) is laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``
+and passes. The step took seven and a half minutes. The jet row memory of
+256x384 bits takes two of the macros. It shares the result memory's row
+address and is read in the same cycle. The column placement fills eight
+columns of six in name order, so the 41 macros stand in seven columns and the
+column at the east core edge stays empty. The core is 550 um wide at 40%
+utilization. After the tree 18,730 endpoints missed hold. Hold repair added
+about 34,100 hold buffers after the tree and 14,200 after global routing,
+which closed hold and raised the utilization to 42%. Detailed routing cleared
+the 4,844 violations of its first pass. The worst setup path at WC runs from
+the register bus input ``s_reg_addr`` to ``reg_rdata_reg``, with 240 ps to
+spare. Hold at BC is met by 15 ps, on a path from a register
+(``stage_link_reg``) to a tower copy memory data pin.
+
+Before its release 1.0 layout the tower copy's memory enable went through the
+slice choice, whose select depends on the row write, so the late row valid
+crossed the 256-row lookup of the written flags before the fan-out to 36
+enables. The enable and address are formed from the queue heads alone, and
+the row write only overrides them. In that layout (40,312 cells, 39 macros)
+the clock tree reached 521 to 549 ps at WC on a core of 535 um. The flow's
+hold repair with ``BUFx2`` cells had stopped at its buffer limit in both
+passes (37,115 buffers) and left -357 ps at WC and -195 ps at BC, while the
+hold buffers closed hold with 38,451 cells after the tree and 10,550 after
+global routing. Hold at BC was met there by 1.8 ps only, and a run with a hold
+margin of 10 ps had ended at -2.9 ps at BC on the neighbouring bit of that
+path, hence the margin of 25 ps.
 
 An earlier run timed the ports against a virtual clock that the router keeps
 at the unit's own clock arrival, as a neighbour on the same tree would see
