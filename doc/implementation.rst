@@ -328,15 +328,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_derand``
-     - 42,478
-     - 55,511
-     - +21
-     - +7
-     - +67
-     - +559
-     - +22
+     - 46,445
+     - 60,227
+     - +72
+     - +14
+     - +70
+     - +616
+     - +23
      - 0
-     - 119,146
+     - 135,341
      - 0
      - 0
    * - ``bcp_decision``
@@ -424,24 +424,29 @@ clock one latency for both corners, the soonest arrival (298 ps, which only
 the BC tree reaches), so at WC the inputs still missed hold by up to 219 ps
 against a tree of 491 to 534 ps.
 
-The derandomizer (42,478 cells, 38 macros) is laid out whole and passes.
-Its 28 memories of 64x256 and ten of 256x64 stand in six columns of seven on
-a core of 367 um, against about 476 um at 25% with the macros placed
-automatically, and its clock tree reaches 399 to 422 ps at WC instead of
-about 860 ps. After the tree 12,343 endpoints missed hold, the worst at a
-tile memory data pin by 349 ps. The flow's hold repair with ``BUFx2`` cells
-had stopped at its buffer limit in both passes (30,398 buffers) and left
--292 ps at WC and -172 ps at BC. With the hold buffers, hold repair added
-about 42,400 cells after the tree and 6,353 after global routing. The standard
-cells grew from 7,155 to 11,633 um\ :sup:`2`, and the core utilization from
-43.3% to 46.6%. Setup is met with 7 ps to spare at WC, on the path from the
-input ``s_acc_ntower[0]`` through hold buffers and the increment of
-``truncated_count_reg``, where a counter's low bits need hold delay and its
-carry to bit 31 needs setup. A run whose hold repair after global routing
-kept 20 ps of setup in hand ended at -49.5 ps on the same kind of path
-(``lost_count_reg``). The paths into the macro address, enable and write
-pins met setup after routing in the earlier layouts as well, so the
-derandomizer's RTL was left unchanged. Its equivalence check gave no
+The derandomizer (46,445 cells, 44 macros) is laid out whole by
+``make build/impl/unit/bcp_derand/result.txt`` and passes. The step took 14
+minutes. Its 28 memories of 64x256, ten result memories of 256x64 and six
+jet-word memories of 256x64 stand in six columns of eight on a core of
+383 um at 42% utilization. The 64x256 memories of a column are 0.7 um apart,
+and the layout still routes clean. After the tree 12,538 endpoints missed
+hold. Hold repair added about 40,300 hold buffers after the tree and 14,980
+after global routing, where the setup repair ended worse than it began and
+was undone by the router. The core utilization rose to 47%. Detailed routing
+cleared the 16,398 violations of its first pass. Setup is met with 14 ps to
+spare at WC, on the path from the input ``s_reg_sel`` through hold buffers and
+the increment of ``lost_count_reg``, where a counter's low bits need hold
+delay and its carry to bit 31 needs setup. Hold at BC is met by 23 ps.
+
+In the release 1.0 layout (42,478 cells, 38 macros in six columns of seven
+on a core of 367 um) the clock tree reached 399 to 422 ps at WC, against
+about 860 ps on a core of 476 um with the macros placed automatically. The
+flow's hold repair with ``BUFx2`` cells had stopped at its buffer limit in both
+passes (30,398 buffers) and left -292 ps at WC and -172 ps at BC. A run whose
+hold repair after global routing kept 20 ps of setup in hand ended at
+-49.5 ps on the counter path above. The paths into the macro address, enable
+and write pins met setup after routing, so the derandomizer's RTL was left
+unchanged for timing. Its equivalence check gave no
 answer in 30 minutes from any power-up and from reset alone. It answers in
 about two minutes with the reset ``rst_n`` low for two cycles and with the
 RTL's x as don't-care. The formatter reads past the end of the tile and
