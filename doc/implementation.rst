@@ -244,15 +244,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_out_format``
-     - 2,731
-     - 405
-     - +6
-     - +609
-     - +23
-     - +1,375
-     - +12
+     - 4,617
+     - 689
+     - +56
+     - +594
+     - +18
+     - +1,319
+     - +15
      - 0
-     - 4,104
+     - 6,825
      - 0
      - 0
    * - ``bcp_sum_engine``
@@ -366,6 +366,17 @@ columns give the check's exit code, where only 0 is a pass.
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
+
+The output formatter with its jet frame has grown from 2,731 to 4,617 cells
+and passes, in a step of about a minute. Its worst setup path at WC stays
+within the jet frame's data register (``jet_data_reg``), with 594 ps to
+spare.
+
+The object selector ranks its objects through ``bcp_rank_sort``, the module
+it now shares with the jet finder. It synthesizes to the same 27,111 cells
+as before and passes again, in a step of three minutes, with its worst setup
+path at WC from the input ``s_hits`` into the ranking
+(``u_rank_sort.pair_beats_reg``).
 
 The control unit passes. Its 24 memories of 256x64 take two thirds of its
 area and stand in six columns of four on a core of about 250 um at 40%
