@@ -385,9 +385,11 @@ therefore recovers as follows:
 2. Every link is resynced exactly as by a LINK_RESYNC write of 0xFFF whose
    handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``. Words presented
    in cycle P0(n) + D and later are seen by the fresh hunt.
-3. L here is the LATENCY value applied by the last commit whose result word
-   9 left in cycle P0(n) + 4 or earlier, or 40 when no commit has completed
-   since reset.
+3. L here is the active release latency of the aligner in cycle P0(n) + 4,
+   the value that ALIGN_STATUS bits 7:0 report. A committed LATENCY value
+   becomes active in cycle R(x) + 1, where x is the crossing whose release
+   carries the commit token (section Configuration and commit), so L is the
+   new value when R(x) is P0(n) + 3 or earlier. After reset L is 40.
 4. A later crossing n' that moves the count is detected in cycle
    P0(n') + 5. When that cycle is before P0(n) + D, only the resync of n' is
    made. Otherwise both are made.
@@ -1068,7 +1070,9 @@ pattern.
 it is dropped, until two cycles before its slot cycle, where the drop is
 decided. PLAY_ACTIVE bit i is set from the cycle after a sample that sees bit
 i set, and is cleared in the cycle after a cycle in which link i is on its
-port with no pending slot whose sample saw bit i set. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
+port with no pending slot whose sample saw bit i set. When both rules act in
+one cycle, as at a PLAY_DELAY of 0 when the slot is dropped and so is never
+pending, the bit is set, and it is cleared one cycle later. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
 buffer words, PLAY_LENGTH and PLAY_DELAY can be neither read nor written: such
 an access is refused with SLVERR and changes nothing. So the buffer,
 PLAY_LENGTH and PLAY_DELAY of a link never change while it has a frame to
