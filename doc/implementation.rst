@@ -340,15 +340,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_decision``
-     - 59,564
-     - 13,392
-     - +632
-     - +780
-     - +43
-     - +1,250
-     - +8
+     - 59,542
+     - 13,391
+     - +647
+     - +647
+     - +42
+     - +1,198
+     - +9
      - 0
-     - 81,205
+     - 83,061
      - 0
      - 0
    * - ``bcp_tower_map``, 76 of 418 positions
@@ -467,10 +467,15 @@ the check turned out not to need (an earlier netlist without them also
 passed).
 
 The decision engine is laid out whole, at 25% utilization for its three
-64x256 threshold memories. Its clock tree has 132 to 264 ps of insertion
-delay at WC, and hold repair added 10,092 buffers after the clock tree. The
-worst hold path before repair (-184 ps) ran from an input to a first-stage
-register.
+64x256 threshold memories, and passes in a step of four and a half minutes.
+It now also sends the shadow eta bins (``COL_BIN``) to the jet finder and the
+energy unit. Hold repair added 11,064 buffers after the clock tree and 1,800
+after global routing. The worst setup path at WC runs from the register bus
+input ``s_reg_addr`` to a threshold memory (``u_shadow``), with 647 ps to
+spare, and hold at BC is met by 9 ps between two stages of the RoI sums
+(``roi_s1_reg`` to ``roi_s2_reg``). In the release 1.0 layout its clock tree
+had 132 to 264 ps of insertion delay at WC, and the worst hold path before
+repair (-184 ps) ran from an input to a first-stage register.
 
 The whole mapper was tried first by the same ``make pnr`` rule, at 40%
 utilization. Its 282,853 cells placed, and setup and hold were met by the
