@@ -3,9 +3,9 @@ Implementation
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
-under 40,000 cells, the control unit, the derandomizer, the readout pipeline
-and the decision engine are then synthesized alone and placed and routed
-whole, and the mapper is laid out at a reduced size (below). Each layout uses
+under 40,000 cells, the control unit, the derandomizer, the readout pipeline,
+the decision engine and the jet finder are then synthesized alone and placed
+and routed whole, and the mapper is laid out at a reduced size (below). Each layout uses
 one layout configuration (``syn/config.mk``) and one constraint file
 (``syn/bcp.sdc``),
 and both its synthesized and its routed netlist are checked against the RTL by
@@ -15,8 +15,10 @@ test and a reset check in the simulator.
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
 FAIL line for each. A missing report, figure or exit code is a failure. Build
-output goes to ``build/impl/``. The figures below were taken on the current
-RTL by running the steps of ``make pnr`` one unit at a time.
+output goes to ``build/impl/``. The figures below were taken by running the
+steps of ``make pnr`` one unit at a time, each by its own target
+(``make build/impl/unit/UNIT/result.txt``, with ``BUILD_DIR`` set to a folder
+of its own). ``make pnr`` itself was not run in one call.
 
 Constraints
 -----------
@@ -48,8 +50,8 @@ The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). The link aligner and the decision engine are laid out at
 25% core utilization, the readout pipeline at 40% and the derandomizer at
 42%, where macros take most of the area. The sum engine is laid out at 12%,
-because its 6,807 port bits need a die perimeter of about 650 um. The other
-units use 40%.
+because its 6,807 port bits need a die perimeter of about 650 um, and the
+energy unit at 17% for its 4,369 port bits. The other units use 40%.
 
 The macros of the aligner, the derandomizer, the readout pipeline and the
 control unit are placed in columns, one at each core edge and pairs back to
@@ -59,9 +61,10 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline still reach 399 to
-549 ps at WC, so their inputs need several hundred picoseconds of delay to
-meet the 100 ps minimum input delay. Other tree settings were tried in the
+The trees of the derandomizer and the readout pipeline reach 308 to 373 ps
+and 372 to 429 ps at WC, timed on the routed wires of their current layouts,
+so their inputs need a few hundred picoseconds of delay to meet the 100 ps
+minimum input delay. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
 router on the placement of an earlier derandomizer layout, where the tree
 as set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24``
 root gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew
