@@ -223,15 +223,15 @@ columns give the check's exit code, where only 0 is a pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 58,378
-     - 24,584
-     - +9
-     - +215
-     - +74
-     - +629
-     - +13
+     - 57,878
+     - 24,542
+     - +25
+     - +102
+     - +54
+     - +728
+     - +14
      - 0
-     - 79,003
+     - 75,007
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -381,17 +381,24 @@ as before and passes again, in a step of three minutes, with its worst setup
 path at WC from the input ``s_hits`` into the ranking
 (``u_rank_sort.pair_beats_reg``).
 
-The control unit passes. Its 24 memories of 256x64 take two thirds of its
-area and stand in six columns of four on a core of about 250 um at 40%
-utilization. The clock tree reaches 200 to 329 ps at WC against the 100 ps
-minimum input delay. With the flow's own hold repair the layout missed by
-12 ps of setup at WC, on the path from the input ``s_timing_valid`` to the
+The control unit passes, on the RTL with the bunch-counter recovery from
+the active latency and the PLAY_ACTIVE changes, in a step of under five
+minutes. Its 24 memories of 256x64 take two thirds of its area and stand in
+six columns of four on a core of about 250 um at 40% utilization. It takes
+the hold repair of the derandomizer and the readout pipeline (above), which
+added about 5,500 hold buffers after the tree and 2,800 after global routing.
+Setup is met with 102 ps to spare at WC, on the path from the input
+``s_timing_valid`` through hold buffers to the accept counter
+(``u_timing.accept_count_reg``), and hold at BC by 14 ps at a data pin of a
+playback memory.
+
+In the release 1.0 layout the clock tree reached 200 to 329 ps at WC against
+the 100 ps minimum input delay. With the flow's own hold repair that layout
+missed by 12 ps of setup at WC, on the path from ``s_timing_valid`` to the
 event counter (``u_timing.event_reg[23]``) through 28 hold buffers, and by
-3 ps of hold at BC at the data pins of a spy memory. It now takes the hold
-repair of the derandomizer and the readout pipeline (above), which added
-about 9,500 hold buffers after the tree and 2,700 after global routing and
-leaves +215 ps of setup at WC and +13 ps of hold at BC. The RTL of the playback and spy
-modules was not changed for timing.
+3 ps of hold at BC at the data pins of a spy memory, which led to the hold
+repair hooks. The RTL of the playback and spy modules was not changed for
+timing.
 
 The link aligner passes. Its twelve 128x64 register files stand in four
 columns of three with every pin edge toward the core. When the automatic
