@@ -201,10 +201,14 @@ with 174 ps to spare.
 Unit layouts
 ------------
 
-Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
-differs a little from the full-design figure. Slack is in ps after routing.
-Every row is on the RTL of the full-design synthesis above. Routed nets counts signal
-nets with two or more pins, and every one of them has a wire. The equivalence
+Measured by the unit targets of ``make pnr`` (above). Each unit is
+synthesized alone, so its cell count differs a little from the full-design
+figure. Slack is in ps after routing. Every row is on the RTL of the
+full-design synthesis above. The rows of the link receiver, the sum engine
+and the reduced mapper come from the release 1.0 runs, because the RTL of
+these units has not changed since, and they were not run again. Every other
+row was measured on the current RTL. Routed nets counts signal nets with two
+or more pins, and every one of them has a wire. The equivalence
 columns give the check's exit code, where only 0 is a pass.
 
 .. list-table::
@@ -295,15 +299,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_link_align``
-     - 27,345
-     - 7,078
-     - +7
-     - +550
+     - 27,430
+     - 7,080
      - +38
-     - +773
-     - +8
+     - +600
+     - +40
+     - +782
+     - +9
      - 0
-     - 43,525
+     - 43,725
      - 0
      - 0
    * - ``bcp_jet``
@@ -407,8 +411,10 @@ routing left 574 to 2,874 violations on M4 at those edges. A first run of
 the column placement still left 1,046 at the east column. Where an M5 track
 passes over the pins, the router dropped a via onto each pin, and its M4
 enclosure touched the power straps 24 nm beyond the pin. With the west
-pin edges set midway between M5 tracks the layout routes clean. Hold repair
-added 10,538 buffers, 6,875 after the tree and 3,663 after global routing.
+pin edges set midway between M5 tracks the layout routes clean. On the
+current RTL, which adds the active latency as an output, the step took under
+three minutes and hold repair added 10,684 buffers, 6,892 after the tree and
+3,792 after global routing.
 
 The readout pipeline (43,813 cells, 41 macros of 256x256 that take 96% of
 its area) is laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``
@@ -560,8 +566,9 @@ Units not laid out
 ------------------
 
 The whole mapper is synthesized alone by ``make pnr`` and its netlist is
-checked against its RTL. It is equivalent (exit code 0) on the current RTL,
-and the check took eight minutes. With ``NUM_POS`` at its default it
+checked against its RTL. It was equivalent (exit code 0) in release 1.0,
+and the check took eight minutes. The mapper's RTL has not changed since,
+and the check was not run again. With ``NUM_POS`` at its default it
 synthesizes to the same 282,853 cells as before the parameter was added.
 
 Netlist simulation
@@ -577,7 +584,8 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
    * - run
      - result
    * - top-level test ``rt_one_crossing``, seed 1
-     - passes, 167 result frames checked against the reference model
+     - passes, 167 result frames checked against the reference model, no
+       jet frame checked
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
      - passes
 
@@ -586,7 +594,11 @@ unknown, checks the reset values of the Burnisher-CP interface specification
 (Reset section) from the second edge on, then releases reset with idle inputs
 and checks that every control output is known for 40 cycles. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
-not exercised.
+not exercised. The top-level bench does not yet check the jet frame or the
+jet readout slices, so the jet finder and the energy unit run in the netlist
+but their results are not compared. Both runs were made on the full netlist
+of the synthesis above, by ``make build/impl/gate/reset.txt`` and
+``make build/impl/gate/top.txt``.
 
 Not run
 -------
