@@ -1,5 +1,8 @@
 localparam longint unsigned BCP_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
+typedef class bcp_jet_model;
+typedef class bcp_jet_info;
+
 class bcp_rx_frame;
   int unsigned tag;
   bcp_word_t words[10];
@@ -22,7 +25,11 @@ class bcp_tables;
   int unsigned col_bin[8];
   int unsigned latency;
   int unsigned skew_limit;
-  int unsigned tower_offset, result_offset, tower_slices, result_slices;
+  int unsigned tower_offset, result_offset, tower_slices, result_slices, jet_slices;
+  int unsigned jet_thr[8][25];
+  bit [7:0] jet_size;
+  int unsigned noise_em[25], noise_had[25];
+  int weight_cos[16], weight_sin[16];
 
   function new();
     foreach (slot_enable[s]) begin
@@ -44,6 +51,17 @@ class bcp_tables;
     result_offset = 0;
     tower_slices = 1;
     result_slices = 1;
+    jet_slices = 0;
+    foreach (jet_thr[j, b]) jet_thr[j][b] = 15'h7FFF;
+    jet_size = 0;
+    foreach (noise_em[b]) begin
+      noise_em[b]  = 0;
+      noise_had[b] = 0;
+    end
+    foreach (weight_cos[p]) begin
+      weight_cos[p] = 0;
+      weight_sin[p] = 0;
+    end
   endfunction
 
   function bcp_tables copy();
@@ -63,6 +81,13 @@ class bcp_tables;
     t.result_offset = result_offset;
     t.tower_slices = tower_slices;
     t.result_slices = result_slices;
+    t.jet_slices = jet_slices;
+    t.jet_thr = jet_thr;
+    t.jet_size = jet_size;
+    t.noise_em = noise_em;
+    t.noise_had = noise_had;
+    t.weight_cos = weight_cos;
+    t.weight_sin = weight_sin;
     return t;
   endfunction
 endclass
@@ -90,6 +115,7 @@ class bcp_expected;
   longint unsigned word8_latest;
   bit all_present;
   bit token;
+  bcp_jet_info jet_info;
 endclass
 
 class bcp_link_state;
@@ -126,6 +152,8 @@ class bcp_rt_model;
   bcp_xing waiting[$];
   bcp_release releasing[$];
   bcp_expected expected_q[$];
+  bcp_expected jet_expected_q[$];
+  bcp_jet_model jet_model;
   bcp_released released_q[$];
   int unsigned skipped_q[$];
   bcp_xing release_started_q[$];
@@ -162,12 +190,14 @@ class bcp_rt_model;
   int unsigned resync_word_count[10];
 
   function new();
+    jet_model = new();
     reset();
   endfunction
 
   function void reset();
-    shadow = new();
-    active = new();
+    shadow   = new();
+    active   = new();
+    previous = null;
     foreach (links[i]) begin
       links[i] = new();
       links[i].probation = 2;
@@ -175,6 +205,7 @@ class bcp_rt_model;
     waiting.delete();
     releasing.delete();
     expected_q.delete();
+    jet_expected_q.delete();
     released_q.delete();
     skipped_q.delete();
     release_started_q.delete();
@@ -343,7 +374,8 @@ class bcp_rt_model;
   // the latency applied by the last commit whose result word 9 left in cycle last or earlier
   function int unsigned completed_latency(longint unsigned last);
     int unsigned value = 40;
-    foreach (latency_done_cycle[i]) if (latency_done_cycle[i] <= last) value = latency_done_value[i];
+    foreach (latency_done_cycle[i])
+    if (latency_done_cycle[i] <= last) value = latency_done_value[i];
     return value;
   endfunction
 
@@ -353,11 +385,15 @@ class bcp_rt_model;
     bcr_delay = latency > 28 ? latency - 22 : 6;
     if (bcr_delay == 6) bcr_short_delay++;
     if (bcr_resync_due) bcr_resyncs_replaced++;
-    bcr_resync_due = 1;
+    bcr_resync_due   = 1;
     bcr_resync_cycle = p0 + bcr_delay;
     if (trace)
-      $display("model: bcr at cycle %0d, latency %0d, every link resyncs in cycle %0d", p0, latency,
-               bcr_resync_cycle);
+      $display(
+          "model: bcr at cycle %0d, latency %0d, every link resyncs in cycle %0d",
+          p0,
+          latency,
+          bcr_resync_cycle
+      );
   endfunction
 
   // timing and schedule
@@ -459,8 +495,9 @@ class bcp_rt_model;
   function void step(longint unsigned now, bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
     if (bcr_resync_due && now >= bcr_resync_cycle) begin
       if (now != bcr_resync_cycle)
-        bcp_error($sformatf("testbench: bcr resync of cycle %0d applied in cycle %0d",
-                            bcr_resync_cycle, now));
+        bcp_error($sformatf(
+                  "testbench: bcr resync of cycle %0d applied in cycle %0d", bcr_resync_cycle, now
+                  ));
       bcr_resync_due = 0;
       bcr_resyncs++;
       for (int link = 0; link < 12; link++) link_resync(link, now);
@@ -595,6 +632,9 @@ class bcp_rt_model;
     end
 
     compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.result);
+    e.jet_info =
+        jet_model.compute(active, r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.jet);
+    e.jet_info.token = r.token;
     e.released = out;
     e.image = image;
     e.fed_by_zeroed = fed_by_zeroed;
@@ -604,6 +644,7 @@ class bcp_rt_model;
     e.all_present = all_present;
     e.token = r.token;
     expected_q.push_back(e);
+    jet_expected_q.push_back(e);
     released_q.push_back(out);
   endfunction
 
@@ -625,6 +666,27 @@ class bcp_rt_model;
     return (layer * 19 + phi) * 11 + eta;
   endfunction
 
+  // roi of every window of the environment, p = -1 to 16 and e = -1 to 8
+  static function void window_roi(bit [9:0] image[418], output int unsigned roi[-1:16][-1:8]);
+    for (int p = -1; p <= 16; p++)
+    for (int e = -1; e <= 8; e++) begin
+      int unsigned sum = 0;
+      for (int dp = 0; dp < 2; dp++)
+      for (int de = 0; de < 2; de++)
+      for (int layer = 0; layer < 2; layer++) sum += image[env_pos(layer, p+1+dp, e+1+de)];
+      roi[p][e] = sum;
+    end
+  endfunction
+
+  // declustering: strict towards +phi and +eta, and on the (+1, -1) corner
+  static function void local_maxima(int unsigned roi[-1:16][-1:8], output bit local_max[16][8]);
+    for (int p = 0; p < 16; p++)
+    for (int e = 0; e < 8; e++)
+    local_max[p][e] = roi[p][e] > roi[p+1][e-1] && roi[p][e] > roi[p+1][e] &&
+        roi[p][e] > roi[p+1][e+1] && roi[p][e] > roi[p][e+1] && roi[p][e] >= roi[p-1][e-1] &&
+        roi[p][e] >= roi[p-1][e] && roi[p][e] >= roi[p-1][e+1] && roi[p][e] >= roi[p][e-1];
+  endfunction
+
   function void compute_result(int unsigned bunch, int unsigned seq, bit [9:0] image[418],
                                bit fed_by_zeroed[418], bit [11:0] zeroed,
                                output bcp_word_t result[10]);
@@ -642,14 +704,8 @@ class bcp_rt_model;
     bcp_rt_info info = new();
     info.seq = seq;
 
-    for (int p = -1; p <= 16; p++)
-    for (int e = -1; e <= 8; e++) begin
-      int unsigned sum = 0;
-      for (int dp = 0; dp < 2; dp++)
-      for (int de = 0; de < 2; de++)
-      for (int layer = 0; layer < 2; layer++) sum += image[env_pos(layer, p+1+dp, e+1+de)];
-      roi[p][e] = sum;
-    end
+    window_roi(image, roi);
+    local_maxima(roi, local_max);
 
     foreach (mult[k]) mult[k] = 0;
     for (int p = 0; p < 16; p++)
@@ -690,10 +746,6 @@ class bcp_rt_model;
       em_ring_sat = em_ring > 1023 ? 1023 : em_ring;
       had_ring_sat = had_ring > 1023 ? 1023 : had_ring;
       foreach (pair[q]) tau_sum[q] = pair[q] + had_sum > 4095 ? 4095 : pair[q] + had_sum;
-
-      local_max[p][e] = roi[p][e] > roi[p+1][e-1] && roi[p][e] > roi[p+1][e] &&
-          roi[p][e] > roi[p+1][e+1] && roi[p][e] > roi[p][e+1] && roi[p][e] >= roi[p-1][e-1] &&
-          roi[p][e] >= roi[p-1][e] && roi[p][e] >= roi[p-1][e+1] && roi[p][e] >= roi[p][e-1];
 
       hits[p][e] = 0;
       tau_hit[p][e] = 0;
