@@ -47,6 +47,22 @@ function automatic bit [17:0] bcp_col_bin_addr(int column);
   return 18'h09010 + 4 * column;
 endfunction
 
+function automatic bit [17:0] bcp_jet_thr_addr(int set, int bin);
+  return 18'h0C000 + 18'h80 * set + 4 * bin;
+endfunction
+
+function automatic bit [17:0] bcp_noise_cut_addr(int bin);
+  return 18'h0E000 + 4 * bin;
+endfunction
+
+function automatic bit [17:0] bcp_weight_cos_addr(int row);
+  return 18'h0E100 + 4 * row;
+endfunction
+
+function automatic bit [17:0] bcp_weight_sin_addr(int row);
+  return 18'h0E140 + 4 * row;
+endfunction
+
 function automatic bit [31:0] bcp_slot_value(bit enable, int phi, int eta, int layer);
   return {21'd0, layer[0], eta[3:0], phi[4:0], enable};
 endfunction

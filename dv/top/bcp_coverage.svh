@@ -80,7 +80,33 @@ class bcp_coverage;
     }
   endgroup
 
+  // jet frames, sampled once per compared frame
+  int unsigned jet_set;
+  bit jet_size;
+  int unsigned jet_bin;
+  int ex_sign, ey_sign;
+  bit jet_overflow;
+
+  covergroup cg_jet_sets;
+    cp_set: coverpoint jet_set {bins set[] = {[0 : 7]};}
+    cp_size: coverpoint jet_size;
+    x_set_size: cross cp_set, cp_size;
+  endgroup
+
+  covergroup cg_jet_bins;
+    cp_bin: coverpoint jet_bin {bins bin[] = {[0 : 24]};}
+  endgroup
+
+  covergroup cg_energy;
+    cp_ex: coverpoint ex_sign {bins negative = {-1}; bins zero = {0}; bins positive = {1};}
+    cp_ey: coverpoint ey_sign {bins negative = {-1}; bins zero = {0}; bins positive = {1};}
+    cp_overflow: coverpoint jet_overflow;
+  endgroup
+
   function new();
+    cg_jet_sets = new();
+    cg_jet_bins = new();
+    cg_energy = new();
     cg_link_resync = new();
     cg_bcr = new();
     cg_busy = new();
@@ -145,6 +171,25 @@ class bcp_coverage;
       strobe_case = i;
       cg_timing_resync.sample();
     end
+  endfunction
+
+  function void sample_jet(bcp_jet_info info);
+    for (int j = 0; j < 8; j++)
+    for (int size = 0; size < 2; size++)
+    if (info.size_hit[j][size]) begin
+      jet_set  = j;
+      jet_size = size;
+      cg_jet_sets.sample();
+    end
+    for (int b = 0; b < 25; b++)
+    if (info.bin_hit[b]) begin
+      jet_bin = b;
+      cg_jet_bins.sample();
+    end
+    ex_sign = info.ex_sign;
+    ey_sign = info.ey_sign;
+    jet_overflow = info.overflow;
+    cg_energy.sample();
   endfunction
 
   function void sample_play(int unsigned kind);

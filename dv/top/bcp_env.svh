@@ -1,6 +1,7 @@
 typedef class bcp_tests_rt;
 typedef class bcp_tests_ro;
 typedef class bcp_tests_pb;
+typedef class bcp_tests_jet;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -10,6 +11,8 @@ class bcp_env;
   bcp_result_monitor result_monitor;
   bcp_rt_model rt_model;
   bcp_rt_scoreboard rt_scoreboard;
+  bcp_jet_monitor jet_monitor;
+  bcp_jet_scoreboard jet_scoreboard;
   bcp_coverage coverage;
   bcp_ro_model ro_model;
   bcp_ro_monitor ro_monitor;
@@ -24,11 +27,19 @@ class bcp_env;
   bit [31:0] scratch;
   bit check_reads = 1;
   longint unsigned arm_end_cycle;
+
+  // pending windows of the last commits: from the ARM handshake (unknown up to its response) to the
+  // completion cycle C or the CANCEL handshake, inclusive
+  longint unsigned window_arm[$], window_armed[$], window_end[$];
+  bit window_open;
   int unsigned strobes_sent;
   longint unsigned last_strobe_cycle;
   longint unsigned reset_release_cycle;
   longint unsigned reset_start_cycle;
   longint unsigned quiet_until;
+  int unsigned unlisted_checked;
+  longint unsigned target_p0;
+  int unsigned pipe_status_checked;
   event cycle_done;
 
   function new(virtual bcp_dut_if vif);
@@ -40,6 +51,8 @@ class bcp_env;
     rt_model = new();
     rt_scoreboard = new(rt_model, result_monitor);
     coverage = new();
+    jet_monitor = new(vif);
+    jet_scoreboard = new(rt_model, jet_monitor, coverage);
     ro_model = new();
     ro_monitor = new(vif);
     ro_scoreboard = new(ro_model, ro_monitor);
@@ -74,7 +87,9 @@ class bcp_env;
   // reset, then the cycle loop in the background
   task start(int unsigned first_strobe = 20);
     void'($value$plusargs("max_reports=%d", rt_scoreboard.max_reports));
+    jet_scoreboard.max_reports = rt_scoreboard.max_reports;
     rt_scoreboard.trace = $test$plusargs("trace");
+    jet_scoreboard.trace = rt_scoreboard.trace;
     links.trace = rt_scoreboard.trace;
     rt_model.trace = rt_scoreboard.trace;
     check_crc();
@@ -137,7 +152,12 @@ class bcp_env;
           play.reset();
           timing.reset_model();
           rt_scoreboard.reset();
+          window_arm.delete();
+          window_armed.delete();
+          window_end.delete();
+          window_open = 0;
           result_monitor.reset();
+          jet_monitor.reset();
           ro_scoreboard.on_reset(cycle);
         end
         reset_cycles--;
@@ -168,8 +188,10 @@ class bcp_env;
 
       @(negedge vif.clk);
       // the reset is sampled at the edge that ends its first cycle, so outputs answer from the second
-      if (!in_reset) result_monitor.sample(cycle);
-      else if (cycle > reset_start_cycle) check_reset_outputs();
+      if (!in_reset) begin
+        result_monitor.sample(cycle);
+        jet_monitor.sample(cycle);
+      end else if (cycle > reset_start_cycle) check_reset_outputs();
       axil.sample(cycle);
       if (!in_reset && axil.aw_txn != null && axil.aw_done && axil.w_done &&
           axil.aw_txn.accept_cycle == cycle)
@@ -187,6 +209,7 @@ class bcp_env;
       end
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);
+      jet_scoreboard.step(cycle);
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
       ->cycle_done;
     end
@@ -216,6 +239,8 @@ class bcp_env;
 
   function void check_reset_outputs();
     if (vif.m_result_valid) bcp_error($sformatf("cycle %0d: result valid during reset", cycle));
+    if (vif.m_jet_valid !== 1'b0)
+      bcp_error($sformatf("cycle %0d: jet valid %b during reset", cycle, vif.m_jet_valid));
     if (vif.m_readout_tvalid) bcp_error($sformatf("cycle %0d: readout valid during reset", cycle));
     if (vif.s_axil_awready || vif.s_axil_wready || vif.s_axil_arready || vif.s_axil_bvalid || vif.s_axil_rvalid)
       bcp_error($sformatf("cycle %0d: register port active during reset", cycle));
@@ -228,12 +253,14 @@ class bcp_env;
     s.result_offset = rt_model.shadow.result_offset;
     s.tower_slices  = rt_model.shadow.tower_slices;
     s.result_slices = rt_model.shadow.result_slices;
+    s.jet_slices    = rt_model.shadow.jet_slices;
     return s;
   endfunction
 
   function void on_record(bcp_xing x);
     if (rt_model.commit_armed && x.bunch == rt_model.commit_target) begin
       x.is_commit_target = 1;
+      target_p0 = x.p0_cycle;
       rt_model.commit_armed = 0;
       ro_model.set_settings(shadow_ro_settings());
       ro_scoreboard.target_begins(x.p0_cycle, rt_model.shadow.tower_slices,
@@ -247,8 +274,21 @@ class bcp_env;
 
   // register model
 
+  // listed offsets of the jet finder and energy sums regions; the rest of both answer SLVERR
+  static function bit jet_listed(bit [17:0] a);
+    if (a >= 18'h0C000 && a < 18'h0C400) return (a[6:0] >> 2) < 25;
+    if (a == 18'h0C400) return 1;
+    if (a >= 18'h0E000 && a < 18'h0E000 + 4 * 25) return 1;
+    return a >= 18'h0E100 && a < 18'h0E180;
+  endfunction
+
+  static function bit in_jet_regions(bit [17:0] a);
+    return a >= 18'h0C000 && a < 18'h10000;
+  endfunction
+
   function bit is_shadowed(bit [17:0] a);
-    return (a >= 18'h04000 && a < 18'h04000 + 4 * 576) || (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
+    return jet_listed(a) || a == 18'h0A014 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
+        (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
         (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
         (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020;
@@ -270,6 +310,7 @@ class bcp_env;
     if (a == 18'h02000) return d >= 8 && d <= 255;
     if (a == 18'h02004) return d <= 64;
     if (a == 18'h0A008 || a == 18'h0A00C) return d >= 1 && d <= 5;
+    if (a == 18'h0A014) return d <= 5;
     if (a == 18'h0A100) return d >= 1 && d <= 15;
     return 1;
   endfunction
@@ -302,6 +343,14 @@ class bcp_env;
     else if (a == 18'h0A004) s.result_offset = d[7:0];
     else if (a == 18'h0A008) s.tower_slices = d[2:0];
     else if (a == 18'h0A00C) s.result_slices = d[2:0];
+    else if (a == 18'h0A014) s.jet_slices = d[2:0];
+    else if (a >= 18'h0C000 && a < 18'h0C400) s.jet_thr[a[9:7]][a[6:2]] = d[14:0];
+    else if (a == 18'h0C400) s.jet_size = d[7:0];
+    else if (a >= 18'h0E000 && a < 18'h0E100) begin
+      s.noise_em[a[7:2]]  = d[9:0];
+      s.noise_had[a[7:2]] = d[25:16];
+    end else if (a >= 18'h0E100 && a < 18'h0E140) s.weight_cos[a[5:2]] = $signed(d[11:0]);
+    else if (a >= 18'h0E140 && a < 18'h0E180) s.weight_sin[a[5:2]] = $signed(d[11:0]);
     else if (a == 18'h00020) rt_model.commit_target = d[11:0];
   endfunction
 
@@ -341,6 +390,14 @@ class bcp_env;
     if (a == 18'h0A004) return s.result_offset;
     if (a == 18'h0A008) return s.tower_slices;
     if (a == 18'h0A00C) return s.result_slices;
+    if (a == 18'h0A014) return s.jet_slices;
+    if (jet_listed(a)) begin
+      if (a < 18'h0C400) return s.jet_thr[a[9:7]][a[6:2]];
+      if (a == 18'h0C400) return s.jet_size;
+      if (a < 18'h0E100) return {6'd0, s.noise_had[a[7:2]][9:0], 6'd0, s.noise_em[a[7:2]][9:0]};
+      if (a < 18'h0E140) return s.weight_cos[a[5:2]] & 32'hFFF;
+      return s.weight_sin[a[5:2]] & 32'hFFF;
+    end
     if (a == 18'h00000) return 32'h42435031;
     if (a == 18'h00004) return 32'h00010100;
     if (a == 18'h0003C) return scratch;
@@ -355,6 +412,58 @@ class bcp_env;
     if (a == 18'h00008 && t.data[0]) timing.arm_resync(t.accept_cycle);
     if (a == 18'h0001C)
       for (int i = 0; i < 12; i++) if (t.data[i]) rt_model.link_resync(i, t.accept_cycle);
+    // CANCEL acts by its handshake cycle; the target's record, made in its phase 6 before this
+    // point of the cycle, ends the armed state
+    if (a == 18'h00024 && t.data[1:0] == 2'b10) begin
+      t.decided = 1;
+      t.expect_known = rt_model.commit_armed;
+      t.expect_resp = rt_model.commit_armed || !rt_model.commit_pending ? 2'b00 : 2'b10;
+      if (rt_model.commit_armed) begin
+        rt_model.commit_armed   = 0;
+        rt_model.commit_pending = 0;
+        if (window_open) begin
+          window_end[window_end.size()-1] = t.accept_cycle;
+          window_open = 0;
+        end
+      end
+    end
+  endfunction
+
+  // a completed commit ends its window in cycle C, where word 9 of the token's result frame leaves
+  function void close_window();
+    if (window_open && !rt_model.commit_pending) begin
+      window_end[window_end.size()-1] = rt_model.commit_done_cycle;
+      window_open = 0;
+    end
+  endfunction
+
+  // 1 when a commit was pending in handshake cycle h, 0 when not, -1 between an ARM's handshake and
+  // its response
+  function int pending_at(longint unsigned h);
+    close_window();
+    foreach (window_arm[i]) begin
+      if (h > window_arm[i] && h <= window_armed[i]) return -1;
+      if (h > window_armed[i] && h <= window_end[i]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // active readout settings, known while no commit is pending or just completing
+  function void check_pipe_status(bcp_axil_txn t);
+    bcp_tables s = rt_model.active;
+    bit [31:0] v = 0;
+    if (rt_model.commit_pending || rt_model.commit_armed) return;
+    if (rt_model.latency_done_cycle.size() > 0 && t.accept_cycle <= rt_model.commit_done_cycle + 1)
+      return;
+    v[7:0]   = s.tower_offset;
+    v[15:8]  = s.result_offset;
+    v[18:16] = s.tower_slices;
+    v[22:20] = s.result_slices;
+    v[26:24] = s.jet_slices;
+    pipe_status_checked++;
+    if (t.resp != 2'b00 || t.data != v)
+      bcp_error($sformatf(
+                "read PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
   endfunction
 
   function void on_transfer(bcp_axil_txn t);
@@ -363,6 +472,21 @@ class bcp_env;
     if (t.resp == 2'b11) return;
     if (a >= 18'h10000 && a < 18'h20000) begin
       play.check(t);
+      return;
+    end
+    if (in_jet_regions(a) && !jet_listed(a)) begin
+      unlisted_checked++;
+      if (t.resp != 2'b10)
+        bcp_error($sformatf(
+                  "%s of unlisted 0x%05h: resp %0d, expected SLVERR",
+                  t.write ? "write" : "read",
+                  a,
+                  t.resp
+                  ));
+      return;
+    end
+    if (!t.write && a == 18'h0A010) begin
+      check_pipe_status(t);
       return;
     end
     if (!t.write) begin
@@ -374,19 +498,16 @@ class bcp_env;
       return;
     end
     if (is_shadowed(a)) begin
-      bit pending_before = rt_model.commit_pending && t.accept_cycle > arm_end_cycle &&
-          (!rt_model.commit_done_due || t.end_cycle < rt_model.commit_done_cycle);
-      bit pending_after = !rt_model.commit_pending && (rt_model.commits_done == 0 ||
-          t.accept_cycle > rt_model.commit_done_cycle + 1);
+      int pending = pending_at(t.accept_cycle);
       bit allowed = write_allowed(a, t.data);
-      if (ok && (pending_before || !allowed))
+      if (ok && (pending == 1 || !allowed))
         bcp_error($sformatf(
                   "write 0x%05h = %08h: accepted, expected SLVERR (%s)",
                   a,
                   t.data,
-                  pending_before ? "commit pending" : "value refused"
+                  pending == 1 ? "commit pending" : "value refused"
                   ));
-      if (!ok && allowed && !rt_model.commit_pending && pending_after)
+      if (!ok && allowed && pending == 0)
         bcp_error($sformatf("write 0x%05h = %08h: refused, expected OKAY", a, t.data));
       if (ok) apply_shadow(a, t.data);
       return;
@@ -417,10 +538,12 @@ class bcp_env;
     end
     if (arm) begin
       int unsigned ahead = (rt_model.commit_target + 3564 - timing.last_bunch) % 3564;
-      bit refuse = rt_model.commit_pending || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
-      bit boundary = ahead == 2 || ahead == 3 || ahead == 3563;
-      bit short = !rt_model.commit_pending && ro_scoreboard.stores_short(
-          t.accept_cycle, rt_model.shadow.tower_slices, rt_model.shadow.result_slices);
+      int pending = pending_at(t.accept_cycle);
+      bit refuse = pending == 1 || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
+      bit boundary = ahead == 2 || ahead == 3 || ahead == 3563 || pending < 0;
+      bit short = pending == 0 && ro_scoreboard.stores_short(
+          t.accept_cycle, rt_model.shadow.tower_slices, rt_model.shadow.result_slices
+      );
       refuse |= short;
       if (ok && refuse)
         bcp_error($sformatf(
@@ -439,16 +562,24 @@ class bcp_env;
         rt_model.commit_pending = 1;
         rt_model.commit_done_due = 0;
         arm_end_cycle = t.end_cycle;
+        window_arm.push_back(t.accept_cycle);
+        window_armed.push_back(t.end_cycle);
+        window_end.push_back(BCP_NEVER);
+        window_open = 1;
+        if (window_arm.size() > 4) begin
+          void'(window_arm.pop_front());
+          void'(window_armed.pop_front());
+          void'(window_end.pop_front());
+        end
         ro_scoreboard.commit_armed(t.accept_cycle, t.end_cycle, rt_model.shadow.tower_slices,
                                    rt_model.shadow.result_slices);
       end
     end else if (cancel) begin
-      if (rt_model.commit_armed) begin
+      if (!t.decided) bcp_error("testbench: CANCEL without its handshake");
+      else if (t.expect_known) begin
         if (!ok) bcp_error("CANCEL of an armed commit refused");
-        rt_model.commit_armed   = 0;
-        rt_model.commit_pending = 0;
-        if (ok) ro_scoreboard.commit_cancelled(t.accept_cycle, t.end_cycle);
-      end else if (rt_model.commit_pending) begin
+        else ro_scoreboard.commit_cancelled(t.accept_cycle, t.end_cycle);
+      end else if (t.expect_resp != 2'b00) begin
         if (ok) bcp_error("CANCEL after the target crossing began accepted");
       end else if (!ok) bcp_error("CANCEL with nothing pending refused");
     end
@@ -481,19 +612,28 @@ class bcp_env;
       bcp_error($sformatf(
                 "only %0d result frames checked, test needs %0d", rt_scoreboard.checked, min_frames
                 ));
+    if (jet_scoreboard.checked < min_frames)
+      bcp_error($sformatf(
+                "only %0d jet frames checked, test needs %0d", jet_scoreboard.checked, min_frames));
     ro_scoreboard.report();
     sample_restarts();
     $display(
         "summary: %0d result frames checked, %0d released, %0d skipped, latency word 8 to word 0 %0d..%0d",
         rt_scoreboard.checked, rt_model.released_count, rt_model.skipped_count,
         rt_scoreboard.latency_min, rt_scoreboard.latency_max);
+    $display("summary: %0d jet frames checked, %0d cycles with the jet and result ports apart",
+             jet_scoreboard.checked, jet_monitor.cycles_apart);
   endfunction
 
   task run(string name);
-    bcp_tests_rt tests_rt;
-    bcp_tests_ro tests_ro;
-    bcp_tests_pb tests_pb;
-    if (name.substr(0, 2) == "pb_" || name.substr(0, 3) == "spy_") begin
+    bcp_tests_rt  tests_rt;
+    bcp_tests_ro  tests_ro;
+    bcp_tests_pb  tests_pb;
+    bcp_tests_jet tests_jet;
+    if (name.substr(0, 3) == "jet_") begin
+      tests_jet = new(this);
+      tests_jet.run(name);
+    end else if (name.substr(0, 2) == "pb_" || name.substr(0, 3) == "spy_") begin
       tests_pb = new(this);
       tests_pb.run(name);
     end else if (name.substr(0, 2) == "ro_") begin

@@ -18,6 +18,10 @@ interface bcp_dut_if (
   logic                         m_result_valid;
   logic                         m_result_sof;
 
+  logic [      `BCP_WORD_W-1:0] m_jet_data;
+  logic                         m_jet_valid;
+  logic                         m_jet_sof;
+
   logic [      `BCP_WORD_W-1:0] m_readout_tdata;
   logic                         m_readout_tvalid;
   logic                         m_readout_tready;
