@@ -121,6 +121,19 @@ class bcp_tests_jet extends bcp_tests_rt;
       settle(6);
     end
 
+    // plateaus of 5000 whose maximum is the neighbor window past the core edge, (16, 3) and (5, 8),
+    // so that no jet is reported for them
+    env.links.towers.clear_image();
+    env.links.towers.add_block(0, 17, 4, 1, 2, 1000);
+    env.links.towers.add_block(1, 17, 4, 1, 2, 1000);
+    env.links.towers.set_tower(0, 16, 4, 1000);
+    env.links.towers.set_tower(0, 18, 4, 1000);
+    env.links.towers.add_block(0, 6, 9, 2, 1, 1000);
+    env.links.towers.add_block(1, 6, 9, 2, 1, 1000);
+    env.links.towers.set_tower(0, 6, 8, 1000);
+    env.links.towers.set_tower(0, 6, 10, 1000);
+    settle(6);
+
     // ties with windows of the environment around the core
     env.links.towers.clear_image();
     env.links.towers.add_block(0, 0, 3, 2, 2, 45);
@@ -137,6 +150,7 @@ class bcp_tests_jet extends bcp_tests_rt;
     require("tie_diagonal");
     require("tie_anti_diagonal");
     require("tie_outside_core");
+    require("plateau_max_outside", 2);
     require("jets_two_apart");
     require("key_tie");
   endtask
@@ -302,7 +316,7 @@ class bcp_tests_jet extends bcp_tests_rt;
   task write_table_set(int variant);
     int first_bin[4] = '{0, 10, 3, 17};
     for (int c = 0; c < 8; c++) write(bcp_col_bin_addr(c), first_bin[variant] + c);
-    for (int b = 0; b < 25; b++) begin
+    for (int b = first_bin[variant]; b < first_bin[variant] + 8; b++) begin
       for (int j = 0; j < 8; j++)
       case (variant)
         0: set_jet_thr(j, b, 100 + 10 * j);
