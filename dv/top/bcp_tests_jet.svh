@@ -237,6 +237,7 @@ class bcp_tests_jet extends bcp_tests_rt;
     set_weight(13, 1, -1);
     commit();
     settle(6);
+    check_hand_sums(26406, -10016, -16354);
 
     env.links.towers.mode = TOWERS_RANDOM;
     env.links.towers.occupancy_per_mille = 900;
@@ -253,6 +254,27 @@ class bcp_tests_jet extends bcp_tests_rt;
     require("floor_below_zero");
     require("energy_sat");
   endtask
+
+  // the last compared frames with this ET must carry the sums worked out by hand
+  function void check_hand_sums(int et, int ex, int ey);
+    int found = 0;
+    foreach (env.jet_scoreboard.compared_log[i]) begin
+      bcp_word_t word = env.jet_scoreboard.compared_log[i].released.jet[1];
+      if (word[17:0] != et) continue;
+      found++;
+      if (int'(signed'(word[37:18])) != ex || int'(signed'(word[57:38])) != ey)
+        bcp_error($sformatf(
+                  "ET %0d: expected Ex %0d and Ey %0d, the model has %s",
+                  et,
+                  ex,
+                  ey,
+                  bcp_jet_model::energy_text(
+                      word
+                  )
+                  ));
+    end
+    if (found < 3) bcp_error($sformatf("only %0d compared frames with ET %0d", found, et));
+  endfunction
 
   // noise cuts of 0, 1, 1023 and between, a different bin for every column and both layers, with
   // towers on either side of every cut
