@@ -236,8 +236,7 @@ class bcp_env;
       x.is_commit_target = 1;
       rt_model.commit_armed = 0;
       ro_model.set_settings(shadow_ro_settings());
-      ro_scoreboard.target_begins(x.p0_cycle, rt_model.shadow.tower_slices,
-                                  rt_model.shadow.result_slices);
+      ro_scoreboard.target_begins(x.p0_cycle, shadow_ro_settings());
     end
     if (x.accept && rt_scoreboard.trace) $display("accept in bunch %0d (seq %0d)", x.bunch, x.seq);
     rt_model.on_xing(x);
@@ -419,8 +418,8 @@ class bcp_env;
       int unsigned ahead = (rt_model.commit_target + 3564 - timing.last_bunch) % 3564;
       bit refuse = rt_model.commit_pending || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
       bit boundary = ahead == 2 || ahead == 3 || ahead == 3563;
-      bit short = !rt_model.commit_pending && ro_scoreboard.stores_short(
-          t.accept_cycle, rt_model.shadow.tower_slices, rt_model.shadow.result_slices);
+      bit short = !rt_model.commit_pending &&
+          ro_scoreboard.stores_short(t.accept_cycle, shadow_ro_settings());
       refuse |= short;
       if (ok && refuse)
         bcp_error($sformatf(
@@ -439,8 +438,7 @@ class bcp_env;
         rt_model.commit_pending = 1;
         rt_model.commit_done_due = 0;
         arm_end_cycle = t.end_cycle;
-        ro_scoreboard.commit_armed(t.accept_cycle, t.end_cycle, rt_model.shadow.tower_slices,
-                                   rt_model.shadow.result_slices);
+        ro_scoreboard.commit_armed(t.accept_cycle, t.end_cycle, shadow_ro_settings());
       end
     end else if (cancel) begin
       if (rt_model.commit_armed) begin

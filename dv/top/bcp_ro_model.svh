@@ -5,8 +5,9 @@ class bcp_ro_event;
   int unsigned event_number;
   longint unsigned p0_cycle;
   longint unsigned decision_cycle;
-  int unsigned tower_offset, result_offset, tower_slices, result_slices;
+  int unsigned tower_offset, result_offset, tower_slices, result_slices, jet_slices;
   bit truncated;
+  bit short_by_jets;
   bit lost_flag;
   bit busy_at_strobe;
   int unsigned tower_entries, result_entries;
@@ -20,6 +21,7 @@ class bcp_ro_model;
   localparam int unsigned QueueDepth = 64;
   localparam int unsigned NumLinks = 12;
   localparam int unsigned SlotsPerLink = 48;
+  localparam int unsigned JetSliceWords = 6;
 
   // pipeline rows by sequence number
   bcp_released rows[longint];
@@ -59,6 +61,7 @@ class bcp_ro_model;
     active.result_offset = 0;
     active.tower_slices = 1;
     active.result_slices = 1;
+    active.jet_slices = 0;
     next_settings = null;
     undecided.delete();
     queued.delete();
@@ -80,6 +83,7 @@ class bcp_ro_model;
     c.result_offset = s.result_offset;
     c.tower_slices  = s.tower_slices;
     c.result_slices = s.result_slices;
+    c.jet_slices    = s.jet_slices;
     return c;
   endfunction
 
@@ -108,6 +112,7 @@ class bcp_ro_model;
     e.result_offset = active.result_offset;
     e.tower_slices = active.tower_slices;
     e.result_slices = active.result_slices;
+    e.jet_slices = active.jet_slices;
     undecided.push_back(e);
   endfunction
 
@@ -121,8 +126,8 @@ class bcp_ro_model;
   endfunction
 
   function bit busy_rule(int unsigned tower, int unsigned result, int unsigned queue,
-                         int unsigned events, int unsigned nt, int unsigned nr);
-    return tower < (events + 1) * nt || result < (events + 1) * nr || queue < events + 1;
+                         int unsigned events, int unsigned nt, int unsigned ns);
+    return tower < (events + 1) * nt || result < (events + 1) * ns || queue < events + 1;
   endfunction
 
   // decide every accept whose decision cycle has come; returns the decided events
@@ -141,12 +146,13 @@ class bcp_ro_model;
       e.lost_flag = lost_since_event;
       lost_since_event = 0;
       queue_free--;
-      if (tower_free < e.tower_slices || result_free < e.result_slices) begin
+      if (tower_free < e.tower_slices || result_free < e.result_slices + e.jet_slices) begin
         e.truncated = 1;
+        e.short_by_jets = tower_free >= e.tower_slices && result_free >= e.result_slices;
         truncated++;
       end else begin
         e.tower_entries  = e.tower_slices;
-        e.result_entries = e.result_slices;
+        e.result_entries = e.result_slices + e.jet_slices;
         tower_free -= e.tower_entries;
         result_free -= e.result_entries;
       end
@@ -181,6 +187,8 @@ class bcp_ro_model;
     for (int k = 0; k < e.tower_slices; k++)
     if (row_state(longint'(e.seq) - e.tower_offset + k) < 0) return 0;
     for (int k = 0; k < e.result_slices; k++)
+    if (row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
+    for (int k = 0; k < e.jet_slices; k++)
     if (row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
     return 1;
   endfunction
@@ -256,6 +264,15 @@ class bcp_ro_model;
           repeat (10) e.words.push_back(0);
         end
       end
+      for (int k = 0; k < e.jet_slices; k++) begin
+        longint seq = longint'(e.seq) - e.result_offset + k;
+        if (row_state(seq) == 1) begin
+          for (int i = 0; i < JetSliceWords; i++) e.words.push_back(rows[seq].jet[i]);
+        end else begin
+          empty = 1;
+          repeat (JetSliceWords) e.words.push_back(0);
+        end
+      end
     end
     e.has_empty = empty;
 
@@ -266,6 +283,7 @@ class bcp_ro_model;
     head[42] = e.truncated;
     head[43] = e.lost_flag;
     head[44] = empty;
+    head[47:45] = e.truncated ? 0 : e.jet_slices;
     head[63:56] = 8'hB1;
     e.words.push_front(head);
 

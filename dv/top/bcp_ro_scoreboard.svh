@@ -8,8 +8,8 @@ class bcp_busy_setting;
   longint unsigned cycle;
   int unsigned busy_events;
   bit armed;
-  int unsigned tower_slices, result_slices;
-  int unsigned shadow_tower, shadow_result;
+  int unsigned tower_slices, result_slices, jet_slices;
+  int unsigned shadow_tower, shadow_result, shadow_jet;
 
   function bcp_busy_setting copy(longint unsigned from_cycle);
     bcp_busy_setting c = new();
@@ -18,8 +18,10 @@ class bcp_busy_setting;
     c.armed = armed;
     c.tower_slices = tower_slices;
     c.result_slices = result_slices;
+    c.jet_slices = jet_slices;
     c.shadow_tower = shadow_tower;
     c.shadow_result = shadow_result;
+    c.shadow_jet = shadow_jet;
     return c;
   endfunction
 endclass
@@ -36,6 +38,13 @@ class bcp_ro_scoreboard;
   // word 9 of a frame is read at R + 9 and word 9 of its result frame leaves at R + 43
   localparam int unsigned TowerRowDone = 10;
   localparam int unsigned ResultRowDone = 43;
+  // a jet row holds words 0 to 5 of the jet frame, and word 5 leaves at R + 39
+  localparam int unsigned JetRowDone = 39;
+  localparam int unsigned JetSliceWords = 6;
+  // truncated accepts: no jet slices asked, jet slices asked, or short only by the jet entries
+  localparam int unsigned JetTruncationNone = 0;
+  localparam int unsigned JetTruncationWith = 1;
+  localparam int unsigned JetTruncationShortByJets = 2;
 
   // dut busy by cycle, and the model's value for it
   bit busy_seen[HistoryDepth];
@@ -55,11 +64,13 @@ class bcp_ro_scoreboard;
   int unsigned waiting_cycles, waiting_ready_cycles, waiting_transfers;
   int unsigned busy_cycles, busy_cycles_since_reset, truncated_seen, unchecked_at_reset;
   int unsigned empty_events, accepts_while_busy;
+  int unsigned jet_marker_slices, jet_empty_slices, truncated_with_jets, truncated_by_jets;
   int unsigned earlier_accepts, earlier_decided, earlier_truncated, earlier_lost;
 
   // sampled per decided accept
   bit cov_truncated, cov_lost, cov_busy, cov_empty;
   int unsigned cov_tower_slices, cov_result_slices, cov_tower_offset, cov_result_offset;
+  int unsigned cov_jet_slices, cov_jet_truncation;
 
   covergroup ro_cg;
     truncated: coverpoint cov_truncated;
@@ -76,8 +87,18 @@ class bcp_ro_scoreboard;
     }
   endgroup
 
+  covergroup ro_jet_cg;
+    jet_slices: coverpoint cov_jet_slices {bins count[] = {[0 : 5]};}
+    truncation: coverpoint cov_jet_truncation iff (cov_truncated) {
+      bins without_jet_slices = {JetTruncationNone};
+      bins with_jet_slices = {JetTruncationWith};
+      bins short_by_jet_slices = {JetTruncationShortByJets};
+    }
+  endgroup
+
   // counts of the busy cases
-  int unsigned arm_refused_short, arm_accepted_near, busy_events_changes, arm_changes, target_changes;
+  int unsigned
+      arm_refused_short, arm_accepted_near, busy_events_changes, arm_changes, target_changes;
   int unsigned cancel_changes, busy_rises_armed, busy_falls_at_target;
   bit arm_near;
 
@@ -86,6 +107,7 @@ class bcp_ro_scoreboard;
     this.monitor = monitor;
     monitor.scoreboard = this;
     ro_cg = new();
+    ro_jet_cg = new();
     reset_settings();
   endfunction
 
@@ -95,6 +117,7 @@ class bcp_ro_scoreboard;
     first.busy_events = 2;
     first.tower_slices = 1;
     first.result_slices = 1;
+    first.jet_slices = 0;
     settings.delete();
     settings.push_back(first);
   endfunction
@@ -137,14 +160,15 @@ class bcp_ro_scoreboard;
   endfunction
 
   function void commit_armed(longint unsigned handshake, longint unsigned response,
-                             int unsigned tower, int unsigned result);
+                             bcp_ro_settings shadow);
     bcp_busy_setting entry = change_from(handshake + 1, "an ARM");
     arm_changes++;
     for (int i = 0; i < settings.size(); i++)
     if (settings[i].cycle >= entry.cycle) begin
       settings[i].armed = 1;
-      settings[i].shadow_tower = tower;
-      settings[i].shadow_result = result;
+      settings[i].shadow_tower = shadow.tower_slices;
+      settings[i].shadow_result = shadow.result_slices;
+      settings[i].shadow_jet = shadow.jet_slices;
     end
   endfunction
 
@@ -156,56 +180,77 @@ class bcp_ro_scoreboard;
   endfunction
 
   // the target crossing ends the armed state and brings the new counts in cycle P0 + 7
-  function void target_begins(longint unsigned p0, int unsigned tower, int unsigned result);
+  function void target_begins(longint unsigned p0, bcp_ro_settings shadow);
     bcp_busy_setting entry = change_from(p0 + 7, "a target crossing");
     target_changes++;
     for (int i = 0; i < settings.size(); i++)
     if (settings[i].cycle >= entry.cycle) begin
       settings[i].armed = 0;
-      settings[i].tower_slices = tower;
-      settings[i].result_slices = result;
+      settings[i].tower_slices = shadow.tower_slices;
+      settings[i].result_slices = shadow.result_slices;
+      settings[i].jet_slices = shadow.jet_slices;
     end
   endfunction
 
-  function void busy_counts(bcp_busy_setting c, output int unsigned nt, output int unsigned nr);
+  // tower and result entries per accept; while armed the larger of the active and shadow counts,
+  // where the result count is compared as Nr + Nj and never field by field
+  function void busy_counts(bcp_busy_setting c, output int unsigned nt, output int unsigned ns);
     nt = c.tower_slices;
-    nr = c.result_slices;
+    ns = c.result_slices + c.jet_slices;
     if (c.armed) begin
       if (c.shadow_tower > nt) nt = c.shadow_tower;
-      if (c.shadow_result > nr) nr = c.shadow_result;
+      if (c.shadow_result + c.shadow_jet > ns) ns = c.shadow_result + c.shadow_jet;
     end
   endfunction
 
   // busy of cycle t from the free entries at the end of t - 1 and the settings of t - 1
   function bit busy_of(longint unsigned t);
     bcp_busy_setting c = setting_at(t - 1);
-    int unsigned nt, nr;
-    busy_counts(c, nt, nr);
-    return model.busy_rule(free_history[t%HistoryDepth][0], free_history[t%HistoryDepth][1],
-                           free_history[t%HistoryDepth][2], c.busy_events, nt, nr);
+    int unsigned nt, ns;
+    busy_counts(c, nt, ns);
+    return model.busy_rule(
+        free_history[t%HistoryDepth][0],
+        free_history[t%HistoryDepth][1],
+        free_history[t%HistoryDepth][2],
+        c.busy_events,
+        nt,
+        ns
+    );
   endfunction
 
   // ARM with handshake H: the busy rule of cycle H with the larger of the active and shadow counts
-  function bit stores_short(longint unsigned handshake, int unsigned tower, int unsigned result);
+  function bit stores_short(longint unsigned handshake, bcp_ro_settings shadow);
     bcp_busy_setting c;
-    int unsigned nt, nr;
+    int unsigned nt, ns;
     bit short;
     if (handshake <= last_reset_cycle || last_cycle < handshake || last_cycle - handshake >= HistoryDepth
         || handshake < busy_checked_until) begin
-      bcp_error($sformatf("testbench: ARM handshake in cycle %0d is outside the busy history",
-                          handshake));
+      bcp_error($sformatf(
+                "testbench: ARM handshake in cycle %0d is outside the busy history", handshake));
       return 0;
     end
-    c = setting_at(handshake - 1);
-    nt = c.tower_slices > tower ? c.tower_slices : tower;
-    nr = c.result_slices > result ? c.result_slices : result;
-    short = model.busy_rule(free_history[handshake%HistoryDepth][0],
-                            free_history[handshake%HistoryDepth][1],
-                            free_history[handshake%HistoryDepth][2], c.busy_events, nt, nr);
+    c  = setting_at(handshake - 1);
+    nt = c.tower_slices > shadow.tower_slices ? c.tower_slices : shadow.tower_slices;
+    ns = c.result_slices + c.jet_slices;
+    if (shadow.result_slices + shadow.jet_slices > ns)
+      ns = shadow.result_slices + shadow.jet_slices;
+    short = model.busy_rule(
+        free_history[handshake%HistoryDepth][0],
+        free_history[handshake%HistoryDepth][1],
+        free_history[handshake%HistoryDepth][2],
+        c.busy_events,
+        nt,
+        ns
+    );
     // near: the stores hold the margin for the larger counts with less than one more event to spare
     if (!short && model.busy_rule(
-            free_history[handshake%HistoryDepth][0], free_history[handshake%HistoryDepth][1],
-            free_history[handshake%HistoryDepth][2], c.busy_events + 1, nt, nr))
+            free_history[handshake%HistoryDepth][0],
+            free_history[handshake%HistoryDepth][1],
+            free_history[handshake%HistoryDepth][2],
+            c.busy_events + 1,
+            nt,
+            ns
+        ))
       arm_near = 1;
     else arm_near = 0;
     return short;
@@ -237,12 +282,12 @@ class bcp_ro_scoreboard;
     busy_checked++;
     if (busy_seen[checked%HistoryDepth] != busy_expected[checked%HistoryDepth]) begin
       bcp_busy_setting c = setting_at(checked - 1);
-      int unsigned nt, nr;
-      busy_counts(c, nt, nr);
+      int unsigned nt, ns;
+      busy_counts(c, nt, ns);
       busy_errors++;
       if (busy_errors <= 10)
         bcp_error($sformatf(
-                  "readout_busy in cycle %0d: expected %0d, seen %0d (free tower %0d, result %0d, queue %0d, BUSY_EVENTS %0d, counts %0d/%0d%s)",
+                  "readout_busy in cycle %0d: expected %0d, seen %0d (free tower %0d, result %0d, queue %0d, BUSY_EVENTS %0d, entries per accept %0d tower and %0d result%s)",
                   checked,
                   busy_expected[checked%HistoryDepth],
                   busy_seen[checked%HistoryDepth],
@@ -251,15 +296,23 @@ class bcp_ro_scoreboard;
                   free_history[checked%HistoryDepth][2],
                   c.busy_events,
                   nt,
-                  nr,
+                  ns,
                   c.armed ? ", armed" : ""
                   ));
     end
     if (checked > 0 && busy_seen[checked%HistoryDepth] && !busy_seen[(checked-1)%HistoryDepth] &&
-        setting_at(checked - 1).armed && !setting_at(checked - 2).armed)
+        setting_at(
+            checked - 1
+        ).armed && !setting_at(
+            checked - 2
+        ).armed)
       busy_rises_armed++;
     if (checked > 1 && !busy_seen[checked%HistoryDepth] && busy_seen[(checked-1)%HistoryDepth] &&
-        !setting_at(checked - 1).armed && setting_at(checked - 2).armed)
+        !setting_at(
+            checked - 1
+        ).armed && setting_at(
+            checked - 2
+        ).armed)
       busy_falls_at_target++;
     while (settings.size() > 1 && settings[1].cycle + 2 * HistoryDepth < checked)
     void'(settings.pop_front());
@@ -368,7 +421,7 @@ class bcp_ro_scoreboard;
   // structure of a seen event, independent of the model words
   function void check_structure(bcp_ro_seen_event s, bcp_ro_event e);
     int unsigned index = 1;
-    int unsigned tower_slices, result_slices;
+    int unsigned tower_slices, result_slices, jet_slices;
     bcp_word_t head = s.words[0];
     bcp_word_t tail = s.words[s.words.size()-1];
     string tag = $sformatf("event %0d (crossing %0d)", e.event_number, e.seq);
@@ -388,6 +441,8 @@ class bcp_ro_scoreboard;
 
     tower_slices  = head[38:36];
     result_slices = head[41:39];
+    jet_slices    = head[47:45];
+    if (jet_slices > 5) bcp_error($sformatf("%s: header claims %0d jet slices", tag, jet_slices));
     for (int k = 0; k < tower_slices; k++) begin
       longint seq = longint'(e.seq) - e.tower_offset + k;
       bcp_word_t slice_head;
@@ -432,6 +487,39 @@ class bcp_ro_scoreboard;
                   ));
       index += 10;
     end
+
+    // a written jet row always carries the frame marker, so only an empty one is all zero
+    for (int k = 0; k < jet_slices; k++) begin
+      longint seq = longint'(e.seq) - e.result_offset + k;
+      int state = model.row_state(seq);
+      bit all_zero = 1;
+      if (index + JetSliceWords > s.words.size()) begin
+        bcp_error($sformatf("%s: ends inside jet slice %0d", tag, k));
+        return;
+      end
+      for (int i = 0; i < JetSliceWords; i++) if (s.words[index+i] != 0) all_zero = 0;
+      if (state == 1 && s.words[index][63:56] != 8'h1E)
+        bcp_error(
+            $sformatf(
+            "%s: jet slice %0d of crossing %0d has marker %h", tag, k, seq, s.words[index][63:56]));
+      if (state == 1 && model.xing_bunch.exists(
+              seq
+          ) && s.words[index][11:0] != model.xing_bunch[seq])
+        bcp_error($sformatf(
+                  "%s: jet slice %0d claims bunch %0d, crossing %0d has bunch %0d",
+                  tag,
+                  k,
+                  s.words[index][11:0],
+                  seq,
+                  model.xing_bunch[seq]
+                  ));
+      if (state == 0 && !all_zero)
+        bcp_error($sformatf("%s: jet slice %0d of empty crossing %0d is not all zero", tag, k, seq
+                  ));
+      if (state == 1) jet_marker_slices++;
+      if (state == 0) jet_empty_slices++;
+      index += JetSliceWords;
+    end
     if (index + 1 != s.words.size())
       bcp_error($sformatf(
                 "%s: slices end at word %0d, trailer is word %0d", tag, index, s.words.size() - 1));
@@ -450,6 +538,11 @@ class bcp_ro_scoreboard;
       longint seq = longint'(e.seq) - e.result_offset + k;
       if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + ResultRowDone > earliest)
         earliest = model.rows[seq].release_cycle + ResultRowDone;
+    end
+    for (int k = 0; k < e.jet_slices; k++) begin
+      longint seq = longint'(e.seq) - e.result_offset + k;
+      if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + JetRowDone > earliest)
+        earliest = model.rows[seq].release_cycle + JetRowDone;
     end
     if (s.header_cycle < earliest)
       bcp_error($sformatf(
@@ -470,7 +563,7 @@ class bcp_ro_scoreboard;
 
     model.build(e);
     tag = $sformatf(
-        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d%s)",
+        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d/%0d%s)",
         e.event_number,
         e.seq,
         e.bunch,
@@ -478,6 +571,7 @@ class bcp_ro_scoreboard;
         e.result_offset,
         e.tower_slices,
         e.result_slices,
+        e.jet_slices,
         e.truncated ? ", truncated" : ""
     );
     check_structure(s, e);
@@ -512,6 +606,14 @@ class bcp_ro_scoreboard;
     cov_tower_offset = e.tower_offset;
     cov_result_offset = e.result_offset;
     ro_cg.sample();
+
+    cov_jet_slices = e.truncated ? 0 : e.jet_slices;
+    if (e.jet_slices == 0) cov_jet_truncation = JetTruncationNone;
+    else if (e.short_by_jets) cov_jet_truncation = JetTruncationShortByJets;
+    else cov_jet_truncation = JetTruncationWith;
+    if (e.truncated && e.jet_slices > 0) truncated_with_jets++;
+    if (e.truncated && e.short_by_jets) truncated_by_jets++;
+    ro_jet_cg.sample();
   endfunction
 
   function int unsigned events_checked();
@@ -564,6 +666,9 @@ class bcp_ro_scoreboard;
     $display("readout: %0d events seen, %0d cut by reset, %0d with empty slices",
              monitor.events_seen, monitor.cut_events, empty_events);
     $display("readout: busy checked in %0d cycles, %0d wrong", busy_checked, busy_errors);
+    $display(
+        "readout: %0d jet slices with the frame marker, %0d empty; %0d truncated with jet slices, %0d of them short only by the jet entries",
+        jet_marker_slices, jet_empty_slices, truncated_with_jets, truncated_by_jets);
     $display(
         "readout: busy across %0d BUSY_EVENTS writes, %0d ARMs, %0d CANCELs, %0d target crossings; ARM refused short %0d, accepted near the margin %0d",
         busy_events_changes, arm_changes, cancel_changes, target_changes, arm_refused_short,
