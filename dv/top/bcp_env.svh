@@ -263,8 +263,7 @@ class bcp_env;
       target_p0 = x.p0_cycle;
       rt_model.commit_armed = 0;
       ro_model.set_settings(shadow_ro_settings());
-      ro_scoreboard.target_begins(x.p0_cycle, rt_model.shadow.tower_slices,
-                                  rt_model.shadow.result_slices);
+      ro_scoreboard.target_begins(x.p0_cycle, shadow_ro_settings());
     end
     if (x.accept && rt_scoreboard.trace) $display("accept in bunch %0d (seq %0d)", x.bunch, x.seq);
     rt_model.on_xing(x);
@@ -541,9 +540,7 @@ class bcp_env;
       int pending = pending_at(t.accept_cycle);
       bit refuse = pending == 1 || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
       bit boundary = ahead == 2 || ahead == 3 || ahead == 3563 || pending < 0;
-      bit short = pending == 0 && ro_scoreboard.stores_short(
-          t.accept_cycle, rt_model.shadow.tower_slices, rt_model.shadow.result_slices
-      );
+      bit short = pending == 0 && ro_scoreboard.stores_short(t.accept_cycle, shadow_ro_settings());
       refuse |= short;
       if (ok && refuse)
         bcp_error($sformatf(
@@ -571,8 +568,7 @@ class bcp_env;
           void'(window_armed.pop_front());
           void'(window_end.pop_front());
         end
-        ro_scoreboard.commit_armed(t.accept_cycle, t.end_cycle, rt_model.shadow.tower_slices,
-                                   rt_model.shadow.result_slices);
+        ro_scoreboard.commit_armed(t.accept_cycle, t.end_cycle, shadow_ro_settings());
       end
     end else if (cancel) begin
       if (!t.decided) bcp_error("testbench: CANCEL without its handshake");
