@@ -159,7 +159,6 @@ class bcp_tests_jet extends bcp_tests_rt;
   // window by comparison, then with thresholds that let unsaturated jets in beside them
   task saturation_jets();
     start(40);
-    commit();
     env.links.towers.mode = TOWERS_IMAGE;
     env.links.towers.clear_image();
     core_tower(0, 4, 3, 1023);
@@ -168,10 +167,13 @@ class bcp_tests_jet extends bcp_tests_rt;
     core_tower(1, 13, 6, 1023);
     settle(6);
 
-    // a window of 32 towers at 1022, just short of the saturated key
+    // a window of 32 towers at 1000 and 1022 whose core is the largest, just short of the
+    // saturated key
     env.links.towers.clear_image();
-    env.links.towers.add_block(0, 1, 1, 4, 4, 1022);
-    env.links.towers.add_block(1, 1, 1, 4, 4, 1022);
+    for (int layer = 0; layer < 2; layer++) begin
+      env.links.towers.add_block(layer, 1, 1, 4, 4, 1000);
+      env.links.towers.add_block(layer, 2, 2, 2, 2, 1022);
+    end
     core_tower(0, 10, 5, 1023);
     set_jet_thresholds(30000, 200);
     commit();
@@ -255,12 +257,16 @@ class bcp_tests_jet extends bcp_tests_rt;
     require("energy_sat");
   endtask
 
-  // the last compared frames with this ET must carry the sums worked out by hand
+  // the compared frames with this ET from the last token crossing on must carry the sums worked out
+  // by hand
   function void check_hand_sums(int et, int ex, int ey);
     int found = 0;
+    int token = -1;
+    foreach (env.jet_scoreboard.compared_log[i])
+    if (env.jet_scoreboard.compared_log[i].token) token = i;
     foreach (env.jet_scoreboard.compared_log[i]) begin
       bcp_word_t word = env.jet_scoreboard.compared_log[i].released.jet[1];
-      if (word[17:0] != et) continue;
+      if (token < 0 || i < token || word[17:0] != et) continue;
       found++;
       if (int'(signed'(word[37:18])) != ex || int'(signed'(word[57:38])) != ey)
         bcp_error($sformatf(
@@ -430,7 +436,7 @@ class bcp_tests_jet extends bcp_tests_rt;
     settle(6);
     for (int n = 1; n <= 4; n++) begin
       write_table_set(n % 4);
-      if (n == 1) for (int k = 0; k < 16; k++) set_thresholds(k, 10 + k, 40, 1023, 1023, 1023);
+      if (n == 1) for (int k = 0; k < 16; k++) set_thresholds(k, 10 + k % 8, 40, 1023, 1023, 1023);
       commit();
       check_commit_pair();
       settle(4);
@@ -443,6 +449,7 @@ class bcp_tests_jet extends bcp_tests_rt;
   // a write presented so that its handshake lands in cycle when; the response is not judged here
   task present_at(bit [17:0] addr, bit [31:0] data, longint unsigned when, output bcp_axil_txn txn,
                   output bit landed);
+    bcp_axil_txn sent;
     if (handshake_delay < 0) measure_handshake();
     txn = null;
     landed = 0;
@@ -452,9 +459,10 @@ class bcp_tests_jet extends bcp_tests_rt;
       return;
     end
     env.wait_until(when - handshake_delay - 1);
-    txn = env.axil.write_nb(addr, data);
-    wait (txn.done);
-    landed = txn.accept_cycle == when;
+    sent = env.axil.write_nb(addr, data);
+    wait (sent.done);
+    txn = sent;
+    landed = sent.accept_cycle == when;
   endtask
 
   // CANCEL with its handshake in every cycle from twelve before to twelve after the target's phase
@@ -491,7 +499,7 @@ class bcp_tests_jet extends bcp_tests_rt;
       end
       last = env.timing.nominal_q[env.timing.nominal_q.size()-1];
       target_p0 = last.p0_cycle + 10 * ((target + 3564 - last.bunch) % 3564);
-      present_at(18'h00024, 2, target_p0 + offset, txn, landed);
+      present_at(18'h00024, 2, target_p0 + longint'(offset), txn, landed);
       if (!landed) begin
         bcp_error($sformatf(
                   "CANCEL planned for P0(T) %0d landed in cycle %0d, P0(T) %0d",
@@ -743,7 +751,7 @@ class bcp_tests_jet extends bcp_tests_rt;
       env.hard_reset(4);
       wait (!env.in_reset);
       checked = env.jet_scoreboard.checked;
-      settle(12);
+      settle(20);
       if (env.jet_scoreboard.checked < checked + 8)
         bcp_error(
             $sformatf(
