@@ -808,6 +808,13 @@ class bcp_tests_jet extends bcp_tests_rt;
         commit();
       end
     end
+    begin
+      int unsigned object_overflow = 0;
+      foreach (env.rt_scoreboard.seen_log[i])
+      object_overflow += env.rt_scoreboard.seen_log[i].words[9][32];
+      $display("result frames with more than eight objects: %0d", object_overflow);
+      if (object_overflow == 0) bcp_error("no result frame with more than eight objects");
+    end
     require("overflow");
     require("eight_or_more");
     require("link_error");
