@@ -452,8 +452,8 @@ class bcp_env;
     bcp_tables s = rt_model.active;
     bit [31:0] v = 0;
     if (rt_model.commit_pending || rt_model.commit_armed) return;
-    if (rt_model.latency_done_cycle.size() > 0 && t.accept_cycle <= rt_model.commit_done_cycle + 1)
-      return;
+    close_window();
+    if (window_end.size() > 0 && t.accept_cycle <= window_end[window_end.size()-1] + 1) return;
     v[7:0]   = s.tower_offset;
     v[15:8]  = s.result_offset;
     v[18:16] = s.tower_slices;
