@@ -7,12 +7,16 @@ class bcp_tests_ro;
   int unsigned min_events;
   int unsigned crossings;
   bit busy_follower;
+  int unsigned jet_shadow;
 
   localparam bit [17:0] AddrTowerOffset = 18'h0A000;
   localparam bit [17:0] AddrResultOffset = 18'h0A004;
   localparam bit [17:0] AddrTowerSlices = 18'h0A008;
   localparam bit [17:0] AddrResultSlices = 18'h0A00C;
   localparam bit [17:0] AddrPipeStatus = 18'h0A010;
+  localparam bit [17:0] AddrJetSlices = 18'h0A014;
+  localparam bit [17:0] AddrLatency = 18'h02000;
+  localparam bit [17:0] AddrJetSize = 18'h0C400;
   localparam bit [17:0] AddrBusyEvents = 18'h0A100;
   localparam bit [17:0] AddrRoStatus = 18'h0A104;
   localparam bit [17:0] AddrEvents = 18'h0A108;
@@ -81,23 +85,37 @@ class bcp_tests_ro;
     bcp_error("COMMIT_STATUS still shows the commit pending");
   endtask
 
+  // a negative jet count leaves JET_SLICES as it is
   task commit_settings(int unsigned tower_offset, int unsigned tower_slices,
-                       int unsigned result_offset, int unsigned result_slices);
+                       int unsigned result_offset, int unsigned result_slices, int jets = -1);
     int unsigned target;
-    bit [31:0] value;
     write_settings(tower_offset, tower_slices, result_offset, result_slices);
+    if (jets >= 0) write_jet_slices(jets);
     arm(target);
     wait_commit_done();
+    check_pipe_status(tower_offset, tower_slices, result_offset, result_slices, jet_shadow);
+  endtask
+
+  task write_jet_slices(int unsigned count);
+    write(AddrJetSlices, count);
+    jet_shadow = count;
+  endtask
+
+  task check_pipe_status(int unsigned tower_offset, int unsigned tower_slices,
+                         int unsigned result_offset, int unsigned result_slices,
+                         int unsigned jet_slices);
+    bit [31:0] value;
     read(AddrPipeStatus, value);
-    if (value != {9'd0, result_slices[2:0], 1'b0, tower_slices[2:0], result_offset[7:0],
-                  tower_offset[7:0]})
+    if (value != {5'd0, jet_slices[2:0], 1'b0, result_slices[2:0], 1'b0, tower_slices[2:0],
+                  result_offset[7:0], tower_offset[7:0]})
       bcp_error($sformatf(
-                "PIPE_STATUS %08h after committing offsets %0d/%0d, slices %0d/%0d",
+                "PIPE_STATUS %08h after committing offsets %0d/%0d, slices %0d/%0d/%0d",
                 value,
                 tower_offset,
                 result_offset,
                 tower_slices,
-                result_slices
+                result_slices,
+                jet_slices
                 ));
   endtask
 
@@ -218,6 +236,12 @@ class bcp_tests_ro;
       "ro_backpressure": backpressure();
       "ro_bunch_wrap": bunch_wrap();
       "ro_arm_margin": arm_margin();
+      "ro_acceptance_jets": acceptance_jets();
+      "ro_jet_slices": jet_slices();
+      "ro_jet_wrap": jet_wrap();
+      "ro_jet_commit_accept": jet_commit_accept();
+      "ro_jet_crc": jet_crc();
+      "ro_jet_burst": jet_burst();
       default: bcp_error($sformatf("unknown readout test %s", name));
     endcase
   endtask
@@ -309,8 +333,11 @@ class bcp_tests_ro;
     env.timing.request_accept(49);
     env.wait_crossings(60);
     if (model.queued.size() != 49 || model.tower_free != 15)
-      bcp_error($sformatf("testbench: %0d events queued and %0d tower entries free, 49 and 15 planned",
-                          model.queued.size(), model.tower_free));
+      bcp_error($sformatf(
+                "testbench: %0d events queued and %0d tower entries free, 49 and 15 planned",
+                model.queued.size(),
+                model.tower_free
+                ));
     if (env.vif.readout_busy !== 1'b0) bcp_error("readout_busy high before the commit is armed");
 
     // three more events of margin at five slices is 20 entries, so ARM is refused
@@ -347,25 +374,33 @@ class bcp_tests_ro;
                   ));
     end
     if (scoreboard.arm_refused_short != 1 || scoreboard.arm_accepted_near != 1)
-      bcp_error($sformatf("ARM refused short %0d times and accepted near the margin %0d times, 1 and 1 planned",
-                          scoreboard.arm_refused_short, scoreboard.arm_accepted_near));
+      bcp_error($sformatf(
+                "ARM refused short %0d times and accepted near the margin %0d times, 1 and 1 planned",
+                scoreboard.arm_refused_short,
+                scoreboard.arm_accepted_near
+                ));
   endtask
 
   // ARM with the response the test plans for; a refused ARM leaves nothing pending
   task arm_expect(output int unsigned target, input int ahead, input bit expect_ok);
-    bit [1:0] resp;
+    bit [ 1:0] resp;
     bit [31:0] status;
     target = bcp_bunch_add(env.timing.last_bunch, ahead);
     write(AddrCommitTarget, target);
     env.axil.write(AddrCommitCtrl, 1, resp);
     if ((resp == 2'b00) != expect_ok)
-      bcp_error($sformatf("ARM for bunch %0d with %0d tower, %0d result and %0d queue entries free: resp %0d, expected %s",
-                          target, model.tower_free, model.result_free, model.queue_free, resp,
-                          expect_ok ? "OKAY" : "SLVERR"));
+      bcp_error($sformatf(
+                "ARM for bunch %0d with %0d tower, %0d result and %0d queue entries free: resp %0d, expected %s",
+                target,
+                model.tower_free,
+                model.result_free,
+                model.queue_free,
+                resp,
+                expect_ok ? "OKAY" : "SLVERR"
+                ));
     if (!expect_ok) begin
       read(AddrCommitStatus, status);
-      if (status[1:0] != 0)
-        bcp_error($sformatf("COMMIT_STATUS %08h after a refused ARM", status));
+      if (status[1:0] != 0) bcp_error($sformatf("COMMIT_STATUS %08h after a refused ARM", status));
     end
   endtask
 
@@ -383,7 +418,7 @@ class bcp_tests_ro;
   // and one planned before busy rose can still arrive, so at most events accepts meet busy high
   task margin_source(int unsigned events, int unsigned crossings);
     int unsigned planned_while_busy = 0;
-    env.timing.accept_per_mille = 0;
+    env.timing.accept_per_mille   = 0;
     env.timing.min_accept_spacing = 1;
     repeat (crossings) begin
       env.wait_until(env.timing.next_p0 - 6);
@@ -407,8 +442,11 @@ class bcp_tests_ro;
       if (run > longest) longest = run;
     end
     if (longest > events)
-      bcp_error($sformatf("testbench: the source sent %0d accepts into one busy episode, BUSY_EVENTS is %0d",
-                          longest, events));
+      bcp_error($sformatf(
+                "testbench: the source sent %0d accepts into one busy episode, BUSY_EVENTS is %0d",
+                longest,
+                events
+                ));
     if (longest == 0) bcp_error("no accept met readout_busy high");
   endfunction
 
@@ -635,8 +673,11 @@ class bcp_tests_ro;
     env.timing.request_accept(queued);
     env.wait_crossings(queued + 4);
     if (model.tower_free + 1 != (events + 1) * shadow_tower)
-      bcp_error($sformatf("testbench: %0d tower entries free, %0d planned", model.tower_free,
-                          (events + 1) * shadow_tower - 1));
+      bcp_error($sformatf(
+                "testbench: %0d tower entries free, %0d planned",
+                model.tower_free,
+                (events + 1) * shadow_tower - 1
+                ));
     arm_expect(target, 6, 0);
     release_one_event();
 
@@ -665,11 +706,17 @@ class bcp_tests_ro;
 
     check_episodes(events);
     if (scoreboard.total_truncated() != 0 || scoreboard.total_lost() != 0)
-      bcp_error($sformatf("%0d truncated and %0d lost although the source kept to BUSY_EVENTS",
-                          scoreboard.total_truncated(), scoreboard.total_lost()));
+      bcp_error($sformatf(
+                "%0d truncated and %0d lost although the source kept to BUSY_EVENTS",
+                scoreboard.total_truncated(),
+                scoreboard.total_lost()
+                ));
     if (scoreboard.arm_refused_short < 2 || scoreboard.arm_accepted_near < 2 || scoreboard.cancel_changes != 1)
-      bcp_error($sformatf("ARM refused short %0d times and accepted near the margin %0d times",
-                          scoreboard.arm_refused_short, scoreboard.arm_accepted_near));
+      bcp_error($sformatf(
+                "ARM refused short %0d times and accepted near the margin %0d times",
+                scoreboard.arm_refused_short,
+                scoreboard.arm_accepted_near
+                ));
     begin
       int unsigned old_counts = 0, new_counts = 0;
       foreach (scoreboard.log[i])
@@ -677,9 +724,561 @@ class bcp_tests_ro;
         if (scoreboard.log[i].expected.tower_slices == shadow_tower) new_counts++;
         else old_counts++;
       end
-      $display("margin: %0d accepts met busy before the target crossing and %0d from it on", old_counts,
-               new_counts);
+      $display("margin: %0d accepts met busy before the target crossing and %0d from it on",
+               old_counts, new_counts);
       if (new_counts == 0) bcp_error("no accept with the new slice counts met readout_busy high");
     end
+  endtask
+
+  // jet slices
+
+  function bit [17:0] jet_thr_addr(int unsigned set, int unsigned bin);
+    return 18'h0C000 + 18'h80 * set + 4 * bin;
+  endfunction
+
+  function bit [17:0] weight_cos_addr(int unsigned row);
+    return 18'h0E100 + 4 * row;
+  endfunction
+
+  // first word of jet slice k in a seen event
+  function int unsigned jet_slice_index(bcp_word_t words[$], int unsigned k);
+    int unsigned index = 1;
+    for (int t = 0; t < words[0][38:36] && index < words.size(); t++)
+    index += 5 + words[index][38:32];
+    return index + 10 * words[0][41:39] + 6 * k;
+  endfunction
+
+  function bit [63:0] result_slice_word9(bcp_word_t words[$], int unsigned k);
+    int unsigned index = 1;
+    for (int t = 0; t < words[0][38:36] && index < words.size(); t++)
+    index += 5 + words[index][38:32];
+    return words[index+10*k+9];
+  endfunction
+
+  task write_expect(bit [17:0] addr, bit [31:0] data, bit expect_ok);
+    bit [1:0] resp;
+    env.axil.write(addr, data, resp);
+    if ((resp == 2'b00) != expect_ok)
+      bcp_error($sformatf(
+                "write 0x%05h = %08h: resp %0d, expected %s",
+                addr,
+                data,
+                resp,
+                expect_ok ? "OKAY" : "SLVERR"
+                ));
+  endtask
+
+  // accepts as in ro_acceptance, with five jet slices
+  task acceptance_jets();
+    int unsigned with_jets = 0;
+    start(20);
+    commit_settings(1, 3, 2, 5, 5);
+    monitor.set_backpressure(20);
+    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
+    finish();
+    if (scoreboard.total_lost() != 0)
+      bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    foreach (scoreboard.log[i]) if (scoreboard.log[i].seen.words[0][47:45] == 5) with_jets++;
+    if (with_jets < min_events)
+      bcp_error($sformatf("only %0d events carried five jet slices", with_jets));
+    $display("acceptance: port utilization %0.4f, truncated fraction %0.6f",
+             scoreboard.utilization(), scoreboard.truncated_fraction());
+    $display(
+        "acceptance with jet slices: %0d events with five jet slices, %0d truncated of %0d queued, %0d accepts met busy",
+        with_jets, scoreboard.total_truncated(), scoreboard.total_queued(),
+        scoreboard.accepts_while_busy);
+  endtask
+
+  // JET_SLICES writes back to back across the completion cycle C of the pending commit: refused
+  // with the handshake in C or earlier, accepted from C + 1; returns the value JET_SLICES then holds
+  task probe_completion(int unsigned lead, int unsigned value, inout bit covered[7],
+                        output int unsigned shadow);
+    longint unsigned done_cycle;
+    longint unsigned start = env.cycle;
+    bcp_axil_txn txns[$];
+    bcp_axil_txn last;
+    bit accepted = 0;
+    while (!env.rt_model.commit_done_due && env.cycle < start + 2000) env.wait_cycles(1);
+    if (!env.rt_model.commit_done_due) begin
+      bcp_error("testbench: the commit token was never released");
+      return;
+    end
+    done_cycle = env.rt_model.commit_done_cycle;
+    if (env.cycle + lead >= done_cycle)
+      bcp_error($sformatf("testbench: completion cycle %0d is too close to probe", done_cycle));
+    env.wait_until(done_cycle - lead);
+    while (last == null || last.accept_cycle == 0 || last.accept_cycle < done_cycle + 4) begin
+      if (env.axil.write_q.size() == 0) begin
+        last = env.axil.write_nb(AddrJetSlices, value);
+        txns.push_back(last);
+      end
+      if (env.cycle > done_cycle + 200) begin
+        bcp_error("testbench: JET_SLICES writes stopped around the completion cycle");
+        break;
+      end
+      env.wait_cycles(1);
+    end
+    foreach (txns[i]) wait (txns[i].done);
+
+    shadow = jet_shadow;
+    foreach (txns[i]) begin
+      longint offset = longint'(txns[i].accept_cycle) - longint'(done_cycle);
+      bit ok = txns[i].resp == 2'b00;
+      if (ok != (offset >= 1))
+        bcp_error($sformatf(
+                  "JET_SLICES write with handshake in cycle C%s%0d (C = %0d): resp %0d, expected %s",
+                  offset < 0 ? "" : "+",
+                  offset,
+                  done_cycle,
+                  txns[i].resp,
+                  offset >= 1 ? "OKAY" : "SLVERR"
+                  ));
+      if (offset >= -3 && offset <= 3) covered[offset+3] = 1;
+      if (ok) shadow = value;
+    end
+    jet_shadow = shadow;
+  endtask
+
+  // accept in the first crossing that a latency commit from 40 to 20 cycles skips; returns its bunch
+  task skipped_accept(int unsigned jets, output int unsigned bunch);
+    int unsigned target;
+    write(AddrLatency, 40);
+    commit_settings(1, 1, 1, 1, jets);
+    write(AddrLatency, 20);
+    arm(target);
+    while (env.timing.source_bunch != target) env.wait_cycles(1);
+    env.timing.request_accept(1);
+    bunch = bcp_bunch_add(target, 1);
+    wait_commit_done();
+    env.wait_crossings(8);
+  endtask
+
+  // an event whose jet slices read empty rows next to written ones, and whose empty flag is set by
+  // jet slices alone
+  function void check_skipped_event(int unsigned bunch, int unsigned jets);
+    bcp_ro_log   entry = find_event_bunch(bunch);
+    bcp_ro_event e;
+    bit beside = 0, flag_by_jets = 1;
+    int state[5];
+    if (entry == null) begin
+      bcp_error($sformatf("no event for bunch %0d", bunch));
+      return;
+    end
+    e = entry.expected;
+    if (!model.skipped.exists(e.seq))
+      bcp_error($sformatf("testbench: accepted crossing %0d was not skipped", e.seq));
+    if (e.truncated || e.jet_slices != jets) begin
+      bcp_error($sformatf("event of crossing %0d: truncated or not %0d jet slices", e.seq, jets));
+      return;
+    end
+    for (int k = 0; k < e.tower_slices; k++)
+    if (model.row_state(longint'(e.seq) - e.tower_offset + k) != 1) flag_by_jets = 0;
+    for (int k = 0; k < e.result_slices; k++)
+    if (model.row_state(longint'(e.seq) - e.result_offset + k) != 1) flag_by_jets = 0;
+    for (int k = 0; k < jets; k++)
+    state[k] = model.row_state(longint'(e.seq) - e.result_offset + k);
+    for (int k = 0; k + 1 < jets; k++) if (state[k] != state[k+1]) beside = 1;
+    if (!beside)
+      bcp_error($sformatf("event of crossing %0d: no empty jet slice next to a written one", e.seq
+                ));
+    if (!flag_by_jets)
+      bcp_error($sformatf("event of crossing %0d: a tower or result slice is empty as well", e.seq
+                ));
+    if (!entry.seen.words[0][44])
+      bcp_error(
+          $sformatf(
+          "event of crossing %0d: header %h without the empty flag", e.seq, entry.seen.words[0]));
+  endfunction
+
+  // JET_SLICES at 0, 1 and 5, empty jet slices, the frame marker, and shadow writes around completion
+  task jet_slices();
+    int unsigned counts[3] = '{1, 5, 0};
+    int unsigned per_count[8];
+    bit covered[7];
+    bit all_covered = 0;
+    int unsigned commits = 0;
+    int unsigned shadow;
+    int unsigned skipped_bunch[2];
+    int unsigned skipped_jets[2] = '{2, 4};
+    bcp_ro_log quiet;
+    start(20);
+    write_settings(1, 1, 2, 2);
+    write_expect(AddrJetSlices, 6, 0);
+    write_expect(AddrJetSlices, 8, 0);
+
+    // each count committed in turn, with four accepts after it, until writes have met every cycle
+    // from C - 3 to C + 3
+    while ((commits < 3 || !all_covered) && commits < 12) begin
+      int unsigned target;
+      int unsigned count = counts[commits%3];
+      bit [31:0] value;
+      write_jet_slices(count);
+      arm(target);
+      probe_completion(8 + commits % 4, (count + 2) % 6, covered, shadow);
+      wait_commit_done();
+      check_pipe_status(1, 1, 2, 2, count);
+      read(AddrJetSlices, value);
+      if (value != shadow)
+        bcp_error(
+            $sformatf(
+            "JET_SLICES reads %0d after the writes around completion, expected %0d", value, shadow
+            ));
+      env.timing.min_accept_spacing = 2;
+      env.timing.request_accept(4);
+      env.wait_crossings(12);
+      commits++;
+      all_covered = 1;
+      foreach (covered[i]) if (!covered[i]) all_covered = 0;
+    end
+    if (!all_covered) begin
+      string missing = "";
+      foreach (covered[i])
+      if (!covered[i])
+        missing = {missing, $sformatf(" C%s%0d", i < 3 ? "-" : "+", i < 3 ? 3 - i : i - 3)};
+      bcp_error($sformatf("no JET_SLICES write met%s in %0d commits", missing, commits));
+    end
+
+    // crossings skipped by a latency commit inside the jet slices
+    foreach (skipped_jets[i]) skipped_accept(skipped_jets[i], skipped_bunch[i]);
+
+    // a crossing of bunch 0 without towers: its jet slice is zero but for the marker
+    write(AddrLatency, 40);
+    commit_settings(1, 1, 1, 1, 2);
+    wait_seq(3550);
+    env.links.towers.mode = TOWERS_ZERO;
+    accept_at_seq(3564);
+    wait_seq(3570);
+    env.links.towers.mode = TOWERS_RANDOM;
+    finish();
+
+    foreach (scoreboard.log[i])
+      if (!scoreboard.log[i].expected.truncated)
+        per_count[scoreboard.log[i].seen.words[0][47:45]]++;
+    foreach (counts[i])
+      if (per_count[counts[i]] < 4)
+        bcp_error($sformatf("only %0d events with %0d jet slices", per_count[counts[i]], counts[i]
+                  ));
+    foreach (skipped_jets[i]) check_skipped_event(skipped_bunch[i], skipped_jets[i]);
+
+    quiet = find_event(3564);
+    if (quiet == null) bcp_error("no event for crossing 3564");
+    else if (quiet.expected.bunch != 0 || quiet.seen.words[0][47:45] != 2)
+      bcp_error($sformatf(
+                "crossing 3564: bunch %0d and %0d jet slices, expected 0 and 2",
+                quiet.expected.bunch,
+                quiet.seen.words[0][47:45]
+                ));
+    else begin
+      int unsigned index = jet_slice_index(quiet.seen.words, 1);
+      if (quiet.seen.words[index] != 64'h1E00_0000_0000_0000)
+        bcp_error($sformatf(
+                  "jet slice of the quiet crossing of bunch 0: word 0 %h", quiet.seen.words[index]
+                  ));
+      for (int w = 1; w < 6; w++)
+      if (quiet.seen.words[index+w] != 0)
+        bcp_error(
+            $sformatf(
+            "jet slice of the quiet crossing of bunch 0: word %0d %h", w, quiet.seen.words[index+w]
+            ));
+    end
+    if (scoreboard.jet_marker_slices == 0 || scoreboard.jet_empty_slices == 0)
+      bcp_error($sformatf(
+                "%0d jet slices with the marker and %0d empty ones seen",
+                scoreboard.jet_marker_slices,
+                scoreboard.jet_empty_slices
+                ));
+    $display("jet slices: %0d commits, events with 0/1/5 jet slices %0d/%0d/%0d", commits,
+             per_count[0], per_count[1], per_count[5]);
+  endtask
+
+  // jet slices across row 255 to row 0, with result offsets near 255 and 0
+  task jet_wrap();
+    int unsigned settings[4][5] = '{
+        '{0, 1, 255, 1, 5},
+        '{255, 2, 0, 1, 5},
+        '{1, 1, 254, 2, 5},
+        '{254, 1, 1, 1, 5}
+    };
+    int unsigned straddling[4];
+    int unsigned before_first = 0;
+    start(20);
+    for (int i = 0; i < 4; i++) begin
+      int unsigned base = 256 * (i + 2);
+      commit_settings(settings[i][0], settings[i][1], settings[i][2], settings[i][3],
+                      settings[i][4]);
+      if (i == 0) begin
+        accept_at_seq(env.timing.next_seq + 3);
+        wait_seq(env.timing.next_seq + 3);
+      end
+      for (int k = 0; k < 6; k++) begin
+        accept_at_seq(base - 6 + 2 * k);
+        wait_seq(base - 6 + 2 * k);
+      end
+    end
+    finish();
+
+    foreach (scoreboard.log[i]) begin
+      bcp_ro_event e = scoreboard.log[i].expected;
+      bit last_row = 0, first_row = 0;
+      if (e.truncated || e.jet_slices == 0) continue;
+      if (longint'(e.seq) < e.result_offset) before_first++;
+      for (int k = 0; k < e.jet_slices; k++) begin
+        longint seq = longint'(e.seq) - e.result_offset + k;
+        if (seq >= 0 && seq % 256 == 255) last_row = 1;
+        if (seq >= 0 && seq % 256 == 0) first_row = 1;
+      end
+      if (!(last_row && first_row)) continue;
+      for (int s = 0; s < 4; s++)
+      if (e.result_offset == settings[s][2] && e.tower_offset == settings[s][0]) straddling[s]++;
+    end
+    foreach (straddling[s])
+      if (straddling[s] == 0)
+        bcp_error($sformatf(
+                  "no event with result offset %0d has jet slices of rows 255 and 0", settings[s][2]
+                  ));
+    if (before_first == 0) bcp_error("no event has jet slices before the first crossing");
+  endtask
+
+  // JET_SLICES and jet tables committed on the crossing of an accept, with the stores holding exactly
+  // the margin that the shadow jet slices add
+  task jet_commit_accept();
+    int unsigned target;
+    bcp_ro_log   entry;
+    start(47);
+    commit_settings(1, 1, 2, 5, 0);
+    monitor.hold_off = 1;
+    env.timing.min_accept_spacing = 1;
+    env.timing.request_accept(46);
+    env.wait_crossings(56);
+    if (model.queued.size() != 46 || model.result_free != 26)
+      bcp_error($sformatf(
+                "testbench: %0d events queued and %0d result entries free, 46 and 26 planned",
+                model.queued.size(),
+                model.result_free
+                ));
+    if (env.vif.readout_busy !== 1'b0) bcp_error("readout_busy high before the commit is armed");
+
+    // jet set 0 passes every window above 0, and the x weights are one
+    for (int b = 0; b < 8; b++) write(jet_thr_addr(0, b), 0);
+    for (int p = 0; p < 16; p++) write(weight_cos_addr(p), 1024);
+    write_jet_slices(5);
+
+    // ten result entries per accept with the jet slices: 26 free is short of 3 * 10, 31 is not
+    env.wait_cycles(4);
+    arm_expect(target, 6, 0);
+    release_one_event();
+    arm_expect(target, 6, 1);
+    env.wait_cycles(4);
+    if (env.vif.readout_busy !== 1'b0)
+      bcp_error("readout_busy high while the stores hold the margin for the larger counts");
+
+    while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
+    env.timing.request_accept(1);
+    wait_commit_done();
+    env.wait_crossings(4);
+    monitor.hold_off = 0;
+    finish();
+
+    entry = find_event_bunch(target);
+    if (entry == null) bcp_error($sformatf("no event for the target crossing, bunch %0d", target));
+    else if (entry.seen.words[0][42]) bcp_error("the accept in the target crossing was truncated");
+    else if (entry.seen.words[0][47:45] != 5)
+      bcp_error($sformatf(
+                "target accept has %0d jet slices, committed 5", entry.seen.words[0][47:45]));
+    else begin
+      // slices 0 and 1 are the two crossings before the token, produced with the old tables
+      bit new_jets = 0;
+      for (int k = 0; k < 5; k++) begin
+        int unsigned index = jet_slice_index(entry.seen.words, k);
+        bcp_word_t   word0 = entry.seen.words[index];
+        if (k < 2 && word0[35:12] != 0)
+          bcp_error(
+              $sformatf(
+              "jet slice %0d, before the token crossing, has multiplicities %h", k, word0[35:12]));
+        if (k >= 2 && word0[35:12] != 0) new_jets = 1;
+      end
+      if (!new_jets) bcp_error("no jet slice from the token crossing on has a jet");
+    end
+    if (scoreboard.arm_refused_short != 1 || scoreboard.arm_accepted_near != 1)
+      bcp_error($sformatf(
+                "ARM refused short %0d times and accepted near the margin %0d times, 1 and 1 planned",
+                scoreboard.arm_refused_short,
+                scoreboard.arm_accepted_near
+                ));
+  endtask
+
+  // a crc error in an accepted crossing marks its link zeroed in the middle slices only
+  task jet_crc();
+    int unsigned links[3] = '{5, 0, 11};
+    int unsigned seqs [3];
+    start(3);
+    commit_settings(1, 3, 1, 3, 3);
+    env.wait_crossings(10);
+    foreach (links[i]) begin
+      seqs[i] = env.timing.next_seq + 12;
+      wait_seq(seqs[i] - 1);
+      env.links.inject(links[i], FAULT_CRC, 3 + i);
+      env.timing.request_accept(1);
+      env.wait_crossings(6);
+    end
+    finish();
+    foreach (links[i]) begin
+      bcp_ro_log entry = find_event(seqs[i]);
+      if (entry == null) begin
+        bcp_error($sformatf("no event for crossing %0d", seqs[i]));
+        continue;
+      end
+      if (entry.seen.words[0][42] || entry.seen.words[0][47:45] != 3) begin
+        bcp_error($sformatf("event of crossing %0d: truncated or not three jet slices", seqs[i]));
+        continue;
+      end
+      begin
+        bcp_word_t words[$] = entry.seen.words;
+        int unsigned index = 1;
+        bit [7:0] status;
+        index += 5 + words[index][38:32];
+        status = words[index+1+links[i]/3][20*(links[i]%3)+12+:8];
+        if (status[1] || !status[0] || !status[7])
+          bcp_error($sformatf(
+                    "crossing %0d, link %0d: status %08b, expected PRESENT, no CRC_OK, ZEROED",
+                    seqs[i],
+                    links[i],
+                    status
+                    ));
+      end
+      for (int k = 0; k < 3; k++) begin
+        bcp_word_t jet0 = entry.seen.words[jet_slice_index(entry.seen.words, k)];
+        bcp_word_t result9 = result_slice_word9(entry.seen.words, k);
+        if (result9[33+links[i]] != (k == 1))
+          bcp_error($sformatf(
+                    "crossing %0d, result slice %0d: word 9 %h, link %0d zeroed bit %0d",
+                    seqs[i],
+                    k,
+                    result9,
+                    links[i],
+                    result9[33+links[i]]
+                    ));
+        if (jet0[37+links[i]] != (k == 1))
+          bcp_error($sformatf(
+                    "crossing %0d, jet slice %0d: word 0 %h, link %0d zeroed bit %0d",
+                    seqs[i],
+                    k,
+                    jet0,
+                    links[i],
+                    jet0[37+links[i]]
+                    ));
+        if (jet0[48:37] != result9[44:33])
+          bcp_error($sformatf(
+                    "crossing %0d, slice %0d: zeroed links %03h in the jet slice, %03h in the result slice",
+                    seqs[i],
+                    k,
+                    jet0[48:37],
+                    result9[44:33]
+                    ));
+      end
+    end
+  endtask
+
+  // RO_STATUS against entry counts worked out from the accepts
+  task check_stores(string when, int unsigned queued, int unsigned tower_free,
+                    int unsigned result_free, bit busy);
+    bit [31:0] value;
+    bit [31:0] expected = {busy, 6'd0, result_free[8:0], 1'b0, tower_free[6:0], 1'b0, queued[6:0]};
+    read(AddrRoStatus, value);
+    if (value != expected)
+      bcp_error($sformatf("RO_STATUS %s: %08h, expected %08h", when, value, expected));
+    if (model.tower_free != tower_free || model.result_free != result_free ||
+        model.queued.size() != queued)
+      bcp_error($sformatf(
+                "model %s: %0d queued, %0d tower and %0d result entries free, expected %0d, %0d, %0d",
+                when,
+                model.queued.size(),
+                model.tower_free,
+                model.result_free,
+                queued,
+                tower_free,
+                result_free
+                ));
+  endtask
+
+  // accepts on every crossing with Nr + Nj = 10 until busy, then past the store, with the port held
+  task jet_burst();
+    int unsigned events[3] = '{2, 1, 4};
+    longint unsigned start_cycle;
+    int unsigned queued, truncated_before;
+    start(40);
+
+    // one tower and ten result entries per accept, BUSY_EVENTS 2: busy below 30 free result entries
+    commit_settings(0, 1, 0, 5, 5);
+    monitor.hold_off = 1;
+    env.timing.min_accept_spacing = 1;
+    busy_follower = 1;
+    fork
+      follow_busy();
+    join_none
+    start_cycle = env.cycle;
+    while (env.vif.readout_busy !== 1'b1 && env.cycle < start_cycle + 1000) env.wait_cycles(1);
+    busy_follower = 0;
+    env.wait_crossings(4);
+    queued = model.queued.size();
+    if (env.vif.readout_busy !== 1'b1) bcp_error("readout_busy did not rise with the port held");
+    if (queued < 23 || queued > 25)
+      bcp_error($sformatf(
+                "%0d events queued when the source stopped on busy, 23 to 25 expected", queued));
+    if (model.truncated != 0) bcp_error("an accept was truncated before busy stopped the source");
+    check_stores("at busy", queued, 64 - queued, 256 - 10 * queued, 1);
+
+    // past the store: 25 events fit, the next two find 6 entries, enough for the results alone
+    if (queued < 27) env.timing.request_accept(27 - queued);
+    env.wait_crossings(31 - (queued < 27 ? queued : 27));
+    if (model.truncated != 2)
+      bcp_error($sformatf("%0d accepts truncated past the store, 2 expected", model.truncated));
+    check_stores("past the store", 27, 64 - 25, 6, 1);
+    monitor.hold_off = 0;
+    drain();
+
+    // a source that stops on busy, under backpressure, never truncates
+    truncated_before = model.truncated;
+    monitor.set_backpressure(30, 5, 20, 100);
+    foreach (events[i]) begin
+      write(AddrBusyEvents, events[i]);
+      busy_follower = 1;
+      fork
+        follow_busy();
+      join_none
+      env.wait_crossings(crossings == 0 ? 200 : crossings);
+      busy_follower = 0;
+      env.wait_crossings(2);
+    end
+    drain();
+    if (model.truncated != truncated_before || model.lost != 0)
+      bcp_error($sformatf(
+                "%0d truncated and %0d lost although the source stopped on busy",
+                model.truncated - truncated_before,
+                model.lost
+                ));
+
+    // five tower entries per accept: the tower store is short with the jet slices asked for
+    write(AddrBusyEvents, 2);
+    commit_settings(0, 5, 0, 1, 1);
+    truncated_before = model.truncated;
+    monitor.hold_off = 1;
+    env.timing.request_accept(14);
+    env.wait_crossings(18);
+    if (model.truncated - truncated_before != 2)
+      bcp_error($sformatf(
+                "%0d accepts truncated with five tower slices, 2 expected",
+                model.truncated - truncated_before
+                ));
+    check_stores("with the tower store full", 14, 4, 256 - 24, 1);
+    monitor.hold_off = 0;
+    finish();
+
+    if (scoreboard.truncated_by_jets != 2 || scoreboard.truncated_with_jets != 4)
+      bcp_error($sformatf(
+                "%0d truncated with jet slices, %0d of them short only by the jet entries; 4 and 2 expected",
+                scoreboard.truncated_with_jets,
+                scoreboard.truncated_by_jets
+                ));
   endtask
 endclass
