@@ -795,9 +795,9 @@ class bcp_tests_ro;
                         output int unsigned shadow);
     longint unsigned done_cycle;
     longint unsigned start = env.cycle;
+    longint unsigned latest = 0;
     bcp_axil_txn txns[$];
-    bcp_axil_txn last;
-    bit accepted = 0;
+    string offsets;
     while (!env.rt_model.commit_done_due && env.cycle < start + 2000) env.wait_cycles(1);
     if (!env.rt_model.commit_done_due) begin
       bcp_error("testbench: the commit token was never released");
@@ -807,20 +807,19 @@ class bcp_tests_ro;
     if (env.cycle + lead >= done_cycle)
       bcp_error($sformatf("testbench: completion cycle %0d is too close to probe", done_cycle));
     env.wait_until(done_cycle - lead);
-    while (last == null || last.accept_cycle == 0 || last.accept_cycle < done_cycle + 4) begin
-      if (env.axil.write_q.size() == 0) begin
-        last = env.axil.write_nb(AddrJetSlices, value);
-        txns.push_back(last);
-      end
+    while (latest < done_cycle + 4) begin
+      if (env.axil.write_q.size() == 0) txns.push_back(env.axil.write_nb(AddrJetSlices, value));
       if (env.cycle > done_cycle + 200) begin
         bcp_error("testbench: JET_SLICES writes stopped around the completion cycle");
         break;
       end
       env.wait_cycles(1);
+      foreach (txns[i]) if (txns[i].accept_cycle > latest) latest = txns[i].accept_cycle;
     end
     foreach (txns[i]) wait (txns[i].done);
 
-    shadow = jet_shadow;
+    shadow  = jet_shadow;
+    offsets = "";
     foreach (txns[i]) begin
       longint offset = longint'(txns[i].accept_cycle) - longint'(done_cycle);
       bit ok = txns[i].resp == 2'b00;
@@ -835,8 +834,11 @@ class bcp_tests_ro;
                   ));
       if (offset >= -3 && offset <= 3) covered[offset+3] = 1;
       if (ok) shadow = value;
+      offsets = {offsets, $sformatf(" %0d%s", offset, ok ? "" : "r")};
     end
     jet_shadow = shadow;
+    $display("completion in cycle %0d: JET_SLICES handshakes at offsets%s (r refused)", done_cycle,
+             offsets);
   endtask
 
   // accept in the first crossing that a latency commit from 40 to 20 cycles skips; returns its bunch
@@ -901,7 +903,7 @@ class bcp_tests_ro;
     int unsigned skipped_bunch[2];
     int unsigned skipped_jets[2] = '{2, 4};
     bcp_ro_log quiet;
-    start(20);
+    start(15);
     write_settings(1, 1, 2, 2);
     write_expect(AddrJetSlices, 6, 0);
     write_expect(AddrJetSlices, 8, 0);
