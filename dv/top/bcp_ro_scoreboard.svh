@@ -41,7 +41,7 @@ class bcp_ro_scoreboard;
   // a jet row holds words 0 to 5 of the jet frame, and word 5 leaves at R + 39
   localparam int unsigned JetRowDone = 39;
   localparam int unsigned JetSliceWords = 6;
-  // truncated accepts: no jet slices asked, jet slices asked, or short only by the jet entries
+  // kinds of truncated accept
   localparam int unsigned JetTruncationNone = 0;
   localparam int unsigned JetTruncationWith = 1;
   localparam int unsigned JetTruncationShortByJets = 2;
@@ -192,8 +192,8 @@ class bcp_ro_scoreboard;
     end
   endfunction
 
-  // tower and result entries per accept; while armed the larger of the active and shadow counts,
-  // where the result count is compared as Nr + Nj and never field by field
+  // entries per accept, the larger of the active and shadow counts while armed. The result count is
+  // compared as Nr + Nj, never field by field.
   function void busy_counts(bcp_busy_setting c, output int unsigned nt, output int unsigned ns);
     nt = c.tower_slices;
     ns = c.result_slices + c.jet_slices;

@@ -789,8 +789,8 @@ class bcp_tests_ro;
         scoreboard.accepts_while_busy);
   endtask
 
-  // JET_SLICES writes back to back across the completion cycle C of the pending commit: refused
-  // with the handshake in C or earlier, accepted from C + 1; returns the value JET_SLICES then holds
+  // JET_SLICES writes back to back across the completion cycle C of the pending commit. A write is
+  // refused with its handshake in C or earlier and accepted from C + 1.
   task probe_completion(int unsigned lead, int unsigned value, inout bit covered[7],
                         output int unsigned shadow);
     longint unsigned done_cycle;
@@ -841,7 +841,7 @@ class bcp_tests_ro;
              offsets);
   endtask
 
-  // accept in the first crossing that a latency commit from 40 to 20 cycles skips; returns its bunch
+  // accept in the first crossing skipped by a latency commit from 40 to 20 cycles
   task skipped_accept(int unsigned jets, output int unsigned bunch);
     int unsigned target;
     write(AddrLatency, 40);
@@ -943,7 +943,7 @@ class bcp_tests_ro;
     // crossings skipped by a latency commit inside the jet slices
     foreach (skipped_jets[i]) skipped_accept(skipped_jets[i], skipped_bunch[i]);
 
-    // a crossing of bunch 0 without towers: its jet slice is zero but for the marker
+    // a quiet crossing of bunch 0, whose jet slice is zero but for the marker
     write(AddrLatency, 40);
     commit_settings(1, 1, 1, 1, 2);
     wait_seq(3550);
@@ -1065,7 +1065,7 @@ class bcp_tests_ro;
     for (int p = 0; p < 16; p++) write(weight_cos_addr(p), 1024);
     write_jet_slices(5);
 
-    // ten result entries per accept with the jet slices: 26 free is short of 3 * 10, 31 is not
+    // an accept takes ten result entries with its jet slices, so 26 free are short of 30 and 31 not
     env.wait_cycles(4);
     arm_expect(target, 6, 0);
     release_one_event();
@@ -1210,7 +1210,7 @@ class bcp_tests_ro;
     int unsigned queued, truncated_before;
     start(40);
 
-    // one tower and ten result entries per accept, BUSY_EVENTS 2: busy below 30 free result entries
+    // one tower and ten result entries per accept, so busy rises below 30 free result entries
     commit_settings(0, 1, 0, 5, 5);
     monitor.hold_off = 1;
     env.timing.min_accept_spacing = 1;
@@ -1230,7 +1230,7 @@ class bcp_tests_ro;
     if (model.truncated != 0) bcp_error("an accept was truncated before busy stopped the source");
     check_stores("at busy", queued, 64 - queued, 256 - 10 * queued, 1);
 
-    // past the store: 25 events fit, the next two find 6 entries, enough for the results alone
+    // 25 events fit, and the next two find 6 entries, enough for the result slices alone
     if (queued < 27) env.timing.request_accept(27 - queued);
     env.wait_crossings(31 - (queued < 27 ? queued : 27));
     if (model.truncated != 2)
@@ -1260,7 +1260,7 @@ class bcp_tests_ro;
                 model.lost
                 ));
 
-    // five tower entries per accept: the tower store is short with the jet slices asked for
+    // five tower entries per accept, so the tower store runs short with jet slices asked for
     write(AddrBusyEvents, 2);
     commit_settings(0, 5, 0, 1, 1);
     truncated_before = model.truncated;
