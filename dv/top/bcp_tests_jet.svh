@@ -370,7 +370,7 @@ class bcp_tests_jet extends bcp_tests_rt;
 
   // the token crossing and the one released before it, each computed under both table sets: every
   // sum and the jets must tell the two apart, or the commit case was not reached
-  task check_commit_pair();
+  task check_commit_pair(bit token_has_towers = 1);
     int token = -1;
     bcp_expected pair[2];
     foreach (env.jet_scoreboard.compared_log[i])
@@ -416,6 +416,8 @@ class bcp_tests_jet extends bcp_tests_rt;
           n ? "token" : "previous", pair[n].released.seq, bcp_jet_model::energy_text(old_frame[1]),
           old_frame[0][35:12], bcp_jet_model::energy_text(new_frame[1]), new_frame[0][35:12],
           new_info.rows_with_towers);
+      // after a skipped target every link restarts, so the token crossing is zeroed throughout
+      if (n && !token_has_towers) continue;
       if (!distinct || new_info.rows_with_towers != 16)
         bcp_error($sformatf(
                   "%s crossing: ET, Ex, Ey and multiplicities do not all differ between the tables",
@@ -441,8 +443,30 @@ class bcp_tests_jet extends bcp_tests_rt;
       check_commit_pair();
       settle(4);
     end
-    if (commit_pairs != 8)
-      bcp_error($sformatf("%0d of 8 crossings around a commit told the tables apart", commit_pairs
+
+    // a target skipped by a timing resync: the token rides the first crossing released after it
+    begin
+      int unsigned target;
+      write_table_set(1);
+      target = bcp_bunch_add(env.timing.last_bunch, 6);
+      write(18'h00020, target);
+      write(18'h00024, 1);
+      while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
+      env.timing.shift_schedule(25, 2);
+      while (env.timing.last_bunch != target) env.wait_cycles(1);
+      write(18'h00008, 1);
+      while (env.rt_model.commit_pending) env.wait_cycles(1);
+      env.wait_cycles(4);
+      check_commit_status();
+      check_commit_pair(0);
+      foreach (env.jet_scoreboard.compared_log[i])
+      if (env.jet_scoreboard.compared_log[i].token && env.jet_scoreboard.compared_log[i].released.bunch == target)
+        bcp_error($sformatf("the target bunch %0d was released with the token, not skipped", target
+                  ));
+      settle(4);
+    end
+    if (commit_pairs != 9)
+      bcp_error($sformatf("%0d of 9 crossings around a commit told the tables apart", commit_pairs
                 ));
   endtask
 
