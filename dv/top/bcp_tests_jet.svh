@@ -829,6 +829,7 @@ class bcp_tests_jet extends bcp_tests_rt;
         program_random();
         program_random_jets();
         for (int k = 0; k < 14; k++) write(bcp_mask_addr(k), $urandom() & $urandom() & $urandom());
+        set_latency($urandom_range(70, 30));
         commit();
       end
     end
