@@ -145,6 +145,17 @@ class bcp_tests_jet extends bcp_tests_rt;
     env.links.towers.mode = TOWERS_PLATEAU;
     env.links.towers.clusters = 10;
     settle(40);
+
+    // thresholds on either side of a jet ET of 50: one above passes, an equal one does not
+    set_jet_thresholds(48, 1);
+    set_jet_size(8'h00);
+    commit();
+    env.links.towers.mode = TOWERS_IMAGE;
+    env.links.towers.clear_image();
+    core_tower(0, 6, 3, 50);
+    core_tower(1, 12, 5, 30);
+    core_tower(0, 12, 6, 20);
+    settle(14);
     require("tie_across_groups");
     require("tie_in_group");
     require("tie_diagonal");
@@ -153,6 +164,8 @@ class bcp_tests_jet extends bcp_tests_rt;
     require("plateau_max_outside", 2);
     require("jets_two_apart");
     require("key_tie");
+    require("threshold_equal");
+    require("threshold_edge");
   endtask
 
   // towers at 1023 in the jet core and only in its ring, with the reset thresholds that pass no
