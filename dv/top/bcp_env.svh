@@ -39,7 +39,6 @@ class bcp_env;
   longint unsigned quiet_until;
   int unsigned unlisted_checked;
   longint unsigned target_p0;
-  int unsigned pipe_status_checked;
   event cycle_done;
 
   function new(virtual bcp_dut_if vif);
@@ -459,7 +458,6 @@ class bcp_env;
     v[18:16] = s.tower_slices;
     v[22:20] = s.result_slices;
     v[26:24] = s.jet_slices;
-    pipe_status_checked++;
     if (t.resp != 2'b00 || t.data != v)
       bcp_error($sformatf(
                 "read PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
