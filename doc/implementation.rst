@@ -3,9 +3,9 @@ Implementation
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
-under 40,000 cells, the control unit, the derandomizer, the readout pipeline
-and the decision engine are then synthesized alone and placed and routed
-whole, and the mapper is laid out at a reduced size (below). Each layout uses
+under 40,000 cells, the control unit, the derandomizer, the readout pipeline,
+the decision engine and the jet finder are then synthesized alone and placed
+and routed whole, and the mapper is laid out at a reduced size (below). Each layout uses
 one layout configuration (``syn/config.mk``) and one constraint file
 (``syn/bcp.sdc``),
 and both its synthesized and its routed netlist are checked against the RTL by
@@ -15,8 +15,10 @@ test and a reset check in the simulator.
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
 FAIL line for each. A missing report, figure or exit code is a failure. Build
-output goes to ``build/impl/``. The figures below were taken on the current
-RTL by running the steps of ``make pnr`` one unit at a time.
+output goes to ``build/impl/``. The figures below were taken by running the
+steps of ``make pnr`` one unit at a time, each by its own target
+(``make build/impl/unit/UNIT/result.txt``, with ``BUILD_DIR`` set to a folder
+of its own). ``make pnr`` itself was not run in one call.
 
 Constraints
 -----------
@@ -48,8 +50,8 @@ The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). The link aligner and the decision engine are laid out at
 25% core utilization, the readout pipeline at 40% and the derandomizer at
 42%, where macros take most of the area. The sum engine is laid out at 12%,
-because its 6,807 port bits need a die perimeter of about 650 um. The other
-units use 40%.
+because its 6,807 port bits need a die perimeter of about 650 um, and the
+energy unit at 17% for its 4,369 port bits. The other units use 40%.
 
 The macros of the aligner, the derandomizer, the readout pipeline and the
 control unit are placed in columns, one at each core edge and pairs back to
@@ -59,9 +61,10 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline still reach 399 to
-549 ps at WC, so their inputs need several hundred picoseconds of delay to
-meet the 100 ps minimum input delay. Other tree settings were tried in the
+The trees of the derandomizer and the readout pipeline reach 308 to 373 ps
+and 372 to 429 ps at WC, timed on the routed wires of their current layouts,
+so their inputs need a few hundred picoseconds of delay to meet the 100 ps
+minimum input delay. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
 router on the placement of an earlier derandomizer layout, where the tree
 as set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24``
 root gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew
@@ -81,8 +84,9 @@ slack in hand after the tree and 80 ps after global routing.
 Full-design synthesis
 ---------------------
 
-Measured by ``make synth``. The slack is the synthesis estimate of the layout
-(wires, clock tree and port buffers).
+Measured by ``make synth`` on the RTL with the jet finder, the energy unit
+and the jet frame and slices of the readout units. The slack is the synthesis
+estimate of the layout (wires, clock tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -92,14 +96,16 @@ Measured by ``make synth``. The slack is the synthesis estimate of the layout
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 584,314
-     - 98,217
-     - 265,052
-     - +45 ps
-     - ``rst_n`` to ``s_axil_rvalid`` (control unit)
+   * - 646,790
+     - 111,943
+     - 284,159
+     - +48 ps
+     - ``rst_n`` to ``s_axil_awready`` (control unit)
 
 The latest path is the reset gating of the AXI4-Lite valid and ready outputs,
 which runs from one input port to an output port through the reset net.
+Against release 1.0 (584,314 cells, +45 ps) the design grew by 62,476 cells,
+most of them in the jet finder and the energy unit.
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -114,69 +120,83 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 287,154
-     - 40,435
-     - +762 ps
-   * - ``bcp_decision``
-     - 57,502
-     - 13,383
+     - 285,599
+     - 40,432
      - +727 ps
    * - ``bcp_control``
-     - 56,443
-     - 24,511
-     - +31 ps
+     - 57,246
+     - 24,555
+     - +8 ps
+   * - ``bcp_decision``
+     - 55,377
+     - 13,355
+     - +848 ps
    * - ``bcp_derand``
-     - 42,260
-     - 55,589
-     - -72 ps
+     - 47,069
+     - 60,297
+     - +174 ps
    * - ``bcp_readout_pipe``
-     - 40,378
-     - 113,180
-     - -387 ps
+     - 44,040
+     - 119,232
+     - -461 ps
+   * - ``bcp_jet``
+     - 40,486
+     - 5,986
+     - +409 ps
    * - ``bcp_link_align``
-     - 27,670
-     - 7,107
-     - +132 ps
+     - 27,773
+     - 7,103
+     - +85 ps
    * - ``bcp_object_sel``
-     - 27,332
-     - 3,847
-     - +656 ps
+     - 27,202
+     - 3,830
+     - +537 ps
    * - ``bcp_sum_engine``
-     - 21,384
-     - 3,499
-     - +1,116 ps
+     - 21,643
+     - 3,510
+     - +1,139 ps
+   * - ``bcp_energy``
+     - 14,220
+     - 2,067
+     - +109 ps
    * - ``bcp_out_format``
-     - 2,740
-     - 404
-     - +229 ps
+     - 4,624
+     - 692
+     - +170 ps
    * - ``bcp_link_rx`` (each of 12)
-     - 1,652 to 1,752
-     - 241 to 254
-     - -16 ps (link 3), -3 ps (link 7), +32 to +257 ps (others)
+     - 1,677 to 1,746
+     - 244 to 254
+     - -59 ps (link 1), -26 ps (link 7), +3 to +242 ps (others)
    * - top-level logic
-     - 955
-     - 111
+     - 937
+     - 110
      -
 
 The control unit's 24 memories of 256x64 take 16,854 um\ :sup:`2` of its
 area, and the written flags of the twelve playback buffers add 3,072
 registers. Its worst unbuffered path runs from a playback lane's word counter
-through the bunch-number and CRC insertion and the CRC step to ``crc_reg``.
-The top-level logic holds the playback selects in front of the twelve
-receivers.
+(``word_index_reg``) through the bunch-number and CRC insertion and the CRC
+step to ``crc_reg``. The top-level logic holds the playback selects in front
+of the twelve receivers.
 
-The mapper's worst path runs from ``rst_n`` to ``u_tables.entry_reg``, with
-762 ps to spare before buffering.
+The mapper's worst path runs between two of its selector tables
+(``u_tables.self_sel_reg`` to ``u_tables.shadow_sel_reg``), with 727 ps to
+spare before buffering.
 
-Three units show negative slack before buffering. In the link receivers 3
-and 7 the path ends at ``crc_reg`` (from ``hunt_count_reg`` and from
-``word_reg``), and the routed layout of the receiver meets setup with margin
-(below). The derandomizer's path starts in the readout pipeline, at its
-result copy's valid register, and reaches the ``addr_in`` pins of a result
-memory through a fan-out of 40. In the readout pipeline, the tower copy's
-queue register (``u_def_fifo.fresh_reg``) reaches the ``ce_in`` pins of the
-tower copy memories through fan-outs of 23 and 22 and a last gate driving 36
-pins. The layouts of both units meet setup at these pins.
+The jet finder's worst unbuffered path starts at the decision engine's local
+maxima (``local_max_reg``) and ends in the ranking
+(``u_rank_sort.new_beats_reg``). The energy unit's runs from a weight register
+(``sin_active_reg``) through a multiplier to ``sin_even_product_reg``.
+
+Two units show negative slack before buffering. In the link receivers 1 and
+7 the path runs from ``hunt_count_reg`` to ``crc_reg``, and the routed layout
+of the receiver meets setup with margin (below). In the readout pipeline, the
+tower copy's queue register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in``
+pins of the tower copy memories through fan-outs of 21 and 20 and a last gate
+driving 36 pins. The layout of the unit meets setup at these pins. The
+derandomizer's worst path, which was negative in release 1.0, now runs from
+the readout pipeline's jet slice count (``acc_njet_reg``) to ``busy_reg``
+with 174 ps to spare.
 
 Unit layouts
 ------------
@@ -227,15 +247,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_out_format``
-     - 2,731
-     - 405
-     - +6
-     - +609
-     - +23
-     - +1,375
-     - +12
+     - 4,617
+     - 689
+     - +56
+     - +594
+     - +18
+     - +1,319
+     - +15
      - 0
-     - 4,104
+     - 6,825
      - 0
      - 0
    * - ``bcp_sum_engine``
@@ -250,16 +270,28 @@ columns give the check's exit code, where only 0 is a pass.
      - 43,439
      - 0
      - 0
+   * - ``bcp_energy``
+     - 13,886
+     - 2,034
+     - +134
+     - +650
+     - +33
+     - +1,341
+     - +13
+     - 0
+     - 21,527
+     - 0
+     - 0
    * - ``bcp_object_sel``
      - 27,111
      - 3,878
      - +83
-     - +757
-     - +28
-     - +1,254
+     - +735
+     - +31
+     - +1,248
      - +16
      - 0
-     - 33,878
+     - 33,998
      - 0
      - 0
    * - ``bcp_link_align``
@@ -274,40 +306,52 @@ columns give the check's exit code, where only 0 is a pass.
      - 43,525
      - 0
      - 0
-   * - ``bcp_readout_pipe``
-     - 40,312
-     - 113,148
-     - +310
-     - +226
-     - +25
-     - +1,055
-     - +2
+   * - ``bcp_jet``
+     - 41,303
+     - 6,025
+     - +104
+     - +797
+     - +42
+     - +1,269
+     - +7
      - 0
-     - 117,978
+     - 49,838
+     - 0
+     - 0
+   * - ``bcp_readout_pipe``
+     - 43,813
+     - 119,208
+     - +214
+     - +240
+     - +75
+     - +1,065
+     - +15
+     - 0
+     - 120,306
      - 0
      - 0
    * - ``bcp_derand``
-     - 42,478
-     - 55,511
-     - +21
-     - +7
-     - +67
-     - +559
-     - +22
+     - 46,445
+     - 60,227
+     - +72
+     - +14
+     - +70
+     - +616
+     - +23
      - 0
-     - 119,146
+     - 135,341
      - 0
      - 0
    * - ``bcp_decision``
-     - 59,564
-     - 13,392
-     - +632
-     - +780
-     - +43
-     - +1,250
-     - +8
+     - 59,542
+     - 13,391
+     - +647
+     - +647
+     - +42
+     - +1,198
+     - +9
      - 0
-     - 81,205
+     - 83,061
      - 0
      - 0
    * - ``bcp_tower_map``, 76 of 418 positions
@@ -325,6 +369,17 @@ columns give the check's exit code, where only 0 is a pass.
 
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
+
+The output formatter with its jet frame has grown from 2,731 to 4,617 cells
+and passes, in a step of about a minute. Its worst setup path at WC stays
+within the jet frame's data register (``jet_data_reg``), with 594 ps to
+spare.
+
+The object selector ranks its objects through ``bcp_rank_sort``, the module
+it now shares with the jet finder. It synthesizes to the same 27,111 cells
+as before and passes again, in a step of three minutes, with its worst setup
+path at WC from the input ``s_hits`` into the ranking
+(``u_rank_sort.pair_beats_reg``).
 
 The control unit passes. Its 24 memories of 256x64 take two thirds of its
 area and stand in six columns of four on a core of about 250 um at 40%
@@ -348,27 +403,33 @@ enclosure touched the power straps 24 nm beyond the pin. With the west
 pin edges set midway between M5 tracks the layout routes clean. Hold repair
 added 10,538 buffers, 6,875 after the tree and 3,663 after global routing.
 
-The readout pipeline (40,312 cells, 39 macros of 256x256 that take 96% of its
-area) is laid out whole and passes. Before its layout the tower copy's
-memory enable went through the slice choice, whose select depends on the row
-write, so the late row valid crossed the 256-row lookup of the written flags
-before the fan-out to 36 enables. The enable and address are now formed from
-the queue heads alone, and the row write only overrides them, which leaves
-the unit's ports unchanged in every cycle. The unit bench and five top-level
-tests pass, and a separate run of the equivalence check proves the new
-netlist equivalent to the earlier RTL as well. The synthesis estimate rose
-from +87 to +310 ps. Its clock tree reaches 521 to 549 ps at WC on a core of
-535 um, and after the tree 17,696 endpoints missed hold, the worst at a
-memory data pin by 474 ps. The flow's hold repair with ``BUFx2`` cells had
-stopped at its buffer limit in both passes (37,115 buffers) and left -357 ps
-at WC and -195 ps at BC. With the hold buffers, hold repair added 38,451
-cells after the tree and 10,550 after global routing, which closed hold. The
-standard cells grew from 7,168 to 11,563 um\ :sup:`2`, and the core
-utilization from 40.9% to 42.4%. Hold at BC is met by 1.8 ps only, on a path
-from a register (``stage_link_reg``) to a tower copy memory data pin, whose
-clock arrives 30 ps after the register's. A run with a hold margin of 10 ps
-ended at -2.9 ps at BC on the neighbouring bit of that path, hence the
-margin of 25 ps.
+The readout pipeline (43,813 cells, 41 macros of 256x256 that take 96% of
+its area) is laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``
+and passes. The step took seven and a half minutes. The jet row memory of
+256x384 bits takes two of the macros. It shares the result memory's row
+address and is read in the same cycle. The column placement fills eight
+columns of six in name order, so the 41 macros stand in seven columns and the
+column at the east core edge stays empty. The core is 550 um wide at 40%
+utilization. After the tree 18,730 endpoints missed hold. Hold repair added
+about 34,100 hold buffers after the tree and 14,200 after global routing,
+which closed hold and raised the utilization to 42%. Detailed routing cleared
+the 4,844 violations of its first pass. The worst setup path at WC runs from
+the register bus input ``s_reg_addr`` to ``reg_rdata_reg``, with 240 ps to
+spare. Hold at BC is met by 15 ps, on a path from a register
+(``stage_link_reg``) to a tower copy memory data pin.
+
+Before its release 1.0 layout the tower copy's memory enable went through the
+slice choice, whose select depends on the row write, so the late row valid
+crossed the 256-row lookup of the written flags before the fan-out to 36
+enables. The enable and address are formed from the queue heads alone, and
+the row write only overrides them. In that layout (40,312 cells, 39 macros)
+the clock tree reached 521 to 549 ps at WC on a core of 535 um. The flow's
+hold repair with ``BUFx2`` cells had stopped at its buffer limit in both
+passes (37,115 buffers) and left -357 ps at WC and -195 ps at BC, while the
+hold buffers closed hold with 38,451 cells after the tree and 10,550 after
+global routing. Hold at BC was met there by 1.8 ps only, and a run with a hold
+margin of 10 ps had ended at -2.9 ps at BC on the neighbouring bit of that
+path, hence the margin of 25 ps.
 
 An earlier run timed the ports against a virtual clock that the router keeps
 at the unit's own clock arrival, as a neighbour on the same tree would see
@@ -377,24 +438,29 @@ clock one latency for both corners, the soonest arrival (298 ps, which only
 the BC tree reaches), so at WC the inputs still missed hold by up to 219 ps
 against a tree of 491 to 534 ps.
 
-The derandomizer (42,478 cells, 38 macros) is laid out whole and passes.
-Its 28 memories of 64x256 and ten of 256x64 stand in six columns of seven on
-a core of 367 um, against about 476 um at 25% with the macros placed
-automatically, and its clock tree reaches 399 to 422 ps at WC instead of
-about 860 ps. After the tree 12,343 endpoints missed hold, the worst at a
-tile memory data pin by 349 ps. The flow's hold repair with ``BUFx2`` cells
-had stopped at its buffer limit in both passes (30,398 buffers) and left
--292 ps at WC and -172 ps at BC. With the hold buffers, hold repair added
-about 42,400 cells after the tree and 6,353 after global routing. The standard
-cells grew from 7,155 to 11,633 um\ :sup:`2`, and the core utilization from
-43.3% to 46.6%. Setup is met with 7 ps to spare at WC, on the path from the
-input ``s_acc_ntower[0]`` through hold buffers and the increment of
-``truncated_count_reg``, where a counter's low bits need hold delay and its
-carry to bit 31 needs setup. A run whose hold repair after global routing
-kept 20 ps of setup in hand ended at -49.5 ps on the same kind of path
-(``lost_count_reg``). The paths into the macro address, enable and write
-pins met setup after routing in the earlier layouts as well, so the
-derandomizer's RTL was left unchanged. Its equivalence check gave no
+The derandomizer (46,445 cells, 44 macros) is laid out whole by
+``make build/impl/unit/bcp_derand/result.txt`` and passes. The step took 14
+minutes. Its 28 memories of 64x256, ten result memories of 256x64 and six
+jet-word memories of 256x64 stand in six columns of eight on a core of
+383 um at 42% utilization. The 64x256 memories of a column are 0.7 um apart,
+and the layout still routes clean. After the tree 12,538 endpoints missed
+hold. Hold repair added about 40,300 hold buffers after the tree and 14,980
+after global routing, where the setup repair ended worse than it began and
+was undone by the router. The core utilization rose to 47%. Detailed routing
+cleared the 16,398 violations of its first pass. Setup is met with 14 ps to
+spare at WC, on the path from the input ``s_reg_sel`` through hold buffers and
+the increment of ``lost_count_reg``, where a counter's low bits need hold
+delay and its carry to bit 31 needs setup. Hold at BC is met by 23 ps.
+
+In the release 1.0 layout (42,478 cells, 38 macros in six columns of seven
+on a core of 367 um) the clock tree reached 399 to 422 ps at WC, against
+about 860 ps on a core of 476 um with the macros placed automatically. The
+flow's hold repair with ``BUFx2`` cells had stopped at its buffer limit in both
+passes (30,398 buffers) and left -292 ps at WC and -172 ps at BC. A run whose
+hold repair after global routing kept 20 ps of setup in hand ended at
+-49.5 ps on the counter path above. The paths into the macro address, enable
+and write pins met setup after routing, so the derandomizer's RTL was left
+unchanged for timing. Its equivalence check gave no
 answer in 30 minutes from any power-up and from reset alone. It answers in
 about two minutes with the reset ``rst_n`` low for two cycles and with the
 RTL's x as don't-care. The formatter reads past the end of the tile and
@@ -404,10 +470,15 @@ the check turned out not to need (an earlier netlist without them also
 passed).
 
 The decision engine is laid out whole, at 25% utilization for its three
-64x256 threshold memories. Its clock tree has 132 to 264 ps of insertion
-delay at WC, and hold repair added 10,092 buffers after the clock tree. The
-worst hold path before repair (-184 ps) ran from an input to a first-stage
-register.
+64x256 threshold memories, and passes in a step of four and a half minutes.
+It now also sends the shadow eta bins (``COL_BIN``) to the jet finder and the
+energy unit. Hold repair added 11,064 buffers after the clock tree and 1,800
+after global routing. The worst setup path at WC runs from the register bus
+input ``s_reg_addr`` to a threshold memory (``u_shadow``), with 647 ps to
+spare, and hold at BC is met by 9 ps between two stages of the RoI sums
+(``roi_s1_reg`` to ``roi_s2_reg``). In the release 1.0 layout its clock tree
+had 132 to 264 ps of insertion delay at WC, and the worst hold path before
+repair (-184 ps) ran from an input to a first-stage register.
 
 The whole mapper was tried first by the same ``make pnr`` rule, at 40%
 utilization. Its 282,853 cells placed, and setup and hold were met by the
@@ -437,6 +508,46 @@ placed at 30% utilization because of the congestion of the whole run.
 Global routing left 48 tracks of overflow there, and detailed routing ended
 with no violation. Its clock tree has 281 to 289 ps of insertion delay at WC,
 and hold repair added 7,115 buffers after the clock tree.
+
+Energy unit
+-----------
+
+The energy unit has no macros and is laid out whole by
+``make build/impl/unit/bcp_energy/result.txt``, one step of ``make pnr``. It
+passes, with the figures in the table above, and the whole step took three
+minutes.
+
+Its die is set by its 4,369 port bits, 4,180 of them the tower image. At 40%
+utilization its 2,034 um\ :sup:`2` of cells would give a die perimeter of
+about 285 um, while the pins need about 420 um at the spacing of the sum
+engine. The unit is therefore laid out at 17% utilization, on a core of
+109 um. Hold repair added 617 buffers after the clock tree and 202 after
+global routing.
+
+The worst setup path at WC runs from a weight register (``sin_active_reg``)
+through one of the four multipliers to ``sin_even_product_reg``, with 650 ps
+to spare. The thinnest hold margin is 13 ps at BC, between two weight
+registers (``cos_active_reg``).
+
+Jet finder
+----------
+
+The jet finder, with its ranking (``bcp_rank_sort``), is laid out whole by
+``make build/impl/unit/bcp_jet/result.txt`` and passes, with the figures in
+the table above. The step took six minutes. At 41,303 cells the unit is just
+above the 40,000 cells under which a unit is laid out whole by rule. It has
+no size parameter for a reduced build such as the mapper's, so it is laid
+out whole like the larger control unit and decision engine.
+
+It has no macros and uses the default 40% utilization, on a core of 122 um.
+Hold repair added 2,884 buffers after the clock tree and 453 after global
+routing. Global routing left 4 tracks of overflow, and detailed routing
+cleared its 4,557 violations of the first pass by the sixth.
+
+The worst setup path at WC runs from the local maxima input
+(``s_local_max``) into the ranking (``u_rank_sort.new_beats_reg``), with
+797 ps to spare. The thinnest hold margin is 7 ps at BC, between two stages
+of the link error flags (``err_b_reg`` to ``err_c_reg``).
 
 Units not laid out
 ------------------
