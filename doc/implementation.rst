@@ -584,8 +584,8 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
    * - run
      - result
    * - top-level test ``rt_one_crossing``, seed 1
-     - passes, 167 result frames checked against the reference model, no
-       jet frame checked
+     - passes, 167 result frames and 167 jet frames checked against the
+       reference model
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
      - passes
 
@@ -594,9 +594,8 @@ unknown, checks the reset values of the Burnisher-CP interface specification
 (Reset section) from the second edge on, then releases reset with idle inputs
 and checks that every control output is known for 40 cycles. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
-not exercised. The top-level bench does not yet check the jet frame or the
-jet readout slices, so the jet finder and the energy unit run in the netlist
-but their results are not compared. Both runs were made on the full netlist
+not exercised. The test reads out no event, so the jet readout slices of the
+netlist are not checked either. Both runs were made on the full netlist
 of the synthesis above, by ``make build/impl/gate/reset.txt`` and
 ``make build/impl/gate/top.txt``.
 
