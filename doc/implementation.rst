@@ -5,12 +5,11 @@ The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
 under 40,000 cells, the control unit, the derandomizer, the readout pipeline,
 the decision engine and the jet finder are then synthesized alone and placed
-and routed whole, and the mapper is laid out at a reduced size (below). Each layout uses
-one layout configuration (``syn/config.mk``) and one constraint file
-(``syn/bcp.sdc``),
-and both its synthesized and its routed netlist are checked against the RTL by
-the equivalence check. The synthesized full netlist also runs one top-level
-test and a reset check in the simulator.
+and routed whole, and the mapper is laid out at a reduced size (below). Each
+layout uses one layout configuration (``syn/config.mk``) and one constraint
+file (``syn/bcp.sdc``), and both its synthesized and its routed netlist are
+checked against the RTL by the equivalence check. The synthesized full netlist
+also runs one top-level test and a reset check in the simulator.
 
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
@@ -61,18 +60,19 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline reach 308 to 373 ps
-and 372 to 429 ps at WC, timed on the routed wires of their current layouts,
-so their inputs need a few hundred picoseconds of delay to meet the 100 ps
-minimum input delay. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
-router on the placement of an earlier derandomizer layout, where the tree
-as set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24``
-root gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew
-limit of 60 ps with that slew aim and clusters of at most 80 um gave 367 to
-403 ps. None came near 150 ps, so the tree settings were kept. On the same
-placement, hold repair with ``BUFx2`` cells and the buffer limit at 100%
-added 69,753 buffers and still left -280 ps at WC, while the PDK's hold
-buffers closed hold at the placement estimate with 36,492.
+The trees of the derandomizer and the readout pipeline reach 308 to 373 ps and
+372 to 429 ps at WC, timed on the extracted wires of their current layouts by
+a clock latency report that is not part of ``make pnr``, so their inputs need
+a few hundred picoseconds of delay to meet the 100 ps minimum input delay. In
+release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
+router on the placement of an earlier derandomizer layout, where the tree as
+set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24`` root
+gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew limit
+of 60 ps with that slew aim and clusters of at most 80 um gave 367 to 403 ps.
+None came near 150 ps, so the tree settings were kept. On the same placement,
+hold repair with ``BUFx2`` cells and the buffer limit at 100% added 69,753
+buffers and still left -280 ps at WC, while the PDK's hold buffers closed hold
+at the placement estimate with 36,492.
 
 In these two units and in the control unit the hold repair after the clock
 tree and after global routing runs from layout hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``)
