@@ -603,6 +603,11 @@ Not run
 -------
 
 - A layout of the whole mapper (above).
+- ``make pnr`` in one call. Its steps were run one target at a time.
+- New layouts of the link receiver, the sum engine and the reduced mapper,
+  and a new equivalence check of the whole mapper, whose RTL has not changed
+  since release 1.0.
+- A reduced build of the jet finder, which has no size parameter (above).
 - An equivalence check of the full netlist. Only unit netlists are checked.
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
