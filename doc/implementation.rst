@@ -5,12 +5,11 @@ The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
 under 40,000 cells, the control unit, the derandomizer, the readout pipeline,
 the decision engine and the jet finder are then synthesized alone and placed
-and routed whole, and the mapper is laid out at a reduced size (below). Each layout uses
-one layout configuration (``syn/config.mk``) and one constraint file
-(``syn/bcp.sdc``),
-and both its synthesized and its routed netlist are checked against the RTL by
-the equivalence check. The synthesized full netlist also runs one top-level
-test and a reset check in the simulator.
+and routed whole, and the mapper is laid out at a reduced size (below). Each
+layout uses one layout configuration (``syn/config.mk``) and one constraint
+file (``syn/bcp.sdc``), and both its synthesized and its routed netlist are
+checked against the RTL by the equivalence check. The synthesized full netlist
+also runs one top-level test and a reset check in the simulator.
 
 ``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
 the equivalence checks and the two netlist simulations, and prints one PASS or
@@ -61,18 +60,19 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline reach 308 to 373 ps
-and 372 to 429 ps at WC, timed on the routed wires of their current layouts,
-so their inputs need a few hundred picoseconds of delay to meet the 100 ps
-minimum input delay. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
-router on the placement of an earlier derandomizer layout, where the tree
-as set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24``
-root gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew
-limit of 60 ps with that slew aim and clusters of at most 80 um gave 367 to
-403 ps. None came near 150 ps, so the tree settings were kept. On the same
-placement, hold repair with ``BUFx2`` cells and the buffer limit at 100%
-added 69,753 buffers and still left -280 ps at WC, while the PDK's hold
-buffers closed hold at the placement estimate with 36,492.
+The trees of the derandomizer and the readout pipeline reach 308 to 373 ps and
+372 to 429 ps at WC, timed on the extracted wires of their current layouts by
+a clock latency report that is not part of ``make pnr``, so their inputs need
+a few hundred picoseconds of delay to meet the 100 ps minimum input delay. In
+release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
+router on the placement of an earlier derandomizer layout, where the tree as
+set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24`` root
+gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew limit
+of 60 ps with that slew aim and clusters of at most 80 um gave 367 to 403 ps.
+None came near 150 ps, so the tree settings were kept. On the same placement,
+hold repair with ``BUFx2`` cells and the buffer limit at 100% added 69,753
+buffers and still left -280 ps at WC, while the PDK's hold buffers closed hold
+at the placement estimate with 36,492.
 
 In these two units and in the control unit the hold repair after the clock
 tree and after global routing runs from layout hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``)
@@ -201,10 +201,14 @@ with 174 ps to spare.
 Unit layouts
 ------------
 
-Measured by ``make pnr``. Each unit is synthesized alone, so its cell count
-differs a little from the full-design figure. Slack is in ps after routing.
-Every row is on the RTL of the full-design synthesis above. Routed nets counts signal
-nets with two or more pins, and every one of them has a wire. The equivalence
+Measured by the unit targets of ``make pnr`` (above). Each unit is
+synthesized alone, so its cell count differs a little from the full-design
+figure. Slack is in ps after routing. Every row is on the RTL of the
+full-design synthesis above. The rows of the link receiver, the sum engine
+and the reduced mapper come from the release 1.0 runs, because the RTL of
+these units has not changed since, and they were not run again. Every other
+row was measured on the current RTL. Routed nets counts signal nets with two
+or more pins, and every one of them has a wire. The equivalence
 columns give the check's exit code, where only 0 is a pass.
 
 .. list-table::
@@ -223,15 +227,15 @@ columns give the check's exit code, where only 0 is a pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 58,378
-     - 24,584
-     - +9
-     - +215
-     - +74
-     - +629
-     - +13
+     - 57,878
+     - 24,542
+     - +25
+     - +102
+     - +54
+     - +728
+     - +14
      - 0
-     - 79,003
+     - 75,007
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -295,15 +299,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_link_align``
-     - 27,345
-     - 7,078
-     - +7
-     - +550
+     - 27,430
+     - 7,080
      - +38
-     - +773
-     - +8
+     - +600
+     - +40
+     - +782
+     - +9
      - 0
-     - 43,525
+     - 43,725
      - 0
      - 0
    * - ``bcp_jet``
@@ -381,17 +385,24 @@ as before and passes again, in a step of three minutes, with its worst setup
 path at WC from the input ``s_hits`` into the ranking
 (``u_rank_sort.pair_beats_reg``).
 
-The control unit passes. Its 24 memories of 256x64 take two thirds of its
-area and stand in six columns of four on a core of about 250 um at 40%
-utilization. The clock tree reaches 200 to 329 ps at WC against the 100 ps
-minimum input delay. With the flow's own hold repair the layout missed by
-12 ps of setup at WC, on the path from the input ``s_timing_valid`` to the
+The control unit passes, on the RTL with the bunch-counter recovery from
+the active latency and the PLAY_ACTIVE changes, in a step of under five
+minutes. Its 24 memories of 256x64 take two thirds of its area and stand in
+six columns of four on a core of about 250 um at 40% utilization. It takes
+the hold repair of the derandomizer and the readout pipeline (above), which
+added about 5,500 hold buffers after the tree and 2,800 after global routing.
+Setup is met with 102 ps to spare at WC, on the path from the input
+``s_timing_valid`` through hold buffers to the accept counter
+(``u_timing.accept_count_reg``), and hold at BC by 14 ps at a data pin of a
+playback memory.
+
+In the release 1.0 layout the clock tree reached 200 to 329 ps at WC against
+the 100 ps minimum input delay. With the flow's own hold repair that layout
+missed by 12 ps of setup at WC, on the path from ``s_timing_valid`` to the
 event counter (``u_timing.event_reg[23]``) through 28 hold buffers, and by
-3 ps of hold at BC at the data pins of a spy memory. It now takes the hold
-repair of the derandomizer and the readout pipeline (above), which added
-about 9,500 hold buffers after the tree and 2,700 after global routing and
-leaves +215 ps of setup at WC and +13 ps of hold at BC. The RTL of the playback and spy
-modules was not changed for timing.
+3 ps of hold at BC at the data pins of a spy memory, which led to the hold
+repair hooks. The RTL of the playback and spy modules was not changed for
+timing.
 
 The link aligner passes. Its twelve 128x64 register files stand in four
 columns of three with every pin edge toward the core. When the automatic
@@ -400,8 +411,10 @@ routing left 574 to 2,874 violations on M4 at those edges. A first run of
 the column placement still left 1,046 at the east column. Where an M5 track
 passes over the pins, the router dropped a via onto each pin, and its M4
 enclosure touched the power straps 24 nm beyond the pin. With the west
-pin edges set midway between M5 tracks the layout routes clean. Hold repair
-added 10,538 buffers, 6,875 after the tree and 3,663 after global routing.
+pin edges set midway between M5 tracks the layout routes clean. On the
+current RTL, which adds the active latency as an output, the step took under
+three minutes and hold repair added 10,684 buffers, 6,892 after the tree and
+3,792 after global routing.
 
 The readout pipeline (43,813 cells, 41 macros of 256x256 that take 96% of
 its area) is laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``
@@ -553,8 +566,9 @@ Units not laid out
 ------------------
 
 The whole mapper is synthesized alone by ``make pnr`` and its netlist is
-checked against its RTL. It is equivalent (exit code 0) on the current RTL,
-and the check took eight minutes. With ``NUM_POS`` at its default it
+checked against its RTL. It was equivalent (exit code 0) in release 1.0,
+and the check took eight minutes. The mapper's RTL has not changed since,
+and the check was not run again. With ``NUM_POS`` at its default it
 synthesizes to the same 282,853 cells as before the parameter was added.
 
 Netlist simulation
@@ -570,7 +584,8 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
    * - run
      - result
    * - top-level test ``rt_one_crossing``, seed 1
-     - passes, 167 result frames checked against the reference model
+     - passes, 167 result frames and 167 jet frames checked against the
+       reference model
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
      - passes
 
@@ -579,12 +594,20 @@ unknown, checks the reset values of the Burnisher-CP interface specification
 (Reset section) from the second edge on, then releases reset with idle inputs
 and checks that every control output is known for 40 cycles. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
-not exercised.
+not exercised. The test reads out no event, so the jet readout slices of the
+netlist are not checked either. Both runs were made on the full netlist
+of the synthesis above, by ``make build/impl/gate/reset.txt`` and
+``make build/impl/gate/top.txt``.
 
 Not run
 -------
 
 - A layout of the whole mapper (above).
+- ``make pnr`` in one call. Its steps were run one target at a time.
+- New layouts of the link receiver, the sum engine and the reduced mapper,
+  and a new equivalence check of the whole mapper, whose RTL has not changed
+  since release 1.0.
+- A reduced build of the jet finder, which has no size parameter (above).
 - An equivalence check of the full netlist. Only unit netlists are checked.
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
