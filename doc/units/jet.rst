@@ -182,13 +182,15 @@ sorts by insertion and counts the hits of each set. Every crossing is checked
 in exactly the cycle 19 after its image, ``m_valid`` must equal the object
 selector's in every cycle, and registers are read back after reset and after
 writes, including unlisted offsets, stray bits and writes while a commit is
-pending. Each commit writes random thresholds and size bits, many of them
-one below, at or one above a compared sum of a local maximum of the token
-crossing, and new COL_BIN values through the decision engine. The crossing
-before the token is checked against the old tables and the token crossing
-against the new ones. A run fails unless it saw saturated jets, overflow,
-equal keys, multiplicities at 7, compares at equality, windows that only the
-size bit decides, and a token crossing whose jets change with the commit.
+pending. In every cycle, reset included, the acknowledge must be high exactly
+when a request was made in the cycle before. Each commit writes random
+thresholds and size bits, many of them one below, at or one above a compared
+sum of a local maximum of the token crossing, and new COL_BIN values through
+the decision engine. The crossing before the token is checked against the old
+tables and the token crossing against the new ones. A run fails unless it saw
+saturated jets, overflow, equal keys, multiplicities at 7, compares at
+equality, windows that only the size bit decides, and a token crossing whose
+jets change with the commit.
 
 .. list-table::
    :header-rows: 1

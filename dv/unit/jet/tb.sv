@@ -418,9 +418,19 @@ module tb;
     end
   endfunction
 
+  // every answer comes one cycle after a request, and no request is taken in reset
+  function automatic void check_answer();
+    bit requested = rst_n && jet_reg_sel && (reg_write || reg_read);
+    if (jet_reg_ack !== requested) begin
+      errors++;
+      $error("register answer %b at cycle %0d, expected %b", jet_reg_ack, cycle, requested);
+    end
+  endfunction
+
   always @(negedge clk) begin
     cycle++;
     if (cycle > watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    check_answer();
     if (rst_n) check_outputs();
     ->tick;
   end
