@@ -3,17 +3,20 @@
 Burnisher-CP is a 12-link electron, photon and tau cluster processor for a
 collider calorimeter trigger. Every bunch crossing it evaluates 128 sliding
 4x4x2 tower windows against 16 threshold sets, sends up to eight sorted trigger
-objects in a 640-bit result frame at a fixed latency, and keeps a 256-crossing
-readout pipeline that trigger accepts drain over AXI4-Stream. The RTL is
+objects in a 640-bit result frame at a fixed latency, finds jets and forms
+energy sums on the same towers for a second frame in the same cycles, and
+keeps a 256-crossing readout pipeline that trigger accepts drain over
+AXI4-Stream. The RTL is
 Verilog-2005 for one 400.8 MHz clock on ASAP7 with its SRAM macros.
 
 ```
- 12 links ─> playback ─> link_rx x12 ─> link_align ─┬─> tower_map ─> sum_engine ─> decision
- (64-bit,    mux   ^                       ^        │        │                         │
-  10 words/        │ patterns              │        ├─> spy  v                         v
-  crossing)        │                       │        └─> readout_pipe <─ out_format <─ object_sel
+ 12 links ─> playback ─> link_rx x12 ─> link_align ─┬─> tower_map ─┬─> sum_engine ─┬─> decision
+ (64-bit,    mux   ^                       ^        │        │     │               │       │
+  10 words/        │ patterns              │        ├─> spy  │     └─> energy      └─> jet <┤
+  crossing)        │                       │        │        v           │              │   v
+                   │                       │        └─> readout_pipe <─ out_format <────┴─ object_sel
  timing ─────> control ────────────────────┘                 │              │
- AXI4-Lite ──> control ─ register bus ─> all units           v              └─> result frames (64-bit)
+ AXI4-Lite ──> control ─ register bus ─> all units           v              └─> result and jet frames
                                                           derand ─> AXI4-Stream readout, busy
 ```
 
@@ -28,8 +31,15 @@ Verilog-2005 for one 400.8 MHz clock on ASAP7 with its SRAM macros.
   threshold sets with per-eta thresholds, declustering and saturation.
 - One object per 2x2 group, top eight by cluster ET, multiplicities and
   overflow, and a CRC-protected result frame every crossing.
+- Jet finder on the same 128 windows: 4x4x2 jet ET from the window sums,
+  the cluster path's local maxima, eight jet sets with per-eta 15-bit
+  thresholds and a jet or core size bit, one jet per 2x2 group, top eight by
+  jet ET. Energy sums of the 256 core towers with per-eta noise cuts: ET,
+  and Ex and Ey from run-time signed cos and sin weights per phi row. Both
+  leave in a CRC-protected jet frame on a port of their own, in the cycles
+  of the result frame.
 - Readout pipeline addressed by crossing, derandomizer with truncation and
-  busy, packed tower slices.
+  busy, packed tower slices, and 0 to 5 six-word jet slices per accept.
 - AXI4-Lite register file with shadowed tables that commit on a chosen
   crossing.
 - Test-pattern playback of up to 25 looped frames on every link, with the
@@ -68,22 +78,26 @@ check are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
-Release 1.0. `make ci` passes, and every step of `make pnr` passes on this
-RTL. The steps of `make pnr` were run unit by unit rather than in one call.
+Release 1.1, which adds the jet finder, the energy sums and the jet frame
+(interface version 0x00010100). `make ci` passes, and every step of
+`make pnr` that this release changed passes on this RTL. The steps of
+`make pnr` were run unit by unit rather than in one call.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 29 cycles for every crossing of 10 skew patterns, and of played patterns with skews up to 64 cycles | `make test` (`rt_latency`, `rt_latency_2`, `pb_delay`) |
 | release to result word 0 | fixed | 34 cycles on every checked frame; proved for the path from the mapper input | `make test`, `make formal` |
+| jet frame against result frame | same cycles, so the same latency | jet word 0 in the cycle of result word 0 and both ports valid in the same cycles, on every crossing of every top-level run; proved for the path from the mapper input | `make test`, `make formal` |
 | readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% of cycles with an event waiting carry a word, 0 truncated, 0 lost; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
+| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 74% of cycles with an event waiting carry a word (79% under Verilator), 0 truncated, 0 lost, busy not raised | `make test` (`ro_acceptance_jets`) |
 | unit and top-level runs, under the simulator and Verilator | all pass | 392 passed, 0 failed, no known issue | `make test` |
 | line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% of line points, 99.9% of branch points, 126 of 126 cover bins, no exclusions | `make coverage` |
 | formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 20 of 20 tasks pass; the aligner and derandomizer order proofs are unbounded | `make formal` |
 | mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 36 rows: 31 caught, 2 proved equivalent, 2 waived, 1 whose line is gone | `make mutants` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 584,314 cells, +45 ps by the synthesis estimate | `make synth` |
-| tower mapper | (design review) | 287,154 cells, +762 ps before buffering | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all ten units, the mapper at 76 of its 418 positions | `make pnr` |
-| full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass | `make pnr` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 646,790 cells, +48 ps by the synthesis estimate | `make synth` |
+| tower mapper | (design review) | 285,599 cells, +727 ps before buffering | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all twelve units, the mapper at 76 of its 418 positions; the jet finder (41,303 cells) is laid out whole | `make pnr` |
+| full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
 `formal/README.rst` the proofs.
@@ -96,19 +110,31 @@ RTL. The steps of `make pnr` were run unit by unit rather than in one call.
   full fan-out of its shared nets.
 - The derandomizer, the readout pipeline and the control unit meet hold at
   their inputs only with the PDK's hold buffers, which the layout hooks take
-  off the don't-use list for hold repair. About 49,000 hold cells go into
-  each of the first two. Their thinnest margins are 7 ps of setup at WC
-  (derandomizer) and 1.8 ps of hold at BC (readout pipeline).
-- A bunch-counter reset that moves the count while a latency commit is
-  between its token release and its completion is recovered with the old
-  latency, so the recovery bound of the specification does not hold then.
-  No test covers this case.
-- When a timing resync crowds the playback slots together, PLAY_ACTIVE can
-  stay set up to eight cycles longer than the specification says. No test
-  reaches this case.
-- A PLAY_DELAY write restarts the ten-cycle slot spacing. No test tells this
-  from the earlier rule, because the two differ only for two delay writes
-  about four cycles apart.
+  off the don't-use list for hold repair. The thinnest margin is 14 ps of
+  setup at WC in the derandomizer, on a counter path through hold buffers.
+- The link receivers, the sum engine and the reduced mapper were not laid
+  out again for this release, because their RTL has not changed since
+  release 1.0.
+- The bunch-counter recovery takes the release latency active in P0(n) + 4.
+  A bcr in the crossing whose P0 + 4 is the token crossing's release cycle,
+  after a commit that raises the latency, is recovered with the old latency
+  while crossing n - 2 is already released with the new one, so its frames
+  can reach the fresh hunt and the links stay zeroed until their buffers
+  overflow (nine crossings in a probe with 44 to 64 cycles). The recovery
+  bound excludes a commit pending from crossing n - 2, so the specification
+  holds, but the rule could take the latency that releases crossing n - 2.
+- With five jet slices an event at the acceptance load is 307 words, 96% of
+  what the readout port carries at 80% ready, so busy rises more often and
+  an accept source that keeps accepting after busy can see truncated
+  events. The derandomizer bench's load run without busy control truncated
+  12 of 1,037 accepts with five jet slices and 1 of 1,049 without them.
+- The readout pipeline sends jet slice k only together with result slice k.
+  Other arrival orders of jet copies reach the derandomizer only in its own
+  bench.
+- The object selector's move onto the shared ranking module is checked by
+  its bench, the top-level runs and 200,000 cycles of side-by-side
+  simulation against the earlier module, not by an equivalence proof, which
+  gave no answer in 25 minutes.
 - Four specification points were settled after the model and the design
   disagreed, so their tests are not independent checks: when an emptying
   takes effect relative to a release, BCN_OK on a CRC-bad frame, masked
