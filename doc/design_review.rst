@@ -493,3 +493,10 @@ Findings after release 1.0
        takes D from its value in cycle P0(n) + 4, which the recovery rule
        now names, with the cycle in which a commit's latency becomes active.
      - ``control`` run ``bcr_commit``, top-level ``rt_bcr_commit``
+   * - 44
+     - At a PLAY_DELAY of 0 a dropped slot is never pending, so a sample that
+       saw the enable bit set PLAY_ACTIVE and cleared it in the same cycle,
+       with no stated outcome. The design never set the bit there.
+     - low
+     - The set rule wins, and the bit clears one cycle later.
+     - ``control_play`` bench, top-level ``pb_active_resync``
