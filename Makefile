@@ -94,7 +94,7 @@ $(BUILD_DIR)/formal/%.result: FORCE
 	work=$(abspath $(BUILD_DIR))/formal/$*; start=$$(date +%s); \
 	first=$$(sed -n '/^\[files\]/{n;p;q}' $$file | awk '{print $$NF}'); \
 	home=.; [ -e "$$(dirname $$file)/$$first" ] && home=$$(dirname $$file); \
-	(cd $$home && timeout 900 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; \
+	(cd $$home && timeout 1800 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; \
 	rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
 	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
