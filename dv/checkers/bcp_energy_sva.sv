@@ -39,6 +39,10 @@ module bcp_energy_sva (
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !m_valid);
 
+  // reset clears the sweep, so no column is valid in the cycle after it
+  a_reset_clears_sweep :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !col_valid);
+
   // token order: cuts between two sweeps, weights between two multiply runs
   a_cut_copy_between_sweeps :
   assert property (cut_load |-> !col_valid);
