@@ -146,7 +146,7 @@ Release 1.1, which adds the jet finder, the energy sums and the jet frame
 - The netlist simulation runs no playback or spy traffic.
 - Mutants M19 and M56 are waived as equivalent in the block, each with its
   reason in the table. M08, waived in release 1.0, is now killed by the
-  readout pipeline's own bench. M45 and M49 are proved equivalent only from
-  reset, because they change the reset value of a register that is loaded
-  before it is read. Mutant M11 no longer applies, because a size parameter
-  of the mapper changed its line.
+  readout pipeline's own bench. M45 is proved equivalent only from reset,
+  because it changes the reset value of a register that is loaded before it
+  is read. Mutant M11 no longer applies, because a size parameter of the
+  mapper changed its line.
