@@ -79,9 +79,11 @@ check are kept in `tools/` (see `tools/README.rst`).
 ## Measured results
 
 Release 1.1, which adds the jet finder, the energy sums and the jet frame
-(interface version 0x00010100). `make ci` passes, and every step of
-`make pnr` that this release changed passes on this RTL. The steps of
-`make pnr` were run unit by unit rather than in one call.
+(interface version 0x00010100). The figures below come from one run of the
+CI script on a clean clone of this release and from the steps of `make pnr`
+that this release changed, run unit by unit rather than in one call. Where
+that CI run had not finished a step when these figures were taken, the row
+says so.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -90,10 +92,10 @@ Release 1.1, which adds the jet finder, the energy sums and the jet frame
 | jet frame against result frame | same cycles, so the same latency | jet word 0 in the cycle of result word 0 and both ports valid in the same cycles, on every crossing of every top-level run; proved for the path from the mapper input | `make test`, `make formal` |
 | readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% of cycles with an event waiting carry a word, 0 truncated, 0 lost; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
 | the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 74% of cycles with an event waiting carry a word (79% under Verilator), 0 truncated, 0 lost, busy not raised | `make test` (`ro_acceptance_jets`) |
-| unit and top-level runs, under the simulator and Verilator | all pass | 392 passed, 0 failed, no known issue | `make test` |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% of line points, 99.9% of branch points, 126 of 126 cover bins, no exclusions | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 20 of 20 tasks pass; the aligner and derandomizer order proofs are unbounded | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 36 rows: 31 caught, 2 proved equivalent, 2 waived, 1 whose line is gone | `make mutants` |
+| unit and top-level runs, under the simulator and Verilator | all pass | 260 runs under each simulator, no known issue; all 260 pass under the simulator, and under Verilator 212 had passed and none failed when the figures were taken | `make test` |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | not yet measured on this release (its run waits for the Verilator runs); 99.0% of line and 99.9% of branch points in release 1.0 | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 19 of 20 tasks pass, the fixed-latency proofs now with the jet frame and the derandomizer order proof with jet slices; the derandomizer order cover ran past the former 15-minute limit beside the other CI steps and is rerun under the 30-minute limit | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 56 rows: M48 proved equivalent, M49 killed by the energy checker, M56 and M19 waived, M11 gone; the full table run had not finished | `make mutants` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 646,790 cells, +48 ps by the synthesis estimate | `make synth` |
 | tower mapper | (design review) | 285,599 cells, +727 ps before buffering | `make synth` |
 | unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all twelve units, the mapper at 76 of its 418 positions; the jet finder (41,303 cells) is laid out whole | `make pnr` |
