@@ -94,7 +94,7 @@ says so.
 | the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 74% of cycles with an event waiting carry a word (79% under Verilator), 0 truncated, 0 lost, busy not raised | `make test` (`ro_acceptance_jets`) |
 | unit and top-level runs, under the simulator and Verilator | all pass | 260 runs under each simulator, no known issue; all 260 pass under the simulator, and under Verilator 212 had passed and none failed when the figures were taken | `make test` |
 | line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | not yet measured on this release (its run waits for the Verilator runs); 99.0% of line and 99.9% of branch points in release 1.0 | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 19 of 20 tasks pass, the fixed-latency proofs now with the jet frame and the derandomizer order proof with jet slices; the derandomizer order cover ran past the former 15-minute limit beside the other CI steps and is rerun under the 30-minute limit | `make formal` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 19 of 20 tasks pass, the fixed-latency proofs now with the jet frame and the derandomizer order proof with jet slices; the derandomizer order cover ran past the former 15-minute limit beside the other CI steps and passed when rerun alone under the 30-minute limit (11 minutes on a loaded machine) | `make formal` |
 | mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 56 rows: M48 proved equivalent, M49 killed by the energy checker, M56 and M19 waived, M11 gone; the full table run had not finished | `make mutants` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 646,790 cells, +48 ps by the synthesis estimate | `make synth` |
 | tower mapper | (design review) | 285,599 cells, +727 ps before buffering | `make synth` |
