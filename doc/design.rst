@@ -1,15 +1,19 @@
 Burnisher-CP design
 ===================
 
-The block is twelve units on one clock. The real-time path runs from the
-twelve link receivers through the aligner, the tower mapper, the sum engine,
+The block is fourteen units on one clock. The real-time path runs from the
+22 link receivers through the aligner, the tower mapper, the sum engine,
 the decision engine and the object selector to the output formatter, on a
-fixed schedule counted from the release of each crossing. The jet finder
+fixed schedule counted from the release of each crossing. The strip mapper
+builds the strip image of the ten strip links beside the tower mapper, and
+the shape unit sweeps it in step with the sum engine, so the decision engine
+tests the shape codes of a window column with its sums. The jet finder
 takes the window sums and the local maxima beside the object selector, and
 the energy unit sweeps the core of the processing image, so the formatter
-sends the jet frame in the same cycles as the result frame. The readout path copies
-the released tower frames and the result frames into a 256-crossing pipeline
-and moves accepted slices through the derandomizer to the readout port.
+sends the jet frame in the same cycles as the result frame. The readout path
+copies the released tower and strip frames and the result frames into a
+256-crossing pipeline and moves accepted slices through the derandomizer to
+the readout port.
 Control holds the register file, the local timing, the commit scheduler,
 test-pattern playback, which can replace any link's port words in front of its
 receiver, and spy capture of the aligned crossings.
@@ -18,8 +22,9 @@ document describes how it is built.
 
 .. code-block:: text
 
-   links --> link_rx x12 --> link_align --+--> tower_map --+--> sum_engine --+--> decision
-                                 ^        |        |       |                 |        |
+   links --> link_rx x22 --> link_align --+--> tower_map --+--> sum_engine --+--> decision
+                                 ^        |        |       |                 |     ^  |
+                                 |        +--> strip_map --+--> shape -------|-----+  |
    timing --> control -----------+        |        |       +--> energy --+   +--> jet <-+
                 |                         |        v                     v        |   v
                 |                         +--> readout_pipe <-- out_format <------+-- object_sel
@@ -61,30 +66,45 @@ units pass a valid pulse along and never count cycles on their own.
    * - mapper row record
      - R + 12
      - ``row_*``
-   * - processing image ready
+   * - processing image and strip image ready
      - R + 14
-     - ``image_*``; held until the next image
+     - ``image_*``, ``strip_image_*``; held until the next image
    * - window column c sums
      - R + 19 + c
      - ``sums_*``
+   * - window column c shape codes
+     - R + 23 + c
+     - ``shape_*``
    * - window column c decisions
-     - R + 22 + c
+     - R + 24 + c
      - ``dec_*``
    * - energy sweep, core column e read from the image
      - R + 14 + e
      - inside ``bcp_energy``
    * - jet decisions of window column c
-     - R + 22 + c
+     - R + 24 + c
      - inside ``bcp_jet``
    * - sorted objects, sorted jets, energy sums
-     - R + 33
+     - R + 35
      - ``obj_*``, ``jet_*``, ``energy_*``
    * - result and jet word 0
-     - R + 34
+     - R + 36
      - ``m_result_*``, ``m_jet_*``
 
 Bunch number, sequence number, token and zeroed-link mask travel with the data
 through every stage.
+
+The shape codes need nine stages from the image to column 0 (a column
+select, the strip sums, the peak search, E3 and W, and eight division steps
+at two a stage), two more than column 0 had before the decision engine's test
+stage in release 1.1. The test stage and everything after it (object
+selector, jet finder, the energy sums' hand-over, the formatter and both
+frames) are therefore two cycles later than in release 1.1, for every
+setting, with the strips disabled and the shape tests off as well. The sum
+engine keeps its schedule, and the decision engine and the jet finder delay
+its columns by two cycles. The energy unit's sums are held two cycles longer
+to meet the formatter, and the readout pipeline writes the result and jet
+rows two cycles later with the frames.
 
 Internal buses
 --------------
@@ -101,6 +121,16 @@ Packed buses put element 0 in the low bits.
      - link i in bits 64i+63:64i
    * - ``aligned_status``
      - link i status byte in bits 8i+7:8i (ZEROED is 0 from the aligner)
+   * - ``aligned_strip_data``
+     - strip link j in bits 64j+63:64j
+   * - ``strip_image_strips``
+     - strip k of position q = 9p + e in bits 32q+8k+7:32q+8k
+   * - ``strip_row_enable``
+     - group g in bit g, cleared for a disabled link
+   * - ``shape_concentration``, ``shape_width``, ``shape_had_fraction``
+     - window p in bits 8p+7:8p
+   * - ``zeroed`` masks from the decision engine on
+     - link i in bit i, 22 bits, strip link j in bit 12 + j
    * - ``image_towers``
      - position pos in bits 10pos+9:10pos
    * - ``row_enable``
@@ -141,7 +171,7 @@ It drives ``reg_addr`` (the byte address bits 17:2), ``reg_wdata`` and a
 one-hot ``reg_sel``, and pulses ``reg_write`` or ``reg_read`` for one cycle.
 Address, data and select stay stable until the selected unit answers with a
 one-cycle ``reg_ack``, one to eight cycles after the request, together with
-``reg_rdata`` and ``reg_err``. A unit drives ``reg_rdata`` to zero when it is
+``reg_rdata`` and ``reg_err``. The strip mapper takes select bit 9. A unit drives ``reg_rdata`` to zero when it is
 not acknowledging, so responses merge by OR. Control answers unmapped regions
 and refused shadow writes itself, and a request that gets no answer within 16
 cycles ends in SLVERR. Playback and spy answer on a ninth select inside
@@ -156,9 +186,11 @@ target record carries ``xing_commit``: the readout pipeline copies its shadow
 settings in that cycle, for the accept in the same record and later ones. The
 aligner attaches the token to the release of that crossing, or of the first
 crossing released after it, holding ``aligned_token`` for words 0 to 9. The
-mapper switches its tables at word 0 of the token crossing, before anything of
-that crossing is captured, the decision engine and the jet finder before
-column 0 of the token crossing, and the output formatter pulses
+mapper and the strip mapper switch their tables at word 0 of the token
+crossing, before anything of that crossing is captured, the aligner takes
+STRIP_ENABLE for the release of the token crossing itself, the decision
+engine and the jet finder switch before column 0 of the token crossing, and
+the output formatter pulses
 ``commit_done`` with word 9 of that crossing's result frame.
 
 The energy unit holds two crossings at once, because the row sums of one
@@ -180,7 +212,9 @@ Units
 .. include:: units/link_rx.rst
 .. include:: units/link_align.rst
 .. include:: units/tower_map.rst
+.. include:: units/strip_map.rst
 .. include:: units/sum_engine.rst
+.. include:: units/shape.rst
 .. include:: units/decision.rst
 .. include:: units/object_sel.rst
 .. include:: units/jet.rst

@@ -7,7 +7,8 @@ cases through the plan (operations that meet on one piece of state, full
 queues, errors and resets in mid-operation) and recomputed its budgets. A
 second review of the revised plan followed. Every finding below was shown by a
 failing case and changed the design. The last column names the test or run
-that covers it. Every test named here passes in ``make test``.
+that covers it. Every test named in the sections before the fine em strip
+review passes in ``make test``.
 
 First review
 ------------
@@ -500,3 +501,76 @@ Findings after release 1.0
      - low
      - The set rule wins, and the bit clears one cycle later.
      - ``control_play`` bench, top-level ``pb_active_resync``
+
+Fine em strips and shower shapes review
+---------------------------------------
+
+The plan for the fine em strips and the shower-shape tests was reviewed in
+the same way before its specification was written. The runs in the last
+column are the ones that the specification requires for each fix. They are
+not written yet, so none of them has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 46
+     - C and H taken from the sum engine, whose column c leaves in
+       R + 19 + c, left two cycles for an eight-step division before the
+       decision engine tests the column in R + 21 + c, four or five 14-bit
+       subtract-and-select steps a stage.
+     - high
+     - The shape unit forms C and H from the tower image itself and divides
+       two steps a stage. Nine stages from the image do not fit column 0, so
+       the decision engine's test stage and everything after it move two
+       cycles later for every setting: result word 0 in R + 36, latency 31
+       cycles.
+     - unit bench ``shape`` (column 0 codes on every crossing), top-level
+       ``rt_strip_latency``
+   * - 47
+     - Unconnected strip links never finish probation, so every window
+       carried the link-error flag, the masks gained ten bits and a late
+       strip link forced the release latency up, with every shape test off.
+     - high
+     - STRIP_ENABLE, one bit per strip link, reset 0. A disabled strip link
+       keeps only its receiver and is out of the release, the masks, the
+       flags and the error summary.
+     - top-level ``rt_strip_disabled`` (the release's runs unchanged with
+       strip links silent or faulty and disabled), ``rt_strip_latency``
+       (late enabled strip link), unit bench ``strip_map``
+   * - 48
+     - A strip slice of words 1 to 8 only showed a CRC-bad, zeroed frame as
+       clean data and a missing frame as a quiet crossing.
+     - high
+     - Strip slices have the tower slice's layout: slice header with the
+       empty flag and map version, the link status words, then the enabled
+       groups.
+     - top-level ``ro_strip_crc`` (a CRC error on an enabled strip link in an
+       accepted crossing)
+   * - 49
+     - Ten strip bits in jet frame word 0 at bits 49 to 58 would overlap the
+       0x1E marker in bits 63:56.
+     - low
+     - The jet frame keeps the twelve tower links' mask, the strip links'
+       bits go to result word 9, bits 54:45, and jets never take a strip
+       link's flag.
+     - top-level ``rt_strip_zeroed``
+   * - 50
+     - s(0) = s(7) = 510 gives 64 W / E8 = 1 568, which an eight-bit
+       divider turns into a code below 255.
+     - low
+     - W of 4 E8 or more gives 255 before the division, which then needs
+       eight steps.
+     - unit bench ``shape``, top-level ``rt_shape_width_limit``
+   * - 51
+     - Profile 0,0,0,100,100,10,0,0 gave codes 243 and 42 and its mirror 255
+       and 33, so the tests depended on the eta direction.
+     - low
+     - Among equal largest strips the larger neighbor sum wins, then the
+       lower k, and both profiles give 255 and 33.
+     - unit bench ``shape``, top-level ``rt_shape_ties``

@@ -5,11 +5,13 @@ Burnisher-CP is the cluster processor of one calorimeter region. It receives
 twelve tower links, releases them together once per bunch crossing, maps their
 576 tower slots onto a 19 by 11 by 2 environment, tests the 128 sliding 4x4x2
 windows of the 16 by 8 core against 16 threshold sets, and sends one ten-word
-result frame per crossing at a fixed latency. The same windows also feed a
-jet finder, and the core towers feed energy sums, which leave in a second
-ten-word jet frame in the same cycles. Tower, result and jet frames also
-enter a 256-crossing readout pipeline, from which each trigger accept copies
-slices into a derandomizer that is drained over AXI4-Stream.
+result frame per crossing at a fixed latency. Ten strip links deliver the
+em layer of the window cores at four times finer eta granularity, from which
+shower-shape codes add optional tests to the em sets. The same windows also
+feed a jet finder, and the core towers feed energy sums, which leave in a
+second ten-word jet frame in the same cycles. Tower, strip, result and jet
+frames also enter a 256-crossing readout pipeline, from which each trigger
+accept copies slices into a derandomizer that is drained over AXI4-Stream.
 
 This document specifies everything that is seen at the ports and in the
 registers. It is the reference for the testbench and the reference model. The
@@ -51,6 +53,19 @@ sampled on the rising edge of ``clk`` and every output changes only after it.
      - in
      - 12
      - bit *i* marks word 0 of a frame of link *i* (meaningful only with valid)
+   * - ``s_strip_data``
+     - in
+     - 640
+     - strip link words, strip link *j* (link 12 + *j*) in bits 64j+63:64j
+   * - ``s_strip_valid``
+     - in
+     - 10
+     - bit *j* marks a word of strip link *j*
+   * - ``s_strip_sof``
+     - in
+     - 10
+     - bit *j* marks word 0 of a frame of strip link *j* (meaningful only with
+       valid)
    * - ``s_timing_valid``
      - in
      - 1
@@ -220,6 +235,35 @@ may drop between the words of a frame; ``s_link_sof`` marks word 0.
 All other bits are zero on the link and are ignored. A tower of 1023 is
 saturated.
 
+*Strip links.* Links 0 to 11 are the tower links on ``s_link_*`` and links 12
+to 21 are the strip links on ``s_strip_*``, strip link *j* being link
+12 + *j*. A strip link frame has the framing, header and CRC of a tower link
+frame, and its port has the timing of ``s_link_*``. Words 1 to 8 each carry
+two strip groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 1 to 8
+     - 31:0
+     - group 2(w-1)
+   * - 1 to 8
+     - 63:32
+     - group 2(w-1)+1
+
+A group is the four 8-bit strips of one tower's em layer, strip *k* (0 to 3,
+lowest eta first) in bits 8k+7:8k of the group. A strip is an ET in the
+tower's scale and saturates at 255. A strip link carries 16 groups.
+
+Every per-link function covers all 22 links in the same way: receiver, frame
+lock, CRC and bunch-number checks, error counters, resync, playback and spy.
+Where this document speaks of a link without qualification it means any of
+the 22. The strip links take part in the release, the zeroed-link masks and
+the flags only while they are enabled (section Disabled strip links).
+
 CRC-32
 ~~~~~~
 
@@ -291,8 +335,8 @@ Alignment and release
 ---------------------
 
 Each link has a 128-word elastic buffer. The aligner releases the frames of
-one crossing from all twelve buffers together, once per crossing, at a
-programmed release latency ``L`` (LATENCY register, 8 to 255 cycles):
+one crossing from the buffers of every link together, once per crossing, at
+a programmed release latency ``L`` (LATENCY register, 8 to 255 cycles):
 
 .. code-block:: text
 
@@ -306,7 +350,7 @@ cycle t + 3 on. Release of crossing B reads word w of every link in cycle
 R(B) + w, so a link's frame is released intact when every word w of it was
 presented no later than cycle R(B) + w - 3. The smallest release latency that
 a link pattern allows is the smallest L for which this holds for the latest
-link.
+link, counting the tower links and the enabled strip links only.
 
 *Tag match.* At R(B) each link's oldest buffered frame (its head) is compared
 with B, modulo 3564 (a difference of 1 to 1781 ahead is newer, otherwise
@@ -351,6 +395,45 @@ until the next word 0.
 
 *Missing strobes* do not stop releases, because the local phase runs on.
 
+Disabled strip links
+~~~~~~~~~~~~~~~~~~~~
+
+STRIP_ENABLE has one bit per strip link and is 0 after reset. It is a
+shadowed real-time table, so a commit changes it for the token crossing and
+every later release (section Configuration and commit).
+
+The receiver of a disabled strip link works as every receiver does: it
+locks, checks, tags, counts CRC errors, bunch-number errors and lock losses,
+and shows them in its receiver registers. Everything after the receiver
+leaves the link out:
+
+- its buffer keeps no word, so it counts no tag error, underflow, overflow
+  or abort and never calls for a larger release latency;
+- every release gives it zero words and a status byte of 0;
+- it is never zeroed, and its probation count is held at 2;
+- its bit of the zeroed-link mask in the result frame is 0, and it never sets
+  a link-error flag;
+- its receiver errors set no bit of ERROR_STATUS or STRIP_ERROR_STATUS.
+
+A status byte of 0 marks a disabled strip link, because every release of any
+other link sets exactly one of PRESENT, MISSING and DROPPED. A disabled strip
+link therefore changes no result frame, jet frame, event or latency, whatever
+arrives on its port.
+
+*Enabling.* Let x be the token crossing of a commit that enables strip link
+*j*. Its release of x finds an empty buffer: zeros with MISSING and RESTART.
+The buffer keeps the words presented at the port from cycle R(x) - 1 on,
+starting with the first word 0 among them, and the releases after x follow
+the rules above. With the link's frames back to back at a slack s of 8 cycles
+or less (word 0 of crossing m presented in cycle R(m) - 3 - s), and no error,
+the link is zeroed in crossings x, x + 1 and x + 2 by the probation rule
+(section Tower map) and used from crossing x + 3 on. While it is zeroed its
+mask bit is set and the windows it feeds carry the link-error flag.
+
+*Disabling.* A commit that disables strip link *j* with token crossing x
+empties its buffer at R(x), and the link is out from the release of x on,
+which gives zeros with status byte 0. Aligner counts of the link stop there.
+
 Release schedule changes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -359,8 +442,9 @@ carries the commit token. A timing resync takes effect at the strobe that sets
 the new phase, and releases of crossings begun before it that have not started
 are cancelled. In both cases, at the cycle ``F`` that is the later of the
 effect cycle and the last release plus ten, every buffer is emptied and every
-link's next release carries RESTART. Words presented at the port before cycle
-F - 2 are discarded.
+link's next release carries RESTART, except that a disabled strip link's
+status byte stays 0. Words presented at the port before cycle F - 2 are
+discarded.
 
 Afterwards a crossing B is released at ``P0(B) + L`` only if that cycle is at
 least ten cycles after the previous release; otherwise it is skipped. For a
@@ -382,7 +466,7 @@ therefore recovers as follows:
 
 1. Crossing n adds one to the timing-error count at the end of cycle
    P0(n) + 5, in addition to a stray strobe counted in the same cycle.
-2. Every link is resynced exactly as by a LINK_RESYNC write of 0xFFF whose
+2. Every link is resynced exactly as by a LINK_RESYNC write of 0x3FFFFF whose
    handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``. Words presented
    in cycle P0(n) + D and later are seen by the fresh hunt.
 3. L here is the active release latency of the aligner in cycle P0(n) + 4,
@@ -469,7 +553,39 @@ for every link. At each release of a crossing, for each link:
 A zeroed link contributes zeros to every position it feeds. So a CRC or
 bunch-number error zeroes only its own frame, and after a restart the first
 frame used is the third clean one. The result frame and every readout row
-record which links were zeroed.
+record which links were zeroed. The strip links follow the same rule with
+counts of their own, except that a disabled strip link is never zeroed and
+its count is held at 2.
+
+Strip map
+---------
+
+*Positions.* Strip position (p, e), p = 0 to 16, e = 0 to 8, is core tower
+(p, e), that is environment position (p + 1, e + 1) of the em layer. These
+153 positions are every tower of the windows' 2x2 cores. Position index
+
+.. code-block:: text
+
+   q = 9 * p + e        (0 to 152)
+
+*Group table.* Groups are numbered ``g = 16 * j + n`` (0 to 159), group n of
+strip link j lying in word ``1 + n div 2``, bits 31:0 for even n and 63:32
+for odd n. Each group has an enable bit and a position (phi, eta). Enabled
+groups feed distinct positions, and the four strips of a group become the
+four strips of its position, strip k to strip k. A position fed by no enabled
+group reads zero. After reset group g < 153 is enabled and feeds position g
+(phi g div 9, eta g mod 9), and groups 153 to 159 are disabled, so strip
+links 0 to 8 feed 16 positions each and strip link 9 feeds positions 144 to
+152 with its groups 0 to 8. The reset table changes nothing while
+STRIP_ENABLE is 0.
+
+*Zeroing.* The strips of a position read zero when it has no source, when its
+source link is disabled or zeroed in the crossing, or when the mask bit of
+its em tower (tower map position (p + 1) * 11 + e + 1) is set. Strips are
+otherwise used as received, with no other correction.
+
+The strips of a crossing are mapped with the group table, the STRIP_ENABLE
+value and the masks that are active for that crossing.
 
 Algorithm
 ---------
@@ -507,7 +623,8 @@ pair plus the hadronic core, saturated at 4095. Cluster sums are saturated at
 ``cluster``, ``em_iso``, ``had_iso`` and ``had_core``:
 
 - em test: some em pair > cluster, and em ring < em_iso, hadronic ring <
-  had_iso and hadronic core < had_core;
+  had_iso and hadronic core < had_core, and every shape test that
+  SHAPE_ENABLE enables for set k passes (section Shower shape);
 - tau test: some em pair plus the hadronic core > cluster (each of the four
   sums saturated at 4095), and em ring < em_iso and hadronic ring < had_iso.
 
@@ -538,7 +655,151 @@ a local maximum to hit.
 *Hits.* Window (p, e) hits set k when it is a local maximum and passes set k.
 
 *Link error.* A window is flagged when any of its 32 positions is fed by a
-link zeroed in that crossing.
+tower link zeroed in that crossing, or when any of its four core strip
+positions is fed by an enabled strip link zeroed in that crossing.
+
+Shower shape
+~~~~~~~~~~~~
+
+For window (p, e) the strips of its 2x2 core are summed over the core's two
+phi rows. With ``strip(p, e, k)`` strip k of strip position (p, e) after
+mapping and zeroing:
+
+.. code-block:: text
+
+   s(k) = strip(p, e, k)     + strip(p+1, e, k)          k = 0..3   (9 bits)
+   s(k) = strip(p, e+1, k-4) + strip(p+1, e+1, k-4)      k = 4..7
+   E8   = s(0) + ... + s(7)                                         (12 bits)
+
+so k = 0 to 3 are the strips of eta column e and k = 4 to 7 those of column
+e + 1, in eta order. Let s(-1) = s(8) = 0. The peak k* is the k with the
+largest s(k). Among equal largest values it is the one with the larger
+neighbor sum s(k-1) + s(k+1), and among equal neighbor sums the lower k, so
+that a profile and its mirror image in eta give the same codes. Then
+
+.. code-block:: text
+
+   E3 = s(k*-1) + s(k*) + s(k*+1)                                   (11 bits)
+   W  = sum over k = 0..7 of s(k) * (k - k*)^2                      (17 bits)
+   C  = em(p,e) + em(p+1,e) + em(p,e+1) + em(p+1,e+1)               (12 bits)
+   H  = had(p,e) + had(p+1,e) + had(p,e+1) + had(p+1,e+1)           (12 bits)
+
+C and H are the em and hadronic 2x2 core sums of the mapped, masked and
+zeroed towers. The three 8-bit codes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - code
+     - value
+   * - concentration
+     - 255 when E8 = 0, otherwise min(255, floor(256 E3 / E8))
+   * - width
+     - 0 when E8 = 0, 255 when W >= 4 E8, otherwise floor(64 W / E8)
+   * - hadronic fraction
+     - 0 when C + H = 0, otherwise min(255, floor(256 H / (C + H)))
+
+The concentration is 255 exactly when E8 = 0 or E3 = E8, and the hadronic
+fraction is 255 exactly when C = 0 and H > 0. A width of W >= 4 E8 would give
+a quotient of 256 or more (up to 3 136), and it is 255.
+
+*Shape tests.* Each set has, per eta bin, a minimum concentration, a maximum
+width and a maximum hadronic fraction (THR_C), and three enable bits
+(SHAPE_ENABLE: bit 0 concentration, bit 1 width, bit 2 hadronic fraction).
+The tests are
+
+.. code-block:: text
+
+   concentration code >= minimum concentration
+   width code         <= maximum width
+   hadronic fraction  <= maximum hadronic fraction
+
+and only the enabled ones apply, in the em test only. A set in tau mode
+ignores its shape enables and thresholds, which keep their values. A window
+with a strip of 255 anywhere in its 2x2 core (strip saturation) passes every
+shape test without comparison and is still compared on its cluster and
+isolation sums. Strip saturation sets no flag in the object: the object's
+saturated bit keeps its meaning of a tower of 1023 in the 4x4x2 area. A
+window with a saturated tower passes every set's test, shape tests included.
+
+With SHAPE_ENABLE at 0 for every set, or with the reset thresholds (minimum
+concentration 0, maximum width and hadronic fraction 255), every shape test
+passes and every hit is the one without shape tests. With every strip zero
+the concentration is 255 and the width 0, so only the hadronic fraction test
+can fail.
+
+*Examples.* Codes of windows with the given s(0) to s(7):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 10 10 10 13 13
+
+   * - s(0) to s(7)
+     - k*
+     - E8
+     - E3
+     - W
+     - concentration
+     - width
+   * - 0, 0, 0, 100, 100, 10, 0, 0
+     - 4
+     - 210
+     - 210
+     - 110
+     - 255
+     - 33
+   * - 0, 0, 10, 100, 100, 0, 0, 0
+     - 3
+     - 210
+     - 210
+     - 110
+     - 255
+     - 33
+   * - 510, 0, 0, 0, 0, 0, 0, 510
+     - 0
+     - 1020
+     - 510
+     - 24990
+     - 128
+     - 255
+   * - 0, 0, 0, 80, 0, 20, 0, 0
+     - 3
+     - 100
+     - 80
+     - 80
+     - 204
+     - 51
+   * - 0, 0, 25, 0, 100, 0, 25, 0
+     - 4
+     - 150
+     - 100
+     - 200
+     - 170
+     - 85
+   * - 0, 0, 0, 70, 0, 0, 0, 30
+     - 3
+     - 100
+     - 70
+     - 480
+     - 179
+     - 255
+   * - all zero
+     - 0
+     - 0
+     - 0
+     - 0
+     - 255
+     - 0
+
+The first two rows are mirror images: the peaks of 100 at k = 3 and 4 tie,
+and the neighbor sums 100 and 110 pick the peak beside the 10 in each. Taking
+the lower k instead would give 243 and 42 for the first profile. In the third
+row the two peaks tie with equal neighbor sums of 0, so k* is 0, and 64 W / E8
+would be 1 568. It also has strips of 255, so the window passes every shape
+test whatever its codes. For the hadronic fraction, C = 90 and H = 10 give
+25, C = 300 and H = 20 give 16, C = 0 and H = 5 give 255, and C = H = 0
+gives 0.
 
 Objects
 ~~~~~~~
@@ -576,7 +837,8 @@ window is saturated, and that value is its sort key. Up to eight jets are
 reported, largest key first, ties broken by the lower group index. The jet
 overflow flag is set when more than eight groups have jets. The multiplicity
 of jet set j is the number of windows that hit it, saturated at 7. A jet is
-flagged with a link error under the same rule as a window.
+flagged with a link error when any of its 32 positions is fed by a tower link
+zeroed in that crossing. Strip links never flag a jet.
 
 Energy sums
 ~~~~~~~~~~~
@@ -633,6 +895,10 @@ word 0. There is no backpressure.
    * - 9
      - 44:33
      - links zeroed in this crossing, link i in bit 33+i
+   * - 9
+     - 54:45
+     - enabled strip links zeroed in this crossing, strip link j in bit
+       45+j (0 for a disabled strip link)
 
 Object word:
 
@@ -665,10 +931,12 @@ Unnamed bits are zero.
 Latency
 ~~~~~~~
 
-Word 0 of the result frame of crossing B leaves in cycle ``R(B) + 34``,
-identical for every crossing and every skew. At the smallest release latency
-that the latest link allows, with that link's words back to back, this is 29
-cycles after the cycle in which the latest link presents word 8.
+Word 0 of the result frame of crossing B leaves in cycle ``R(B) + 36``,
+identical for every crossing, every skew and every setting, including
+STRIP_ENABLE and SHAPE_ENABLE at 0. At the smallest release latency that the
+latest link allows, with that link's words back to back, this is 31 cycles
+after the cycle in which the latest link presents word 8. The latest link is
+the latest of the tower links and the enabled strip links.
 
 Jet frame
 ---------
@@ -746,8 +1014,9 @@ Jet:
 A jet always has at least one hit bit set, and a jet whose hit bits are all
 zero is an unused one. Unnamed bits are zero.
 
-Word 0 of the jet frame of crossing B leaves in cycle ``R(B) + 34``, the
-cycle of result word 0, so its latency is the result frame's.
+Word 0 of the jet frame of crossing B leaves in cycle ``R(B) + 36``, the
+cycle of result word 0, so its latency is the result frame's. Its
+zeroed-link mask holds the tower links only.
 
 Readout
 -------
@@ -762,7 +1031,7 @@ crossing X is written by its release, so slices of X can be read once X, or
 any later crossing, has been written. Rows are addressed by crossings, not by
 writes, so a distance in rows always equals a distance in crossings.
 
-A tower row holds, for every link, the frame as released (zeros for a link
+A tower row holds, for every tower link, the frame as released (zeros for a link
 that released zeros), with:
 
 .. list-table::
@@ -825,7 +1094,33 @@ Link status byte:
        its previous release
    * - 7
      - ZEROED
-     - the link's towers were zeroed in this crossing
+     - the link's towers or strips were zeroed in this crossing
+
+A strip row holds, for every strip link, the frame as released in the same
+layout, with these differences:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 31:16
+     - the crossing's group-enable bits of this link, group n in bit 16+n;
+       all zero when the link is disabled in the crossing
+   * - 0
+     - 63:32
+     - zero
+   * - 1 to 8
+     - 63:0
+     - strips as received (not masked or zeroed)
+   * - 9
+     - 39:32
+     - link status byte; 0 when the link is disabled in the crossing
+
+Word 9 holds the CRC as received in bits 31:0, and the bunch number and the
+map version in bits 51:40 and 59:52, as in a tower row.
 
 A result row holds the ten words of the crossing's result frame, and a jet
 row, in the same row address of a pipeline of its own, holds words 0 to 5 of
@@ -841,11 +1136,14 @@ slice count ``Nr`` reads
 .. code-block:: text
 
    tower slice k  (k = 0 .. Nt-1):  crossing seq_A - Ot + k
+   strip slice k  (k = 0 .. Nf-1):  crossing seq_A - Ot + k
    result slice k (k = 0 .. Nr-1):  crossing seq_A - Or + k
    jet slice k    (k = 0 .. Nj-1):  crossing seq_A - Or + k
 
-where ``Nj`` is the active jet slice count. Jet slices use the result offset.
-Offsets range from 0 to 255, Nt and Nr from 1 to 5 and Nj from 0 to 5. Slices of crossings not
+where ``Nf`` is the active strip slice count (FINE_SLICES) and ``Nj`` the
+active jet slice count. Strip slices use the tower offset and jet slices the
+result offset. Offsets range from 0 to 255, Nt and Nr from 1 to 5 and Nf and
+Nj from 0 to 5. Slices of crossings not
 yet written are copied when they are written; a slice never expires before it
 is copied. Without an intervening ``bcr``, tower slice k carries bunch number
 ``(bunch_A - Ot + k) mod 3564``.
@@ -854,23 +1152,25 @@ Derandomizer
 ~~~~~~~~~~~~
 
 Slices are stored in a tower store of 64 slices, a result store of 256 slices
-and an event queue of 64 events. Result and jet slices share the result
-store, one entry each, and ``Ns = Nr + Nj`` below is the number of result
-entries an accept needs. An accept reserves Nt tower entries, Ns result
-entries and a queue entry when it is sampled. The entries are freed
-when the event has left the port.
+and an event queue of 64 events. Tower and strip slices share the tower
+store, one entry each, and ``Ng = Nt + Nf`` below is the number of tower
+entries an accept needs. Result and jet slices share the result store, one
+entry each, and ``Ns = Nr + Nj`` is the number of result entries an accept
+needs. An accept reserves Ng tower entries, Ns result entries and a queue
+entry when it is sampled. The entries are freed when the event has left the
+port.
 
-- An accept that finds fewer than Nt free tower entries or fewer than Ns free
+- An accept that finds fewer than Ng free tower entries or fewer than Ns free
   result entries produces a truncated event: header and trailer only, with
   the truncated flag.
 - An accept that finds the event queue full is lost. It is counted (LOST) and
   flagged in the header of the next accepted event.
 - ``readout_busy`` is high while the free tower entries are fewer than
-  (BUSY_EVENTS + 1) * Nt, or the free result entries fewer than
+  (BUSY_EVENTS + 1) * Ng, or the free result entries fewer than
   (BUSY_EVENTS + 1) * Ns, or the free queue entries fewer than
-  BUSY_EVENTS + 1. While a commit is armed, Nt here is the larger of the
-  active and shadow tower counts, and Ns the larger of the active Nr + Nj
-  and the shadow Nr + Nj.
+  BUSY_EVENTS + 1. While a commit is armed, Ng here is the larger of the
+  active Nt + Nf and the shadow Nt + Nf, and Ns the larger of the active
+  Nr + Nj and the shadow Nr + Nj.
 
 So an accept that arrives while busy is low is never truncated, and an
 accept source that stops within BUSY_EVENTS accepts after busy rises never
@@ -884,7 +1184,7 @@ its effect cycle below.
 The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
 whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
 it. ``readout_busy`` in cycle t is computed from the free entries at the end
-of cycle t - 1 and from BUSY_EVENTS, Nt, Nr and Nj as they are in cycle
+of cycle t - 1 and from BUSY_EVENTS, Nt, Nf, Nr and Nj as they are in cycle
 t - 1:
 
 - A BUSY_EVENTS write with handshake cycle H holds the new value from cycle
@@ -913,9 +1213,10 @@ of its event has been copied. An event is
 
 1. the header,
 2. Nt tower slices (none if truncated), in order k = 0 ..,
-3. Nr result slices of ten words (none if truncated),
-4. Nj jet slices of six words (none if truncated),
-5. the trailer.
+3. Nf strip slices (none if truncated), in order k = 0 ..,
+4. Nr result slices of ten words (none if truncated),
+5. Nj jet slices of six words (none if truncated),
+6. the trailer.
 
 Header:
 
@@ -937,10 +1238,12 @@ Header:
    * - 43
      - one or more accepts were lost since the previous event
    * - 44
-     - one or more tower, result or jet slices of this event come from empty
-       rows
+     - one or more tower, strip, result or jet slices of this event come from
+       empty rows
    * - 47:45
      - jet slices in this event
+   * - 50:48
+     - strip slices in this event
    * - 63:56
      - 0xB1
 
@@ -978,7 +1281,49 @@ Packed tower slice:
        in order, six to a word (tower m of a word in bits 10m+9:10m), the last
        word padded with zeros
 
-An empty slice has words 0 to 4 only. A result slice is the ten words of the
+An empty slice has words 0 to 4 only.
+
+Packed strip slice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 11:0
+     - bunch number of the slice's crossing (0 if empty)
+   * - 0
+     - 19:12
+     - map version of the crossing (0 if empty)
+   * - 0
+     - 20
+     - empty
+   * - 0
+     - 38:32
+     - number of group words that follow the status words (n)
+   * - 0
+     - 63:56
+     - 0xF5
+   * - 1 to 4
+     - 59:0
+     - strip link j in word 1 + j div 3, bits 20(j mod 3)+19:20(j mod 3):
+       received bunch number (header bits 11:0) in the low 12 bits, status
+       byte in the high 8 bits; zeros if empty; word 4 holds strip link 9 in
+       bits 19:0 and zeros above
+   * - 5 to 4+n
+     - 63:0
+     - groups whose bit is set in the row's group-enable bits, strip link 0
+       group 0 first, links in order, groups in order, two to a word (group m
+       of a word in bits 32m+31:32m), the last word padded with zeros
+
+A strip slice packs only the groups of strip links enabled in its crossing,
+because a disabled link's row has no group-enable bit set. With every strip
+link enabled and the reset group table it is 82 words, and with every strip
+link disabled it is five words. An empty strip slice has words 0 to 4 only.
+
+A result slice is the ten words of the
 result frame, or ten zero words if empty. A jet slice is words 0 to 5 of the
 jet frame, or six zero words if empty.
 
@@ -999,7 +1344,9 @@ Trailer:
 Test-pattern playback and spy capture
 -------------------------------------
 
-Playback and spy capture are reached through the registers of base 0x10000.
+Playback and spy capture are reached through the registers of base 0x10000,
+and the per-link registers and buffers of the strip links through those of
+base 0x20000.
 A transfer to this region whose handshake is in cycle H acts in cycle H + 1:
 a read returns the state of that cycle, and a write changes the state from
 cycle H + 2 on.
@@ -1007,11 +1354,13 @@ cycle H + 2 on.
 Playback
 ~~~~~~~~
 
-Each link has a playback buffer of 256 words of 64 bits. A link that plays
-sends a stored pattern to its receiver in place of its port, with valid and
-start-of-frame, ten words a crossing, so the receiver, the aligner and the
-mapper treat it as they treat a link. While a link plays, the words presented
-at its port are ignored.
+Each of the 22 links has a playback buffer of 256 words of 64 bits. A link
+that plays sends a stored pattern to its receiver in place of its port, with
+valid and start-of-frame, ten words a crossing, so the receiver, the aligner
+and the mappers treat it as they treat a link. While a link plays, the words
+presented at its port are ignored. Strip links play exactly as tower links
+do, and a disabled strip link that plays changes only its receiver state and
+counts.
 
 *Pattern.* A pattern is PLAY_LENGTH frames (1 to 25). Frame f of the pattern
 is buffer words 10f to 10f+9. The frames are played in order, starting with
@@ -1089,10 +1438,10 @@ reset reads as zero.
 Spy capture
 ~~~~~~~~~~~
 
-Each link has a spy buffer of 256 words of 64 bits. A capture records, for all
-twelve links at once, the frames that the aligner releases, for SPY_CROSSINGS
-released crossings (1 to 25). Crossing k of a capture is stored in words 10k
-to 10k+9 of every link's buffer:
+Each of the 22 links has a spy buffer of 256 words of 64 bits. A capture
+records, for all 22 links at once, the frames that the aligner releases, for
+SPY_CROSSINGS released crossings (1 to 25). Crossing k of a capture is stored
+in words 10k to 10k+9 of every link's buffer:
 
 .. list-table::
    :header-rows: 1
@@ -1119,7 +1468,10 @@ to 10k+9 of every link's buffer:
      - 63:60
      - zero
 
-Words beyond those of the last capture keep what an earlier capture stored.
+A disabled strip link is stored as released: zero words 0 to 8 and word 9
+bits 31:0, a status byte of 0, and the bunch number and map version of the
+crossing. Words beyond those of the last capture keep what an earlier
+capture stored.
 
 *Arming.* A SPY_CTRL write with ARM arms a capture with the bunch number S in
 SPY_START. The start crossing is the first local crossing with bunch number S
@@ -1161,9 +1513,10 @@ Configuration and commit
 Tables that shape the data are shadowed: software writes and reads the shadow,
 and the logic uses an active copy. The shadowed registers are the slot table,
 the masks, the thresholds, SET_MODE, COL_BIN, LATENCY, SKEW_LIMIT, the jet
-thresholds, JET_SIZE, NOISE_CUT, WEIGHT_COS, WEIGHT_SIN and the five readout
-settings. A commit copies every shadow to its active copy; the
-shadow keeps its contents.
+thresholds, JET_SIZE, NOISE_CUT, WEIGHT_COS, WEIGHT_SIN, STRIP_ENABLE, the
+strip group table, the shape thresholds (THR_C), SHAPE_ENABLE and the six
+readout settings (FINE_SLICES among them). A commit copies every shadow to
+its active copy; the shadow keeps its contents.
 
 1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
    refused with SLVERR if a commit is pending, if the phase is not set, if T
@@ -1173,12 +1526,12 @@ shadow keeps its contents.
    are short when, with the free entries at the end of cycle H - 1 (H being
    the handshake cycle of the ARM write, so these are the free entries from
    which ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
-   cycle H - 1 and Nt and Ns the larger of the active and shadow counts, the
+   cycle H - 1 and Ng and Ns the larger of the active and shadow counts, the
    rule for ``readout_busy`` (section Derandomizer) gives high. Software
    retries a refused ARM once the readout has drained. When (BUSY_EVENTS + 1)
-   times the larger tower count exceeds 64, or times the larger Ns exceeds
-   256, the stores are always short, so BUSY_EVENTS must be lowered before
-   such a commit.
+   times the larger Ng exceeds 64, or times the larger Ns exceeds 256, the
+   stores are always short, so BUSY_EVENTS must be lowered before such a
+   commit. With Nt = Nf = 5, Ng is 10 and BUSY_EVENTS can be at most 5.
 2. From ARM until the commit completes, the commit is *pending*: every write
    to a shadowed register is refused with SLVERR and changes nothing.
 3. The first local crossing with bunch number T after ARM is the target. The
@@ -1187,8 +1540,9 @@ shadow keeps its contents.
    it is skipped, the first crossing released after it, that released
    crossing and every later one use the new real-time tables, and LATENCY and
    SKEW_LIMIT take effect after its release. The real-time tables include
-   the jet thresholds, JET_SIZE, NOISE_CUT and the weights, and every unit
-   that uses COL_BIN takes the new bins with that crossing. Every sum, test
+   the jet thresholds, JET_SIZE, NOISE_CUT, the weights, STRIP_ENABLE, the
+   strip group table, THR_C and SHAPE_ENABLE, and every unit that uses
+   COL_BIN takes the new bins with that crossing. Every sum, test
    and frame of the crossing before it uses only the old tables, although
    the units still work on it when the token crossing reaches them.
 5. The commit completes when word 9 of that crossing's result frame leaves,
@@ -1230,8 +1584,8 @@ Control, base 0x00000:
    * - 0x004
      - VERSION
      - RO
-     - 0x00010100
-     - interface version (1.1, with the jet frame)
+     - 0x00010200
+     - interface version (1.2, with fine em strips)
    * - 0x008
      - CONTROL
      - WO
@@ -1262,7 +1616,7 @@ Control, base 0x00000:
      - LINK_RESYNC
      - WO
      - 0
-     - bit i resyncs link i
+     - bit i resyncs link i (0 to 21)
    * - 0x020
      - COMMIT_TARGET
      - RW
@@ -1284,12 +1638,13 @@ Control, base 0x00000:
      - W1C
      - 0
      - bit 0 timing error, bit 1 receiver error, bit 2 aligner error, bit 3
-       truncated event, bit 4 lost accept, bits 27:16 error on link i
+       truncated event, bit 4 lost accept, bits 27:16 error on link i (0 to
+       11)
    * - 0x030
      - IRQ_ENABLE
      - RW
      - 0
-     - same layout; ``irq`` is high while ERROR_STATUS & IRQ_ENABLE is not 0
+     - same layout
    * - 0x034
      - ACCEPT_COUNT
      - RO
@@ -1300,8 +1655,23 @@ Control, base 0x00000:
      - RW
      - 0
      - free for software
+   * - 0x040
+     - STRIP_ERROR_STATUS
+     - W1C
+     - 0
+     - bit j error on strip link j (link 12 + j), bits 9:0
+   * - 0x044
+     - STRIP_IRQ_ENABLE
+     - RW
+     - 0
+     - same layout
 
-Receiver of link i, base 0x01000 + 0x40 i (i = 0 to 11):
+``irq`` is high while ERROR_STATUS & IRQ_ENABLE or STRIP_ERROR_STATUS &
+STRIP_IRQ_ENABLE is not 0. A receiver or aligner error of an enabled strip
+link sets its STRIP_ERROR_STATUS bit and ERROR_STATUS bit 1 or 2, as a tower
+link's sets its ERROR_STATUS bits. A disabled strip link sets neither.
+
+Receiver of link i, base 0x01000 + 0x40 i (i = 0 to 21):
 
 .. list-table::
    :header-rows: 1
@@ -1364,9 +1734,15 @@ Aligner, base 0x02000:
      - ALIGN_STATUS
      - RO
      - 0x00004028
-     - 7:0 active latency, 14:8 active skew limit, bit 16 releasing
+     - 7:0 active latency, 14:8 active skew limit, bit 16 releasing, 29:20
+       active STRIP_ENABLE
+   * - 0x010
+     - STRIP_ENABLE
+     - RW S
+     - 0
+     - bit j enables strip link j (link 12 + j), bits 9:0
    * - 0x100 + 0x20 i
-     - TAG_ERRORS
+     - TAG_ERRORS (i = 0 to 21)
      - RO
      - 0
      - 15:0 older or newer heads of link i
@@ -1421,12 +1797,40 @@ Tower mapper, base 0x04000:
      - PROBATION
      - RO
      - 0xFFF
-     - bit i: link i has a probation count above 0
+     - bit i: link i (0 to 11) has a probation count above 0
 
 A SLOT write is refused when it enables a slot with phi above 18 or eta above
 10, or with a position that another enabled slot already feeds. The shadow
 slot table therefore never feeds a position twice. Writing a disabled entry
 is always accepted.
+
+Strip mapper, base 0x06000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 8 12 46
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000 + 4 g
+     - STRIP_GROUP (g = 0 to 159)
+     - RW S
+     - see Strip map
+     - bit 0 enable, 5:1 phi, 9:6 eta
+   * - 0x400
+     - STRIP_PROBATION
+     - RO
+     - 0x3FF
+     - bit j: strip link j has a probation count above 0 (always set while
+       the link is disabled)
+
+A STRIP_GROUP write is refused when it enables a group with phi above 16 or
+eta above 8, or with a position that another enabled group already feeds, and
+the refused write changes nothing. Writing a disabled entry is always
+accepted. Bits above bit 9 must be zero.
 
 Decision engine, base 0x08000:
 
@@ -1459,6 +1863,21 @@ Decision engine, base 0x08000:
      - RW S
      - c
      - 4:0 eta bin of window column c, 0 to 24; other values refused
+   * - 0x1040 + 4 k
+     - SHAPE_ENABLE (set k 0 to 15)
+     - RW S
+     - 0
+     - bit 0 concentration, bit 1 width, bit 2 hadronic fraction test of set
+       k
+   * - 0x1400 + 0x80 k + 4 b
+     - THR_C (set k, bin b 0 to 24)
+     - RW S
+     - 0x00FFFF00
+     - 7:0 minimum concentration, 15:8 maximum width, 23:16 maximum
+       hadronic fraction
+
+In SHAPE_ENABLE and THR_C bits outside the named fields are ignored on
+writes and read as zero, and every value of a field is accepted.
 
 Readout, base 0x0A000:
 
@@ -1496,12 +1915,17 @@ Readout, base 0x0A000:
      - RO
      - 0x00110000
      - active values: 7:0 tower offset, 15:8 result offset, 18:16 tower
-       slices, 22:20 result slices, 26:24 jet slices
+       slices, 22:20 result slices, 26:24 jet slices, 30:28 strip slices
    * - 0x014
      - JET_SLICES
      - RW S
      - 0
      - 2:0, 0 to 5; other values refused
+   * - 0x018
+     - FINE_SLICES
+     - RW S
+     - 0
+     - 2:0 strip slices, 0 to 5; other values refused
    * - 0x100
      - BUSY_EVENTS
      - RW
@@ -1511,8 +1935,8 @@ Readout, base 0x0A000:
      - RO_STATUS
      - RO
      - see fields
-     - 6:0 events queued, 14:8 free tower entries, 24:16 free result
-       entries, bit 31 busy
+     - 6:0 events queued, 14:8 free tower entries (tower and strip slices),
+       24:16 free result entries, bit 31 busy
    * - 0x108
      - EVENTS
      - RO
@@ -1608,12 +2032,13 @@ Playback and spy, base 0x10000:
      - PLAY_ENABLE
      - RW
      - 0
-     - bit i: link i plays its pattern; bits 31:12 are ignored and read 0
+     - bit i: link i (0 to 21) plays its pattern; bits 31:22 are ignored
+       and read 0
    * - 0x004
      - PLAY_RAW
      - RW
      - 0
-     - bit i: link i plays its words as stored; bits 31:12 are ignored and
+     - bit i: link i plays its words as stored; bits 31:22 are ignored and
        read 0
    * - 0x008
      - PLAY_ACTIVE
@@ -1621,12 +2046,12 @@ Playback and spy, base 0x10000:
      - 0
      - bit i: link i is switched to playback
    * - 0x040 + 4 i
-     - PLAY_LENGTH
+     - PLAY_LENGTH (i = 0 to 11)
      - RW
      - 1
      - 4:0 frames in the pattern of link i, 1 to 25; other values refused
    * - 0x080 + 4 i
-     - PLAY_DELAY
+     - PLAY_DELAY (i = 0 to 11)
      - RW
      - 0
      - 7:0 delay of link i's frame slots, 0 to 255
@@ -1653,7 +2078,7 @@ Playback and spy, base 0x10000:
      - bit 0 armed, bit 1 running, bit 2 done, 12:8 crossings captured,
        27:16 bunch number of the first captured crossing
    * - 0x4000 + 0x800 i + 8 a
-     - PLAY_BUF_LO (a = 0 to 255)
+     - PLAY_BUF_LO (i = 0 to 11, a = 0 to 255)
      - RW
      - 0
      - bits 31:0 of playback word a of link i
@@ -1663,7 +2088,7 @@ Playback and spy, base 0x10000:
      - 0
      - bits 63:32 of playback word a of link i; a write stores the word
    * - 0xA000 + 0x800 i + 8 a
-     - SPY_BUF_LO (a = 0 to 255)
+     - SPY_BUF_LO (i = 0 to 11, a = 0 to 255)
      - RO
      - 0
      - bits 31:0 of spy word a of link i
@@ -1672,6 +2097,58 @@ Playback and spy, base 0x10000:
      - RO
      - 0
      - bits 63:32 of spy word a of link i
+
+Strip link playback and spy, base 0x20000. Strip link j (link 12 + j, j = 0
+to 9) has the registers of a tower link at the same offsets with j in place
+of i:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 10 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x040 + 4 j
+     - PLAY_LENGTH
+     - RW
+     - 1
+     - as for a tower link
+   * - 0x080 + 4 j
+     - PLAY_DELAY
+     - RW
+     - 0
+     - as for a tower link
+   * - 0x4000 + 0x800 j + 8 a
+     - PLAY_BUF_LO
+     - RW
+     - 0
+     - bits 31:0 of playback word a of strip link j
+   * - 0x4004 + 0x800 j + 8 a
+     - PLAY_BUF_HI
+     - RW
+     - 0
+     - bits 63:32 of playback word a of strip link j; a write stores the word
+   * - 0xA000 + 0x800 j + 8 a
+     - SPY_BUF_LO
+     - RO
+     - 0
+     - bits 31:0 of spy word a of strip link j
+   * - 0xA004 + 0x800 j + 8 a
+     - SPY_BUF_HI
+     - RO
+     - 0
+     - bits 63:32 of spy word a of strip link j
+
+PLAY_LENGTH cannot extend to link 21 at base 0x10000, because links 16 to 21
+would overlap PLAY_DELAY, and the buffers of links 12 and up would overlap
+the spy buffers, so every per-link register of the strip links has this
+region. The holding register for low halves is shared with the tower links.
+The rules of section Test-pattern playback and spy capture apply with bit
+12 + j of PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE, and a transfer to this
+region has the timing of one to base 0x10000.
 
 A counter that is cleared in the cycle in which it also counts reads 1
 afterwards.
@@ -1776,3 +2253,44 @@ Collisions
    * - a local maximum that hits a jet set but no cluster set, or the
        reverse
      - it is a jet or an object only, the two selections are independent
+   * - STRIP_GROUP, STRIP_ENABLE, THR_C, SHAPE_ENABLE or FINE_SLICES write
+       while a commit is pending
+     - SLVERR, nothing changes
+   * - STRIP_GROUP write that would feed a position twice, or that enables a
+       group with phi above 16 or eta above 8
+     - SLVERR, nothing changes
+   * - STRIP_ENABLE changed by a commit in mid-traffic
+     - the crossing before the token crossing x uses the old value
+       everywhere and x the new one; a newly enabled strip link releases
+       zeros with MISSING and RESTART in x and serves probation, with its
+       mask bit and the link-error flag of its windows set while it is
+       zeroed; a newly disabled one is out from x; no frame of another link
+       is cut and the release schedule does not change (section Disabled
+       strip links)
+   * - enabled strip link resynced, or switched to or from playback
+     - as for a tower link: the frame is aborted, the link relocks and serves
+       probation, and while it is zeroed its mask bit and the link-error
+       flag of its windows are set
+   * - disabled strip link resynced, played, faulty or silent
+     - only its receiver state and receiver counters change
+   * - spy capture with disabled strip links
+     - each is stored as released, zeros with a status byte of 0
+   * - commit target crossing carries an accept, with FINE_SLICES or the
+       strip group table in the commit
+     - the accept uses the new strip slice count and the new Ng for
+       truncation; each strip slice is packed with the group-enable bits of
+       its own crossing
+   * - FINE_SLICES at 0
+     - events carry no strip slices and header bits 50:48 are 0
+   * - shape thresholds of a set in tau mode
+     - ignored and kept; they apply again when the set returns to em mode
+   * - strip of 255 in a window's 2x2 core
+     - every shape test passes; no flag is set
+   * - reset in mid-crossing
+     - the result and jet frames in progress stop together; every link,
+       strip links included, drops lock and serves probation after reset;
+       STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES return to 0 and the group
+       table and THR_C to their reset values
+   * - register access in the first cycle after reset
+     - accepted by the normal handshake; a read returns the reset value of
+       the register map, VERSION 0x00010200 among them

@@ -16,7 +16,7 @@
 #define BCP_ID_RESET 0x42435031u
 
 #define BCP_VERSION 0x00004u
-#define BCP_VERSION_RESET 0x00010100u
+#define BCP_VERSION_RESET 0x00010200u
 
 #define BCP_CONTROL 0x00008u
 #define BCP_CONTROL_RESET 0x0u
@@ -43,7 +43,7 @@
 
 #define BCP_LINK_RESYNC 0x0001Cu
 #define BCP_LINK_RESYNC_RESET 0x0u
-#define BCP_LINK_RESYNC_MASK 0x00000FFFu
+#define BCP_LINK_RESYNC_MASK 0x003FFFFFu
 
 #define BCP_COMMIT_TARGET 0x00020u
 #define BCP_COMMIT_TARGET_RESET 0x0u
@@ -82,8 +82,19 @@
 #define BCP_SCRATCH 0x0003Cu
 #define BCP_SCRATCH_RESET 0x0u
 
-/* timing constants */
+#define BCP_STRIP_ERROR_STATUS 0x00040u
+#define BCP_STRIP_ERROR_STATUS_RESET 0x0u
+#define BCP_STRIP_ERROR_MASK 0x000003FFu
+#define BCP_STRIP_ERROR_LINK(j) (1u << (unsigned)(j))
+
+#define BCP_STRIP_IRQ_ENABLE 0x00044u
+#define BCP_STRIP_IRQ_ENABLE_RESET 0x0u
+
+/* timing constants; links 0 to 11 carry towers, links 12 to 21 strips */
 #define BCP_NUM_LINKS 12u
+#define BCP_NUM_STRIP_LINKS 10u
+#define BCP_NUM_ALL_LINKS 22u
+#define BCP_FIRST_STRIP_LINK 12u
 #define BCP_BUNCH_LAST 3563u
 #define BCP_COMMIT_MIN_AHEAD 2u
 
@@ -133,6 +144,13 @@ static inline uint32_t bcp_rx_reg(unsigned link, uint32_t offset)
 #define BCP_ALIGN_STATUS_SKEW_SHIFT 8u
 #define BCP_ALIGN_STATUS_SKEW_MASK 0x00007F00u
 #define BCP_ALIGN_STATUS_RELEASING (1u << 16)
+#define BCP_ALIGN_STATUS_STRIP_SHIFT 20u
+#define BCP_ALIGN_STATUS_STRIP_MASK 0x3FF00000u
+
+#define BCP_STRIP_ENABLE 0x02010u
+#define BCP_STRIP_ENABLE_RESET 0x0u
+#define BCP_STRIP_ENABLE_MASK 0x000003FFu
+#define BCP_STRIP_ENABLE_LINK(j) (1u << (unsigned)(j))
 
 #define BCP_ALIGN_LINK_BASE 0x02100u
 #define BCP_ALIGN_LINK_STRIDE 0x20u
@@ -200,6 +218,44 @@ static inline uint32_t bcp_mask_reg(unsigned word)
 #define BCP_PROBATION 0x05104u
 #define BCP_PROBATION_RESET 0x00000FFFu
 
+/* strip mapper; group g is group g % 16 of strip link g / 16 */
+#define BCP_STRIP_MAP_BASE 0x06000u
+
+#define BCP_STRIP_GROUP_BASE 0x06000u
+#define BCP_NUM_STRIP_GROUPS 160u
+#define BCP_STRIP_GROUPS_PER_LINK 16u
+#define BCP_STRIP_GROUP_ENABLE (1u << 0)
+#define BCP_STRIP_GROUP_PHI_SHIFT 1u
+#define BCP_STRIP_GROUP_PHI_MASK 0x0000003Eu
+#define BCP_STRIP_GROUP_ETA_SHIFT 6u
+#define BCP_STRIP_GROUP_ETA_MASK 0x000003C0u
+#define BCP_STRIP_GROUP_PHI_MAX 16u
+#define BCP_STRIP_GROUP_ETA_MAX 8u
+#define BCP_NUM_STRIP_POSITIONS 153u
+
+static inline uint32_t bcp_strip_group_reg(unsigned group)
+{
+    return BCP_STRIP_GROUP_BASE + 4u * group;
+}
+
+static inline uint32_t bcp_strip_group_value(unsigned enable, unsigned phi, unsigned eta)
+{
+    return (enable ? BCP_STRIP_GROUP_ENABLE : 0u) | ((uint32_t)phi << BCP_STRIP_GROUP_PHI_SHIFT)
+        | ((uint32_t)eta << BCP_STRIP_GROUP_ETA_SHIFT);
+}
+
+/* reset value of group g: g < 153 is enabled and feeds position 9 * phi + eta = g */
+static inline uint32_t bcp_strip_group_reset(unsigned group)
+{
+    if (group >= BCP_NUM_STRIP_POSITIONS) {
+        return 0u;
+    }
+    return bcp_strip_group_value(1u, group / 9u, group % 9u);
+}
+
+#define BCP_STRIP_PROBATION 0x06400u
+#define BCP_STRIP_PROBATION_RESET 0x000003FFu
+
 /* decision engine */
 #define BCP_DEC_BASE 0x08000u
 #define BCP_NUM_SETS 16u
@@ -229,6 +285,31 @@ static inline uint32_t bcp_thr_b_reg(unsigned set, unsigned bin)
 #define BCP_SET_MODE_RESET 0x0u
 #define BCP_SET_MODE_TAU(set) (1u << (unsigned)(set))
 #define BCP_SET_MODE_MASK 0x0000FF00u
+
+#define BCP_SHAPE_ENABLE_BASE 0x09040u
+#define BCP_SHAPE_ENABLE_RESET 0x0u
+#define BCP_SHAPE_ENABLE_CONCENTRATION (1u << 0)
+#define BCP_SHAPE_ENABLE_WIDTH (1u << 1)
+#define BCP_SHAPE_ENABLE_HAD_FRACTION (1u << 2)
+#define BCP_SHAPE_ENABLE_MASK 0x00000007u
+
+static inline uint32_t bcp_shape_enable_reg(unsigned set)
+{
+    return BCP_SHAPE_ENABLE_BASE + 4u * set;
+}
+
+#define BCP_THR_C_BASE 0x09400u
+#define BCP_THR_C_RESET 0x00FFFF00u
+#define BCP_THR_C_CONCENTRATION_MASK 0x000000FFu
+#define BCP_THR_C_WIDTH_SHIFT 8u
+#define BCP_THR_C_WIDTH_MASK 0x0000FF00u
+#define BCP_THR_C_HAD_FRACTION_SHIFT 16u
+#define BCP_THR_C_HAD_FRACTION_MASK 0x00FF0000u
+
+static inline uint32_t bcp_thr_c_reg(unsigned set, unsigned bin)
+{
+    return BCP_THR_C_BASE + 0x80u * set + 4u * bin;
+}
 
 #define BCP_COL_BIN_BASE 0x09010u
 #define BCP_NUM_COLUMNS 8u
@@ -328,11 +409,18 @@ static inline uint32_t bcp_weight_field(int weight)
 #define BCP_PIPE_STATUS_RESULT_SLICES_MASK 0x00700000u
 #define BCP_PIPE_STATUS_JET_SLICES_SHIFT 24u
 #define BCP_PIPE_STATUS_JET_SLICES_MASK 0x07000000u
+#define BCP_PIPE_STATUS_FINE_SLICES_SHIFT 28u
+#define BCP_PIPE_STATUS_FINE_SLICES_MASK 0x70000000u
 
 #define BCP_JET_SLICES 0x0A014u
 #define BCP_JET_SLICES_RESET 0u
 #define BCP_JET_SLICES_MIN 0u
 #define BCP_JET_SLICES_MAX 5u
+
+#define BCP_FINE_SLICES 0x0A018u
+#define BCP_FINE_SLICES_RESET 0u
+#define BCP_FINE_SLICES_MIN 0u
+#define BCP_FINE_SLICES_MAX 5u
 
 #define BCP_BUSY_EVENTS 0x0A100u
 #define BCP_BUSY_EVENTS_RESET 2u
@@ -370,6 +458,7 @@ static inline uint32_t bcp_weight_field(int weight)
 #define BCP_PLAY_ACTIVE 0x10008u
 #define BCP_PLAY_ACTIVE_RESET 0x0u
 #define BCP_PLAY_LINKS_MASK 0x00000FFFu
+#define BCP_PLAY_ALL_LINKS_MASK 0x003FFFFFu
 #define BCP_PLAY_LINK(link) (1u << (link))
 
 #define BCP_PLAY_LENGTH_BASE 0x10040u
@@ -434,6 +523,33 @@ static inline uint32_t bcp_play_buf_reg(unsigned link, unsigned word, uint32_t h
 static inline uint32_t bcp_spy_buf_reg(unsigned link, unsigned word, uint32_t half)
 {
     return BCP_SPY_BUF_BASE + BCP_BUF_LINK_STRIDE * link + 8u * word + half;
+}
+
+/* strip link j (link 12 + j) has the tower link layout at base 0x20000 */
+#define BCP_STRIP_PLAY_BASE 0x20000u
+#define BCP_STRIP_PLAY_LENGTH_BASE 0x20040u
+#define BCP_STRIP_PLAY_DELAY_BASE 0x20080u
+#define BCP_STRIP_PLAY_BUF_BASE 0x24000u
+#define BCP_STRIP_SPY_BUF_BASE 0x2A000u
+
+static inline uint32_t bcp_strip_play_length_reg(unsigned strip)
+{
+    return BCP_STRIP_PLAY_LENGTH_BASE + 4u * strip;
+}
+
+static inline uint32_t bcp_strip_play_delay_reg(unsigned strip)
+{
+    return BCP_STRIP_PLAY_DELAY_BASE + 4u * strip;
+}
+
+static inline uint32_t bcp_strip_play_buf_reg(unsigned strip, unsigned word, uint32_t half)
+{
+    return BCP_STRIP_PLAY_BUF_BASE + BCP_BUF_LINK_STRIDE * strip + 8u * word + half;
+}
+
+static inline uint32_t bcp_strip_spy_buf_reg(unsigned strip, unsigned word, uint32_t half)
+{
+    return BCP_STRIP_SPY_BUF_BASE + BCP_BUF_LINK_STRIDE * strip + 8u * word + half;
 }
 
 #endif

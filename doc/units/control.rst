@@ -7,8 +7,8 @@ timing, the commit scheduler, test-pattern playback and spy capture.
 ``bcp_control_timing`` keeps the local phase and issues the crossing records,
 ``bcp_control_play`` and ``bcp_control_spy`` hold the playback and spy
 buffers, and ``bcp_control`` itself holds the control registers, the commit
-state and the error summary. The 24 buffers are the only memories of the
-unit.
+state and the error summary. The 44 buffers, a playback and a spy buffer for
+each of the 22 links, are the only memories of the unit.
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -39,12 +39,15 @@ at its end. The response follows in the next cycle and is held until
      - unlisted offsets answer SLVERR
    * - 0x01000 to 0x01FFF
      - receivers (``reg_sel`` bit 0)
-     - SLVERR without a request when bits 11:6 are 12 or more
+     - SLVERR without a request when bits 11:6 are 22 or more
    * - 0x02000 to 0x02FFF
      - aligner (bit 1)
      -
    * - 0x04000 to 0x05FFF
      - mapper (bit 2)
+     -
+   * - 0x06000 to 0x06FFF
+     - strip mapper (bit 9)
      -
    * - 0x08000 to 0x09FFF
      - decision engine (bit 3)
@@ -64,15 +67,18 @@ at its end. The response follows in the next cycle and is held until
    * - 0x10000 to 0x1FFFF
      - playback and spy (select 8, inside control)
      -
+   * - 0x20000 to 0x2FFFF
+     - strip link playback and spy (select 8, inside control)
+     - the offsets of 0x10000 for strip link j in place of link i
    * - anything else
      - none
      - SLVERR without a request
 
 While a commit is pending, a write to a shadowed address is refused with
-SLVERR and no request is made. The shadowed addresses are 0x02000 and
-0x02004, 0x04000 to 0x048FC, 0x05000 to 0x05034, all of 0x08000 to 0x09FFF,
-0x0A000 to 0x0A00C, 0x0A014, and all of 0x0C000 to 0x0CFFF and 0x0E000 to
-0x0EFFF. Reads of these addresses are always forwarded.
+SLVERR and no request is made. The shadowed addresses are 0x02000,
+0x02004 and 0x02010, 0x04000 to 0x048FC, 0x05000 to 0x05034, 0x06000 to
+0x0627C, all of 0x08000 to 0x09FFF, 0x0A000 to 0x0A00C, 0x0A014 and 0x0A018,
+and all of 0x0C000 to 0x0CFFF and 0x0E000 to 0x0EFFF. Reads of these addresses are always forwarded.
 
 A forwarded transfer is issued on the register bus in the cycle after the
 handshake, with ``reg_write`` or ``reg_read`` high for that one cycle. The
@@ -129,8 +135,9 @@ so TIMING_ERRORS can rise by two in a cycle that also has a stray strobe.
 
 The flag loads a countdown with ``max(1, L - 27)``, which is D - 5 of the
 interface specification. When the countdown reaches 1, in cycle P0(n) + D,
-all twelve bits of the link resync register are set, so ``m_link_resync`` is
-0xFFF in cycle P0(n) + D + 1 as after a LINK_RESYNC handshake in P0(n) + D.
+all 22 bits of the link resync register are set, so ``m_link_resync`` is
+0x3FFFFF in cycle P0(n) + D + 1 as after a LINK_RESYNC handshake in
+P0(n) + D.
 A new flag reloads the countdown, and a LINK_RESYNC write in the firing cycle
 is merged by OR.
 
@@ -169,13 +176,20 @@ with neither bit set does nothing and answers OKAY.
 Errors and interrupt
 ~~~~~~~~~~~~~~~~~~~~
 
+The error inputs ``s_rx_error`` and ``s_align_error`` have 22 bits. Control
+masks bits 21:12 with the active STRIP_ENABLE (``s_strip_enable`` from the
+aligner) before they set anything, so a disabled strip link sets no bit. An
+enabled strip link j sets STRIP_ERROR_STATUS bit j and ERROR_STATUS bit 1 or
+2. STRIP_IRQ_ENABLE keeps bits 9:0, and ``irq`` also rises for STRIP_ERROR_STATUS
+AND STRIP_IRQ_ENABLE.
+
 ERROR_STATUS bits are set at the end of any cycle in which their source pulses
 (``s_rx_error`` and ``s_align_error`` per link, ``s_readout_error`` bit 0 for a
 truncated event and bit 1 for a lost accept). A W1C write and a new error in
 the same cycle leave the bit set. ``irq`` is the OR of ERROR_STATUS AND
 IRQ_ENABLE, decoded from the two registers. IRQ_ENABLE keeps only the bits of
 the ERROR_STATUS layout. A TIMING_ERRORS clear in the cycle of a timing error
-leaves 1. LINK_RESYNC drives its bits 11:0 onto ``m_link_resync`` for the one
+leaves 1. LINK_RESYNC drives its bits 21:0 onto ``m_link_resync`` for the one
 cycle after the handshake, and the receivers take it in that cycle together
 with the link word presented in the handshake cycle. ``s_rx_locked`` is not
 used.
@@ -206,7 +220,7 @@ those accesses are refused while a link plays or a capture runs.
      - one link: playback buffer, written flags, slot decision, frame reads,
        bunch number and CRC, source select and resync pulse
    * - ``bcp_control_spy``
-     - spy registers, capture state, twelve spy buffers
+     - spy registers, capture state, 22 spy buffers
 
 *Record queue.* Every crossing record is stored in a queue of 64 entries
 with its time on a free-running 10-bit cycle counter, its bunch number and
@@ -255,6 +269,13 @@ its next kept frame carries the resync.
 ``bcp_top`` selects the played word, valid and start-of-frame in front of
 each receiver's input register, so the port path keeps its timing.
 
+There are 22 lanes, lanes 12 to 21 for the strip links. The play block maps
+offsets of the region at 0x20000 onto lanes 12 to 21 with the layout of the
+region at 0x10000, and PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE keep bits 21:0.
+The record queue and its samples serve all 22 lanes, and the holding
+register is shared by all of them. The spy writes the 22 buffers together
+and refuses reads of all of them while a capture runs.
+
 PLAY_ACTIVE is the OR of the link's source, a count of queued records whose
 sample had the enable bit, a flag for the cycle after such a sample, and the
 two cycles between a switch back and its slot. The count rises at the end of
@@ -270,7 +291,7 @@ for the one cycle after the sample.
 *Memories.* Each lane has one 256 x 64 ``bcp_ram_1p`` (``fakeram_256x64`` in
 the macro build) and 256 written flags in flops, cleared by reset and set by
 a PLAY_BUF_HI write. A buffer read returns the word ANDed with its flag, so
-unwritten words read and play as zero. The spy has twelve more of the same
+unwritten words read and play as zero. The spy has 22 more of the same
 memory, written all at once, and one high-water count of the words stored
 since reset, because captures always fill the buffers from word 0. A spy word
 at or above the count reads as zero.

@@ -4,8 +4,11 @@ Decision engine
 The decision engine (``bcp_decision``) applies the 16 threshold sets and the
 declustering rule of the *Cluster Processor Chip Specification*, section
 3.3.4, to one window column per cycle, with the declustering and saturation
-rules of the interface specification. Each window column arrives from the
-sum engine and leaves three cycles later, in cycle ``R + 22 + c``.
+rules of the interface specification, and the shape tests of its em sets.
+Each window column arrives from the sum engine in cycle ``R + 19 + c``, waits
+two cycles in a delay register, and leaves three cycles later, in cycle
+``R + 24 + c``. The shape codes of the column arrive from the shape unit in
+``R + 23 + c``, the cycle of stage 3.
 
 Pipeline
 ~~~~~~~~
@@ -26,28 +29,43 @@ Pipeline
        formed in parallel with the comparison that selects between them.
    * - 3
      - For every window and set: cluster test, the isolation tests, the
-       saturation override and the local-maximum gate. ``m_tau`` is set when
-       a hit falls on a set in tau mode.
+       shape tests, the saturation override and the local-maximum gate.
+       ``m_tau`` is set when a hit falls on a set in tau mode. The window's
+       link-error flag is ORed with the shape unit's strip link-error flag.
 
-The pipeline depth is three cycles. An em test with "some pair above the
+The pipeline depth is three cycles after the two-cycle delay. The delay
+exists only so that stage 3 meets the shape codes, and it applies for every
+setting, so the latency does not depend on STRIP_ENABLE or SHAPE_ENABLE. An em test with "some pair above the
 threshold" is the same as ``em_et`` above it, and the tau test is the same
 as ``tau_et`` above it because the saturation at 4095 is monotonic, so one
 cluster comparison per window and set is needed for each test.
 
+Shape tests
+~~~~~~~~~~~
+
+In stage 3 each window has three comparisons per set against the active row:
+concentration code at least the minimum, width and hadronic fraction codes
+at most the maxima. A set's em test also requires every comparison whose
+SHAPE_ENABLE bit is set, and a window with ``s_strip_sat`` set passes all
+three. Tau-mode sets do not look at them. The zeroed strip-link mask from the
+shape unit is carried beside the tower links' mask, as bits 21:12 of the
+22-bit mask that the unit passes on.
+
 Thresholds
 ~~~~~~~~~~
 
-The shadow table holds 25 rows, one per eta bin, each with the 16 sets of 42
-bits (cluster, em isolation, hadronic isolation, hadronic core). It is placed
-in ``bcp_ram_1p`` with a depth of 64 so that it maps onto three 64x256 RAM
-macros. In flops the table would need 16 800 reset flops and a 400-way read
+The shadow table holds 25 rows, one per eta bin, each with the 16 sets of 66
+bits (cluster, em isolation, hadronic isolation, hadronic core and the three
+8-bit shape thresholds), 1,056 bits a row. It is placed in ``bcp_ram_1p``
+with a depth of 64 so that it maps onto five 64x256 RAM macros. In flops the table would need 16 800 reset flops and a 400-way read
 select. A row that has not been written since reset reads as the reset
 values (all ones), so the RAM needs no clearing. A 25-bit written flag per
 row gives this.
 
-A register write to THR_A or THR_B reads the row in the request cycle and
-writes it back merged in the next cycle. The answer comes two cycles after
-the request. SET_MODE and COL_BIN are flops and answer after one cycle.
+A register write to THR_A, THR_B or THR_C reads the row in the request cycle
+and writes it back merged in the next cycle. The answer comes two cycles after
+the request. SET_MODE, SHAPE_ENABLE and COL_BIN are flops and answer after one cycle.
+SHAPE_ENABLE has a shadow and an active copy of 48 bits.
 
 The active thresholds are eight rows, one per window column, each holding the
 16 sets of that column's eta bin. Row 0 always belongs to the column in stage
@@ -62,10 +80,13 @@ values are read from the shadow table into a pending copy, one row a cycle.
 Register accesses take the RAM first. The copy needs eight free RAM cycles.
 ARM needs a target at least two crossings ahead and the release latency is at
 least eight cycles, so the token reaches the unit more than 30 cycles after
-``commit_pending`` rises. When column 0 of the token crossing arrives
-(``s_token`` with ``s_valid`` and ``s_col`` of 0), the pending rows and the
-shadow SET_MODE become active. Columns of the earlier crossing have all left
-stage 3 by then, so that crossing uses the old thresholds and the token
+``commit_pending`` rises. The rows of 1,056 bits are still read one a cycle
+from the five macros together. When column 0 of the token crossing leaves
+the delay register for stage 1 (``s_token`` with ``s_valid`` and ``s_col``
+of 0, two cycles after it arrives, in R + 21), the pending rows and the
+shadow SET_MODE and SHAPE_ENABLE become active. Column 7 of the earlier
+crossing is in stage 3 in R + 20, so its columns have all left stage 3 by
+then, so that crossing uses the old thresholds and the token
 crossing uses the new ones from its column 0 on. The active COL_BIN values
 are held only in the bins of the active rows, so there is no separate active
 COL_BIN register.
@@ -114,3 +135,11 @@ state. The checker ``bcp_decision_sva`` asserts column sequencing, the
 three-cycle framing, the 3x3 separation of local maxima (and so one per 2x2
 group), hits only on local maxima, the pending copy at the token and the
 register-bus handshake.
+
+For the shape tests the bench drives the three codes, the strip saturation
+and the strip link-error flags of each column beside the sums, from the
+model of the shape unit bench or, in the ``chained`` runs, from the shape
+unit itself. It checks each enabled test with the code equal to its
+threshold and one step either side, every combination of SHAPE_ENABLE bits,
+strip saturation with failing codes, and sets 8 to 15 in tau mode with
+shape tests enabled and failing codes, which must still hit.

@@ -21,12 +21,14 @@ tower store is built from one-port memories of 64 entries:
    * - memory
      - width
      - content
-   * - tower tiles (24)
-     - 240
-     - towers of one half link, words 1 to 4 or 5 to 8
+   * - tiles (24)
+     - 256
+     - towers of one half link, words 1 to 4 or 5 to 8 (bits 239:0), or
+       the strip words of one half strip link
    * - slice information
      - 832
-     - the four link status words, then the 576 slot enables
+     - the four link status words, then the 576 slot enables or the 160
+       group enables
    * - slice header
      - 64
      - slice header word 0, with the tower word count n
@@ -36,6 +38,16 @@ slot's allocation. The slice header is written two cycles after the rest,
 because n = ceil(enabled / 6) needs the count of enabled slots. The division
 is done as ``(count + 5) * 683 >> 12``, which is exact for counts below 2043.
 An empty slice is stored with the empty flag set and zero status words.
+
+Strip slices share the tower store. An accept takes Ng = Nt + Nf
+consecutive entries: tower slice k is entry ``base + k`` and strip slice k is
+entry ``base + Nt + k``. A strip copy writes the same memories as a tower
+copy. The tiles are 256 bits wide, all of a ``fakeram7_64x256``, so a tile
+holds four whole strip words of one link (words 1 to 4 or 5 to 8), and the
+strip slice uses 20 of the 24 tiles. Its slice information holds the four
+strip status words and the 160 group enables, and its slice header the group
+word count n = ceil(enabled groups / 2). A tower copy and a strip copy never
+come in the same cycle.
 
 The result store is built from one-port memories of 256 by 64 bits, ten for
 the result frame words and six for jet frame words 0 to 5. An accept takes
@@ -63,17 +75,17 @@ P0 + 7 or earlier. It carries the active counts Nt, Nr and Nj.
    * - queue holds 64 events
      - lost: LOST counts it, ``error[1]`` pulses, the next queued event has
        header bit 43
-   * - fewer than Nt free tower or Ns free result entries
+   * - fewer than Ng free tower or Ns free result entries
      - truncated: a queue entry with no slices, TRUNCATED counts it,
        ``error[0]`` pulses
    * - otherwise
-     - Nt tower and Ns result entries are allocated
+     - Ng tower and Ns result entries are allocated
 
 ``readout_busy`` is a register computed from the free counts after the
 allocations and frees of the previous cycle, with the rule of the interface
-specification and Ns = Nr + Nj of the active counts. While ``commit_armed``
-is high the larger of the active and shadow tower counts is used, and the
-larger of the active Nr + Nj and the shadow Nr + Nj. The active counts switch
+specification, Ng = Nt + Nf and Ns = Nr + Nj of the active counts. While
+``commit_armed`` is high the larger of the active and shadow Nt + Nf is used,
+and the larger of the active Nr + Nj and the shadow Nr + Nj. The active counts switch
 in P0 + 7 of the target crossing, the cycle in which ``commit_armed`` falls,
 so there is no cycle without the larger counts. ``readout_busy`` is also
 forced high while ``rst_n`` is low and falls in the first cycle after reset.
@@ -98,6 +110,14 @@ sequencer that issues one request a cycle, a stage that takes the memory read
 data, an eight-entry item queue and a packing stage ahead of an eight-entry
 output queue. The port drives ``tdata`` and ``tlast`` from the head of the
 output queue, so they hold while ``tready`` is low.
+
+The strip slices of an event follow its tower slices. Each is sent as its
+slice header, the four strip status words, and then the groups whose enable
+bit is set, two to a word: one request per link word with at least one
+enabled group, the enabled groups moved to the bottom and appended to an
+accumulator that sends a word whenever it holds two. The header carries Nf
+in bits 50:48, 0 when truncated, and header bit 44 counts empty strip slices
+too.
 
 The formatter is the module ``bcp_derand_format``, instantiated in
 ``bcp_derand``, which keeps the queue, the stores, the accept decision, busy

@@ -6,7 +6,7 @@ and the energy saturation flag of a crossing from the 256 core towers of the
 processing image, as the interface specification defines them. It sweeps the
 held image one core column per cycle into 16 row sums, then weighs the row
 sums with the cos and sin tables on four multipliers while the next image is
-swept. The sums leave in cycle ``R + 33``, together with the sorted objects
+swept. The sums leave in cycle ``R + 35``, together with the sorted objects
 and jets, and the output formatter puts them into word 1 of the jet frame.
 
 .. list-table::
@@ -31,7 +31,7 @@ and jets, and the output formatter puts them into word 1 of the jet frame.
      - shadow COL_BIN c in bits 5c+4:5c, from the decision engine
    * - ``m_valid``
      - 1
-     - one pulse in ``R + 33``
+     - one pulse in ``R + 35``
    * - ``m_et``
      - 18
      - ET
@@ -86,9 +86,11 @@ environment row p + 1 of each layer.
      - final
      - Ex is bits 29:10 of the two cos sums added, and Ey likewise. ET, Ex,
        Ey and the flag are loaded into the output registers.
-   * - R + 33
+   * - R + 33 to R + 35
      - output
-     - ``m_valid`` and the sums
+     - two delay stages, so that ``m_valid`` and the sums leave in R + 35
+       with the sorted objects, which the shape codes hold back by two
+       cycles
 
 The depth is 19 cycles from the image to the sums. The row sums are 14 bits
 (at most 16 x 1023). A new image can arrive in ``R + 24`` and its gate stage

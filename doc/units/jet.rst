@@ -6,8 +6,10 @@ against the eight jet sets and reduces the 128 windows of a crossing to at
 most eight jets, one per 2x2 group, sorted by jet ET, together with the
 jet set multiplicities and the jet overflow flag. The jet ET, the tests, the
 key and the tie rule are those of the interface specification. Window column
-c arrives from the sum engine in cycle ``R + 19 + c``, its local maxima from
-the decision engine in ``R + 22 + c``, and the jets leave in ``R + 33``, the
+c arrives from the sum engine in cycle ``R + 19 + c`` and is delayed two
+cycles, to ``R + 21 + c``, to stay in step with the decision engine, which
+tests each column with its shape codes. Its local maxima arrive from the
+decision engine in ``R + 24 + c``, and the jets leave in ``R + 35``, the
 cycle of the sorted objects. The unit never stalls.
 
 The jet ET is formed from the RoI core and the two rings that the sum engine
@@ -26,29 +28,29 @@ Pipeline
 
    * - cycle
      - work
-   * - R + 19 + c
+   * - R + 21 + c
      - Em ring plus hadronic ring of every window, 15 bits.
-   * - R + 20 + c
+   * - R + 22 + c
      - Jet ET as that sum plus the RoI core, exact in 15 bits. Column 0 of
        the token crossing makes the pending thresholds active at the end of
        this cycle.
-   * - R + 21 + c
+   * - R + 23 + c
      - For every window and set, the compared sum (jet ET, or the RoI core
        when the size bit is set) greater than the threshold of active row 0,
        or the window saturated. Sort key, 32 767 when saturated.
-   * - R + 22 + c
+   * - R + 24 + c
      - Local maxima arrive. Hit bits, jet flag and jet word of every window,
        hit count of each set in the column. For each group the window of
        column 2j that has a jet is held, and column 2j+1 completes the
        candidates of row j, which are compared with the stored rows and
        among themselves.
-   * - R + 24 + 2j
+   * - R + 26 + 2j
      - Number of groups of each row that beat each group of row j.
-   * - R + 31
-     - Rank of each group.
-   * - R + 32
-     - One 32-to-1 select per output slot, overflow.
    * - R + 33
+     - Rank of each group.
+   * - R + 34
+     - One 32-to-1 select per output slot, overflow.
+   * - R + 35
      - ``m_valid`` pulses with the jets, multiplicities and overflow.
 
 At the slow corner a stage holds one 14-bit add, one 15-bit add, or one
@@ -87,7 +89,7 @@ copy is complete long before. When column 0 of the token crossing
 (``s_sums_token`` with column 0) enters the compare stage, the pending rows
 and the shadow JET_SIZE become active. Crossings are at least ten cycles
 apart, so the last column of the crossing before has left the compare stage
-at ``R + 18`` or earlier, and that crossing uses only the old values while the
+at ``R + 20`` or earlier, and that crossing uses only the old values while the
 token crossing uses only the new ones. The shadow table, JET_SIZE and the
 shadow COL_BIN cannot change while the commit is pending, so the copy matches
 the values at ARM.

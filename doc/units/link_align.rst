@@ -2,9 +2,12 @@ Link aligner
 ------------
 
 The aligner (``bcp_link_align``) holds one elastic buffer per link and
-releases the frames of one crossing from all twelve buffers together. It
-consists of twelve lanes (``bcp_link_align_lane``), one per link, and a
-shared release scheduler, output stage and register block. Each lane has a
+releases the frames of one crossing from all 22 buffers together. It
+consists of 22 lanes (``bcp_link_align_lane``), one per link, and a
+shared release scheduler, output stage and register block. Lanes 12 to 21
+are the strip links, and their released words leave on ``m_strip_data``
+(strip link j in bits 64j+63:64j) beside ``m_data``, with the status bytes
+of all 22 links on ``m_status``. Each lane has a
 128-word buffer (``bcp_ram_1r1w``, 64 bits wide), its pointers, a queue of
 16 frame descriptors in flops and its four counters.
 
@@ -149,8 +152,31 @@ release (the cycle F of the interface specification). It empties every lane
 and sets RESTART on every link. A release in cycle F sees empty buffers, so
 all its links show MISSING and RESTART.
 
+Strip lanes
+~~~~~~~~~~~
+
+The active STRIP_ENABLE bit of a strip lane gates its input. While it is
+clear the lane holds discard and an empty buffer, writes no word, makes no
+tag match, counts nothing, and its released words are zero with a status
+byte of 0. Its occupancy is always 0, so it never overflows and never
+underflows, and the release timing does not depend on it.
+
+At the release of the token crossing the shadow STRIP_ENABLE is copied to
+the active copy in the release cycle R itself, before the tag match, so the
+token crossing is released with the new value. A lane that is enabled there
+has an empty buffer and releases MISSING and RESTART. It clears discard from
+cycle R + 1, so it keeps words written from R + 1 on (presented at the port
+from R - 1 on), starting with the next word 0. A lane that is disabled there
+is emptied in cycle R and releases zeros with status 0 from that release on.
+``m_strip_enable`` carries the active bits with word 0 of every release, for
+the strip mapper.
+
 Registers and reset
 ~~~~~~~~~~~~~~~~~~~
+
+STRIP_ENABLE is a shadow at offset 0x010, reset 0, and ALIGN_STATUS shows
+the active copy in bits 29:20. The per-link counters of links 12 to 21 sit
+at the same stride as those of links 0 to 11.
 
 The registers answer one cycle after the request. Writes outside the
 accepted ranges of LATENCY (8 to 255) and SKEW_LIMIT (0 to 64), writes to

@@ -8,6 +8,12 @@ each frame for the aligner. It has two register stages and no RAM, so a word
 presented at the port in cycle t leaves on ``m_*`` in cycle t + 2, which is
 also the cycle in which the aligner writes it.
 
+There are 22 instances. Links 0 to 11 take ``s_link_*`` and links 12 to 21
+take strip link ``LINK - 12`` of ``s_strip_*``. A strip link's receiver is
+the same module: it does not look into words 1 to 8 and does not know
+STRIP_ENABLE. Control drops the error pulses of a disabled strip link from
+the error summary, and the aligner ignores its words.
+
 Pipeline
 ~~~~~~~~
 

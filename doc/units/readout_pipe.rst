@@ -2,14 +2,15 @@ Readout pipeline
 ----------------
 
 The readout pipeline keeps the last 256 released crossings and copies the
-slices of each accept into the derandomizer. It holds fourteen pipeline
+slices of each accept into the derandomizer. It holds pipeline
 memories of 256 rows, each a one-port ``bcp_ram_1p``: one of 640 bits for
 each tower link, one of 640 bits for the results and one of 384 bits for the
-jets. A crossing is written at row ``seq mod 256`` and slices are read by
+jets. Ten more of 640 bits, one per strip link, hold the strip rows, so there
+are 24 memories. A crossing is written at row ``seq mod 256`` and slices are read by
 crossing, so a distance in rows is a distance in crossings.
 
 With the ASAP7 macros each 640-bit memory takes three ``fakeram7_256x256``
-and the jet memory two, 41 macros in all.
+and the jet memory two, 71 macros in all.
 
 Row writes
 ~~~~~~~~~~
@@ -28,6 +29,14 @@ the result frame, and words 0 to 5 of the jet frame are collected in a staging
 register of their own, so the jet row is written in the same cycle and row as
 the result row. A row write always wins the memory port, so the staging
 registers are never held.
+
+The strip rows are written in the same cycle and row as the tower rows, from
+a staging register of the strip words and the strip mapper's row record,
+which supplies the group enables of word 0 bits 31:16 (already cleared for a
+disabled link), the ZEROED bits and the map version. All 64 bits of strip
+words 1 to 8 are kept. With the shape codes the result frame leaves two
+cycles later than in release 1.1, so the result and jet rows are written in
+R + 45.
 
 Row validity
 ~~~~~~~~~~~~
@@ -114,8 +123,29 @@ Interface to the derandomizer
      - active and shadow slice counts of towers, results and jets, for the
        busy rule
 
-Every kept accept receives exactly Nt tower copies, Nr result copies and Nj
-jet copies. The derandomizer accepts a copy of each kind in every cycle.
+Every kept accept receives exactly Nt tower copies, Nf strip copies, Nr
+result copies and Nj jet copies. The derandomizer accepts a copy of each
+kind in every cycle.
+
+*Strip slices.* The accept carries ``acc_nstrip`` (the active FINE_SLICES)
+beside the other counts. The tower engine walks ``max(Nt, Nf)`` crossings of
+each accept, oldest first, and for each crossing copies the tower slice when
+its index is below Nt and then the strip slice when it is below Nf, in two
+copy cycles, on ``m_tcopy_*`` and ``m_scopy_*`` (slot, index, empty flag and
+the ten strip rows). A tower copy and a strip copy never leave in the same
+cycle, because both are written into the tower store. The engine therefore
+copies up to ten slices per accept in the nine cycles of a crossing that
+have no row write. It falls behind only while accepts with Nt + Nf = 10
+come in consecutive crossings, and the tower store bounds that burst: at
+most 64 tower-store entries are reserved, so at most 64 copies wait, and the
+oldest copy of an accept at tower offset 255 is made within about eight
+cycles of its record even at the end of such a burst, well before the 26
+cycles after which its row can be overwritten. The bound checker asserts
+that no slice is read after its row was rewritten.
+
+FINE_SLICES is a sixth shadow setting of this unit (0 to 5, reset 0), copied
+with the others at the commit record, and PIPE_STATUS shows its active copy
+in bits 30:28.
 
 Registers and reset
 ~~~~~~~~~~~~~~~~~~~

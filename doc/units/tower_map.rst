@@ -59,6 +59,13 @@ complete one cycle before it is copied. The next crossing cannot overwrite it
 in time because releases are at least ten cycles apart. Words 0 and 9 never
 match a position.
 
+``m_core_em_mask`` (153 bits) gives the strip mapper the active mask bit of
+the em tower of every core position (p, e), p = 0 to 16, e = 0 to 8, in bit
+9p + e, which is environment position (p + 1) * 11 + e + 1. It comes straight
+from the active masks and is read in the ``m_row_valid`` cycle, in which it
+holds the masks of the crossing being mapped. The tower mapper serves the
+twelve tower links only.
+
 The copy request is registered, rather than taken straight from the inputs,
 because its enable reaches about 5,200 table bits. ``m_row_enable`` and
 ``m_row_map_version`` come straight from the active tables. They are valid in

@@ -16,6 +16,7 @@ static void check(const char *what, uint32_t seen, uint32_t expected)
 int main(void)
 {
     unsigned slot;
+    unsigned group;
 
     check("ID reset", BCP_ID_RESET, 0x42435031u);
     check("SCRATCH", BCP_SCRATCH, 0x0003Cu);
@@ -44,6 +45,42 @@ int main(void)
     check("last PLAY_BUF_HI", bcp_play_buf_reg(11, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET), 0x19FFCu);
     check("first SPY_BUF_LO", bcp_spy_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x1A000u);
     check("last SPY_BUF_HI", bcp_spy_buf_reg(11, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET), 0x1FFFCu);
+    check("VERSION reset", BCP_VERSION_RESET, 0x00010200u);
+    check("LINK_RESYNC all links", BCP_LINK_RESYNC_MASK, (1u << BCP_NUM_ALL_LINKS) - 1u);
+    check("STRIP_ERROR_STATUS", BCP_STRIP_ERROR_STATUS, 0x00040u);
+    check("STRIP_IRQ_ENABLE", BCP_STRIP_IRQ_ENABLE, 0x00044u);
+    check("STRIP_ERROR_STATUS strip link 9", BCP_STRIP_ERROR_LINK(9), 0x200u);
+    check("RX_CLEAR of link 21", bcp_rx_reg(21, BCP_RX_CLEAR_OFFSET), 0x01550u);
+    check("ALIGN_CLEAR of link 21", bcp_align_link_reg(21, BCP_ALIGN_CLEAR_OFFSET), 0x023B0u);
+    check("STRIP_ENABLE", BCP_STRIP_ENABLE, 0x02010u);
+    check("ALIGN_STATUS strip field", BCP_ALIGN_STATUS_STRIP_MASK,
+          BCP_STRIP_ENABLE_MASK << BCP_ALIGN_STATUS_STRIP_SHIFT);
+    check("first STRIP_GROUP", bcp_strip_group_reg(0), 0x06000u);
+    check("last STRIP_GROUP", bcp_strip_group_reg(BCP_NUM_STRIP_GROUPS - 1), 0x0627Cu);
+    check("STRIP_PROBATION", BCP_STRIP_PROBATION, 0x06400u);
+    check("STRIP_PROBATION reset", BCP_STRIP_PROBATION_RESET, (1u << BCP_NUM_STRIP_LINKS) - 1u);
+    check("groups", BCP_NUM_STRIP_GROUPS, BCP_NUM_STRIP_LINKS * BCP_STRIP_GROUPS_PER_LINK);
+    check("SHAPE_ENABLE of set 0", bcp_shape_enable_reg(0), 0x09040u);
+    check("SHAPE_ENABLE of set 15", bcp_shape_enable_reg(15), 0x0907Cu);
+    check("first THR_C", bcp_thr_c_reg(0, 0), 0x09400u);
+    check("THR_C of set 15 bin 24", bcp_thr_c_reg(15, 24), 0x09BE0u);
+    check("THR_C reset", BCP_THR_C_RESET,
+          (255u << BCP_THR_C_WIDTH_SHIFT) | (255u << BCP_THR_C_HAD_FRACTION_SHIFT));
+    check("FINE_SLICES", BCP_FINE_SLICES, 0x0A018u);
+    check("PIPE_STATUS strip field", BCP_PIPE_STATUS_FINE_SLICES_MASK,
+          7u << BCP_PIPE_STATUS_FINE_SLICES_SHIFT);
+    check("PLAY_ENABLE all links", BCP_PLAY_ALL_LINKS_MASK, (1u << BCP_NUM_ALL_LINKS) - 1u);
+    check("PLAY_LENGTH of strip link 9", bcp_strip_play_length_reg(9), 0x20064u);
+    check("PLAY_DELAY of strip link 9", bcp_strip_play_delay_reg(9), 0x200A4u);
+    check("first strip PLAY_BUF_LO", bcp_strip_play_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x24000u);
+    check("last strip PLAY_BUF_HI", bcp_strip_play_buf_reg(9, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET),
+          0x28FFCu);
+    check("first strip SPY_BUF_LO", bcp_strip_spy_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x2A000u);
+    check("last strip SPY_BUF_HI", bcp_strip_spy_buf_reg(9, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET),
+          0x2EFFCu);
+    check("strip playback beside tower playback",
+          bcp_strip_play_buf_reg(3, 17, BCP_BUF_HI_OFFSET) - bcp_play_buf_reg(3, 17, BCP_BUF_HI_OFFSET),
+          0x10000u);
     check("PIPE_STATUS reset", BCP_PIPE_STATUS_RESET,
           (BCP_TOWER_SLICES_RESET << BCP_PIPE_STATUS_TOWER_SLICES_SHIFT)
               | (BCP_RESULT_SLICES_RESET << BCP_PIPE_STATUS_RESULT_SLICES_SHIFT));
@@ -59,6 +96,21 @@ int main(void)
             check("slot enable", value & BCP_SLOT_ENABLE, BCP_SLOT_ENABLE);
         } else {
             check("slot disabled", value, 0u);
+        }
+    }
+
+    /* group g < 153 feeds position 9 * phi + eta = g */
+    for (group = 0; group < BCP_NUM_STRIP_GROUPS; group++) {
+        uint32_t value = bcp_strip_group_reset(group);
+        uint32_t phi = (value & BCP_STRIP_GROUP_PHI_MASK) >> BCP_STRIP_GROUP_PHI_SHIFT;
+        uint32_t eta = (value & BCP_STRIP_GROUP_ETA_MASK) >> BCP_STRIP_GROUP_ETA_SHIFT;
+        if (group < BCP_NUM_STRIP_POSITIONS) {
+            check("group position", phi * 9u + eta, group);
+            check("group phi range", phi <= BCP_STRIP_GROUP_PHI_MAX, 1u);
+            check("group eta range", eta <= BCP_STRIP_GROUP_ETA_MAX, 1u);
+            check("group enable", value & BCP_STRIP_GROUP_ENABLE, BCP_STRIP_GROUP_ENABLE);
+        } else {
+            check("group disabled", value, 0u);
         }
     }
 
