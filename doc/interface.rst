@@ -418,7 +418,10 @@ leaves the link out:
 A status byte of 0 marks a disabled strip link, because every release of any
 other link sets exactly one of PRESENT, MISSING and DROPPED. A disabled strip
 link therefore changes no result frame, jet frame, event or latency, whatever
-arrives on its port.
+arrives on its port. With STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES at their
+reset values, every result frame, jet frame and event holds exactly what
+interface version 1.1 gave for the same inputs, and the frames leave two
+cycles later than in that version (section Latency).
 
 *Enabling.* Let x be the token crossing of a commit that enables strip link
 *j*. Its release of x finds an empty buffer: zeros with MISSING and RESTART.
@@ -579,6 +582,12 @@ links 0 to 8 feed 16 positions each and strip link 9 feeds positions 144 to
 152 with its groups 0 to 8. The reset table changes nothing while
 STRIP_ENABLE is 0.
 
+Software reads and writes the group table (STRIP_GROUP). Beside it the block
+keeps a position-indexed selector, which every accepted write updates in the
+same access, and a write that would feed a position already fed by another
+enabled group is refused and changes neither, so a position never has two
+sources.
+
 *Zeroing.* The strips of a position read zero when it has no source, when its
 source link is disabled or zeroed in the crossing, or when the mask bit of
 its em tower (tower map position (p + 1) * 11 + e + 1) is set. Strips are
@@ -715,6 +724,7 @@ The tests are
    width code         <= maximum width
    hadronic fraction  <= maximum hadronic fraction
 
+with the thresholds of the column's eta bin b, as for the other thresholds,
 and only the enabled ones apply, in the em test only. A set in tau mode
 ignores its shape enables and thresholds, which keep their values. A window
 with a strip of 255 anywhere in its 2x2 core (strip saturation) passes every
