@@ -135,13 +135,15 @@ copy cycles, on ``m_tcopy_*`` and ``m_scopy_*`` (slot, index, empty flag and
 the ten strip rows). A tower copy and a strip copy never leave in the same
 cycle, because both are written into the tower store. The engine therefore
 copies up to ten slices per accept in the nine cycles of a crossing that
-have no row write. It falls behind only while accepts with Nt + Nf = 10
+have no row write. It falls behind only while accepts with Nt + Nf above 9
 come in consecutive crossings, and the tower store bounds that burst: at
-most 64 tower-store entries are reserved, so at most 64 copies wait, and the
-oldest copy of an accept at tower offset 255 is made within about eight
-cycles of its record even at the end of such a burst, well before the 26
-cycles after which its row can be overwritten. The bound checker asserts
-that no slice is read after its row was rewritten.
+most 64 entries are reserved, so at most six such accepts are kept in a row.
+Counted by hand, the first two copies of the sixth are made about a dozen
+cycles after its record and its last two about 20 cycles after, while its
+slice k at tower offset 255 can be overwritten only 26 + 10 k cycles after
+the record. The bound checker asserts that no slice is read after its row
+was rewritten, and a top-level run with an accept on every crossing at
+Nt = Nf = 5 and tower offset 255 must show it.
 
 FINE_SLICES is a sixth shadow setting of this unit (0 to 5, reset 0), copied
 with the others at the commit record, and PIPE_STATUS shows its active copy
