@@ -574,3 +574,170 @@ not written yet, so none of them has run.
      - Among equal largest strips the larger neighbor sum wins, then the
        lower k, and both profiles give 255 and 33.
      - unit bench ``shape``, top-level ``rt_shape_ties``
+
+Specification review
+~~~~~~~~~~~~~~~~~~~~
+
+The specification written from that plan (interface specification and the
+unit documents of the strip mapper, the shape unit and the units it moves)
+was then reviewed by working concrete cases through its text. The fixes below
+are proposed and not yet applied to the specification, and none of the runs
+in the last column exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 52
+     - The tie rule does not make mirror images give the same codes, as
+       section Shower shape claims. Profile 0,0,100,0,100,0,0,10 has tied
+       peaks at k = 2 and 4 with neighbor sums 0 and 0, so k* = 2, E8 = 210,
+       E3 = 100, W = 650 and the codes are 121 and 198. Its mirror
+       10,0,0,100,0,100,0,0 has tied peaks at 3 and 5, again neighbor sums 0
+       and 0, so k* = 3, W = 490 and the codes are 121 and 149.
+     - medium
+     - After the neighbor sum, break a tie by the smaller W and only then by
+       the lower k. For tied peaks a < b, W(a) <= W(b) exactly when
+       (a + b) E8 >= 2 M1, so the choice needs E8 and M1, not a W per
+       candidate. Codes depend only on E8, E3 and W, so they are then equal
+       for every profile and its mirror. Both profiles above give k* = 4 and
+       3, W = 490, codes 121 and 149, and they belong in the examples. The
+       shape unit's stage split of I + c + 3 and I + c + 4 must be rechecked
+       for the extra comparison.
+     - unit bench ``shape`` (every tie profile and its mirror, equal codes),
+       top-level ``rt_shape_ties``
+   * - 53
+     - The limit statements are one-way only, yet the interface says
+       "exactly" and the shape checker asserts that each code is 255 or 0
+       exactly in its limit cases. 1,0,0,200,99,0,0,0 has E8 = 300,
+       E3 = 299 and concentration floor(256 x 299 / 300) = 255 with
+       E3 < E8. 0,0,0,100,3,0,0,34 has E8 = 137, W = 547 = 4 E8 - 1 and
+       width floor(64 x 547 / 137) = 255. C = 1, H = 300 gives a hadronic
+       fraction of 255 with C > 0. 0,0,0,50,0,0,0,0 has width 0 with
+       E8 = 50, and H = 0 with C > 0 gives a hadronic fraction of 0. Each
+       fires the checker on a correct design.
+     - medium
+     - Interface: "The concentration is 255 when E8 = 0 or E3 = E8, and the
+       hadronic fraction is 255 when C = 0 and H > 0. The quotients can also
+       reach 255 (and the width and hadronic fraction 0) outside these
+       cases." Shape checker: assert only limit case implies code
+       (concentration 255 for E8 = 0 or E3 = E8, width 0 for E8 = 0 and 255
+       for W >= 4 E8, hadronic fraction 0 for C + H = 0 and 255 for C = 0
+       with H > 0), and that no quotient path is taken in a limit case.
+     - unit bench ``shape`` with the five profiles above
+   * - 54
+     - An unwritten threshold row reads as all ones (decision engine,
+       Thresholds), but THR_C resets to 0x00FFFF00 with a minimum
+       concentration of 0. After reset a read of THR_C (0, 0) returns
+       0x00FFFFFF. Setting SHAPE_ENABLE (0) to 1 and committing, with no
+       THR_C write, loads a minimum concentration of 255, so a window with
+       concentration 170 that hits set 0 under the specification fails it.
+       The text also still gives 16 800 reset flops for the table, which is
+       now 26 400.
+     - high
+     - An unwritten row reads as the reset row, not all ones: THR_A and
+       THR_B fields all ones, minimum concentration 0, maximum width and
+       maximum hadronic fraction 255. This value is used by the register
+       read, by the merge of a THR_A, THR_B or THR_C write and by the pending
+       copy at a commit. Correct the flop count to 26 400.
+     - unit bench ``decision`` (reset read of every THR_C, concentration
+       test with SHAPE_ENABLE set and THR_C never written), top-level
+       ``rt_shape_reset_thresholds``
+   * - 55
+     - The strip mapper is on register select bit 9, but
+       ``BCP_RB_UNITS`` stays 8 and ``BCP_RB_UNITS_ALL`` 9, and the control
+       bench and checker declare ``m_reg_sel`` as ``BCP_RB_UNITS`` bits
+       wide. A STRIP_GROUP read at 0x06000 has no select line to reach the
+       unit.
+     - medium
+     - Give the strip mapper select 8 and playback (inside control)
+       select 9: ``BCP_RB_STRIP_MAP`` 8, ``BCP_RB_PLAY`` 9, ``BCP_RB_UNITS``
+       9, ``BCP_RB_UNITS_ALL`` 10, and the same numbers in the control and
+       strip mapper documents and the design's register-bus paragraph.
+     - unit bench ``control`` (an access to 0x06000 and 0x06400 raises the
+       strip mapper select only), top-level ``rt_strip_regs``
+   * - 56
+     - A STRIP_GROUP write of 0x400 (enable 0, bit 10 set) has two answers:
+       "writing a disabled entry is always accepted" and "bits above bit 9
+       must be zero", which under the register map's whole-word range check
+       means SLVERR.
+     - low
+     - "A STRIP_GROUP write with any of bits 31:10 set is refused, enabled
+       or not. Any other write of a disabled entry is accepted and stores
+       its fields as written."
+     - unit bench ``strip_map``
+   * - 57
+     - Rewriting an enabled group with its own position (group 0 written
+       0x001 after reset) frees the old position and sets the new one "in
+       the same cycle", which is the same selector entry. If the free wins,
+       position 0 has no source while group 0 stays enabled, and a later
+       write enabling group 5 at position 0 is accepted, so two enabled
+       groups feed position 0.
+     - low
+     - "When the old and new positions are the same, the selector entry is
+       set." Add the case to the register access steps.
+     - unit bench ``strip_map`` (same-position rewrite, then a second group
+       at that position refused)
+   * - 58
+     - With STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES at reset, events are
+       not always those of interface version 1.1, as the section Disabled
+       strip links states. The result and jet rows are written in R + 45
+       instead of R + 43. With result offset 0, an event whose tower slices
+       have left waits for its result slice, so its trailer leaves in t + 2
+       instead of t. An accept B with P0(B) + 7 = t and the tower store
+       otherwise full is kept under 1.1 and truncated here. A commit also
+       completes two cycles later, so an ARM in those two cycles is refused.
+     - low
+     - State the equivalence as equal frame contents, and equal event
+       contents for the same accept outcomes. Name what moves by two cycles:
+       both frames, the result and jet rows, the commit completion, and with
+       them the port timing of events that wait for a result or jet slice,
+       the free entries and ``readout_busy``. The reference model moves all
+       of them.
+     - top-level ``rt_strip_disabled`` (compared with the model at the
+       moved schedule), ``ro_result_row_shift``
+   * - 59
+     - The readout interfaces do not carry the strip counts. With
+       FINE_SLICES 0 active and 5 in the shadow and Nt = 3, an armed commit
+       needs Ng = 8 in the derandomizer's busy rule, but the readout
+       pipeline's interface table lists only the tower, result and jet
+       counts. ``acc_nstrip`` and ``m_scopy_*`` appear only in the text. The
+       unit still "copies the five shadow settings", and the derandomizer's
+       queue entry "carries Nt, Nr and Nj", so header bits 50:48 have no
+       source.
+     - low
+     - Add ``acc_nstrip``, ``scopy_valid``, ``scopy_slot``, ``scopy_index``,
+       ``scopy_empty``, ``scopy_data`` and the active and shadow strip slice
+       counts to the interface table of the readout pipeline. Write "six
+       shadow settings", and let the queue entry carry Nf.
+     - unit bench ``derand`` (armed busy with FINE_SLICES in the commit),
+       top-level ``ro_strip_arm_margin``
+   * - 60
+     - Strip position (16, 8), which window (15, 7) uses, is called "core
+       tower (p, e)", but section Tower map defines core towers only for
+       p = 0 to 15 and e = 0 to 7, so positions 144 to 152 and every eta 8
+       position have no defined tower by that wording.
+     - low
+     - "Strip position (p, e) is the tower of core coordinates (p, e) of
+       section Algorithm, environment position (p + 1, e + 1) of the em
+       layer", in the interface and the strip mapper document.
+     - unit bench ``strip_map`` (window (15, 7) with strips at positions
+       142, 143, 151 and 152)
+   * - 61
+     - A commit that enables strip link 0 and lowers LATENCY from 60 to 40
+       skips crossings x + 1 and x + 2, and x + 3 is released with RESTART
+       on every link. Strip link 0 is then zeroed in x, x + 3 and x + 4 and
+       first used in x + 5, while section Disabled strip links says it is
+       used from x + 3, and the Collisions row says the release schedule
+       does not change.
+     - low
+     - Make both statements conditional on a commit that does not change
+       LATENCY, and add "When the same commit changes LATENCY, the link
+       restarts with the others at the release schedule change (section
+       Release schedule changes) and serves probation from there."
+     - top-level ``rt_strip_enable_latency``
