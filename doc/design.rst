@@ -171,11 +171,11 @@ It drives ``reg_addr`` (the byte address bits 17:2), ``reg_wdata`` and a
 one-hot ``reg_sel``, and pulses ``reg_write`` or ``reg_read`` for one cycle.
 Address, data and select stay stable until the selected unit answers with a
 one-cycle ``reg_ack``, one to eight cycles after the request, together with
-``reg_rdata`` and ``reg_err``. The strip mapper takes select bit 9. A unit drives ``reg_rdata`` to zero when it is
-not acknowledging, so responses merge by OR. Control answers unmapped regions
-and refused shadow writes itself, and a request that gets no answer within 16
-cycles ends in SLVERR. Playback and spy answer on a ninth select inside
-control and never appear on this bus.
+``reg_rdata`` and ``reg_err``. The strip mapper takes select bit 8. A unit
+drives ``reg_rdata`` to zero when it is not acknowledging, so responses merge
+by OR. Control answers unmapped regions and refused shadow writes itself, and
+a request that gets no answer within 16 cycles ends in SLVERR. Playback and
+spy answer on a tenth select inside control and never appear on this bus.
 
 Commit
 ~~~~~~

@@ -581,8 +581,8 @@ Specification review
 The specification written from that plan (interface specification and the
 unit documents of the strip mapper, the shape unit and the units it moves)
 was then reviewed by working concrete cases through its text. The fixes below
-are proposed and not yet applied to the specification, and none of the runs
-in the last column exists yet.
+were applied to the specification before any of its RTL was written. The
+runs in the last column are the ones each fix requires.
 
 .. list-table::
    :header-rows: 1

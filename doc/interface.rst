@@ -419,9 +419,14 @@ A status byte of 0 marks a disabled strip link, because every release of any
 other link sets exactly one of PRESENT, MISSING and DROPPED. A disabled strip
 link therefore changes no result frame, jet frame, event or latency, whatever
 arrives on its port. With STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES at their
-reset values, every result frame, jet frame and event holds exactly what
-interface version 1.1 gave for the same inputs, and the frames leave two
-cycles later than in that version (section Latency).
+reset values, every result frame and jet frame holds exactly what interface
+version 1.1 gave for the same inputs, and every event holds what 1.1 gave for
+the same accept outcomes. The frames leave two cycles later than in that
+version (section Latency), and so do the result and jet rows of the readout
+pipeline and the completion of a commit. An event that waits for its result
+slice therefore leaves two cycles later, an accept that finds the stores
+nearly full can be truncated where 1.1 kept it, and an ARM in those two
+cycles can be refused where 1.1 accepted it.
 
 *Enabling.* Let x be the token crossing of a commit that enables strip link
 *j*. Its release of x finds an empty buffer: zeros with MISSING and RESTART.
@@ -429,8 +434,11 @@ The buffer keeps the words presented at the port from cycle R(x) - 1 on,
 starting with the first word 0 among them, and the releases after x follow
 the rules above. With the link's frames back to back at a slack s of 8 cycles
 or less (word 0 of crossing m presented in cycle R(m) - 3 - s), and no error,
-the link is zeroed in crossings x, x + 1 and x + 2 by the probation rule
-(section Tower map) and used from crossing x + 3 on. While it is zeroed its
+and a commit that leaves LATENCY unchanged, the link is zeroed in crossings
+x, x + 1 and x + 2 by the probation rule (section Tower map) and used from
+crossing x + 3 on. A commit that also changes LATENCY restarts every link
+(section Release schedule changes), and the link serves its probation after
+that restart like every other link. While it is zeroed its
 mask bit is set and the windows it feeds carry the link-error flag.
 
 *Disabling.* A commit that disables strip link *j* with token crossing x
@@ -563,8 +571,9 @@ its count is held at 2.
 Strip map
 ---------
 
-*Positions.* Strip position (p, e), p = 0 to 16, e = 0 to 8, is core tower
-(p, e), that is environment position (p + 1, e + 1) of the em layer. These
+*Positions.* Strip position (p, e), p = 0 to 16, e = 0 to 8, is the em tower
+of core coordinates (p, e) of section Algorithm, that is environment position
+(p + 1, e + 1) of the em layer. These
 153 positions are every tower of the windows' 2x2 cores. Position index
 
 .. code-block:: text
@@ -681,15 +690,24 @@ mapping and zeroing:
    E8   = s(0) + ... + s(7)                                         (12 bits)
 
 so k = 0 to 3 are the strips of eta column e and k = 4 to 7 those of column
-e + 1, in eta order. Let s(-1) = s(8) = 0. The peak k* is the k with the
-largest s(k). Among equal largest values it is the one with the larger
-neighbor sum s(k-1) + s(k+1), and among equal neighbor sums the lower k, so
-that a profile and its mirror image in eta give the same codes. Then
+e + 1, in eta order. Let s(-1) = s(8) = 0, and let M1 be the sum of k s(k)
+over k = 0 to 7. The peak k* is chosen by these rules in turn:
+
+1. the largest s(k);
+2. among equal largest values, the larger neighbor sum s(k-1) + s(k+1);
+3. among equal neighbor sums, the smaller W(k), the sum of s(m) (m - k)^2
+   over m = 0 to 7, which is the candidate nearer the centroid of the
+   profile. For two candidates a < b, a has the smaller or equal W exactly
+   when 2 M1 <= (a + b) E8;
+4. among equal W(k), the lower k.
+
+Candidates left after rule 3 have equal E3 and W, so a profile and its mirror
+image in eta give the same codes. Then
 
 .. code-block:: text
 
    E3 = s(k*-1) + s(k*) + s(k*+1)                                   (11 bits)
-   W  = sum over k = 0..7 of s(k) * (k - k*)^2                      (17 bits)
+   W  = W(k*) = sum over k = 0..7 of s(k) * (k - k*)^2              (17 bits)
    C  = em(p,e) + em(p+1,e) + em(p,e+1) + em(p+1,e+1)               (12 bits)
    H  = had(p,e) + had(p+1,e) + had(p,e+1) + had(p+1,e+1)           (12 bits)
 
@@ -709,9 +727,13 @@ zeroed towers. The three 8-bit codes are:
    * - hadronic fraction
      - 0 when C + H = 0, otherwise min(255, floor(256 H / (C + H)))
 
-The concentration is 255 exactly when E8 = 0 or E3 = E8, and the hadronic
-fraction is 255 exactly when C = 0 and H > 0. A width of W >= 4 E8 would give
-a quotient of 256 or more (up to 3 136), and it is 255.
+The concentration is 255 when E8 = 0 or E3 = E8, the hadronic fraction is
+255 when C = 0 and H > 0, and the width is 255 when W >= 4 E8, which would
+give a quotient of 256 or more (up to 3 136). These implications do not
+reverse: 1, 0, 0, 200, 99, 0, 0, 0 has E3 < E8 and a concentration of 255,
+0, 0, 0, 100, 3, 0, 0, 34 has W = 4 E8 - 1 and a width of 255, C = 1 and
+H = 300 give a hadronic fraction of 255, and a single strip gives a width of
+0 with E8 above 0.
 
 *Shape tests.* Each set has, per eta bin, a minimum concentration, a maximum
 width and a maximum hadronic fraction (THR_C), and three enable bits
@@ -794,6 +816,20 @@ can fail.
      - 480
      - 179
      - 255
+   * - 0, 0, 100, 0, 100, 0, 0, 10
+     - 4
+     - 210
+     - 100
+     - 490
+     - 121
+     - 149
+   * - 10, 0, 0, 100, 0, 100, 0, 0
+     - 3
+     - 210
+     - 100
+     - 490
+     - 121
+     - 149
    * - all zero
      - 0
      - 0
@@ -807,7 +843,12 @@ and the neighbor sums 100 and 110 pick the peak beside the 10 in each. Taking
 the lower k instead would give 243 and 42 for the first profile. In the third
 row the two peaks tie with equal neighbor sums of 0, so k* is 0, and 64 W / E8
 would be 1 568. It also has strips of 255, so the window passes every shape
-test whatever its codes. For the hadronic fraction, C = 90 and H = 10 give
+test whatever its codes. In the next rows the two peaks of 100 tie with equal
+neighbor sums of 0, and rule 3 picks the peak nearer the 10: with M1 = 670,
+2 M1 = 1 340 is above (2 + 4) 210 = 1 260, so k* is 4, and the mirror image
+with M1 = 800 gives 1 600 <= (3 + 5) 210 and k* = 3. Taking the lower k
+would give the first profile k* = 2 and a width of 198 against its mirror's
+149. For the hadronic fraction, C = 90 and H = 10 give
 25, C = 300 and H = 20 give 16, C = 0 and H = 5 give 255, and C = H = 0
 gives 0.
 
@@ -1839,8 +1880,10 @@ Strip mapper, base 0x06000:
 
 A STRIP_GROUP write is refused when it enables a group with phi above 16 or
 eta above 8, or with a position that another enabled group already feeds, and
-the refused write changes nothing. Writing a disabled entry is always
-accepted. Bits above bit 9 must be zero.
+the refused write changes nothing. A write with any of bits 31:10 set is
+refused whether it enables the group or not. Any other write of a disabled
+entry is accepted. A write that enables a group at the position it already
+feeds is accepted and leaves the position fed by that group.
 
 Decision engine, base 0x08000:
 
@@ -2272,11 +2315,12 @@ Collisions
    * - STRIP_ENABLE changed by a commit in mid-traffic
      - the crossing before the token crossing x uses the old value
        everywhere and x the new one; a newly enabled strip link releases
-       zeros with MISSING and RESTART in x and serves probation, with its
-       mask bit and the link-error flag of its windows set while it is
-       zeroed; a newly disabled one is out from x; no frame of another link
-       is cut and the release schedule does not change (section Disabled
-       strip links)
+       zeros with MISSING and RESTART in x and serves probation (used from
+       x + 3 at a slack of 8 cycles or less when LATENCY does not change),
+       with its mask bit and the link-error flag of its windows set while it
+       is zeroed; a newly disabled one is out from x; no frame of another
+       link is cut, and the release schedule changes only when the same
+       commit changes LATENCY (section Disabled strip links)
    * - enabled strip link resynced, or switched to or from playback
      - as for a tower link: the frame is aborted, the link relocks and serves
        probation, and while it is zeroed its mask bit and the link-error

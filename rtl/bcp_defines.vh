@@ -303,7 +303,6 @@
 `define BCP_ADDR_STRIP_PLAY_BUF_BASE 18'h24000
 `define BCP_ADDR_STRIP_SPY_BUF_BASE 18'h2A000
 `define BCP_VERSION_STRIPS_VALUE 32'h00010200
-`define BCP_RB_STRIP_MAP 9
 
 // register bus unit selects
 `define BCP_RB_UNITS 8

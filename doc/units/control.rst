@@ -47,7 +47,7 @@ at its end. The response follows in the next cycle and is held until
      - mapper (bit 2)
      -
    * - 0x06000 to 0x06FFF
-     - strip mapper (bit 9)
+     - strip mapper (bit 8)
      -
    * - 0x08000 to 0x09FFF
      - decision engine (bit 3)
@@ -65,10 +65,10 @@ at its end. The response follows in the next cycle and is held until
      - energy unit (bit 7)
      -
    * - 0x10000 to 0x1FFFF
-     - playback and spy (select 8, inside control)
+     - playback and spy (select 9, inside control)
      -
    * - 0x20000 to 0x2FFFF
-     - strip link playback and spy (select 8, inside control)
+     - strip link playback and spy (select 9, inside control)
      - the offsets of 0x10000 for strip link j in place of link i
    * - anything else
      - none

@@ -57,9 +57,12 @@ Thresholds
 The shadow table holds 25 rows, one per eta bin, each with the 16 sets of 66
 bits (cluster, em isolation, hadronic isolation, hadronic core and the three
 8-bit shape thresholds), 1,056 bits a row. It is placed in ``bcp_ram_1p``
-with a depth of 64 so that it maps onto five 64x256 RAM macros. In flops the table would need 16 800 reset flops and a 400-way read
-select. A row that has not been written since reset reads as the reset
-values (all ones), so the RAM needs no clearing. A 25-bit written flag per
+with a depth of 64 so that it maps onto five 64x256 RAM macros. In flops the table would need 26 400 reset flops and a 400-way read
+select. A row that has not been written since reset reads as the reset row
+(all ones in the cluster and isolation fields, 0 for the minimum
+concentration and 255 for the maximum width and hadronic fraction), for a
+register read, for the merge of a write and for the pending copy, so the RAM
+needs no clearing. A 25-bit written flag per
 row gives this.
 
 A register write to THR_A, THR_B or THR_C reads the row in the request cycle

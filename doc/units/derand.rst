@@ -64,7 +64,9 @@ Accept decision and busy
 
 The accept is decided in the cycle of ``s_acc_valid`` (P0 + 8) from the
 registered free counts, which include every event whose trailer left in
-P0 + 7 or earlier. It carries the active counts Nt, Nr and Nj.
+P0 + 7 or earlier. It carries the active counts Nt, Nf, Nr and Nj, and the
+queue entry of a kept event holds all four, so the formatter knows how many
+strip slices follow the tower slices.
 
 .. list-table::
    :header-rows: 1

@@ -55,7 +55,7 @@ Accepts and copies
 ~~~~~~~~~~~~~~~~~~
 
 The crossing record of cycle P0 + 6 is registered, and a record with the
-commit flag copies the five shadow settings to the active ones at the same
+commit flag copies the six shadow settings to the active ones at the same
 edge, so the accept in that record already uses the new settings. The
 accept is offered to the derandomizer in P0 + 8 with the active slice
 counts. The answer in P0 + 9 gives the event queue slot and whether slices
@@ -103,7 +103,7 @@ Interface to the derandomizer
      - cycle
      - meaning
    * - ``acc_valid``, ``acc_event``, ``acc_bunch``, ``acc_ntower``,
-       ``acc_nresult``, ``acc_njet``
+       ``acc_nstrip``, ``acc_nresult``, ``acc_njet``
      - P0 + 8
      - accept with its event number, bunch number and active slice counts
    * - ``acc_resp_valid``, ``acc_resp_slot``, ``acc_resp_keep``
@@ -118,10 +118,14 @@ Interface to the derandomizer
    * - ``jcopy_valid``, ``jcopy_slot``, ``jcopy_index``, ``jcopy_empty``, ``jcopy_data``
      - any
      - jet slice, one jet row (word w in bits 64w+63:64w)
-   * - ``cfg_ntower_active`` and the other five counts
+   * - ``scopy_valid``, ``scopy_slot``, ``scopy_index``, ``scopy_empty``, ``scopy_data``
      - any
-     - active and shadow slice counts of towers, results and jets, for the
-       busy rule
+     - strip slice ``scopy_index`` of the event in ``scopy_slot``, ten strip
+       rows
+   * - ``cfg_ntower_active`` and the other seven counts
+     - any
+     - active and shadow slice counts of towers, strips, results and jets,
+       for the busy rule
 
 Every kept accept receives exactly Nt tower copies, Nf strip copies, Nr
 result copies and Nj jet copies. The derandomizer accepts a copy of each

@@ -105,14 +105,18 @@ core columns c and c + 1 of both images.
        first and second moments of s about k = 0 as half sums, and the 28
        comparisons s(k) against s(m).
    * - I + c + 3
-     - k* from the comparisons, the neighbor sums and the index order, E8,
-       C + H, the moments.
+     - E8, M1, C + H and the second moment, and the tie terms
+       2 M1 against (a + b) E8 for every pair a < b of candidates.
    * - I + c + 4
+     - k* from the comparisons of s, of the neighbor sums, of the tie terms
+       and of the index order.
+   * - I + c + 5
      - E3 and W selected for k*, the three limit tests (E3 = E8, W at least
        4 E8, C = 0) and the zero tests (E8 = 0, C + H = 0).
-   * - I + c + 5 to I + c + 8
-     - Restoring division, two quotient bits per stage, for the three
-       quotients of the 16 windows.
+   * - I + c + 6 to I + c + 8
+     - Restoring division of the concentration and the width, two quotient
+       bits a step and at most two steps a stage, for the 16 windows. The
+       hadronic fraction needs no k* and is divided from I + c + 4 on.
    * - I + c + 9
      - The codes, with the limits applied, are on the outputs with
        ``m_valid`` and ``m_col`` (R + 23 + c).
@@ -122,7 +126,7 @@ from I + 10 as the mappers require. A new image can arrive every ten cycles
 and the unit runs back to back. W is formed as ``M2 - 2 k* M1 + k*^2 E8``
 from the moments ``M1 = sum k s(k)`` and ``M2 = sum k^2 s(k)``, which avoids
 an adder tree per candidate k*. The stage split of cycles I + c + 1 to
-I + c + 4 may change at timing closure, but the outputs stay in R + 23 + c,
+I + c + 8 may change at timing closure, but the outputs stay in R + 23 + c,
 because the decision engine's stage 3 takes them in that cycle.
 
 .. list-table::
@@ -167,10 +171,12 @@ the code, so each fits in eight bits and needs exactly eight steps:
 - hadronic fraction: when C + H = 0 the code is 0, when C = 0 it is 255,
   otherwise floor(256 H / (C + H)), below 256 because H < C + H.
 
-A step compares the partial remainder with the divisor, subtracts when it is
-not smaller, and shifts in the next quotient bit. Two steps a stage are one
-14-bit compare and select behind another. There is no divide operator. The
-three divisions of the 16 windows are 48 dividers of eight steps each.
+A step retires two quotient bits: it compares the partial remainder with
+one, two and three times the divisor in parallel, keeps the largest multiple
+that is not greater, subtracts it and shifts in the two bits. Two steps a
+stage are one 14-bit compare and select behind another, and eight quotient
+bits take four steps. There is no divide operator. The three divisions of the
+16 windows are 48 dividers of four steps each.
 
 Reset and errors
 ~~~~~~~~~~~~~~~~
@@ -192,4 +198,5 @@ with every neighbor pattern, s(0) = s(7) = 510, widths at and around the
 limit W = 4 E8 (4 E8 - 1, 4 E8, 4 E8 + 1), E3 = E8 and E3 = E8 - 1, empty
 strips, C = 0 with H above 0, C + H = 0, strips of 254 and 255 in every core
 position, and random images. The bound checker asserts the column schedule,
-the image spacing and that each code is 255 or 0 exactly in its limit cases.
+the image spacing and that each code takes its limit value in its limit
+cases (the reverse does not hold: a quotient can reach 255 by itself).

@@ -14,9 +14,9 @@ zeroed, which groups were enabled and how many commits have been applied.
 Positions and groups
 ~~~~~~~~~~~~~~~~~~~~
 
-Strip position (p, e), p = 0 to 16, e = 0 to 8, is core tower (p, e) of the
-interface specification, which is environment position (p + 1, e + 1) of the
-tower mapper, em layer. Its index is ``q = 9 p + e`` (0 to 152). Window
+Strip position (p, e), p = 0 to 16, e = 0 to 8, is the em tower of core
+coordinates (p, e) of the interface specification's section Algorithm, which
+is environment position (p + 1, e + 1) of the tower mapper, em layer. Its index is ``q = 9 p + e`` (0 to 152). Window
 (p, e) takes its strips from positions (p, e), (p + 1, e), (p, e + 1) and
 (p + 1, e + 1).
 
@@ -107,7 +107,7 @@ Ports
    * - ``s_reg_*``, ``m_reg_*``
      - in/out
      -
-     - register bus, select bit 9, addresses 0x06000 to 0x06FFF
+     - register bus, select bit 8, addresses 0x06000 to 0x06FFF
 
 The aligned strip words arrive in the same cycles as the tower words of the
 same crossing, so the two mappers run on one schedule.
@@ -246,10 +246,13 @@ specification. A STRIP_GROUP write follows the steps of a SLOT write in the
 tower mapper: the old entry is read, the new position index is formed, the
 selector entry at the new position is read, and the write is refused when it
 enables a group with phi above 16 or eta above 8, or on a position that
-another enabled group feeds. Otherwise the entry and the enable are written,
-the old position is freed and the new one set in the same cycle. A refused
-write answers with ``m_reg_err`` and changes nothing. Writing a disabled
-entry is always accepted and stores its fields as written. Reads answer
+another enabled group feeds, and any write with one of bits 31:10 set is
+refused. Otherwise the entry and the enable are written, the old position is
+freed and the new one set in the same cycle. When the old and the new
+position are the same, the entry stays set, so a group rewritten with its own
+position keeps feeding it. A refused write answers with ``m_reg_err`` and
+changes nothing. Any other write of a disabled entry is accepted and stores
+its fields as written. Reads answer
 three cycles after the request and writes five. STRIP_PROBATION is read-only.
 Control refuses every write to the group table while a commit is pending.
 
