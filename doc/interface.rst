@@ -674,7 +674,10 @@ a local maximum to hit.
 
 *Link error.* A window is flagged when any of its 32 positions is fed by a
 tower link zeroed in that crossing, or when any of its four core strip
-positions is fed by an enabled strip link zeroed in that crossing.
+positions is fed by an enabled strip link zeroed in that crossing. A masked
+position flags nothing, because it reads zero whatever its link delivers,
+and a strip position whose em tower is masked flags nothing for the same
+reason.
 
 Shower shape
 ~~~~~~~~~~~~

@@ -166,7 +166,8 @@ specification, with its own count, only while it is enabled. A disabled
 strip link is never zeroed, its count is held at 2, and it releases zeros
 with a status byte of 0, so the positions it feeds read zero without a
 zeroed bit or a link-error flag. ``m_image_link_error`` bit q is set when the
-position's source group is enabled and its link is enabled and zeroed.
+position's source group is enabled, its link is enabled and zeroed, and
+``s_em_mask`` bit q is clear, as the tower mapper flags no masked position.
 
 Select structure
 ~~~~~~~~~~~~~~~~
