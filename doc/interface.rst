@@ -1878,8 +1878,9 @@ Strip mapper, base 0x06000:
      - STRIP_PROBATION
      - RO
      - 0x3FF
-     - bit j: strip link j has a probation count above 0 (always set while
-       the link is disabled)
+     - bit j: strip link j has a probation count above 0; counts change at
+       the end of word 9 of each release, so the bit of a link that a
+       commit disables is set from word 9 of the token crossing on
 
 A STRIP_GROUP write is refused when it enables a group with phi above 16 or
 eta above 8, or with a position that another enabled group already feeds, and
