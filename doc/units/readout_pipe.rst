@@ -2,14 +2,15 @@ Readout pipeline
 ----------------
 
 The readout pipeline keeps the last 256 released crossings and copies the
-slices of each accept into the derandomizer. It holds fourteen pipeline
+slices of each accept into the derandomizer. It holds pipeline
 memories of 256 rows, each a one-port ``bcp_ram_1p``: one of 640 bits for
 each tower link, one of 640 bits for the results and one of 384 bits for the
-jets. A crossing is written at row ``seq mod 256`` and slices are read by
+jets. Ten more of 640 bits, one per strip link, hold the strip rows, so there
+are 24 memories. A crossing is written at row ``seq mod 256`` and slices are read by
 crossing, so a distance in rows is a distance in crossings.
 
 With the ASAP7 macros each 640-bit memory takes three ``fakeram7_256x256``
-and the jet memory two, 41 macros in all.
+and the jet memory two, 71 macros in all.
 
 Row writes
 ~~~~~~~~~~
@@ -29,6 +30,14 @@ register of their own, so the jet row is written in the same cycle and row as
 the result row. A row write always wins the memory port, so the staging
 registers are never held.
 
+The strip rows are written in the same cycle and row as the tower rows, from
+a staging register of the strip words and the strip mapper's row record,
+which supplies the group enables of word 0 bits 31:16 (already cleared for a
+disabled link), the ZEROED bits and the map version. All 64 bits of strip
+words 1 to 8 are kept. With the shape codes the result frame leaves two
+cycles later than in release 1.1, so the result and jet rows are written in
+R + 45.
+
 Row validity
 ~~~~~~~~~~~~
 
@@ -46,7 +55,7 @@ Accepts and copies
 ~~~~~~~~~~~~~~~~~~
 
 The crossing record of cycle P0 + 6 is registered, and a record with the
-commit flag copies the five shadow settings to the active ones at the same
+commit flag copies the six shadow settings to the active ones at the same
 edge, so the accept in that record already uses the new settings. The
 accept is offered to the derandomizer in P0 + 8 with the active slice
 counts. The answer in P0 + 9 gives the event queue slot and whether slices
@@ -94,7 +103,7 @@ Interface to the derandomizer
      - cycle
      - meaning
    * - ``acc_valid``, ``acc_event``, ``acc_bunch``, ``acc_ntower``,
-       ``acc_nresult``, ``acc_njet``
+       ``acc_nstrip``, ``acc_nresult``, ``acc_njet``
      - P0 + 8
      - accept with its event number, bunch number and active slice counts
    * - ``acc_resp_valid``, ``acc_resp_slot``, ``acc_resp_keep``
@@ -109,13 +118,40 @@ Interface to the derandomizer
    * - ``jcopy_valid``, ``jcopy_slot``, ``jcopy_index``, ``jcopy_empty``, ``jcopy_data``
      - any
      - jet slice, one jet row (word w in bits 64w+63:64w)
-   * - ``cfg_ntower_active`` and the other five counts
+   * - ``scopy_valid``, ``scopy_slot``, ``scopy_index``, ``scopy_empty``, ``scopy_data``
      - any
-     - active and shadow slice counts of towers, results and jets, for the
-       busy rule
+     - strip slice ``scopy_index`` of the event in ``scopy_slot``, ten strip
+       rows
+   * - ``cfg_ntower_active`` and the other seven counts
+     - any
+     - active and shadow slice counts of towers, strips, results and jets,
+       for the busy rule
 
-Every kept accept receives exactly Nt tower copies, Nr result copies and Nj
-jet copies. The derandomizer accepts a copy of each kind in every cycle.
+Every kept accept receives exactly Nt tower copies, Nf strip copies, Nr
+result copies and Nj jet copies. The derandomizer accepts a copy of each
+kind in every cycle.
+
+*Strip slices.* The accept carries ``acc_nstrip`` (the active FINE_SLICES)
+beside the other counts. The tower engine walks ``max(Nt, Nf)`` crossings of
+each accept, oldest first, and for each crossing copies the tower slice when
+its index is below Nt and then the strip slice when it is below Nf, in two
+copy cycles, on ``m_tcopy_*`` and ``m_scopy_*`` (slot, index, empty flag and
+the ten strip rows). A tower copy and a strip copy never leave in the same
+cycle, because both are written into the tower store. The engine therefore
+copies up to ten slices per accept in the nine cycles of a crossing that
+have no row write. It falls behind only while accepts with Nt + Nf above 9
+come in consecutive crossings, and the tower store bounds that burst: at
+most 64 entries are reserved, so at most six such accepts are kept in a row.
+Counted by hand, the first two copies of the sixth are made about a dozen
+cycles after its record and its last two about 20 cycles after, while its
+slice k at tower offset 255 can be overwritten only 26 + 10 k cycles after
+the record. The bound checker asserts that no slice is read after its row
+was rewritten, and a top-level run with an accept on every crossing at
+Nt = Nf = 5 and tower offset 255 must show it.
+
+FINE_SLICES is a sixth shadow setting of this unit (0 to 5, reset 0), copied
+with the others at the commit record, and PIPE_STATUS shows its active copy
+in bits 30:28.
 
 Registers and reset
 ~~~~~~~~~~~~~~~~~~~
