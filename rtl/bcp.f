@@ -17,6 +17,9 @@ rtl/bcp_link_align_lane.v
 rtl/bcp_link_align.v
 rtl/bcp_tower_map_tables.v
 rtl/bcp_tower_map.v
+rtl/bcp_strip_map_tables.v
+rtl/bcp_strip_map_select.v
+rtl/bcp_strip_map.v
 rtl/bcp_sum_engine.v
 rtl/bcp_decision.v
 rtl/bcp_energy.v
