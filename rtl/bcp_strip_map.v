@@ -184,7 +184,7 @@ module bcp_strip_map (
     for (pos = 0; pos < NUM_POS; pos = pos + 1) begin
       sel_lane = active_sel[pos*SEL_W+:LANE_W];
       keep_next[pos] = lane_enable[sel_lane] && !lane_zeroed[sel_lane] && !s_em_mask[pos];
-      link_error_next[pos] = lane_enable[sel_lane] && lane_zeroed[sel_lane];
+      link_error_next[pos] = lane_enable[sel_lane] && lane_zeroed[sel_lane] && !s_em_mask[pos];
     end
   end
 

@@ -192,7 +192,7 @@ module bcp_strip_map_sva (
               pos
           )] && m_row_zeroed[source_link(
               pos
-          )];
+          )] && !s_em_mask[pos];
         end
       end
     end
