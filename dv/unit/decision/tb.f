@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/common
 rtl/bcp_ram_1p_model.v
 rtl/bcp_ram_1p.v
 rtl/bcp_sum_engine.v

@@ -8,6 +8,7 @@ module tb;
   localparam int DEC_BASE = 'h08000;
   localparam int SET_MODE_ADDR = 'h09000;
   localparam int COL_BIN_BASE = 'h09010;
+  localparam int REG_TARGETS = 1;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
@@ -85,10 +86,10 @@ module tb;
   logic [            `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
   logic                                   s_reg_write = 1'b0;
   logic                                   s_reg_read = 1'b0;
-  logic                                   s_reg_sel = 1'b0;
-  wire  [            `BCP_REG_DATA_W-1:0] m_reg_rdata;
-  wire                                    m_reg_ack;
-  wire                                    m_reg_err;
+  logic [                REG_TARGETS-1:0] s_reg_sel = '0;
+  wire  [REG_TARGETS*`BCP_REG_DATA_W-1:0] m_reg_rdata;
+  wire  [                REG_TARGETS-1:0] m_reg_ack;
+  wire  [                REG_TARGETS-1:0] m_reg_err;
 
   always #1.25 clk = ~clk;
 
@@ -651,46 +652,13 @@ module tb;
     end
   endtask
 
-  // register bus, one access at a time as control issues them
-  task automatic reg_access(bit write, int unsigned byte_addr, int unsigned data,
-                            output int unsigned rdata, output bit err);
-    int wait_cycles = 0;
-    s_reg_sel   = 1'b1;
-    s_reg_addr  = 16'(byte_addr >> 2);
-    s_reg_wdata = data;
-    s_reg_write = write;
-    s_reg_read  = !write;
-    step();
-    s_reg_write = 1'b0;
-    s_reg_read  = 1'b0;
-    while (m_reg_ack !== 1'b1) begin
-      wait_cycles++;
-      if (wait_cycles > 8) begin
-        errors++;
-        $error("no register answer for address %h within eight cycles", byte_addr);
-        break;
-      end
-      step();
-    end
-    rdata = m_reg_rdata;
-    err   = m_reg_err;
-    step();
-    s_reg_sel   = 1'b0;
-    s_reg_addr  = 16'($urandom);
-    s_reg_wdata = $urandom;
-    if ($urandom % 2) step();
-  endtask
+  `include "bcp_reg_master.svh"
 
   task automatic reg_check(bit write, int unsigned byte_addr, int unsigned data);
-    int unsigned rdata, expected;
-    bit err, expected_err;
+    int unsigned expected;
+    bit expected_err;
     m.reg_expect(write, byte_addr, data, commit_pending, expected, expected_err);
-    reg_access(write, byte_addr, data, rdata, err);
-    if (err !== expected_err || (!write && !expected_err && rdata !== expected)) begin
-      errors++;
-      $error("register %s %h data %h: expected err %b data %h, seen err %b data %h",
-             write ? "write" : "read", byte_addr, data, expected_err, expected, err, rdata);
-    end
+    reg_check_access(0, write, byte_addr, data, expected, expected_err);
   endtask
 
   function automatic int unsigned thr_addr(int k, int b, bit half_b);

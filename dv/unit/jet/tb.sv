@@ -15,6 +15,10 @@ module tb;
   localparam int COL_BIN_BASE = 'h09010;
   // image in the cycle of R + 14, sorted jets in R + 33
   localparam int LATENCY = 19;
+  // register bus targets
+  localparam int DEC_TARGET = 0;
+  localparam int JET_TARGET = 1;
+  localparam int REG_TARGETS = 2;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
@@ -65,18 +69,14 @@ module tb;
   wire  [                `BCP_JETS_W-1:0] m_jets;
   wire  [           `BCP_JET_MULTS_W-1:0] m_mults;
   wire                                    m_overflow;
-  logic [            `BCP_REG_ADDR_W-1:0] reg_addr = '0;
-  logic [            `BCP_REG_DATA_W-1:0] reg_wdata = '0;
-  logic                                   reg_write = 1'b0;
-  logic                                   reg_read = 1'b0;
-  logic                                   dec_reg_sel = 1'b0;
-  logic                                   jet_reg_sel = 1'b0;
-  wire  [            `BCP_REG_DATA_W-1:0] dec_reg_rdata;
-  wire                                    dec_reg_ack;
-  wire                                    dec_reg_err;
-  wire  [            `BCP_REG_DATA_W-1:0] jet_reg_rdata;
-  wire                                    jet_reg_ack;
-  wire                                    jet_reg_err;
+  logic [            `BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
+  logic [            `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
+  logic                                   s_reg_write = 1'b0;
+  logic                                   s_reg_read = 1'b0;
+  logic [                REG_TARGETS-1:0] s_reg_sel = '0;
+  wire  [REG_TARGETS*`BCP_REG_DATA_W-1:0] m_reg_rdata;
+  wire  [                REG_TARGETS-1:0] m_reg_ack;
+  wire  [                REG_TARGETS-1:0] m_reg_err;
 
   always #1.25 clk = ~clk;
 
@@ -141,14 +141,14 @@ module tb;
       .m_token         (dec_token),
       .m_zeroed        (dec_zeroed),
       .m_col_bin_shadow(col_bin_shadow),
-      .s_reg_addr      (reg_addr),
-      .s_reg_wdata     (reg_wdata),
-      .s_reg_write     (reg_write),
-      .s_reg_read      (reg_read),
-      .s_reg_sel       (dec_reg_sel),
-      .m_reg_rdata     (dec_reg_rdata),
-      .m_reg_ack       (dec_reg_ack),
-      .m_reg_err       (dec_reg_err)
+      .s_reg_addr      (s_reg_addr),
+      .s_reg_wdata     (s_reg_wdata),
+      .s_reg_write     (s_reg_write),
+      .s_reg_read      (s_reg_read),
+      .s_reg_sel       (s_reg_sel[DEC_TARGET]),
+      .m_reg_rdata     (m_reg_rdata[DEC_TARGET*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (m_reg_ack[DEC_TARGET]),
+      .m_reg_err       (m_reg_err[DEC_TARGET])
   );
 
   bcp_object_sel u_object_sel (
@@ -198,14 +198,14 @@ module tb;
       .m_jets          (m_jets),
       .m_mults         (m_mults),
       .m_overflow      (m_overflow),
-      .s_reg_addr      (reg_addr),
-      .s_reg_wdata     (reg_wdata),
-      .s_reg_write     (reg_write),
-      .s_reg_read      (reg_read),
-      .s_reg_sel       (jet_reg_sel),
-      .m_reg_rdata     (jet_reg_rdata),
-      .m_reg_ack       (jet_reg_ack),
-      .m_reg_err       (jet_reg_err)
+      .s_reg_addr      (s_reg_addr),
+      .s_reg_wdata     (s_reg_wdata),
+      .s_reg_write     (s_reg_write),
+      .s_reg_read      (s_reg_read),
+      .s_reg_sel       (s_reg_sel[JET_TARGET]),
+      .m_reg_rdata     (m_reg_rdata[JET_TARGET*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack       (m_reg_ack[JET_TARGET]),
+      .m_reg_err       (m_reg_err[JET_TARGET])
   );
 
   // one crossing, every window worked out from the image as the specification defines it
@@ -420,10 +420,11 @@ module tb;
 
   // every answer comes one cycle after a request, and no request is taken in reset
   function automatic void check_answer();
-    bit requested = rst_n && jet_reg_sel && (reg_write || reg_read);
-    if (jet_reg_ack !== requested) begin
+    bit requested = rst_n && s_reg_sel[JET_TARGET] && (s_reg_write || s_reg_read);
+    if (m_reg_ack[JET_TARGET] !== requested) begin
       errors++;
-      $error("register answer %b at cycle %0d, expected %b", jet_reg_ack, cycle, requested);
+      $error("register answer %b at cycle %0d, expected %b", m_reg_ack[JET_TARGET], cycle,
+             requested);
     end
   endfunction
 
@@ -517,37 +518,7 @@ module tb;
     end
   endtask
 
-  // register bus, one access at a time as control issues them
-  task automatic reg_access(bit jet, bit write, int unsigned byte_addr, int unsigned data,
-                            output int unsigned rdata, output bit err);
-    int wait_cycles = 0;
-    jet_reg_sel = jet;
-    dec_reg_sel = !jet;
-    reg_addr    = 16'(byte_addr >> 2);
-    reg_wdata   = data;
-    reg_write   = write;
-    reg_read    = !write;
-    step();
-    reg_write = 1'b0;
-    reg_read  = 1'b0;
-    while ((jet ? jet_reg_ack : dec_reg_ack) !== 1'b1) begin
-      wait_cycles++;
-      if (wait_cycles > 8) begin
-        errors++;
-        $error("no register answer for address %h within eight cycles", byte_addr);
-        break;
-      end
-      step();
-    end
-    rdata = jet ? jet_reg_rdata : dec_reg_rdata;
-    err   = jet ? jet_reg_err : dec_reg_err;
-    step();
-    jet_reg_sel = 1'b0;
-    dec_reg_sel = 1'b0;
-    reg_addr    = 16'($urandom);
-    reg_wdata   = $urandom;
-    if ($urandom % 2) step();
-  endtask
+  `include "bcp_reg_master.svh"
 
   typedef struct {
     bit          jet;
@@ -580,8 +551,8 @@ module tb;
   task automatic reg_run();
     while (reg_ops.size() != 0) begin
       reg_op_t op = reg_ops.pop_front();
-      int unsigned rdata, expected;
-      bit err, expected_err;
+      int unsigned expected;
+      bit expected_err;
       if (op.jet) begin
         m.reg_expect(op.write, op.addr, op.data, commit_pending, expected, expected_err);
       end else begin
@@ -589,12 +560,8 @@ module tb;
         expected = m.col_bin_shadow[(op.addr-COL_BIN_BASE)/4];
         if (op.write) m.col_bin_shadow[(op.addr-COL_BIN_BASE)/4] = op.data;
       end
-      reg_access(op.jet, op.write, op.addr, op.data, rdata, err);
-      if (err !== expected_err || (!op.write && !expected_err && rdata !== expected)) begin
-        errors++;
-        $error("register %s %h data %h: expected err %b data %h, seen err %b data %h",
-               op.write ? "write" : "read", op.addr, op.data, expected_err, expected, err, rdata);
-      end
+      reg_check_access(op.jet ? JET_TARGET : DEC_TARGET, op.write, op.addr, op.data, expected,
+                       expected_err);
     end
   endtask
 
