@@ -16,8 +16,6 @@ RESULTS   := $(BUILD_DIR)/results
 
 all: lint test elab
 
-ci: lint test elab coverage formal mutants
-
 tools-check:
 	@for command in $(TOOL_COMMANDS); do \
 	  command -v $$command >/dev/null 2>&1 || { echo "missing tool: $$command"; exit 1; }; \
@@ -35,21 +33,46 @@ header-check:
 	gcc -std=c99 -Wall -Wextra -Werror -Iinclude -o $(BUILD_DIR)/header_check dv/unit/control/header_check.c
 	$(BUILD_DIR)/header_check
 
-# every bench under the simulator and under Verilator, one make job each
-test: $(foreach b,$(BENCHES),$(RESULTS)/sim.$(b) $(RESULTS)/vl.$(b))
-	@cat $^ | grep -E '^(PASS|FAIL|KNOWN)' | sort | uniq -c | sed 's/^ *//' ; \
-	passed=$$(cat $^ | grep -c '^PASS'); failed=$$(cat $^ | grep -c '^FAIL'); \
-	known=$$(cat $^ | grep -c '^KNOWN'); \
+# every run line under the simulator and under Verilator, one make job each. The Verilator build
+# of a bench is shared by its runs. A run whose file holds no result or no summary line fails.
+RUN_NAMES   = $(shell awk '$$1 !~ /^\#/ && NF { print ($$1 == "known" ? $$2 : $$1) }' \
+                $(call RUNS_OF,$(1)))
+RUN_BENCHES := $(filter top,$(BENCHES)) $(filter-out top,$(BENCHES))
+RUNS        := $(foreach b,$(RUN_BENCHES),$(addprefix $(b)/,$(call RUN_NAMES,$(b))))
+VL_BUILDS   := $(addprefix $(RESULTS)/vl-build.,$(RUN_BENCHES))
+VL_RESULTS  := $(addprefix $(RESULTS)/vl/,$(RUNS))
+SIM_RESULTS := $(addprefix $(RESULTS)/sim/,$(RUNS))
+VL_COVERED  := VL_COVERAGE="--coverage-line --coverage-user"
+
+test: $(VL_BUILDS) $(VL_RESULTS) $(SIM_RESULTS)
+	@for file in $^; do \
+	  grep -E '^(PASS|FAIL|KNOWN)' $$file; \
+	  grep -qE '^(sim|vl): [0-9]+ passed' $$file && \
+	    { [ -z "$${file##*/vl-build.*}" ] || grep -qE '^(PASS|FAIL|KNOWN)' $$file; } || \
+	    echo "FAIL $${file#$(RESULTS)/} (no result, see $$file)"; \
+	done >$(RESULTS)/test.txt; \
+	sort $(RESULTS)/test.txt | uniq -c | sed 's/^ *//' ; \
+	passed=$$(grep -c '^PASS' $(RESULTS)/test.txt); failed=$$(grep -c '^FAIL' $(RESULTS)/test.txt); \
+	known=$$(grep -c '^KNOWN' $(RESULTS)/test.txt); \
 	echo "test: $$passed passed, $$failed failed, $$known known issues"; \
 	[ $$failed -eq 0 ]
 
-$(RESULTS)/sim.%: FORCE
+$(RESULTS)/vl-build.%: FORCE
 	@mkdir -p $(RESULTS)
-	-@dv/run_suite sim $(call RUNS_OF,$*) >$@ 2>&1; cat $@
+	-@rm -f $(BUILD_DIR)/vl/$*/Vtb; \
+	VL_BUILD=only $(VL_COVERED) dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; grep '^FAIL' $@ || true
 
-$(RESULTS)/vl.%: FORCE
-	@mkdir -p $(RESULTS)
-	-@VL_COVERAGE="--coverage-line --coverage-user" dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; cat $@
+$(foreach r,$(RUNS),$(eval $(RESULTS)/vl/$(r): $(RESULTS)/vl-build.$(patsubst %/,%,$(dir $(r)))))
+
+$(RESULTS)/vl/%: FORCE
+	@mkdir -p $(@D)
+	-@VL_BUILD=skip RUN_ONLY=$(notdir $*) $(VL_COVERED) dv/run_suite vl \
+	  $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
+
+$(RESULTS)/sim/%: FORCE
+	@mkdir -p $(@D)
+	-@RUN_ONLY=$(notdir $*) dv/run_suite sim $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; \
+	grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
 
 FORCE:
 
@@ -65,12 +88,21 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # line and branch coverage of the rtl, from the Verilator runs of make test
-coverage: test
+coverage: $(VL_RESULTS)
 	@mkdir -p build/coverage
 	dv/coverage_report dv/coverage_exclusions.txt 90 $(BUILD_DIR)/coverage/*.dat
 
-mutants:
-	dv/mutants/run
+# one make job per mutant row, those with a note first, because they run their whole bench
+MUTANT_IDS     := $(shell awk -F'\t' '$$1 !~ /^\#/ && NF { print (NF > 7 ? 0 : 1), $$1 }' \
+                    dv/mutants/mutants.tsv | sort -s -k1,1 | cut -d' ' -f2)
+MUTANT_RESULTS := $(patsubst %,$(BUILD_DIR)/mutants/%.result,$(MUTANT_IDS))
+
+mutants: $(MUTANT_RESULTS)
+	dv/mutants/run --summary $^
+
+$(BUILD_DIR)/mutants/%.result: FORCE
+	@mkdir -p $(@D)
+	-@dv/mutants/run $* >$@ 2>$(@:.result=.log); head -1 $@
 
 # every task of every formal/*/*.sby, one line each; anything but PASS fails.
 # make -j runs the tasks side by side. sby resolves [files] from its working
@@ -98,6 +130,11 @@ $(BUILD_DIR)/formal/%.result: FORCE
 	rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
 	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
+
+# make -j starts jobs in the order of this list, so the long ones come first: the Verilator
+# builds, the formal tasks, the mutant rows and the top-level runs
+ci: $(VL_BUILDS) $(FORMAL_RUNS) $(MUTANT_RESULTS) $(filter $(RESULTS)/vl/top/%,$(VL_RESULTS)) \
+    lint test elab coverage formal mutants
 
 # full design with the hierarchy kept per unit, then each unit under 40,000
 # cells through layout and both equivalence checks
