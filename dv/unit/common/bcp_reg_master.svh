@@ -1,6 +1,6 @@
 // register bus master of the unit benches, included in the bench module, which provides step(),
-// errors, the s_reg_* requests and the m_reg_* answers, with one bit of s_reg_sel and one answer a
-// target; one access at a time, as control issues them
+// errors, the s_reg_* requests and the m_reg_* answers, with one bit of s_reg_sel, m_reg_ack and
+// m_reg_err and one word of m_reg_rdata a target; one access at a time, as control issues them
 
 task automatic reg_access(int target, bit write, int unsigned byte_addr, int unsigned data,
                           output int unsigned rdata, output bit err);
@@ -26,7 +26,7 @@ task automatic reg_access(int target, bit write, int unsigned byte_addr, int uns
     wait_cycles++;
     step();
   end
-  rdata = m_reg_rdata[target];
+  rdata = m_reg_rdata[target*`BCP_REG_DATA_W+:`BCP_REG_DATA_W];
   err   = m_reg_err[target];
   step();
   if (m_reg_ack[target] !== 1'b0) begin

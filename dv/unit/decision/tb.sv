@@ -82,16 +82,14 @@ module tb;
   wire  [                 `BCP_SEQ_W-1:0] m_seq;
   wire                                    m_token;
   wire  [             `BCP_NUM_LINKS-1:0] m_zeroed;
-
-  // register bus
-  logic [`BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
-  logic [`BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
-  logic                       s_reg_write = 1'b0;
-  logic                       s_reg_read = 1'b0;
-  logic [    REG_TARGETS-1:0] s_reg_sel = '0;
-  wire  [`BCP_REG_DATA_W-1:0] m_reg_rdata        [REG_TARGETS];
-  wire  [    REG_TARGETS-1:0] m_reg_ack;
-  wire  [    REG_TARGETS-1:0] m_reg_err;
+  logic [            `BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
+  logic [            `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
+  logic                                   s_reg_write = 1'b0;
+  logic                                   s_reg_read = 1'b0;
+  logic [                REG_TARGETS-1:0] s_reg_sel = '0;
+  wire  [REG_TARGETS*`BCP_REG_DATA_W-1:0] m_reg_rdata;
+  wire  [                REG_TARGETS-1:0] m_reg_ack;
+  wire  [                REG_TARGETS-1:0] m_reg_err;
 
   always #1.25 clk = ~clk;
 
@@ -159,10 +157,10 @@ module tb;
       .s_reg_wdata   (s_reg_wdata),
       .s_reg_write   (s_reg_write),
       .s_reg_read    (s_reg_read),
-      .s_reg_sel     (s_reg_sel[0]),
-      .m_reg_rdata   (m_reg_rdata[0]),
-      .m_reg_ack     (m_reg_ack[0]),
-      .m_reg_err     (m_reg_err[0])
+      .s_reg_sel     (s_reg_sel),
+      .m_reg_rdata   (m_reg_rdata),
+      .m_reg_ack     (m_reg_ack),
+      .m_reg_err     (m_reg_err)
   );
 
   typedef struct {

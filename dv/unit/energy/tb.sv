@@ -15,27 +15,25 @@ module tb;
   localparam int SIN_BASE = 'h0E140;
   localparam int REG_TARGETS = 1;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic                        img_valid = 1'b0;
-  logic [    `BCP_IMAGE_W-1:0] img_towers = '0;
-  logic                        img_token = 1'b0;
-  logic [ `BCP_COL_BINS_W-1:0] col_bins = '0;
-  wire                         m_valid;
-  wire  [`BCP_ENERGY_ET_W-1:0] m_et;
-  wire  [`BCP_ENERGY_XY_W-1:0] m_ex;
-  wire  [`BCP_ENERGY_XY_W-1:0] m_ey;
-  wire                         m_sat;
-
-  // register bus
-  logic [ `BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
-  logic [ `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
-  logic                        s_reg_write = 1'b0;
-  logic                        s_reg_read = 1'b0;
-  logic [     REG_TARGETS-1:0] s_reg_sel = '0;
-  wire  [ `BCP_REG_DATA_W-1:0] m_reg_rdata        [REG_TARGETS];
-  wire  [     REG_TARGETS-1:0] m_reg_ack;
-  wire  [     REG_TARGETS-1:0] m_reg_err;
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  logic                                   img_valid = 1'b0;
+  logic [               `BCP_IMAGE_W-1:0] img_towers = '0;
+  logic                                   img_token = 1'b0;
+  logic [            `BCP_COL_BINS_W-1:0] col_bins = '0;
+  wire                                    m_valid;
+  wire  [           `BCP_ENERGY_ET_W-1:0] m_et;
+  wire  [           `BCP_ENERGY_XY_W-1:0] m_ex;
+  wire  [           `BCP_ENERGY_XY_W-1:0] m_ey;
+  wire                                    m_sat;
+  logic [            `BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
+  logic [            `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
+  logic                                   s_reg_write = 1'b0;
+  logic                                   s_reg_read = 1'b0;
+  logic [                REG_TARGETS-1:0] s_reg_sel = '0;
+  wire  [REG_TARGETS*`BCP_REG_DATA_W-1:0] m_reg_rdata;
+  wire  [                REG_TARGETS-1:0] m_reg_ack;
+  wire  [                REG_TARGETS-1:0] m_reg_err;
 
   always #1.25 clk = ~clk;
 
@@ -55,10 +53,10 @@ module tb;
       .s_reg_wdata     (s_reg_wdata),
       .s_reg_write     (s_reg_write),
       .s_reg_read      (s_reg_read),
-      .s_reg_sel       (s_reg_sel[0]),
-      .m_reg_rdata     (m_reg_rdata[0]),
-      .m_reg_ack       (m_reg_ack[0]),
-      .m_reg_err       (m_reg_err[0])
+      .s_reg_sel       (s_reg_sel),
+      .m_reg_rdata     (m_reg_rdata),
+      .m_reg_ack       (m_reg_ack),
+      .m_reg_err       (m_reg_err)
   );
 
   // environment position of core tower (p, e) in a layer

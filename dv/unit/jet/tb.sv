@@ -15,6 +15,7 @@ module tb;
   localparam int COL_BIN_BASE = 'h09010;
   // image in the cycle of R + 14, sorted jets in R + 33
   localparam int LATENCY = 19;
+  // register bus targets
   localparam int DEC_TARGET = 0;
   localparam int JET_TARGET = 1;
   localparam int REG_TARGETS = 2;
@@ -68,14 +69,12 @@ module tb;
   wire  [                `BCP_JETS_W-1:0] m_jets;
   wire  [           `BCP_JET_MULTS_W-1:0] m_mults;
   wire                                    m_overflow;
-
-  // register bus
   logic [            `BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
   logic [            `BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
   logic                                   s_reg_write = 1'b0;
   logic                                   s_reg_read = 1'b0;
   logic [                REG_TARGETS-1:0] s_reg_sel = '0;
-  wire  [            `BCP_REG_DATA_W-1:0] m_reg_rdata           [REG_TARGETS];
+  wire  [REG_TARGETS*`BCP_REG_DATA_W-1:0] m_reg_rdata;
   wire  [                REG_TARGETS-1:0] m_reg_ack;
   wire  [                REG_TARGETS-1:0] m_reg_err;
 
@@ -147,7 +146,7 @@ module tb;
       .s_reg_write     (s_reg_write),
       .s_reg_read      (s_reg_read),
       .s_reg_sel       (s_reg_sel[DEC_TARGET]),
-      .m_reg_rdata     (m_reg_rdata[DEC_TARGET]),
+      .m_reg_rdata     (m_reg_rdata[DEC_TARGET*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
       .m_reg_ack       (m_reg_ack[DEC_TARGET]),
       .m_reg_err       (m_reg_err[DEC_TARGET])
   );
@@ -204,7 +203,7 @@ module tb;
       .s_reg_write     (s_reg_write),
       .s_reg_read      (s_reg_read),
       .s_reg_sel       (s_reg_sel[JET_TARGET]),
-      .m_reg_rdata     (m_reg_rdata[JET_TARGET]),
+      .m_reg_rdata     (m_reg_rdata[JET_TARGET*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
       .m_reg_ack       (m_reg_ack[JET_TARGET]),
       .m_reg_err       (m_reg_err[JET_TARGET])
   );
