@@ -383,16 +383,50 @@ therefore recovers as follows:
 1. Crossing n adds one to the timing-error count at the end of cycle
    P0(n) + 5, in addition to a stray strobe counted in the same cycle.
 2. Every link is resynced exactly as by a LINK_RESYNC write of 0xFFF whose
-   handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``. Words presented
-   in cycle P0(n) + D and later are seen by the fresh hunt.
-3. L here is the active release latency of the aligner in cycle P0(n) + 4,
-   the value that ALIGN_STATUS bits 7:0 report. A committed LATENCY value
-   becomes active in cycle R(x) + 1, where x is the crossing whose release
-   carries the commit token (section Configuration and commit), so L is the
-   new value when R(x) is P0(n) + 3 or earlier. After reset L is 40.
-4. A later crossing n' that moves the count is detected in cycle
+   handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``, where L is the
+   latency at which crossing n - 2 is released, ``R(n - 2) - P0(n - 2)``.
+   Words presented in cycle P0(n) + D and later are seen by the fresh hunt.
+3. A later crossing n' that moves the count is detected in cycle
    P0(n') + 5. When that cycle is before P0(n) + D, only the resync of n' is
    made. Otherwise both are made.
+
+The resync can come before the release of crossing n - 2, so D is found from
+the active release latency of the aligner, the value that ALIGN_STATUS bits
+7:0 report (40 after reset). D is the smallest d of 6 or more for which
+``d >= A - 22``, A being the active latency in cycle P0(n) + d - 1. D is 6,
+whatever the active latency, when crossing n - 2 or n - 1 has been released
+in cycle P0(n) + 4 or earlier.
+
+This D equals ``max(6, L - 22)`` with L the latency of crossing n - 2 for any
+commit in flight. A committed LATENCY value becomes active in cycle R(x) + 1,
+where x is the crossing whose release carries the commit token (section
+Configuration and commit), and releases are at least ten cycles apart. The
+active latency in a cycle t is therefore the latency of the first crossing
+released in cycle t or later.
+
+- For L of 28 or more, cycle P0(n) + L - 23 is R(n - 2) - 3 and its first
+  crossing released is n - 2, so d = L - 22 is taken. For a smaller d, cycle
+  P0(n) + d - 1 comes before R(n - 2) - 3, and its first crossing released is
+  either n - 2, whose L exceeds d + 22, or an earlier crossing m, whose
+  latency is at least d + 29 because R(m) is not before that cycle and P0(m)
+  is P0(n) - 30 or earlier.
+- For L of 25 to 27, cycle P0(n) + 5 is at most R(n - 2) and its first
+  crossing released is n - 2, so A is L and D is 6.
+- For L of 24 or less, crossing n - 2 is released by cycle P0(n) + 4, and D
+  is 6.
+
+A commit whose token crossing is n - 2, n - 1 or n, raising or lowering the
+latency, makes its value active after R(n - 2), in no cycle that is read. A
+commit whose token crossing x is n - 3 or earlier makes its value active from
+R(x) + 1, at least nine cycles before R(n - 2), and L is the new value, also
+when R(x) is after P0(n) + 5.
+
+When a commit lowers the latency to L' and crossing n - 2 is skipped, the
+rule gives ``D = max(6, L' - 22, R(x) + 2 - P0(n))``, with x the token
+crossing. Every cycle up to R(x) has x or an earlier crossing as its first
+release and gives no d, and from R(x) + 1 on A is L', the latency of every
+crossing released after x. The resync is then made for the latency that
+would have released crossing n - 2, but not before cycle R(x) + 2.
 
 D is chosen so that no frame of crossing n - 2 or earlier reaches the fresh
 hunt. The last word 0 of crossing n - 2 that can still be released intact is
@@ -421,12 +455,14 @@ between the resync and that of n + J carry depends on where the resync cuts
 the link's frames, within the rules of Alignment and release.
 
 For a testbench this gives the following bound. Let every link present its
-frames back to back (``s_link_valid`` high in every cycle, start-of-frame on
-every tenth word), with word 0 of the frame of crossing m presented in cycle
-R(m) - 3 - s for a slack s of 0 or more that is fixed per link and small
-enough that the buffer never overflows. Let no commit
-be pending from crossing n - 2 to the check, and let no other strobe error,
-``bcr`` or resync occur. Then
+frames back to back from the frame of crossing n - 2 on (``s_link_valid``
+high in every cycle, start-of-frame on every tenth word), with word 0 of the
+frame of crossing m presented in cycle R(m) - 3 - s for a slack s of 0 or
+more that is fixed per link and small enough that the buffer never
+overflows. Let no crossing from n - 2 to the check carry a commit token or be
+skipped, and let no other strobe error, ``bcr`` or resync occur. A commit
+carried by an earlier crossing may still be pending, because crossing n - 2
+and every later one are released at its latency, which is then L. Then
 
 .. code-block:: text
 
