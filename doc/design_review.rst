@@ -500,3 +500,21 @@ Findings after release 1.0
      - low
      - The set rule wins, and the bit clears one cycle later.
      - ``control_play`` bench, top-level ``pb_active_resync``
+   * - 45
+     - A commit raised the latency from 44 to 64, and its token crossing was
+       released in P0(n) + 4 of a ``bcr`` crossing n. The recovery took 44,
+       the value of that cycle, and resynced at P0(n) + 22, while crossing
+       n - 2 was released at 64 in P0(n) + 44. Its frames, presented up to
+       P0(n) + 41, reached the fresh hunt, and the links stayed zeroed until
+       their buffers overflowed. One fixed cycle gives the latency of
+       crossing n - 2 only when no release of a token crossing falls
+       between them.
+     - medium
+     - D follows the latency with which crossing n - 2 is released. From
+       P0(n) + 6 on the control unit compares d + 22 with the active latency
+       of P0(n) + d - 1 and resyncs at the first d that reaches it, which
+       is that latency because a committed value becomes active only after
+       a release. When crossing n - 2 or n - 1 is already released in
+       P0(n) + 4, D is 6. The recovery bound excludes only a commit carried
+       by a crossing from n - 2 to the check.
+     - ``control`` run ``bcr_latency``; top-level ``rt_bcr_latency``

@@ -86,10 +86,11 @@ module bcp_control (
   localparam ERR_LOST = 4;
   localparam ERR_LINK_LSB = 16;
 
-  // a moved bcr resyncs the links in P0 + D + 1, D = max(6, L - 22), with L the
-  // aligner's active latency of P0 + 4; the countdown starts in P0 + 5 and holds
-  // D - 5 = max(1, L - 27)
-  localparam [7:0] RECOVERY_OFFSET = 8'd27;
+  // a moved bcr resyncs the links in P0 + D + 1, D being the first d from 6 on with
+  // d + 22 >= the aligner's latency of P0 + d - 1. Up to the release of crossing n - 2 that
+  // latency is the one n - 2 is released with. D is 6 once n - 2 or n - 1 left by P0 + 4.
+  localparam [7:0] RECOVERY_FIRST = 8'd6;
+  localparam [7:0] RECOVERY_MARGIN = 8'd22;
   localparam [7:0] LATENCY_RESET = 8'd40;
 
   localparam CTRL_RESYNC = 0;
@@ -132,9 +133,16 @@ module bcp_control (
   reg  [   `BCP_NUM_LINKS-1:0] link_resync_reg;
   reg  [   `BCP_NUM_LINKS-1:0] link_resync_next;
   reg  [                  7:0] latency_reg;
-  wire [                  7:0] recovery_delay;
-  reg  [                  7:0] recovery_wait_reg;
-  reg  [                  7:0] recovery_wait_next;
+  reg                          released_valid_reg;
+  reg  [       `BCP_SEQ_W-1:0] released_seq_reg;
+  wire                         released_recent;
+  reg                          recovery_on_reg;
+  reg                          recovery_on_next;
+  reg                          recovery_short_reg;
+  reg                          recovery_short_next;
+  reg  [                  7:0] recovery_age_reg;
+  reg  [                  7:0] recovery_age_next;
+  wire                         recovery_fire;
 
   // playback and spy answer on select bit 6
   wire [`BCP_RB_UNITS_ALL-1:0] reg_sel_all;
@@ -286,8 +294,13 @@ module bcp_control (
     end
   end
 
-  // recovery delay from the latency of the cycle before the close
-  assign recovery_delay = (latency_reg > RECOVERY_OFFSET + 8'd1) ? latency_reg - RECOVERY_OFFSET : 8'd1;
+  // last released crossing; in the close of n, m_xing_seq still holds n - 1
+  assign released_recent = released_valid_reg &&
+      ((released_seq_reg == m_xing_seq) || (released_seq_reg == m_xing_seq - 1'b1));
+
+  // recovery search: d in recovery_age_reg, latency of P0 + d - 1 in latency_reg
+  assign recovery_fire = recovery_on_reg &&
+      (recovery_short_reg || (recovery_age_reg + RECOVERY_MARGIN >= latency_reg));
 
   // register writes and status updates
   reg [31:0] error_set;
@@ -303,17 +316,19 @@ module bcp_control (
   end
 
   always @(*) begin
-    resync_request     = 1'b0;
-    timing_errors_next = timing_errors_reg;
-    target_next        = target_reg;
-    armed_next         = armed_reg;
-    pending_next       = pending_reg;
-    commits_next       = commits_reg;
-    error_status_next  = error_status_reg;
-    irq_enable_next    = irq_enable_reg;
-    scratch_next       = scratch_reg;
-    link_resync_next   = {`BCP_NUM_LINKS{1'b0}};
-    recovery_wait_next = (recovery_wait_reg == 8'd0) ? 8'd0 : recovery_wait_reg - 1'b1;
+    resync_request      = 1'b0;
+    timing_errors_next  = timing_errors_reg;
+    target_next         = target_reg;
+    armed_next          = armed_reg;
+    pending_next        = pending_reg;
+    commits_next        = commits_reg;
+    error_status_next   = error_status_reg;
+    irq_enable_next     = irq_enable_reg;
+    scratch_next        = scratch_reg;
+    link_resync_next    = {`BCP_NUM_LINKS{1'b0}};
+    recovery_on_next    = recovery_on_reg && !recovery_fire;
+    recovery_short_next = recovery_short_reg;
+    recovery_age_next   = recovery_age_reg;
 
     if (local_write && !local_err) begin
       case (local_addr)
@@ -337,11 +352,16 @@ module bcp_control (
     end
 
     // bcr recovery: resync every link once the old frames are past
-    if (recovery_wait_reg == 8'd1) begin
+    if (recovery_on_reg) begin
+      recovery_age_next = recovery_age_reg + 1'b1;
+    end
+    if (recovery_fire) begin
       link_resync_next = {`BCP_NUM_LINKS{1'b1}};
     end
     if (bcr_moved) begin
-      recovery_wait_next = recovery_delay;
+      recovery_on_next    = 1'b1;
+      recovery_short_next = released_recent;
+      recovery_age_next   = RECOVERY_FIRST;
     end
 
     error_status_next = error_status_next | error_set;
@@ -366,30 +386,43 @@ module bcp_control (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      timing_errors_reg <= 16'd0;
-      target_reg        <= {`BCP_BUNCH_W{1'b0}};
-      armed_reg         <= 1'b0;
-      pending_reg       <= 1'b0;
-      commits_reg       <= 8'd0;
-      error_status_reg  <= 32'd0;
-      irq_enable_reg    <= 32'd0;
-      scratch_reg       <= 32'd0;
-      link_resync_reg   <= {`BCP_NUM_LINKS{1'b0}};
-      latency_reg       <= LATENCY_RESET;
-      recovery_wait_reg <= 8'd0;
+      timing_errors_reg  <= 16'd0;
+      target_reg         <= {`BCP_BUNCH_W{1'b0}};
+      armed_reg          <= 1'b0;
+      pending_reg        <= 1'b0;
+      commits_reg        <= 8'd0;
+      error_status_reg   <= 32'd0;
+      irq_enable_reg     <= 32'd0;
+      scratch_reg        <= 32'd0;
+      link_resync_reg    <= {`BCP_NUM_LINKS{1'b0}};
+      latency_reg        <= LATENCY_RESET;
+      recovery_on_reg    <= 1'b0;
+      recovery_short_reg <= 1'b0;
+      recovery_age_reg   <= 8'd0;
     end else begin
-      timing_errors_reg <= timing_errors_next;
-      target_reg        <= target_next;
-      armed_reg         <= armed_next;
-      pending_reg       <= pending_next;
-      commits_reg       <= commits_next;
-      error_status_reg  <= error_status_next;
-      irq_enable_reg    <= irq_enable_next;
-      scratch_reg       <= scratch_next;
-      link_resync_reg   <= link_resync_next;
-      latency_reg       <= s_align_latency;
-      recovery_wait_reg <= recovery_wait_next;
+      timing_errors_reg  <= timing_errors_next;
+      target_reg         <= target_next;
+      armed_reg          <= armed_next;
+      pending_reg        <= pending_next;
+      commits_reg        <= commits_next;
+      error_status_reg   <= error_status_next;
+      irq_enable_reg     <= irq_enable_next;
+      scratch_reg        <= scratch_next;
+      link_resync_reg    <= link_resync_next;
+      latency_reg        <= s_align_latency;
+      recovery_on_reg    <= recovery_on_next;
+      recovery_short_reg <= recovery_short_next;
+      recovery_age_reg   <= recovery_age_next;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) released_valid_reg <= 1'b0;
+    else if (s_release) released_valid_reg <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (s_release) released_seq_reg <= s_release_seq;
   end
 
   assign m_link_resync    = link_resync_reg | play_resync;

@@ -127,21 +127,30 @@ crossing after reset, and the bunch number it would otherwise take is not 0.
 Unless the crossing is the first after a restart, the flag is a timing error,
 so TIMING_ERRORS can rise by two in a cycle that also has a stray strobe.
 
-The flag loads a countdown with ``max(1, L - 27)``, which is D - 5 of the
-interface specification. When the countdown reaches 1, in cycle P0(n) + D,
-all twelve bits of the link resync register are set, so ``m_link_resync`` is
-0xFFF in cycle P0(n) + D + 1 as after a LINK_RESYNC handshake in P0(n) + D.
-A new flag reloads the countdown, and a LINK_RESYNC write in the firing cycle
-is merged by OR.
+The flag starts a search for the handshake cycle P0(n) + D of the interface
+specification. A counter holds d, which is 6 in cycle P0(n) + 6 and rises by
+one a cycle. The aligner drives its active latency on ``m_latency``, and the
+control unit registers ``s_align_latency`` in every cycle, so in cycle
+P0(n) + d the register holds the latency of P0(n) + d - 1. The search ends in
+the first cycle in which d + 22 reaches that value. All twelve bits of the
+link resync register are then set, so ``m_link_resync`` is 0xFFF in cycle
+P0(n) + D + 1 as after a LINK_RESYNC handshake in P0(n) + D. The latency is
+at most 255, so d stops by 233. The register resets to 40, as the aligner's
+copy does.
 
-L is the release latency that the aligner is using. The aligner drives its
-active latency on ``m_latency``, and the control unit registers
-``s_align_latency`` in every cycle, so in cycle P0(n) + 5 the register holds
-the value of P0(n) + 4, the cycle that the interface specification names. The
-register resets to 40, as the aligner's copy does. A committed latency is in
-the register from cycle R(x) + 2 of the token crossing x, one cycle after the
-aligner takes it, so the flag of crossing n uses it when R(x) is P0(n) + 3 or
-earlier. The completion of the commit plays no part.
+Until crossing n - 2 is released, the active latency is the one it will be
+released with, because a committed value becomes active only in the cycle
+after a release. A latency raised by the release of crossing n - 2 or n - 1
+can already be active in P0(n) + 5, however. To keep D at 6 there, the unit
+keeps the sequence number of the last release reported on ``s_release`` and
+``s_release_seq``. When the flag sees that this crossing is n - 1 or n - 2
+(``m_xing_seq`` still holds n - 1 in the closing cycle), the search ends at
+d = 6 whatever the latency. The number is valid only after the first release
+since reset. The completion of a commit plays no part.
+
+A new flag restarts the search, so a second ``bcr`` detected before the
+first resync replaces it, and one detected in the firing cycle leaves both.
+A LINK_RESYNC write in the firing cycle is merged by OR.
 
 Commit
 ~~~~~~
@@ -304,14 +313,18 @@ Verification
 The bench in ``dv/unit/control`` drives the unit alone. Its expected values
 come from a cycle model written from the interface specification and the
 timing given above: the strobe assignment, crossing numbering, commit rules,
-register access types and region decode. A stand-in for the aligner drives
-``s_align_latency``: a LATENCY write that its unit accepts loads the shadow,
-which becomes active in cycle R(x) + 1 of the crossing x whose record carries
-the commit, R(x) being six cycles before the record plus the active latency.
+register access types and region decode. A stand-in for the aligner keeps
+the records and releases each crossing at P0 + L, at least ten cycles after
+the previous release, driving ``s_align_latency`` and, in the ``bcr`` tests,
+``s_release`` and ``s_release_seq``. A LATENCY write that its unit accepts
+loads the shadow, which becomes active in cycle R(x) + 1 of the crossing x
+whose release carries the commit token. Records that the new latency has
+passed are skipped, and a skipped token passes to the next release.
 Six register-bus units answer after 1 to 8 cycles (some after 9 to 16, some
 never), with random errors and read data, and check that each request holds
 still until its answer. The bound checker ``bcp_control_sva`` covers the
-AXI4-Lite and register-bus handshakes, record spacing and the commit flags.
+AXI4-Lite and register-bus handshakes, record spacing, the commit flags and
+the ``bcr`` recovery search.
 Each directed test lists the cases it must reach and fails if one is not
 reached.
 
@@ -351,6 +364,12 @@ reached.
      - ``bcr`` between the release of a latency commit's token crossing and
        the commit's completion, up and down, with the new latency first
        active in P0(n) + 4 and in P0(n) + 5
+   * - bcr_latency
+     - ``bcr`` with the token crossing of a latency commit at n, n - 1,
+       n - 2, n - 3 and earlier, raised and lowered, with crossing n - 2
+       released before P0(n) + 5, after it and skipped; besides the model,
+       the resync cycle is checked against the latency with which the
+       stand-in released crossing n - 2
    * - arm_margin
      - ARM with ``s_readout_margin_short`` high and low in the handshake
        cycle and in the cycles around it

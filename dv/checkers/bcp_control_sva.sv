@@ -40,8 +40,11 @@ module bcp_control_sva (
     input logic                      bcr_error,
     input logic [               7:0] s_align_latency,
     input logic [               7:0] latency_reg,
-    input logic [               7:0] recovery_delay,
-    input logic [               7:0] recovery_wait_reg,
+    input logic                      released_recent,
+    input logic                      recovery_on_reg,
+    input logic                      recovery_short_reg,
+    input logic [               7:0] recovery_age_reg,
+    input logic                      recovery_fire,
 
     input logic [31:0] error_status_reg,
     input logic [31:0] irq_enable_reg,
@@ -186,31 +189,53 @@ module bcp_control_sva (
   a_bcr_error_moved :
   assert property (@(posedge clk) disable iff (!rst_n) bcr_error |-> bcr_moved);
 
+  // the search starts at d = 6 in P0 + 6
   a_recovery_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && bcr_moved |=> recovery_wait_reg == $past(
-      recovery_delay
-  ));
-
-  // the countdown holds D - 5 for the aligner's latency of the cycle before the close
-  a_recovery_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (latency_reg >= 8'd28) ? (recovery_delay + 8'd27 == latency_reg) : (recovery_delay == 8'd1));
+                   rst_n && bcr_moved |=> recovery_on_reg && (recovery_age_reg == 8'd6)
+                   && (recovery_short_reg == $past(
+      released_recent
+  )));
 
   a_latency_follow :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n ##1 rst_n |-> latency_reg == $past(
       s_align_latency
   ));
 
+  // the first d with d + 22 reaching the latency of the cycle before, none earlier
+  a_recovery_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recovery_on_reg && ({1'b0, recovery_age_reg} + 9'd22 >= {1'b0, latency_reg})
+                   |-> recovery_fire);
+
+  a_recovery_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recovery_fire && !recovery_short_reg |->
+                   ({1'b0, recovery_age_reg} + 9'd22 >= {1'b0, latency_reg}));
+
+  a_recovery_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recovery_fire && recovery_short_reg |-> recovery_age_reg == 8'd6);
+
+  // the latency is at most 255, so d never passes 233
+  a_recovery_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recovery_on_reg |-> recovery_age_reg >= 8'd6 && recovery_age_reg <= 8'd233);
+
   a_recovery_fire :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && recovery_wait_reg == 8'd1 |=> m_link_resync == '1);
+                   rst_n && recovery_fire |=> m_link_resync == '1);
 
   a_recovery_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && recovery_wait_reg > 8'd1 && !bcr_moved |=> recovery_wait_reg == $past(
-      recovery_wait_reg
-  ) - 8'd1);
+                   rst_n && recovery_on_reg && !recovery_fire && !bcr_moved |=> recovery_on_reg
+                   && (recovery_age_reg == $past(
+      recovery_age_reg
+  ) + 8'd1));
+
+  a_recovery_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && recovery_fire && !bcr_moved |=> !recovery_on_reg);
 
   a_resync_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) m_timing_resync |-> s_timing_valid);
@@ -229,7 +254,11 @@ module bcp_control_sva (
                   (m_reg_sel != '0) && !unit_answer ##17 (s_axil_bvalid || s_axil_rvalid));
 
   c_bcr_recovery :
-  cover property (@(posedge clk) disable iff (!rst_n) recovery_wait_reg == 8'd1);
+  cover property (@(posedge clk) disable iff (!rst_n) recovery_fire);
+
+  c_recovery_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  recovery_fire && recovery_short_reg && (latency_reg > 8'd28));
 
   c_arm_margin :
   cover property (@(posedge clk) disable iff (!rst_n) s_readout_margin_short && m_commit_armed);

@@ -72,7 +72,11 @@ class control_model;
   int latency_before;
   int latency_last;
   int latency_at_arm;
-  longint recovery_due;
+  bit released_valid;
+  int released_seq;
+  bit recovery_on;
+  bit recovery_short;
+  longint recovery_p0;
 
   int cover_count[string];
 
@@ -113,7 +117,11 @@ class control_model;
     latency_before = 40;
     latency_last = 40;
     latency_at_arm = 40;
-    recovery_due = -1;
+    released_valid = 0;
+    released_seq = 0;
+    recovery_on = 0;
+    recovery_short = 0;
+    recovery_p0 = 0;
   endfunction
 
   function void hit(string name);
@@ -172,17 +180,20 @@ class control_model;
 
   // one cycle: the inputs and at most one control register access; returns the access answer
   function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [11:0] rx_error,
-                     bit [11:0] align_error, bit [7:0] align_latency, bit [1:0] readout_error,
-                     bit busy, bit margin_short, bit commit_done, bit access, bit write,
-                     bit [17:0] addr_in, bit [31:0] wdata, output bit err, output bit [31:0] rdata);
+                     bit [11:0] align_error, bit [7:0] align_latency, bit release_now,
+                     bit [9:0] release_seq, bit [1:0] readout_error, bit busy, bit margin_short,
+                     bit commit_done, bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata,
+                     output bit err, output bit [31:0] rdata);
     bit [17:0] addr = {addr_in[17:2], 2'b00};
     bit restart;
     int ph;
     bit timing_error;
     bit bcr_error;
     bit bcr_moved;
-    bit recovery_fire = (now == recovery_due);
-    int delay;
+    // handshake P0(n) + d for the first d from 6 on with d >= L - 22, L being the active
+    // latency of P0(n) + d - 1, or d = 6 when n - 2 or n - 1 was released by P0(n) + 4
+    longint d = now - recovery_p0;
+    bit recovery_fire = recovery_on && d >= 6 && (recovery_short || d >= latency_last - 22);
     bit close;
     bit [2:0] bits;
     bit arm_now;
@@ -378,19 +389,21 @@ class control_model;
       bunch = bits[2] ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
 
       // a bcr that moves the count: an error unless the restart was commanded, and a resync
-      // of every link as by a LINK_RESYNC handshake in P0(n) + max(6, L - 22), L being the
-      // aligner's active latency in P0(n) + 4
+      // of every link as by a LINK_RESYNC handshake in P0(n) + D
       if (bits[2] && !numbered) hit("bcr_first_crossing");
       if (bits[2] && numbered && last_bunch != BUNCHES - 1) begin
         bcr_moved = 1;
         bcr_error = !after_restart;
-        delay = (latency_last - 22 > 6) ? latency_last - 22 : 6;
         if (latency_last != latency_before) hit("bcr_move_latency_new_in_p4");
         if (align_latency != latency_last) hit("bcr_move_latency_new_in_p5");
         if (pending && !armed && latency_last != latency_at_arm) hit("bcr_move_commit_pending");
-        if (recovery_due > now) hit("bcr_move_replaces");
+        if (recovery_on && !recovery_fire) hit("bcr_move_replaces");
         if (recovery_fire) hit("bcr_move_at_resync");
-        recovery_due = now - 5 + delay;
+        recovery_p0 = now - 5;
+        recovery_short = released_valid
+            && (released_seq == last_seq || released_seq == (last_seq + 1023) % 1024);
+        if (recovery_short) hit("bcr_move_released");
+        if (recovery_short && align_latency > 28) hit("bcr_move_released_latency_new");
         hit(after_restart ? "bcr_move_after_restart" : "bcr_move");
         if (timing_error) hit("bcr_move_with_stray");
         if (last_bunch < 10) hit("bcr_move_early_orbit");
@@ -457,6 +470,11 @@ class control_model;
       link_resync = 12'hFFF;
       hit("bcr_recovery_resync");
       if (resync_links != 0) hit("bcr_recovery_with_write");
+    end
+    recovery_on = bcr_moved || (recovery_on && !recovery_fire);
+    if (release_now) begin
+      released_valid = 1;
+      released_seq   = release_seq;
     end
 
     if (arm_now) begin
@@ -533,6 +551,8 @@ module tb;
   logic [               `BCP_NUM_LINKS-1:0] s_rx_error;
   logic [               `BCP_NUM_LINKS-1:0] s_align_error;
   logic [                              7:0] s_align_latency;
+  logic                                     s_release;
+  logic [                   `BCP_SEQ_W-1:0] s_release_seq;
   logic [                              1:0] s_readout_error;
   logic                                     s_readout_busy;
   logic                                     s_readout_margin_short;
@@ -593,8 +613,8 @@ module tb;
       .m_play_valid          (),
       .m_play_sof            (),
       .m_play_data           (),
-      .s_release             (1'b0),
-      .s_release_seq         ('0),
+      .s_release             (s_release),
+      .s_release_seq         (s_release_seq),
       .s_aligned_valid       (1'b0),
       .s_aligned_index       ('0),
       .s_aligned_data        ('0),
@@ -693,15 +713,32 @@ module tb;
   bit       [31:0] unit_data;
   longint          unit_request_cycle;
   longint          unit_ack_cycle;
-  bit       [31:0] unit_memory        [bit       [21:0]];
+  bit       [31:0] unit_memory        [bit [21:0]];
   int              last_unit;
   longint          commit_done_cycle;
 
-  // stand-in for the aligner's latency: the shadow takes accepted LATENCY writes and becomes
-  // active in R(x) + 1 of the token crossing x
-  bit       [ 7:0] align_shadow;
-  bit       [ 7:0] align_active;
-  bit       [ 7:0] latency_switch     [longint];
+  // stand-in for the aligner's schedule: crossings are released at P0 + L at least ten cycles
+  // apart, the shadow takes accepted LATENCY writes and becomes active in R(x) + 1 of the
+  // token crossing x, and crossings that the new schedule passes are skipped
+  typedef struct {
+    longint p0;
+    int     seq;
+    bit     commit;
+  } crossing_t;
+  bit        [7:0] align_shadow;
+  bit        [7:0] align_active;
+  crossing_t       align_queue        [$];
+  bit              align_token;
+  longint          align_last_release;
+  bit              release_drive;
+  // per sequence number: P0, release cycle and latency, or the cycle in which it was skipped
+  longint          xing_p0            [int];
+  longint          release_cycle      [int];
+  int              release_latency    [int];
+  longint          skip_cycle         [int];
+  longint          token_release;
+  longint          change_cycle;
+  bit        [7:0] change_value;
 
   initial begin
     clk = 1'b0;
@@ -772,17 +809,72 @@ module tb;
       commit_done_cycle = cycle + input_rng.range(done_delay_min, done_delay_max);
     s_commit_done <= rst_n && (next_cycle == commit_done_cycle);
 
-    // the record of the token crossing is issued in P0 + 6 and released in P0 + L
+    // records are issued in P0 + 6; the release of the next cycle uses this cycle's latency
+    s_release     <= 1'b0;
+    s_release_seq <= '0;
     if (!rst_n) begin
       align_shadow = 40;
       align_active = 40;
-      latency_switch.delete();
+      align_queue.delete();
+      align_token = 0;
+      align_last_release = -100;
+      change_cycle = -1;
     end else begin
-      if (m_xing_valid && m_xing_commit) latency_switch[cycle-5+align_active] = align_shadow;
-      if (latency_switch.exists(next_cycle)) begin
-        align_active = latency_switch[next_cycle];
-        latency_switch.delete(next_cycle);
+      automatic crossing_t kept          [$];
+      automatic bit        released = 0;
+      automatic bit        token_now = 0;
+      if (m_timing_resync) begin
+        foreach (align_queue[i]) if (align_queue[i].commit) align_token = 1;
+        align_queue.delete();
       end
+      if (m_xing_valid) begin
+        align_queue.push_back('{p0: cycle - 6, seq: int'(m_xing_seq), commit: m_xing_commit});
+        xing_p0[int'(m_xing_seq)] = cycle - 6;
+        release_cycle.delete(int'(m_xing_seq));
+        skip_cycle.delete(int'(m_xing_seq));
+      end
+      foreach (align_queue[i]) begin
+        if (align_queue[i].p0 + align_active == next_cycle) begin
+          if (next_cycle - align_last_release >= 10) begin
+            released = 1;
+            token_now = align_queue[i].commit || align_token;
+            release_cycle[align_queue[i].seq] = next_cycle;
+            release_latency[align_queue[i].seq] = align_active;
+            if (release_drive) begin
+              s_release     <= 1'b1;
+              s_release_seq <= 10'(align_queue[i].seq);
+            end
+          end else begin
+            skip_cycle[align_queue[i].seq] = next_cycle;
+            if (align_queue[i].commit) align_token = 1;
+          end
+        end else begin
+          kept.push_back(align_queue[i]);
+        end
+      end
+      align_queue = kept;
+      if (released) begin
+        align_last_release = next_cycle;
+        align_token = 0;
+      end
+      // the new latency from the cycle after the token release; records it has passed are
+      // dropped, and a dropped token moves on
+      if (token_now) begin
+        token_release = next_cycle;
+        change_cycle  = next_cycle + 1;
+        change_value  = align_shadow;
+        kept.delete();
+        foreach (align_queue[i]) begin
+          if (align_queue[i].p0 + align_shadow <= next_cycle + 1) begin
+            skip_cycle[align_queue[i].seq] = next_cycle;
+            if (align_queue[i].commit) align_token = 1;
+          end else begin
+            kept.push_back(align_queue[i]);
+          end
+        end
+        align_queue = kept;
+      end
+      if (change_cycle == next_cycle) align_active = change_value;
     end
     s_align_latency <= align_active;
   end
@@ -986,8 +1078,9 @@ module tb;
       end
 
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
-                 s_align_error, s_align_latency, s_readout_error, s_readout_busy,
-                 s_readout_margin_short, s_commit_done, access, write, addr, wdata, err, rdata);
+                 s_align_error, s_align_latency, s_release, s_release_seq, s_readout_error,
+                 s_readout_busy, s_readout_margin_short, s_commit_done, access, write, addr, wdata,
+                 err, rdata);
       if (access) begin
         answer = '{
             write: write,
@@ -1786,6 +1879,7 @@ module tb;
     bit [1:0] resp;
 
     regular_strobes();
+    release_drive = 1;
     accept_per_mille = 100;
     axi_write(18'h030, 32'h1, resp);
     wait_cycles(40);
@@ -1850,37 +1944,76 @@ module tb;
             "bcr_move_long_latency", "bcr_recovery_resync", "latency_written", "commit_done"});
   endtask
 
-  // a bcr whose P0(n) + 4 is the given number of cycles after the release R(x) of the token
-  // crossing x of a latency commit, before the commit completes; from R(x) + 1 on the
-  // recovery takes the new latency
-  task automatic bcr_during_commit(int from, int to, int after_release);
-    bit     [1:0] resp;
-    longint       record_cycle;
-    longint       p0;
-    int           crossings = (from + after_release - 4) / 10;
-    int           latency = (after_release >= 1) ? to : from;
-    int           delay = (latency - 22 > 6) ? latency - 22 : 6;
+  // a bcr in crossing n = x + k, x being the token crossing of a commit from one latency to
+  // another, checked against the latency with which the stand-in aligner released crossing
+  // n - 2: the links resync as by a handshake in P0(n) + max(6, L - 22), or, when n - 2 was
+  // skipped, in P0(n) + max(6, L' - 22, R(x) + 2 - P0(n))
+  function automatic bit settled(int seq);
+    return release_cycle.exists(seq) || skip_cycle.exists(seq);
+  endfunction
 
-    if ((from + after_release - 4) % 10 != 0) $fatal(1, "bcr not on a crossing");
+  task automatic bcr_after_token(int from, int to, int k);
+    bit     [1:0] resp;
+    int           base;
+    longint       p0;
+    longint       resync = -1;
+    int           seq_n;
+    int           seq_old;
+    int           expected;
+    int           guard;
+    string        direction;
+
     if (align_active != from) commit_latency(from);
     axi_write(18'h02000, to, resp);
     expect_resp("LATENCY write", resp, 2'b00);
-    arm_commit(5, from + 37);
-    @(posedge clk iff (m_xing_valid && m_xing_commit));
-    record_cycle = cycle;
-    p0 = record_cycle - 6 + 10 * crossings;
+    done_delay_min = from + 10 * k + 60;
+    done_delay_max = done_delay_min;
+    @(posedge clk iff m_xing_valid);
+    base = int'(m_xing_bunch);
+    if (base > 3500) $fatal(1, "bcr case too close to the orbit end");
+    // the token crossing is base + 6, or the bcr crossing itself when it takes bunch 0
+    axi_write(18'h020, (k == 0) ? 0 : base + 6, resp);
+    axi_write(18'h024, 1, resp);
+    expect_resp("ARM", resp, 2'b00);
+    @(posedge clk iff (m_xing_valid && m_xing_bunch == base + 5));
+    p0 = cycle + 4 + 10 * k;
     strobe_plan[p0] = 3'b100;
-    while (cycle < p0 + delay + 1) begin
+
+    // the handshake cycle is the one before the resync pulse
+    guard = 0;
+    while (resync < 0) begin
       @(posedge clk);
-      if (m_link_resync != 0 && cycle != p0 + delay + 1) begin
-        $error("cycle %0d: link resync %0d cycles after P0 of the bcr, expected %0d", cycle,
-               cycle - p0, delay + 1);
-        mismatches++;
-      end
+      if (cycle == p0 + 6) seq_n = int'(m_xing_seq);
+      if (cycle > p0 + 6 && m_link_resync == 12'hFFF) resync = cycle - 1;
+      if (++guard > 10 * k + 400) $fatal(1, "no link resync after a bcr");
     end
-    if (m_link_resync != 12'hFFF) begin
-      $error("cycle %0d: no link resync in P0 + %0d after a bcr with latency %0d to %0d", cycle,
-             delay + 1, from, to);
+    seq_old = (seq_n + 1022) % 1024;
+    guard   = 0;
+    // wait for the release or skip of crossing n - 2
+    forever begin
+      if (settled(seq_old)) break;
+      @(posedge clk);
+      if (++guard > 400) $fatal(1, "crossing n - 2 neither released nor skipped");
+    end
+    if (release_cycle.exists(seq_old)) begin
+      expected = (release_latency[seq_old] - 22 > 6) ? release_latency[seq_old] - 22 : 6;
+      if (release_latency[seq_old] != from) model.hit("bcr_n2_new_latency");
+    end else begin
+      expected = 6;
+      if (to - 22 > expected) expected = to - 22;
+      if (token_release + 2 - p0 > expected) expected = int'(token_release + 2 - p0);
+      model.hit("bcr_n2_skipped");
+      if (token_release + 2 - p0 > 6 && token_release + 2 - p0 > to - 22)
+        model.hit("bcr_n2_skipped_late_change");
+    end
+    if (token_release >= p0 + 5) model.hit("bcr_token_release_after_p4");
+    direction = "lowered";
+    if (to > from) direction = "raised";
+    model.hit($sformatf("bcr_token_n%0d_%s", (k > 3) ? 3 : k, direction));
+    if (resync - p0 != expected) begin
+      $error(
+          "latency %0d to %0d, bcr %0d crossings after the token: resync in P0 + %0d, expected P0 + %0d",
+          from, to, k, resync - p0, expected);
       mismatches++;
     end
     @(posedge clk iff !m_commit_pending);
@@ -1890,19 +2023,58 @@ module tb;
 
   task automatic test_bcr_commit();
     regular_strobes();
+    release_drive = 1;
     accept_per_mille = 100;
     wait_cycles(40);
     // the last cycle of the old latency and the first of the new one, up and down
-    bcr_during_commit(44, 100, 0);
-    bcr_during_commit(43, 100, 1);
-    bcr_during_commit(44, 30, 0);
-    bcr_during_commit(43, 30, 1);
+    bcr_after_token(44, 100, 4);
+    bcr_after_token(43, 100, 4);
+    bcr_after_token(44, 30, 4);
+    bcr_after_token(43, 30, 4);
     // inside the window up to completion
-    bcr_during_commit(60, 150, 34);
-    bcr_during_commit(120, 8, 14);
-    bcr_during_commit(8, 255, 36);
+    bcr_after_token(60, 150, 9);
+    bcr_after_token(120, 8, 13);
+    bcr_after_token(8, 255, 4);
     require('{"bcr_move", "bcr_move_latency_new_in_p4", "bcr_move_latency_new_in_p5",
             "bcr_move_commit_pending", "bcr_recovery_resync", "commit_done"});
+  endtask
+
+  // token crossing n - 2, n - 1 and n and earlier, raised and lowered, with crossing n - 2
+  // released before P0(n) + 5, after it and skipped
+  task automatic test_bcr_latency();
+    regular_strobes();
+    release_drive = 1;
+    accept_per_mille = 100;
+    wait_cycles(40);
+    // token n: crossing n - 2 always at the old latency
+    bcr_after_token(40, 100, 0);
+    bcr_after_token(100, 8, 0);
+    bcr_after_token(8, 255, 0);
+    // token n - 1
+    bcr_after_token(10, 80, 1);
+    bcr_after_token(80, 30, 1);
+    // token n - 2, released in P0(n) + 0, + 4 and + 5
+    bcr_after_token(20, 60, 2);
+    bcr_after_token(24, 100, 2);
+    bcr_after_token(25, 100, 2);
+    bcr_after_token(60, 20, 2);
+    // token n - 3 and earlier, released in P0(n) + 4 and + 5 and long before
+    bcr_after_token(34, 64, 3);
+    bcr_after_token(35, 100, 3);
+    bcr_after_token(44, 64, 4);
+    bcr_after_token(8, 255, 3);
+    bcr_after_token(60, 52, 4);
+    // crossing n - 2 skipped, the change active before P0(n) + 5 and after it
+    bcr_after_token(30, 8, 3);
+    bcr_after_token(40, 8, 5);
+    bcr_after_token(60, 30, 4);
+    bcr_after_token(100, 60, 5);
+    bcr_after_token(255, 8, 20);
+    require('{"bcr_token_n0_raised", "bcr_token_n0_lowered", "bcr_token_n1_raised",
+            "bcr_token_n1_lowered", "bcr_token_n2_raised", "bcr_token_n2_lowered",
+            "bcr_token_n3_raised", "bcr_token_n3_lowered", "bcr_n2_new_latency", "bcr_n2_skipped",
+            "bcr_n2_skipped_late_change", "bcr_token_release_after_p4", "bcr_move_released",
+            "bcr_move_released_latency_new", "bcr_recovery_resync"});
   endtask
 
   // ARM against the derandomizer's margin check, held and toggling around the handshake
@@ -2005,6 +2177,8 @@ module tb;
     s_readout_busy = 0;
     s_readout_margin_short = 0;
     s_align_latency = 40;
+    s_release = 0;
+    s_release_seq = 0;
     s_reg_ack = 0;
     s_reg_err = 0;
     s_reg_rdata = 0;
@@ -2027,6 +2201,7 @@ module tb;
       "saturate":     test_saturate();
       "bcr_move":     test_bcr_move();
       "bcr_commit":   test_bcr_commit();
+      "bcr_latency":  test_bcr_latency();
       "arm_margin":   test_arm_margin();
       "random":       test_random(operations);
       default:        $fatal(1, "unknown test %s", test_name);
