@@ -383,9 +383,10 @@ therefore recovers as follows:
 1. Crossing n adds one to the timing-error count at the end of cycle
    P0(n) + 5, in addition to a stray strobe counted in the same cycle.
 2. Every link is resynced exactly as by a LINK_RESYNC write of 0xFFF whose
-   handshake cycle is P0(n) + D, with ``D = max(6, L - 22)``, where L is the
-   latency at which crossing n - 2 is released, ``R(n - 2) - P0(n - 2)``.
-   Words presented in cycle P0(n) + D and later are seen by the fresh hunt.
+   handshake cycle is P0(n) + D, with D found as described below. When
+   crossing n - 2 is released, ``D = max(6, L - 22)``, where L is the
+   latency at which it is released, ``R(n - 2) - P0(n - 2)``. Words
+   presented in cycle P0(n) + D and later are seen by the fresh hunt.
 3. A later crossing n' that moves the count is detected in cycle
    P0(n') + 5. When that cycle is before P0(n) + D, only the resync of n' is
    made. Otherwise both are made.
@@ -397,8 +398,8 @@ the active release latency of the aligner, the value that ALIGN_STATUS bits
 whatever the active latency, when crossing n - 2 or n - 1 has been released
 in cycle P0(n) + 4 or earlier.
 
-This D equals ``max(6, L - 22)`` with L the latency of crossing n - 2 for any
-commit in flight. A committed LATENCY value becomes active in cycle R(x) + 1,
+When crossing n - 2 is released, this D equals ``max(6, L - 22)`` with L its
+latency, for any commit in flight. A committed LATENCY value becomes active in cycle R(x) + 1,
 where x is the crossing whose release carries the commit token (section
 Configuration and commit), and releases are at least ten cycles apart. The
 active latency in a cycle t is therefore the latency of the first crossing
