@@ -177,13 +177,16 @@ class bcp_rt_model;
   int unsigned released_count, skipped_count;
   bit trace;
 
-  // bcr inside the orbit: one pending resync of every link, and the cycles in which a committed
-  // latency became active
+  // bcr inside the orbit: one pending resync of every link, and the last few releases, by sequence
+  // number and cycle
   bit bcr_resync_due;
+  longint unsigned bcr_p0;
+  bit bcr_early_release;
   longint unsigned bcr_resync_cycle;
   int unsigned bcr_resyncs, bcr_resyncs_replaced;
-  longint unsigned latency_active_cycle[$];
-  int unsigned latency_active_value[$];
+  int unsigned recorded_seq;
+  int unsigned recent_release_seq[$];
+  longint unsigned recent_release_cycle[$];
   int unsigned bcr_latency;
   int unsigned bcr_delay;
   int unsigned bcr_short_delay;
@@ -222,8 +225,8 @@ class bcp_rt_model;
     commit_done_due = 0;
     ro_settings_due = 0;
     bcr_resync_due = 0;
-    latency_active_cycle.delete();
-    latency_active_value.delete();
+    recent_release_seq.delete();
+    recent_release_cycle.delete();
   endfunction
 
   // receiver
@@ -372,37 +375,45 @@ class bcp_rt_model;
     return words;
   endfunction
 
-  // the aligner's active release latency in a cycle
-  function int unsigned active_latency_in(longint unsigned cycle);
-    int unsigned value = 40;
-    foreach (latency_active_cycle[i])
-    if (latency_active_cycle[i] <= cycle) value = latency_active_value[i];
-    return value;
+  // crossing n, the last recorded, with phase 0 in cycle p0 moved the bunch count. Called in p0 + 6,
+  // before that cycle's step, so the releases up to p0 + 5 are known.
+  function void bcr_resync(longint unsigned p0);
+    if (bcr_resync_due) bcr_resyncs_replaced++;
+    bcr_resync_due = 1;
+    bcr_p0 = p0;
+    bcr_early_release = 0;
+    foreach (recent_release_seq[i])
+    if (recent_release_seq[i] + 2 >= recorded_seq && recent_release_cycle[i] <= p0 + 4)
+      bcr_early_release = 1;
   endfunction
 
-  // crossing with phase 0 in cycle p0 moved the bunch count: every link resyncs at p0 + D, D from the
-  // latency active in p0 + 4
-  function void bcr_resync(longint unsigned p0);
-    int unsigned latency = active_latency_in(p0 + 4);
-    bcr_latency = latency;
-    bcr_delay   = latency > 28 ? latency - 22 : 6;
+  // every link resyncs in the first cycle p0 + d, d of 6 or more, for which d >= A - 22 with A the
+  // latency active in the cycle before, or in p0 + 6 when crossing n - 2 or n - 1 was released by
+  // p0 + 4. The step runs before this cycle's latency change, so active.latency is still A.
+  function void bcr_resync_step(longint unsigned now);
+    int unsigned delay = now - bcr_p0;
+    if (!bcr_early_release && delay + 22 < active.latency) return;
+    bcr_resync_due = 0;
+    bcr_latency = active.latency;
+    bcr_delay = delay;
+    bcr_resync_cycle = now;
     if (bcr_delay == 6) bcr_short_delay++;
-    if (bcr_resync_due) bcr_resyncs_replaced++;
-    bcr_resync_due   = 1;
-    bcr_resync_cycle = p0 + bcr_delay;
+    bcr_resyncs++;
     if (trace)
       $display(
           "model: bcr at cycle %0d, latency %0d, every link resyncs in cycle %0d",
-          p0,
-          latency,
-          bcr_resync_cycle
+          bcr_p0,
+          bcr_latency,
+          now
       );
+    for (int link = 0; link < 12; link++) link_resync(link, now);
   endfunction
 
   // timing and schedule
 
   function void on_xing(bcp_xing x);
     waiting.push_back(x);
+    recorded_seq = x.seq;
     if (x.is_commit_target) begin
       token_due = 1;
       token_seq = x.seq;
@@ -475,6 +486,12 @@ class bcp_rt_model;
     end
     releasing.push_back(r);
     release_started_q.push_back(x);
+    recent_release_seq.push_back(x.seq);
+    recent_release_cycle.push_back(now);
+    if (recent_release_seq.size() > 4) begin
+      void'(recent_release_seq.pop_front());
+      void'(recent_release_cycle.pop_front());
+    end
     last_release  = now;
     released_once = 1;
     released_count++;
@@ -495,27 +512,13 @@ class bcp_rt_model;
 
   // one cycle: link words in, releases, and finished crossings out
   function void step(longint unsigned now, bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
-    if (bcr_resync_due && now >= bcr_resync_cycle) begin
-      if (now != bcr_resync_cycle)
-        bcp_error($sformatf(
-                  "testbench: bcr resync of cycle %0d applied in cycle %0d", bcr_resync_cycle, now
-                  ));
-      bcr_resync_due = 0;
-      bcr_resyncs++;
-      for (int link = 0; link < 12; link++) link_resync(link, now);
-    end
+    if (bcr_resync_due) bcr_resync_step(now);
     for (int link = 0; link < 12; link++)
     if (valid[link]) receive(link, data[link], sof[link], now);
 
     if (latency_switch_due && now >= latency_switch_cycle) begin
       latency_switch_due = 0;
       active.latency = next_latency;
-      latency_active_cycle.push_back(now);
-      latency_active_value.push_back(next_latency);
-      if (latency_active_cycle.size() > 4) begin
-        void'(latency_active_cycle.pop_front());
-        void'(latency_active_value.pop_front());
-      end
     end
     if (flush_due && now == flush_cycle) begin
       for (int link = 0; link < 12; link++) empty_link(link, now);
