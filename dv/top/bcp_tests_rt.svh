@@ -171,6 +171,7 @@ class bcp_tests_rt;
       "rt_resync": resync();
       "rt_bcr_orbit": bcr_orbit();
       "rt_bcr_commit": bcr_commit();
+      "rt_bcr_latency": bcr_latency();
       "rt_link_resync_mid": link_resync_mid();
       "rt_resync_edge": resync_edge();
       default: bcp_error($sformatf("unknown test %s", name));
@@ -1085,6 +1086,193 @@ class bcp_tests_rt;
       bcp_error($sformatf(
                 "only %0d readout events checked after the bcr", env.ro_scoreboard.events_checked()
                 ));
+  endtask
+
+  task wait_planned(int unsigned index);
+    while (env.timing.nominal_index < index) env.wait_cycles(1);
+  endtask
+
+  // from crossing n + first on, link by link, every crossing is released intact, clean and used in the
+  // model and not zeroed in the design's result frame
+  task check_used_from(int unsigned seq, int first[12], int crossings = 10);
+    for (int link = 0; link < 12; link++)
+      for (int k = first[link]; k < first[link] + crossings; k++) begin
+        bcp_released r;
+        bit found = 0;
+        if (!env.ro_model.rows.exists(seq + k)) begin
+          bcp_error($sformatf("bcr in crossing %0d: crossing n+%0d was not released", seq, k));
+          continue;
+        end
+        r = env.ro_model.rows[seq+k];
+        if (r.status[link] != 8'h07)
+          bcp_error($sformatf(
+                    "bcr in crossing %0d, link %0d (slack %0d): crossing n+%0d status %08b in the model, expected intact, clean and used",
+                    seq,
+                    link,
+                    slack[link],
+                    k,
+                    r.status[link]
+                    ));
+        foreach (env.rt_scoreboard.seen_log[i]) begin
+          bcp_result_frame f = env.rt_scoreboard.seen_log[i];
+          if (f.words[0][11:0] != r.bunch || f.word0_cycle < r.release_cycle ||
+              f.word0_cycle > r.release_cycle + 100)
+            continue;
+          found = 1;
+          if (f.words[9][33+link])
+            bcp_error($sformatf("bcr in crossing %0d, link %0d (slack %0d): crossing n+%0d zeroed",
+                                seq, link, slack[link], k));
+        end
+        if (!found) bcp_error($sformatf("bcr in crossing %0d: no result frame of crossing n+%0d", seq, k));
+      end
+  endtask
+
+  // A latency commit next to a bcr inside the orbit, in crossing n = x + k with x the token crossing.
+  // The links follow the release schedule: crossings up to x at the old latency, later ones at the new
+  // latency, and the crossings that a lowering skips are not sent. The resync takes the latency that
+  // releases crossing n - 2, old for k up to 2 and new from 3 on, and a skipped n - 2 also puts it no
+  // earlier than R(x) + 2. The recovery bound holds where n - 2 is released after x. The cases closer
+  // to the token have no bound, so there the model decides every frame.
+  task bcr_latency();
+    // old latency, new latency, k; k = 4 from 44, 3 from 34, 8 from 84 and 7 from 74 put R(x) in
+    // P0(n) + 4
+    int raised[6][3] = '{
+        '{44, 84, 4},
+        '{34, 84, 3},
+        '{40, 80, 3},
+        '{40, 80, 2},
+        '{40, 80, 1},
+        '{40, 80, 0}
+    };
+    int lowered[9][3] = '{
+        '{84, 44, 8},
+        '{74, 44, 7},
+        '{80, 40, 7},
+        '{80, 40, 6},
+        '{80, 40, 3},
+        '{74, 44, 4},
+        '{80, 40, 2},
+        '{80, 40, 1},
+        '{80, 40, 0}
+    };
+    bit lower = $test$plusargs("lower");
+    int cases[$];
+    int base_slack[12];
+    int unsigned bounded = 0;
+    bit [31:0] errors;
+
+    if (lower) foreach (lowered[i]) cases.push_back(i);
+    else foreach (raised[i]) cases.push_back(i);
+    start(200);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    foreach (base_slack[link]) base_slack[link] = link < 3 ? 3 * link : $urandom_range(29);
+
+    foreach (cases[c]) begin
+      int old_latency = lower ? lowered[cases[c]][0] : raised[cases[c]][0];
+      int new_latency = lower ? lowered[cases[c]][1] : raised[cases[c]][1];
+      int ahead = lower ? lowered[cases[c]][2] : raised[cases[c]][2];
+      int skip = lower ? (old_latency - new_latency + 9) / 10 : 0;
+      bit skipped = lower && ahead >= 3 && ahead - 2 <= skip;
+      bit bound = ahead >= 3 && !skipped;
+      int rule_latency = ahead >= 3 ? new_latency : old_latency;
+      int delay = rule_latency > 28 ? rule_latency - 22 : 6;
+      int first[12];
+      int unsigned target, seq, x_index, n_index;
+      longint unsigned token_p0, bcr_p0;
+      bit [1:0] resp;
+      if (skipped && old_latency + 2 - 10 * ahead > delay) delay = old_latency + 2 - 10 * ahead;
+
+      // steady at the old latency
+      slack = base_slack;
+      set_latency(old_latency);
+      commit();
+      set_slack(old_latency);
+      settle(16);
+
+      // the arm: the token crossing is four ahead, or for k = 0 the bcr crossing, which takes bunch 0
+      set_latency(new_latency);
+      x_index = env.timing.nominal_index + bcp_bunch_add(env.timing.last_bunch, 4) -
+          env.timing.source_bunch;
+      n_index = x_index + ahead;
+      target = ahead == 0 ? 0 : bcp_bunch_add(env.timing.last_bunch, 4);
+      write(18'h00020, target);
+      env.axil.write(18'h00024, 1, resp);
+      if (resp != 2'b00) begin
+        bcp_error($sformatf(
+                  "latency %0d to %0d: ARM for bunch %0d refused", old_latency, new_latency, target
+                  ));
+        continue;
+      end
+      if (env.timing.nominal_index + 1 >= x_index)
+        bcp_error($sformatf("testbench: armed at planned crossing %0d, token crossing %0d",
+                            env.timing.nominal_index, x_index));
+
+      // crossing by crossing as the source plans them: the bcr, the links' move, and the record of n,
+      // which comes before n + 2 is planned
+      seq = 0;
+      for (int unsigned i = x_index - 1; i <= n_index || i <= x_index + skip; i++) begin
+        wait_planned(i);
+        if (env.timing.nominal_index != i)
+          bcp_error($sformatf("testbench: planned crossing %0d passed by", i));
+        if (i == x_index) token_p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+        if (i == n_index) bcr_p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+        if (i == n_index + 2) seq = env.timing.next_seq - 1;
+        if (i == n_index - 1) env.timing.request_bcr();
+        if (!lower && i == x_index) set_slack(new_latency);
+        if (lower && i == x_index + skip) drop_skipped(skip, new_latency);
+      end
+      if (seq == 0) begin
+        env.wait_until(bcr_p0 + 6);
+        seq = env.timing.next_seq - 1;
+      end
+      env.timing.min_accept_spacing = 1;
+      env.timing.request_accept(12);
+      settle(30);
+      while (env.rt_model.commit_pending) env.wait_cycles(1);
+
+      // the plan against the model
+      if (env.ro_model.xing_bunch[seq] != 0)
+        bcp_error($sformatf("testbench: bcr crossing %0d has bunch %0d", seq,
+                            env.ro_model.xing_bunch[seq]));
+      if (env.rt_model.commit_done_cycle != token_p0 + old_latency + 43)
+        bcp_error($sformatf(
+                  "latency %0d to %0d: token crossing's word 9 at %0d in the model, planned %0d",
+                  old_latency,
+                  new_latency,
+                  env.rt_model.commit_done_cycle,
+                  token_p0 + old_latency + 43
+                  ));
+      if (env.rt_model.bcr_resync_cycle != bcr_p0 + delay)
+        bcp_error($sformatf(
+                  "latency %0d to %0d, bcr %0d crossings after the token: model resyncs in P0(n) + %0d, planned P0(n) + %0d",
+                  old_latency,
+                  new_latency,
+                  ahead,
+                  longint'(env.rt_model.bcr_resync_cycle) - longint'(bcr_p0),
+                  delay
+                  ));
+      $display(
+          "bcr %0d crossings after the token of latency %0d to %0d: R(x) at P0(n) + %0d, D %0d%s",
+          ahead, old_latency, new_latency, old_latency - 10 * ahead, delay,
+          bound ? ", bound checked" : "");
+
+      // the bound, or where it does not hold, no link still zeroed ten crossings on
+      foreach (first[link])
+        first[link] = bound ? ceil_tenth(delay + 3 + slack[link] - new_latency) + 3 : 10;
+      check_used_from(seq, first, bound ? 10 : 6);
+      if (bound) bounded++;
+    end
+
+    read(18'h00018, errors);
+    if (errors[15:0] != env.timing.timing_errors)
+      bcp_error($sformatf("TIMING_ERRORS %0d, expected %0d", errors[15:0], env.timing.timing_errors
+                ));
+    check_link_counters();
+    drain_readout();
+    if (bounded < 3 || env.ro_scoreboard.events_checked() < 12 * cases.size())
+      bcp_error($sformatf("%0d cases checked against the bound, %0d readout events checked", bounded,
+                          env.ro_scoreboard.events_checked()));
   endtask
 
   // every accepted event out of the port and compared
