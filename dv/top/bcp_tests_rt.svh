@@ -981,10 +981,9 @@ class bcp_tests_rt;
   // A bcr inside the orbit while a latency commit is in flight. Each case puts P0(n) + 4 at a set
   // distance from R(x), x being the token crossing. At distance 0 the old latency is still active,
   // from 1 to 42 the new one is active and the commit has not completed, which it does with word 9
-  // of the result frame of x in R(x) + 43. The links follow the new latency with their slack, except
-  // at distance 0 upwards: there they keep their timing and gain twenty cycles of slack, because the
-  // resync that the old latency gives would let frames of crossing n - 2 sent at the new latency
-  // into the fresh hunt.
+  // of the result frame of x in R(x) + 43. Crossing n - 2 comes after x in every case, so the resync
+  // takes the new latency. The links follow the new latency with their slack, except at distance 0
+  // upwards, where they keep their timing and gain twenty cycles of slack.
   task bcr_commit();
     // old latency, new latency, crossings from the token crossing to the bcr
     int cases[10][3] = '{
@@ -1013,7 +1012,7 @@ class bcp_tests_rt;
       int new_latency = cases[i][1];
       int ahead = cases[i][2];
       int distance = 10 * ahead + 4 - old_latency;
-      int rule_latency = distance >= 1 ? new_latency : old_latency;
+      int rule_latency = new_latency;
       int delay = rule_latency > 28 ? rule_latency - 22 : 6;
       int unsigned target, seq;
       longint unsigned token_p0;
