@@ -1133,23 +1133,27 @@ class bcp_tests_rt;
   // earlier than R(x) + 2. The recovery bound holds where n - 2 is released after x. The cases closer
   // to the token have no bound, so there the model decides every frame.
   task bcr_latency();
-    // old latency, new latency, k; k = 4 from 44, 3 from 34, 8 from 84 and 7 from 74 put R(x) in
-    // P0(n) + 4
-    int raised[6][3] = '{
+    // old latency, new latency, k. R(x) is in P0(n) + 4 for 10k + 4 from the old latency, and with
+    // k = 2 from 24 and k = 1 from 14 crossing n - 2 or n - 1 is released there, so D is 6 while the
+    // new latency is already active.
+    int raised[8][3] = '{
         '{44, 84, 4},
         '{34, 84, 3},
         '{40, 80, 3},
+        '{24, 84, 2},
         '{40, 80, 2},
+        '{14, 84, 1},
         '{40, 80, 1},
         '{40, 80, 0}
     };
-    int lowered[9][3] = '{
+    int lowered[10][3] = '{
         '{84, 44, 8},
         '{74, 44, 7},
         '{80, 40, 7},
         '{80, 40, 6},
         '{80, 40, 3},
         '{74, 44, 4},
+        '{44, 24, 4},
         '{80, 40, 2},
         '{80, 40, 1},
         '{80, 40, 0}
@@ -1184,6 +1188,9 @@ class bcp_tests_rt;
 
       // steady at the old latency
       slack = base_slack;
+      foreach (slack[link])
+        if (slack[link] > old_latency - 3 || slack[link] > new_latency - 3)
+          slack[link] = (old_latency < new_latency ? old_latency : new_latency) - 3;
       set_latency(old_latency);
       commit();
       set_slack(old_latency);
