@@ -19,6 +19,8 @@ module bcp_link_align_lane #(
     input wire                    s_abort,
     input wire                    s_lock_lost,
 
+    input wire                    enable,
+    input wire                    input_open,
     input wire [      ADDR_W-1:0] occupancy_limit,
     input wire                    flush,
     input wire                    release_start,
@@ -101,6 +103,10 @@ module bcp_link_align_lane #(
   reg                            cut;
   reg                            empty_now;
   reg                            write;
+  reg                            start;
+  reg                            word_valid;
+  reg                            word_abort;
+  reg                            word_lock_lost;
   reg                            push;
   reg                            pop;
 
@@ -118,15 +124,23 @@ module bcp_link_align_lane #(
   assign tag_delta   = $signed({1'b0, head_tag_reg}) - $signed({1'b0, release_bunch});
   assign tag_reduced = (s_tag >= BUNCHES) ? s_tag - BUNCHES : s_tag;
 
+  // a closed input keeps the lane empty and silent
+  always @(*) begin
+    start          = release_start && enable;
+    word_valid     = s_valid && input_open;
+    word_abort     = s_abort && input_open;
+    word_lock_lost = s_lock_lost && input_open;
+  end
+
   // release decision and reads
   always @(*) begin
     head_valid    = (desc_count_reg != {(DESC_W + 1) {1'b0}}) && !flush;
     head_equal    = (tag_delta == 0);
     head_newer    = (tag_delta > 0 && tag_delta <= HALF_AHEAD) || (tag_delta <= HALF_BEHIND);
-    match         = release_start && head_valid && head_equal;
-    start_missing = release_start && (!head_valid || (!head_equal && head_newer));
-    start_dropped = release_start && head_valid && !head_equal && !head_newer;
-    tag_error     = release_start && head_valid && !head_equal;
+    match         = start && head_valid && head_equal;
+    start_missing = start && (!head_valid || (!head_equal && head_newer));
+    start_dropped = start && head_valid && !head_equal && !head_newer;
+    tag_error     = start && head_valid && !head_equal;
 
     read_now      = match || active_reg;
     word_ok       = read_now && (occupancy_reg != {ADDR_W{1'b0}});
@@ -138,13 +152,13 @@ module bcp_link_align_lane #(
   // A word 0 arriving in the cycle the buffer is emptied is kept, so a frame that starts at
   // the flush is not lost. Reads in that cycle still see the buffer as it was.
   always @(*) begin
-    overflow       = s_valid && (s_first || !discard_reg) && !flush && !start_dropped && !underflow &&
+    overflow       = word_valid && (s_first || !discard_reg) && !flush && !start_dropped && !underflow &&
                      (occupancy_reg >= occupancy_limit);
-    external_empty = flush || s_lock_lost || s_abort || overflow;
+    external_empty = flush || word_lock_lost || word_abort || overflow;
     cut = continuing && word_ok && external_empty;
-    empty_now = external_empty || start_dropped || underflow;
+    empty_now = external_empty || start_dropped || underflow || !input_open;
 
-    write = s_valid && (s_first || !(discard_reg || empty_now));
+    write = word_valid && (s_first || !(discard_reg || empty_now));
     push = write && s_first;
     pop = active_reg && release_last && word_ok;
     discard_next = (discard_reg || empty_now) && !write;
@@ -168,8 +182,10 @@ module bcp_link_align_lane #(
 
     active_next  = continuing && word_ok && !cut;
 
-    restart_next = restart_reg && !release_start;
-    if (external_empty && !cut && !(release_start && flush)) restart_next = 1'b1;
+    // a disabled lane keeps restart, so the release that enables it reports RESTART
+    restart_next = restart_reg && !start;
+    if (external_empty && !cut && !(start && flush)) restart_next = 1'b1;
+    if (!enable) restart_next = 1'b1;
   end
 
   // status byte of the current release
@@ -180,7 +196,7 @@ module bcp_link_align_lane #(
       status_next[`BCP_LST_PRESENT] = match;
       status_next[`BCP_LST_MISSING] = start_missing;
       status_next[`BCP_LST_DROPPED] = start_dropped;
-      status_next[`BCP_LST_RESTART] = restart_reg || flush || start_dropped;
+      status_next[`BCP_LST_RESTART] = start && (restart_reg || flush || start_dropped);
     end
     if (underflow || cut) begin
       status_next[`BCP_LST_UNDERFLOW] = 1'b1;
@@ -225,8 +241,8 @@ module bcp_link_align_lane #(
       tag_errors_reg <= count_next(tag_errors_reg, tag_error, counters_clear);
       underflows_reg <= count_next(underflows_reg, underflow || cut, counters_clear);
       overflows_reg  <= count_next(overflows_reg, overflow, counters_clear);
-      aborts_reg     <= count_next(aborts_reg, s_abort, counters_clear);
-      error_reg      <= tag_error | underflow | cut | overflow | s_abort;
+      aborts_reg     <= count_next(aborts_reg, word_abort, counters_clear);
+      error_reg      <= tag_error | underflow | cut | overflow | word_abort;
     end
   end
 

@@ -1,21 +1,27 @@
 `include "bcp_defines.vh"
 
 module bcp_link_align_sva #(
-    parameter LINKS = `BCP_NUM_LINKS
+    parameter LINKS       = `BCP_NUM_LINKS,
+    parameter STRIP_LINKS = `BCP_NUM_STRIP_LINKS
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       release_go,
-    input logic [                3:0] since_reg,
-    input logic                       m_valid,
-    input logic [                3:0] m_index,
-    input logic [               11:0] m_bunch,
-    input logic [                9:0] m_seq,
-    input logic                       m_token,
-    input logic [        LINKS*8-1:0] m_status,
-    input logic [`BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic                       m_reg_ack,
-    input logic                       m_reg_err
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               release_go,
+    input logic [                        3:0] since_reg,
+    input logic                               m_valid,
+    input logic [                        3:0] m_index,
+    input logic [                       11:0] m_bunch,
+    input logic [                        9:0] m_seq,
+    input logic                               m_token,
+    input logic [  (LINKS+STRIP_LINKS)*8-1:0] m_status,
+    input logic [            STRIP_LINKS-1:0] m_strip_enable,
+    input logic [            STRIP_LINKS-1:0] strip_active_reg,
+    input logic [            STRIP_LINKS-1:0] strip_shadow_reg,
+    input logic                               strip_load,
+    input logic [STRIP_LINKS*`BCP_WORD_W-1:0] m_strip_data,
+    input logic [        `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic                               m_reg_ack,
+    input logic                               m_reg_err
 );
 
   // cycles since the last aligned word 0
@@ -53,18 +59,32 @@ module bcp_link_align_sva #(
       m_seq
   ) && $stable(
       m_token
+  ) && $stable(
+      m_strip_enable
   ));
+
+  // STRIP_ENABLE changes only at a token release, to the shadow
+  a_strip_active_held :
+  assert property (!strip_load |=> $stable(strip_active_reg));
+  a_strip_active_load :
+  assert property (strip_load |=> strip_active_reg == $past(strip_shadow_reg));
+  a_strip_enable_word0 :
+  assert property (m_valid && m_index == 4'd0 |-> m_strip_enable == strip_active_reg);
 
   // status byte of every link with word 9
   genvar link;
   generate
-    for (link = 0; link < LINKS; link++) begin : g_status
+    for (link = 0; link < LINKS + STRIP_LINKS; link++) begin : g_status
       logic [7:0] status;
-      assign status = m_status[8*link+:8];
+      logic       link_on;
+      assign status  = m_status[8*link+:8];
+      assign link_on = (link < LINKS) || m_strip_enable[link-LINKS];
       a_one_outcome :
-      assert property (m_valid && m_index == 4'd9 |-> $onehot(
+      assert property (m_valid && m_index == 4'd9 && link_on |-> $onehot(
           {status[`BCP_LST_PRESENT], status[`BCP_LST_MISSING], status[`BCP_LST_DROPPED]}
       ));
+      a_off_status_zero :
+      assert property (m_valid && m_index == 4'd9 && !link_on |-> status == 8'd0);
       a_dropped_restart :
       assert property (m_valid && m_index == 4'd9 && status[`BCP_LST_DROPPED] |->
           status[`BCP_LST_RESTART]);
@@ -76,6 +96,13 @@ module bcp_link_align_sva #(
           !status[`BCP_LST_CRC_OK] && !status[`BCP_LST_BCN_OK] && !status[`BCP_LST_UNDERFLOW]);
       a_not_zeroed :
       assert property (m_valid && m_index == 4'd9 |-> !status[`BCP_LST_ZEROED]);
+    end
+
+    // a disabled strip link releases zero words
+    for (link = 0; link < STRIP_LINKS; link++) begin : g_strip_data
+      a_off_data_zero :
+      assert property (m_valid && !m_strip_enable[link] |->
+          m_strip_data[`BCP_WORD_W*link+:`BCP_WORD_W] == '0);
     end
   endgenerate
 
@@ -110,7 +137,10 @@ module bcp_link_align_lane_sva #(
     input logic              push,
     input logic              pop,
     input logic              empty_now,
-    input logic              word_ok
+    input logic              word_ok,
+    input logic              enable,
+    input logic              input_open,
+    input logic              error
 );
 
   logic [ADDR_W-1:0] occupancy;
@@ -143,6 +173,16 @@ module bcp_link_align_lane_sva #(
   assert property (empty_now && !write |=> occupancy == '0 && desc_count_reg == '0);
   a_push_after_empty :
   assert property (empty_now && push |=> occupancy == 1 && desc_count_reg == 1);
+
+  // a closed strip lane keeps nothing and reports nothing
+  a_closed_no_write :
+  assert property (!input_open |-> !write);
+  a_closed_empty :
+  assert property (!input_open |=> occupancy == '0 && desc_count_reg == '0);
+  a_disabled_no_match :
+  assert property (!enable |-> !match && !active_reg);
+  a_closed_no_error :
+  assert property (!input_open |=> !error);
 
   // frames leave in the order they were written
   logic [31:0] frame_number  [DESC_DEPTH];
@@ -180,21 +220,27 @@ module bcp_link_align_lane_sva #(
 endmodule
 
 bind bcp_link_align bcp_link_align_sva #(
-    .LINKS(LINKS)
+    .LINKS      (LINKS),
+    .STRIP_LINKS(STRIP_LINKS)
 ) u_link_align_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .release_go (release_go),
-    .since_reg  (since_reg),
-    .m_valid    (m_valid),
-    .m_index    (m_index),
-    .m_bunch    (m_bunch),
-    .m_seq      (m_seq),
-    .m_token    (m_token),
-    .m_status   (m_status),
-    .m_reg_rdata(m_reg_rdata),
-    .m_reg_ack  (m_reg_ack),
-    .m_reg_err  (m_reg_err)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .release_go      (release_go),
+    .since_reg       (since_reg),
+    .m_valid         (m_valid),
+    .m_index         (m_index),
+    .m_bunch         (m_bunch),
+    .m_seq           (m_seq),
+    .m_token         (m_token),
+    .m_status        (m_status),
+    .m_strip_enable  (m_strip_enable),
+    .strip_active_reg(strip_active_reg),
+    .strip_shadow_reg(strip_shadow_reg),
+    .strip_load      (strip_load),
+    .m_strip_data    (m_strip_data),
+    .m_reg_rdata     (m_reg_rdata),
+    .m_reg_ack       (m_reg_ack),
+    .m_reg_err       (m_reg_err)
 );
 
 bind bcp_link_align_lane bcp_link_align_lane_sva #(
@@ -219,5 +265,8 @@ bind bcp_link_align_lane bcp_link_align_lane_sva #(
     .push           (push),
     .pop            (pop),
     .empty_now      (empty_now),
-    .word_ok        (word_ok)
+    .word_ok        (word_ok),
+    .enable         (enable),
+    .input_open     (input_open),
+    .error          (error)
 );
