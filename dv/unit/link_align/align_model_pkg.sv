@@ -1,6 +1,8 @@
 package align_model_pkg;
 
-  localparam int LINKS = 12;
+  localparam int TOWER_LINKS = 12;
+  localparam int STRIP_LINKS = 10;
+  localparam int LINKS = TOWER_LINKS + STRIP_LINKS;
   localparam int WORDS = 10;
   localparam int BUNCHES = 3564;
   localparam int NEVER = -1000000;
@@ -81,12 +83,13 @@ package align_model_pkg;
 
   // one expected word of the aligned output
   typedef struct {
-    bit [3:0]   index;
-    bit [767:0] data;
-    bit [11:0]  bunch;
-    bit [9:0]   seq;
-    bit         token;
-    bit [95:0]  status;
+    bit [3:0]    index;
+    bit [1407:0] data;
+    bit [11:0]   bunch;
+    bit [9:0]    seq;
+    bit          token;
+    bit [175:0]  status;
+    bit [9:0]    strip_enable;
   } aligned_t;
 
   // a released crossing as the bench records it
@@ -96,6 +99,7 @@ package align_model_pkg;
     bit [9:0]  seq;
     bit        token;
     bit [7:0]  status[LINKS];
+    bit [9:0]  strip_enable;
   } release_t;
 
   // one link buffer as the specification describes it: frames in arrival order
@@ -152,32 +156,38 @@ package align_model_pkg;
   endfunction
 
   class align_model;
-    lane_model        lanes            [LINKS];
-    pending_t         records          [    $];
-    int               latency_shadow;
-    int               latency_active;
-    int               latency_previous;
-    int               skew_shadow;
-    int               skew_active;
-    int               limit;
-    bit               releasing;
-    int               last_release;
-    bit               token_pending;
-    bit               flush_pending;
-    int               release_start;
-    bit        [11:0] release_bunch;
-    bit        [ 9:0] release_seq;
-    bit               release_token;
-    aligned_t         expected[int];
-    bit        [11:0] error_next;
+    lane_model             lanes            [LINKS];
+    pending_t              records          [    $];
+    int                    latency_shadow;
+    int                    latency_active;
+    int                    latency_previous;
+    int                    skew_shadow;
+    int                    skew_active;
+    int                    limit;
+    bit                    releasing;
+    int                    last_release;
+    bit                    token_pending;
+    bit                    flush_pending;
+    int                    release_start;
+    bit        [     11:0] release_bunch;
+    bit        [      9:0] release_seq;
+    bit                    release_token;
+    aligned_t              expected[int];
+    bit        [LINKS-1:0] error_next;
+
+    // STRIP_ENABLE: a shadow and the active copy; a lane takes its port from input_from on
+    bit        [      9:0] strip_shadow;
+    bit        [      9:0] strip_active;
+    bit        [      9:0] release_strip;
+    int                    input_from       [LINKS];
 
     // what happened, for directed checks and the summary
-    int               skipped;
-    int               flushes;
-    int               seen[string];
-    bit               trace;
-    int               now;
-    int               lane_now;
+    int                    skipped;
+    int                    flushes;
+    int                    seen[string];
+    bit                    trace;
+    int                    now;
+    int                    lane_now;
 
     function new();
       foreach (lanes[i]) lanes[i] = new();
@@ -200,6 +210,14 @@ package align_model_pkg;
       flush_pending    = 0;
       release_start    = NEVER;
       error_next       = 0;
+      strip_shadow     = 0;
+      strip_active     = 0;
+      release_strip    = 0;
+      foreach (input_from[i]) input_from[i] = NEVER;
+    endfunction
+
+    function bit enabled(int i);
+      return i < TOWER_LINKS || strip_active[i-TOWER_LINKS];
     endfunction
 
     function void note(string what);
@@ -213,7 +231,9 @@ package align_model_pkg;
       int register;
       if (word == 0) return latency_shadow;
       if (word == 1) return skew_shadow;
-      if (word == 2) return {15'b0, releasing, 1'b0, 7'(skew_active), 8'(latency_active)};
+      if (word == 2)
+        return {2'b0, strip_active, 3'b0, releasing, 1'b0, 7'(skew_active), 8'(latency_active)};
+      if (word == 4) return {22'b0, strip_shadow};
       link     = (word - 'h40) / 8;
       register = (word - 'h40) % 8;
       if (word < 'h40 || link >= LINKS) return 0;
@@ -241,6 +261,10 @@ package align_model_pkg;
         skew_shadow = value;
         return 0;
       end
+      if (word == 4) begin
+        strip_shadow = value[9:0];
+        return 0;
+      end
       link     = (word - 'h40) / 8;
       register = (word - 'h40) % 8;
       if (word < 'h40 || link >= LINKS || register != 4) return 1;
@@ -251,7 +275,7 @@ package align_model_pkg;
     function bit refused_read(int word);
       int link;
       int register;
-      if (word <= 2) return 0;
+      if (word <= 2 || word == 4) return 0;
       link     = (word - 'h40) / 8;
       register = (word - 'h40) % 8;
       return word < 'h40 || link >= LINKS || register > 4;
@@ -260,14 +284,14 @@ package align_model_pkg;
     // one cycle of the aligner inputs
     function void step(int cycle, rx_beat_t beats[LINKS], record_t record, bit resync,
                        bit [LINKS-1:0] clear);
-      bit              go;
-      bit              flush;
-      bit              due;
-      pending_t        due_record;
-      int              detect_latency;
-      int              since;
-      bit       [11:0] errors;
-      int              skew_before;
+      bit                   go;
+      bit                   flush;
+      bit                   due;
+      pending_t             due_record;
+      int                   detect_latency;
+      int                   since;
+      bit       [LINKS-1:0] errors;
+      int                   skew_before;
 
       skew_before = skew_active;
       now = cycle;
@@ -333,21 +357,34 @@ package align_model_pkg;
           end
           latency_active = latency_shadow;
           skew_active    = skew_shadow;
+          // the token crossing is released with the new STRIP_ENABLE
+          for (int j = 0; j < STRIP_LINKS; j++) begin
+            if (strip_shadow[j] && !strip_active[j]) begin
+              input_from[TOWER_LINKS+j] = cycle + 1;
+              note("strip enabled");
+            end
+            if (!strip_shadow[j] && strip_active[j]) note("strip disabled");
+          end
+          strip_active = strip_shadow;
         end
+        release_strip = strip_active;
       end
       errors = 0;
-      for (int i = 0; i < LINKS; i++)
-      errors[i] = step_lane(i, cycle, beats[i], go, flush, clear[i]);
+      for (int i = 0; i < LINKS; i++) begin
+        if (enabled(i)) errors[i] = step_lane(i, cycle, beats[i], go, flush, clear[i]);
+        else errors[i] = step_off(i, go, clear[i]);
+      end
 
       // aligned word of this cycle's read leaves two cycles later
       if (cycle - release_start >= 0 && cycle - release_start < WORDS) begin
         aligned_t out;
         int       w;
-        w         = cycle - release_start;
-        out.index = w;
-        out.bunch = release_bunch;
-        out.seq   = release_seq;
-        out.token = release_token;
+        w                = cycle - release_start;
+        out.index        = w;
+        out.bunch        = release_bunch;
+        out.seq          = release_seq;
+        out.token        = release_token;
+        out.strip_enable = release_strip;
         for (int i = 0; i < LINKS; i++) begin
           out.data[64*i+:64] = lanes[i].words[w];
           out.status[8*i+:8] = lanes[i].status;
@@ -357,6 +394,27 @@ package align_model_pkg;
 
       limit      = (skew_before + 24 > 127) ? 127 : skew_before + 24;
       error_next = errors;
+    endfunction
+
+    // a disabled strip link keeps no word and counts nothing; it releases zeros with status 0
+    function bit step_off(int i, bit go, bit clear);
+      lane_model lane;
+      lane = lanes[i];
+      if (clear) begin
+        lane.tag_errors = 0;
+        lane.underflows = 0;
+        lane.overflows  = 0;
+        lane.aborts     = 0;
+      end
+      lane.frames.delete();
+      lane.reading = 0;
+      lane.discard = 1;
+      lane.restart = 0;
+      if (go) begin
+        lane.status = 0;
+        for (int k = 0; k < WORDS; k++) lane.words[k] = 0;
+      end
+      return 0;
     endfunction
 
     function bit step_lane(int i, int cycle, rx_beat_t beat, bit go, bit flush, bit clear);
@@ -380,6 +438,9 @@ package align_model_pkg;
       lane_now = i;
       lane = lanes[i];
       held = lane.held();
+
+      // a newly enabled strip link keeps words presented from R(x) - 1 on, written a cycle after R(x)
+      if (cycle < input_from[i]) beat = '{default: 0};
       if (clear) begin
         lane.tag_errors = 0;
         lane.underflows = 0;
@@ -399,7 +460,7 @@ package align_model_pkg;
         lane.status[PRESENT] = match;
         lane.status[MISSING] = !match && !dropped;
         lane.status[DROPPED] = dropped;
-        lane.status[RESTART] = lane.restart || flush || dropped;
+        lane.status[RESTART] = lane.restart || flush || dropped || cycle + 1 == input_from[i];
         lane.restart = 0;
         for (int k = 0; k < WORDS; k++) lane.words[k] = 0;
         if (head && order != 0) begin

@@ -27,7 +27,10 @@ module tb;
   logic                       timing_resync = 1'b0;
   logic                       m_valid;
   logic [                3:0] m_index;
-  logic [       LINKS*64-1:0] m_data;
+  logic [ TOWER_LINKS*64-1:0] m_data;
+  logic [ STRIP_LINKS*64-1:0] m_strip_data;
+  logic [    STRIP_LINKS-1:0] m_strip_enable;
+  logic [    STRIP_LINKS-1:0] strip_enable;
   logic [               11:0] m_bunch;
   logic [                9:0] m_seq;
   logic                       m_token;
@@ -66,12 +69,15 @@ module tb;
       .m_valid       (m_valid),
       .m_index       (m_index),
       .m_data        (m_data),
+      .m_strip_data  (m_strip_data),
       .m_bunch       (m_bunch),
       .m_seq         (m_seq),
       .m_token       (m_token),
       .m_status      (m_status),
+      .m_strip_enable(m_strip_enable),
       .error         (error),
       .m_latency     (m_latency),
+      .strip_enable  (strip_enable),
       .s_reg_addr    (s_reg_addr),
       .s_reg_wdata   (s_reg_wdata),
       .s_reg_write   (s_reg_write),
@@ -93,15 +99,16 @@ module tb;
   } change_t;
 
   rng                gen;
+  rng                gen_strip;
   align_model        model;
-  rx_beat_t          plan                [longint];
-  int                last_word_at        [LINKS];
-  int                offset              [LINKS];
-  release_t          releases            [    $];
-  reg_write_t        scenario_writes     [    $];
-  bit                commit_at           [int];
-  change_t           change_at           [int];
-  int                resync_at           [int];
+  rx_beat_t          plan                          [longint];
+  int                last_word_at                  [LINKS];
+  int                offset                        [LINKS];
+  release_t          releases                      [    $];
+  reg_write_t        scenario_writes               [    $];
+  bit                commit_at                     [int];
+  change_t           change_at                     [int];
+  int                resync_at                     [int];
   int                errors = 0;
   int                cycle = 0;
   int                beam_bunch0;
@@ -134,6 +141,19 @@ module tb;
   string             changes = "";
   string             resyncs = "";
   string             require = "";
+
+  // strip links: traffic on their ports and STRIP_ENABLE changes as crossing:mask
+  bit                strip_traffic = 0;
+  bit                strip_regs = 0;
+  bit                strip_latest = 0;
+  int                strip_slack = -1;
+  int                strip_slack_low = 0;
+  bit                strip_edge = 0;
+  int                strip_start = -1;
+  string             strip_changes = "";
+  int                strip_at                      [int];
+  int                latest_link = TOWER_LINKS - 1;
+  bit                strip_faults;
 
   // local timing, as control would produce it
   bit                phase_set;
@@ -168,7 +188,7 @@ module tb;
   endfunction
 
   function automatic longint key(int at, int link);
-    return longint'(at) * 16 + link;
+    return longint'(at) * 32 + link;
   endfunction
 
   function automatic void put(int at, int link, rx_beat_t beat);
@@ -192,30 +212,33 @@ module tb;
     int       length;
     int       tag;
     int       stall_word;
+    rng       draw;
 
-    if (gen.chance(missing_percent)) return;
-    stall_word = gen.chance(stall_percent) ? gen.range(1, 9) : WORDS;
+    // strip links draw from their own stream, so tower traffic does not depend on them
+    draw = (link < TOWER_LINKS) ? gen : gen_strip;
+    if (draw.chance(missing_percent)) return;
+    stall_word = draw.chance(stall_percent) ? draw.range(1, 9) : WORDS;
     start = beam_p0(k) + offset[link];
-    if (gen.chance(late_percent)) start += gen.range(1, 15);
+    if (draw.chance(late_percent)) start += draw.range(1, 15);
     tag = beam_bunch(k);
     if (repeat_header && link == 3 && k >= 20) tag = (tag + BUNCHES - 1) % BUNCHES;
-    if (gen.chance(newer_percent)) tag = (tag + gen.range(1, 3)) % BUNCHES;
-    else if (gen.chance(older_percent)) tag = (tag + BUNCHES - gen.range(1, 3)) % BUNCHES;
-    else if (gen.chance(far_percent)) tag = (tag + (gen.chance(50) ? 1781 : 1782)) % BUNCHES;
-    else if (tag < 4096 - BUNCHES && gen.chance(20)) tag += BUNCHES;
+    if (draw.chance(newer_percent)) tag = (tag + draw.range(1, 3)) % BUNCHES;
+    else if (draw.chance(older_percent)) tag = (tag + BUNCHES - draw.range(1, 3)) % BUNCHES;
+    else if (draw.chance(far_percent)) tag = (tag + (draw.chance(50) ? 1781 : 1782)) % BUNCHES;
+    else if (tag < 4096 - BUNCHES && draw.chance(20)) tag += BUNCHES;
 
     low = start;
-    if (gen.chance(gap_percent)) low = start - gen.range(0, gap_slack);
+    if (draw.chance(gap_percent)) low = start - draw.range(0, gap_slack);
     if (low <= last_word_at[link]) low = last_word_at[link] + 1;
     high   = (start + 9 > low + 9) ? start + 9 : low + 9;
     spare  = high - low + 1 - WORDS;
     length = WORDS;
-    if (gen.chance(abort_percent)) length = gen.range(1, 9);
+    if (draw.chance(abort_percent)) length = draw.range(1, 9);
 
     at = low;
     for (int w = 0; w < length; w++) begin
-      if (w == stall_word) at += gen.range(1, 6);
-      while (spare > 0 && gen.chance(
+      if (w == stall_word) at += draw.range(1, 6);
+      while (spare > 0 && draw.chance(
           50
       )) begin
         at++;
@@ -225,30 +248,41 @@ module tb;
       beat.valid  = 1;
       beat.first  = (w == 0);
       beat.last   = (w == WORDS - 1);
-      beat.data   = gen.next();
+      beat.data   = draw.next();
       beat.tag    = 12'(tag);
-      beat.crc_ok = !gen.chance(status_percent);
-      beat.bcn_ok = !gen.chance(status_percent);
+      beat.crc_ok = !draw.chance(status_percent);
+      beat.bcn_ok = !draw.chance(status_percent);
       put(at, link, beat);
       last_word_at[link] = at;
       at++;
     end
 
     // an aborted frame or a lost lock is followed by a silent relock
-    if (length < WORDS || gen.chance(loss_percent)) begin
+    if (length < WORDS || draw.chance(loss_percent)) begin
       beat           = '{default: 0};
       beat.lock_lost = 1;
       beat.abort     = (length < WORDS);
-      put(at + gen.range(0, 2), link, beat);
-      last_word_at[link] = at + 22 + gen.range(0, 10);
+      put(at + draw.range(0, 2), link, beat);
+      last_word_at[link] = at + 22 + draw.range(0, 10);
     end
   endfunction
 
   function automatic void plan_links(int k);
-    for (int link = 0; link < LINKS; link++) plan_frame(k, link);
+    for (int link = 0; link < TOWER_LINKS; link++) plan_frame(k, link);
+    if (strip_traffic) for (int link = TOWER_LINKS; link < LINKS; link++) plan_frame(k, link);
+
+    // aborts on the strip links around the release of each STRIP_ENABLE token crossing
+    if (strip_edge && strip_at.exists(k - 3)) begin
+      rx_beat_t beat;
+      beat           = '{default: 0};
+      beat.abort     = 1;
+      beat.lock_lost = 1;
+      for (int j = 0; j < STRIP_LINKS; j++)
+      put(beam_p0(k) + latency + j - 5, TOWER_LINKS + j, beat);
+    end
   endfunction
 
-  function automatic void parse_pairs(string text, bit changes_list);
+  function automatic void parse_pairs(string text, int list);
     int position;
     int first;
     int second;
@@ -260,8 +294,9 @@ module tb;
       while (stop < text.len() && text[stop] != ",") stop++;
       item = text.substr(position, stop - 1);
       if ($sscanf(item, "%d:%d", first, second) == 2) begin
-        if (changes_list) change_at[first] = '{0, second};
-        else resync_at[first] = second;
+        if (list == 1) change_at[first] = '{0, second};
+        else if (list == 0) resync_at[first] = second;
+        else strip_at[first] = second;
       end else begin
         fail($sformatf("cannot parse %s", item));
       end
@@ -318,6 +353,10 @@ module tb;
       commit_at[local_index+3] = 1;
       if (token_skip) commit_at[local_index+4] = 1;
     end
+    if (phase == 0 && strip_at.exists(local_index)) begin
+      scenario_writes.push_back('{4, strip_at[local_index]});
+      commit_at[local_index+3] = 1;
+    end
     if (phase == 6) begin
       record.valid  = 1;
       record.bunch  = local_bunch;
@@ -330,9 +369,11 @@ module tb;
   function automatic int choose_register(output bit write, output bit [31:0] value);
     int choice;
     int word;
+    int reg_links;
+    reg_links = strip_regs ? LINKS : TOWER_LINKS;
     choice = gen.below(10);
-    write  = gen.chance(30);
-    value  = gen.next();
+    write = gen.chance(30);
+    value = gen.next();
     if (choice < 3) begin
       word = gen.below(3);
       if (word == 0)
@@ -349,10 +390,17 @@ module tb;
         ));
       if (word == 1) value = gen.chance(80) ? gen.below(65) : 65 + gen.below(100);
     end else if (choice < 9) begin
-      word = 'h40 + 8 * gen.below(LINKS) + (gen.chance(85) ? gen.below(5) : gen.below(8));
-      if (write && gen.chance(70)) word = 'h40 + 8 * gen.below(LINKS) + 4;
+      word = 'h40 + 8 * gen.below(reg_links) + (gen.chance(85) ? gen.below(5) : gen.below(8));
+      if (write && gen.chance(70)) word = 'h40 + 8 * gen.below(reg_links) + 4;
     end else begin
       word = gen.chance(50) ? 3 + gen.below('h3d) : 'ha0 + gen.below('h360);
+    end
+
+    // STRIP_ENABLE and ALIGN_STATUS, from the strip stream
+    if (strip_regs && gen_strip.chance(25)) begin
+      word  = gen_strip.chance(70) ? 4 : 2;
+      write = gen_strip.chance(60);
+      value = gen_strip.chance(80) ? 32'(gen_strip.below(1024)) : 32'(gen_strip.next());
     end
     return word;
   endfunction
@@ -363,6 +411,9 @@ module tb;
       fail($sformatf("error: expected %h, seen %h", model.error_next, error));
     if (m_latency !== 8'(model.latency_active))
       fail($sformatf("active latency: expected %0d, seen %0d", model.latency_active, m_latency));
+    if (strip_enable !== model.strip_active)
+      fail($sformatf("active STRIP_ENABLE: expected %h, seen %h", model.strip_active, strip_enable
+           ));
     if (!model.expected.exists(cycle)) begin
       if (m_valid !== 0) fail("m_valid high outside a release");
       return;
@@ -379,6 +430,13 @@ module tb;
            ));
       return;
     end
+    if (m_strip_enable !== expected.strip_enable)
+      fail($sformatf(
+           "word %0d: expected STRIP_ENABLE %h, seen %h",
+           expected.index,
+           expected.strip_enable,
+           m_strip_enable
+           ));
     if (m_bunch !== expected.bunch || m_seq !== expected.seq || m_token !== expected.token)
       fail($sformatf(
            "word %0d: expected bunch %0d seq %0d token %0d, seen %0d %0d %0d",
@@ -391,14 +449,16 @@ module tb;
            m_token
            ));
     for (int i = 0; i < LINKS; i++) begin
-      if (m_data[64*i+:64] !== expected.data[64*i+:64])
+      bit [63:0] seen;
+      seen = (i < TOWER_LINKS) ? m_data[64*i+:64] : m_strip_data[64*(i-TOWER_LINKS)+:64];
+      if (seen !== expected.data[64*i+:64])
         fail($sformatf(
              "bunch %0d word %0d link %0d: expected %h, seen %h",
              expected.bunch,
              expected.index,
              i,
              expected.data[64*i+:64],
-             m_data[64*i+:64]
+             seen
              ));
       if (expected.index == 9 && m_status[8*i+:8] !== expected.status[8*i+:8])
         fail($sformatf(
@@ -423,6 +483,7 @@ module tb;
       current.bunch         = m_bunch;
       current.seq           = m_seq;
       current.token         = m_token;
+      current.strip_enable  = m_strip_enable;
     end
     if (m_index == 9) begin
       for (int i = 0; i < LINKS; i++) current.status[i] = m_status[8*i+:8];
@@ -486,7 +547,7 @@ module tb;
                    ));
             if (change_at[k].new_latency != change_at[k].old_latency) begin
               for (int i = 0; i < LINKS; i++)
-              if (!after.status[i][RESTART])
+              if (link_on(after, i) && !after.status[i][RESTART])
                 fail($sformatf("link %0d without RESTART after a latency change", i));
               if (after.release_cycle - now.release_cycle < 10) fail("release inside the change");
             end
@@ -504,7 +565,7 @@ module tb;
       foreach (releases[r]) begin
         if (releases[r].release_cycle > at) begin
           for (int i = 0; i < LINKS; i++)
-          if (!releases[r].status[i][RESTART])
+          if (link_on(releases[r], i) && !releases[r].status[i][RESTART])
             fail($sformatf("link %0d without RESTART after a resync", i));
           break;
         end
@@ -516,7 +577,9 @@ module tb;
       foreach (releases[r]) begin
         if (r < 12 || releases[r].release_cycle - latency >= beam_p0(crossings)) continue;
         for (int i = 0; i < LINKS; i++)
-        if (!releases[r].status[i][PRESENT] || releases[r].status[i][UNDERFLOW])
+        if (link_on(
+                releases[r], i
+            ) && (!releases[r].status[i][PRESENT] || releases[r].status[i][UNDERFLOW]))
           fail($sformatf(
                "bunch %0d link %0d status %b at the smallest latency",
                releases[r].bunch,
@@ -528,7 +591,7 @@ module tb;
     if (below_min) begin
       int late;
       late = 0;
-      foreach (releases[r]) if (r >= 3 && !releases[r].status[LINKS-1][PRESENT]) late++;
+      foreach (releases[r]) if (r >= 3 && !releases[r].status[latest_link][PRESENT]) late++;
       if (late == 0) fail("one cycle below the smallest latency the latest link was never late");
     end
 
@@ -551,6 +614,8 @@ module tb;
         fail($sformatf("repeated header: only %0d matched frames after the drop", present_after));
     end
 
+    strip_checks();
+
     if (token_skip) begin
       int tokens;
       tokens = 0;
@@ -558,6 +623,87 @@ module tb;
       if (tokens != 2 * change_at.size())
         fail($sformatf("%0d tokens released, expected %0d", tokens, 2 * change_at.size()));
     end
+  endfunction
+
+  function automatic bit link_on(release_t crossing, int link);
+    return link < TOWER_LINKS || crossing.strip_enable[link-TOWER_LINKS];
+  endfunction
+
+  // strip links: status 0 while disabled, and the release of each STRIP_ENABLE commit
+  function automatic void strip_checks();
+    foreach (releases[r]) begin
+      for (int j = 0; j < STRIP_LINKS; j++) begin
+        bit [7:0] status;
+        status = releases[r].status[TOWER_LINKS+j];
+        if (!releases[r].strip_enable[j] && status != 0)
+          fail($sformatf("bunch %0d disabled strip link %0d status %b", releases[r].bunch, j, status
+               ));
+        if (releases[r].strip_enable[j] && $countones(
+                {status[PRESENT], status[MISSING], status[DROPPED]}
+            ) != 1)
+          fail($sformatf("bunch %0d enabled strip link %0d status %b", releases[r].bunch, j, status
+               ));
+      end
+    end
+
+    // a strip link enabled at a release finds an empty buffer there
+    for (int r = 1; r < releases.size(); r++) begin
+      bit [9:0] on;
+      on = releases[r].strip_enable & ~releases[r-1].strip_enable;
+      for (int j = 0; j < STRIP_LINKS; j++)
+      if (on[j] && releases[r].status[TOWER_LINKS+j] != 8'(1 << MISSING | 1 << RESTART))
+        fail($sformatf(
+             "strip link %0d enabled at bunch %0d: status %b",
+             j,
+             releases[r].bunch,
+             releases[r].status[TOWER_LINKS+j]
+             ));
+    end
+
+    // STRIP_ENABLE commits of the scenario: the token crossing x takes the new mask
+    // Random STRIP_ENABLE writes can replace the scenario value, so runs with them skip this.
+    if (!strip_regs)
+      foreach (strip_at[k]) begin
+        int x;
+        int next;
+        bit [9:0] on;
+        x = -1;
+        foreach (releases[r])
+        if (releases[r].bunch == beam_bunch(k + 3) && releases[r].token) x = r;
+        if (x < 1) begin
+          fail($sformatf("no release of the token crossing of STRIP_ENABLE %h", strip_at[k]));
+          continue;
+        end
+        if (releases[x].strip_enable != 10'(strip_at[k]))
+          fail($sformatf(
+               "STRIP_ENABLE %h: released %h at the token crossing",
+               strip_at[k],
+               releases[x].strip_enable
+               ));
+        if (releases[x].strip_enable == releases[x-1].strip_enable)
+          fail($sformatf("STRIP_ENABLE %h: no change at the token crossing", strip_at[k]));
+        on   = releases[x].strip_enable & ~releases[x-1].strip_enable;
+        next = releases.size();
+        for (int r = x + 1; r < releases.size(); r++) begin
+          if (releases[r].strip_enable != releases[x].strip_enable) begin
+            next = r;
+            break;
+          end
+        end
+
+        // frames back to back at a slack of 8 or less are released from x + 1 on
+        for (int j = 0; j < STRIP_LINKS; j++) begin
+          if (on[j] && strip_slack <= 8 && !strip_faults)
+            for (int r = x + 1; r < next && r < x + 12; r++)
+            if (releases[r].status[TOWER_LINKS+j] != 8'(1 << PRESENT | 1 << CRC_OK | 1 << BCN_OK))
+              fail($sformatf(
+                   "strip link %0d bunch %0d after enabling: status %b",
+                   j,
+                   releases[r].bunch,
+                   releases[r].status[TOWER_LINKS+j]
+                   ));
+        end
+      end
   endfunction
 
   function automatic int local_bunch_of(int index);
@@ -598,19 +744,32 @@ module tb;
     void'($value$plusargs("changes=%s", changes));
     void'($value$plusargs("resyncs=%s", resyncs));
     void'($value$plusargs("require=%s", require));
-    min_latency   = $test$plusargs("min_latency");
-    below_min     = $test$plusargs("below_min");
+    void'($value$plusargs("strip_slack=%d", strip_slack));
+    void'($value$plusargs("strip_slack_low=%d", strip_slack_low));
+    strip_edge = $test$plusargs("strip_edge");
+    void'($value$plusargs("strip_start=%d", strip_start));
+    void'($value$plusargs("strip_changes=%s", strip_changes));
+    strip_traffic = $test$plusargs("strip_traffic");
+    strip_regs = $test$plusargs("strip_regs");
+    strip_latest = $test$plusargs("strip_latest");
+    strip_faults  = (missing_percent | late_percent | stall_percent | newer_percent | older_percent |
+                     far_percent | abort_percent | loss_percent | status_percent | gap_percent) != 0 ||
+        resyncs != "" || changes != "";
+    min_latency = $test$plusargs("min_latency");
+    below_min = $test$plusargs("below_min");
     repeat_header = $test$plusargs("repeat_header");
-    token_skip    = $test$plusargs("token_skip");
-    same_skew     = $test$plusargs("same_skew");
+    token_skip = $test$plusargs("token_skip");
+    same_skew = $test$plusargs("same_skew");
 
-    gen           = new(seed);
-    model         = new();
-    model.trace   = $test$plusargs("trace");
-    beam_bunch0   = gen.below(BUNCHES);
+    gen = new(seed);
+    gen_strip = new(seed + 7919);
+    model = new();
+    model.trace = $test$plusargs("trace");
+    beam_bunch0 = gen.below(BUNCHES);
     void'($value$plusargs("bunch0=%d", beam_bunch0));
     parse_pairs(changes, 1);
     parse_pairs(resyncs, 0);
+    parse_pairs(strip_changes, 2);
 
     // latency changes are listed as crossing:new latency and applied in order
     begin
@@ -624,17 +783,28 @@ module tb;
 
     // link offsets at the aligner input: the latest link is in time at the latency
     if (fit < 0) fit = latency;
-    foreach (offset[i]) begin
+    foreach (last_word_at[i]) last_word_at[i] = -1000;
+    for (int i = 0; i < TOWER_LINKS; i++) begin
       int spread;
       spread    = same_skew ? skew : gen.range(0, skew);
       offset[i] = fit - 1 - spread;
-      last_word_at[i] = -1000;
     end
-    offset[gen.below(LINKS)] = fit - 1;
-    offset[gen.below(LINKS)] = fit - 1 - skew;
+    offset[gen.below(TOWER_LINKS)] = fit - 1;
+    offset[gen.below(TOWER_LINKS)] = fit - 1 - skew;
+    if (strip_slack < 0) strip_slack = skew;
+    for (int i = TOWER_LINKS; i < LINKS; i++)
+    offset[i] = fit - 1 - gen_strip.range(strip_slack_low, strip_slack);
+    if (strip_latest) begin
+      latest_link = LINKS - 1 - gen_strip.below(STRIP_LINKS);
+      for (int i = 0; i < LINKS; i++) offset[i]--;
+    end
     if (min_latency || below_min) begin
       gap_percent = 0;
-      offset[LINKS-1] = below_min ? latency : latency - 1;
+      offset[latest_link] = below_min ? latency : latency - 1;
+    end
+    if (strip_start >= 0) begin
+      scenario_writes.push_back('{4, strip_start});
+      commit_at[1] = 1;
     end
     if (repeat_header) offset[3] = latency - 30;
     if (early_link >= 0) offset[early_link] = latency - 1 - 100;
@@ -674,11 +844,16 @@ module tb;
           end else begin
             beats[i] = '{default: 0};
           end
-          if (!beats[i].valid) begin
+          if (!beats[i].valid && i < TOWER_LINKS) begin
             beats[i].data  = gen.next();
             beats[i].first = gen.chance(10);
             beats[i].last  = gen.chance(10);
             beats[i].tag   = 12'(gen.next());
+          end else if (!beats[i].valid) begin
+            beats[i].data  = gen_strip.next();
+            beats[i].first = gen_strip.chance(10);
+            beats[i].last  = gen_strip.chance(10);
+            beats[i].tag   = 12'(gen_strip.next());
           end
         end
 
@@ -767,6 +942,8 @@ module tb;
             "x": name = "cancelled";
             "f": name = "flush";
             "l": name = "latency change";
+            "e": name = "strip enabled";
+            "q": name = "strip disabled";
             default: name = "";
           endcase
           if (name != "" && !model.seen.exists(name)) fail($sformatf("no %s was exercised", name));
