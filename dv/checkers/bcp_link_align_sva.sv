@@ -77,8 +77,12 @@ module bcp_link_align_sva #(
     for (link = 0; link < LINKS + STRIP_LINKS; link++) begin : g_status
       logic [7:0] status;
       logic       link_on;
-      assign status  = m_status[8*link+:8];
-      assign link_on = (link < LINKS) || m_strip_enable[link-LINKS];
+      assign status = m_status[8*link+:8];
+      if (link < LINKS) begin : g_tower
+        assign link_on = 1'b1;
+      end else begin : g_strip
+        assign link_on = m_strip_enable[link-LINKS];
+      end
       a_one_outcome :
       assert property (m_valid && m_index == 4'd9 && link_on |-> $onehot(
           {status[`BCP_LST_PRESENT], status[`BCP_LST_MISSING], status[`BCP_LST_DROPPED]}
