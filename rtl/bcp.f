@@ -21,6 +21,7 @@ rtl/bcp_strip_map_tables.v
 rtl/bcp_strip_map_select.v
 rtl/bcp_strip_map.v
 rtl/bcp_sum_engine.v
+rtl/bcp_decision_tables.v
 rtl/bcp_decision.v
 rtl/bcp_energy.v
 rtl/bcp_rank_sort.v

@@ -21,6 +21,13 @@ module bcp_decision (
     input wire [  `BCP_NUM_LINKS-1:0] s_zeroed,
     input wire                        commit_pending,
 
+    input wire [  `BCP_SHAPE_CODES_W-1:0] s_concentration,
+    input wire [  `BCP_SHAPE_CODES_W-1:0] s_width,
+    input wire [  `BCP_SHAPE_CODES_W-1:0] s_had_fraction,
+    input wire [    `BCP_WIN_PER_COL-1:0] s_strip_sat,
+    input wire [    `BCP_WIN_PER_COL-1:0] s_strip_link_err,
+    input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_zeroed,
+
     output wire                                   m_valid,
     output wire [                 `BCP_COL_W-1:0] m_col,
     output wire [                `BCP_HITS_W-1:0] m_hits,
@@ -34,7 +41,7 @@ module bcp_decision (
     output wire [               `BCP_BUNCH_W-1:0] m_bunch,
     output wire [                 `BCP_SEQ_W-1:0] m_seq,
     output wire                                   m_token,
-    output wire [             `BCP_NUM_LINKS-1:0] m_zeroed,
+    output wire [          `BCP_ZEROED_ALL_W-1:0] m_zeroed,
     output wire [            `BCP_COL_BINS_W-1:0] m_col_bin_shadow,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
@@ -50,8 +57,6 @@ module bcp_decision (
   localparam WINS = `BCP_WIN_PER_COL;
   localparam SETS = `BCP_NUM_SETS;
   localparam COLS = `BCP_NUM_COLS;
-  localparam BINS = `BCP_NUM_ETA_BINS;
-  localparam BW = `BCP_ETA_BIN_W;
   localparam PW = `BCP_PAIR_W;
   localparam HCW = `BCP_CORE2_W;
   localparam RW = `BCP_RING_W;
@@ -59,273 +64,108 @@ module bcp_decision (
   localparam ETW = `BCP_ET_W;
   localparam CW = `BCP_CLUSTER_THR_W;
   localparam IW = `BCP_ISO_THR_W;
-  localparam DW = `BCP_REG_DATA_W;
   localparam META_W = `BCP_BUNCH_W + `BCP_SEQ_W + 1 + `BCP_NUM_LINKS;
+  localparam SUMS_W = `BCP_EM_PAIRS_W + `BCP_HAD_CORES_W + 2 * `BCP_RINGS_W;
+  localparam IN_W = `BCP_COL_W + SUMS_W + 3 * `BCP_ROI_COL_W + 2 * WINS + META_W;
+
+  localparam CODE_W = `BCP_SHAPE_CODE_W;
+  localparam TESTS = `BCP_NUM_SHAPE_TESTS;
+  localparam ENABLES_W = `BCP_SHAPE_ENABLES_W;
 
   // threshold set fields
-  localparam SET_W = CW + 3 * IW;
-  localparam ROW_W = SETS * SET_W;
+  localparam SET_W = `BCP_THR_SET_W;
+  localparam ROW_W = `BCP_THR_ROW_W;
   localparam EM_ISO_LSB = CW;
   localparam HAD_ISO_LSB = CW + IW;
   localparam HAD_CORE_LSB = CW + 2 * IW;
+  localparam MIN_CONC_LSB = CW + 3 * IW;
+  localparam MAX_WIDTH_LSB = MIN_CONC_LSB + CODE_W;
+  localparam MAX_HAD_FRACTION_LSB = MAX_WIDTH_LSB + CODE_W;
   localparam TAU_SETS = SETS - `BCP_NUM_EM_ONLY_SETS;
-
-  // shadow table, one row per eta bin
-  localparam RAM_DEPTH = 64;
-  localparam RAM_AW = 6;
-
-  // register map, word addresses
-  localparam [5:0] THR_REGION = 6'h08;
-  localparam [15:0] SET_MODE_ADDR = 16'h2400;
-  localparam [15:0] COL_BIN_ADDR = 16'h2404;
+  localparam [SET_W-1:0] RESET_SET = {`BCP_SHAPE_THR_RESET, {MIN_CONC_LSB{1'b1}}};
+  localparam [ROW_W-1:0] RESET_ROW = {SETS{RESET_SET}};
 
   genvar p;
   genvar k;
 
-  // register access
+  // shadow registers, shadow table and pending copy
 
-  localparam [1:0] REG_IDLE = 2'd0;
-  localparam [1:0] REG_THR = 2'd1;
+  wire [COLS*ROW_W-1:0] pending_rows;
+  wire                  load_done;
+  wire [  TAU_SETS-1:0] mode_shadow;
+  wire [ ENABLES_W-1:0] shape_enable_shadow;
 
-  reg  [         1:0] reg_state_reg;
-  reg  [         1:0] reg_state_next;
-  reg                 reg_write_op_reg;
-  reg                 reg_write_op_next;
-  reg                 ack_reg;
-  reg                 ack_next;
-  reg                 err_reg;
-  reg                 err_next;
-  reg  [      DW-1:0] rdata_reg;
-  reg  [      DW-1:0] rdata_next;
-  reg  [TAU_SETS-1:0] mode_shadow_reg;
-  reg  [TAU_SETS-1:0] mode_shadow_next;
-  reg  [ COLS*BW-1:0] col_bin_reg;
-  reg  [ COLS*BW-1:0] col_bin_next;
-  reg  [    BINS-1:0] written_reg;
-  reg  [    BINS-1:0] written_next;
-
-  wire                reg_request;
-  wire                thr_addr;
-  wire [         3:0] thr_set;
-  wire [      BW-1:0] thr_bin;
-  wire                thr_b_half;
-  wire                col_bin_addr;
-  wire [        15:0] col_bin_offset;
-  wire [         2:0] col_bin_index;
-
-  assign reg_request = s_reg_sel && (s_reg_write || s_reg_read);
-  assign thr_set = s_reg_addr[9:6];
-  assign thr_bin = s_reg_addr[5:1];
-  assign thr_b_half = s_reg_addr[0];
-  assign thr_addr = (s_reg_addr[15:10] == THR_REGION) && (thr_bin < BINS);
-  assign col_bin_offset = s_reg_addr - COL_BIN_ADDR;
-  assign col_bin_addr = (col_bin_offset < COLS);
-  assign col_bin_index = col_bin_offset[2:0];
-
-  // shadow table
-  wire              ram_en;
-  wire              ram_we;
-  wire [RAM_AW-1:0] ram_addr;
-  wire [ ROW_W-1:0] ram_wdata;
-  wire [ ROW_W-1:0] ram_rdata;
-  wire              reg_ram_read;
-  wire              reg_ram_write;
-  wire [ ROW_W-1:0] reg_row;
-  wire [ SET_W-1:0] reg_set;
-  reg  [ ROW_W-1:0] merged_row;
-
-  assign reg_ram_read = (reg_state_reg == REG_IDLE) && reg_request && thr_addr
-      && !(s_reg_write && commit_pending);
-  assign reg_ram_write = (reg_state_reg == REG_THR) && reg_write_op_reg;
-
-  // padded to the full bin index range so no read falls off the end
-  wire [(1<<BW)-1:0] written_wide;
-
-  assign written_wide = {{((1 << BW) - BINS) {1'b0}}, written_reg};
-
-  // a row never written since reset reads as the reset thresholds, all ones
-  assign reg_row = written_wide[thr_bin] ? ram_rdata : {ROW_W{1'b1}};
-
-  // set select and merge, one fixed slice per set
-  reg     [SET_W-1:0] reg_set_sel;
-  integer             set_index;
-
-  always @(*) begin
-    reg_set_sel = {SET_W{1'b0}};
-    merged_row  = reg_row;
-    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
-      if ({28'd0, thr_set} == set_index) begin
-        reg_set_sel = reg_row[set_index*SET_W+:SET_W];
-        if (thr_b_half) begin
-          merged_row[set_index*SET_W+HAD_ISO_LSB+:IW]  = s_reg_wdata[IW-1:0];
-          merged_row[set_index*SET_W+HAD_CORE_LSB+:IW] = s_reg_wdata[16+:IW];
-        end else begin
-          merged_row[set_index*SET_W+:CW]            = s_reg_wdata[CW-1:0];
-          merged_row[set_index*SET_W+EM_ISO_LSB+:IW] = s_reg_wdata[16+:IW];
-        end
-      end
-    end
-  end
-
-  assign reg_set = reg_set_sel;
-
-  always @(*) begin
-    reg_state_next    = reg_state_reg;
-    reg_write_op_next = reg_write_op_reg;
-    ack_next          = 1'b0;
-    err_next          = 1'b0;
-    rdata_next        = {DW{1'b0}};
-    mode_shadow_next  = mode_shadow_reg;
-    col_bin_next      = col_bin_reg;
-    written_next      = written_reg;
-
-    case (reg_state_reg)
-      REG_IDLE: begin
-        if (reg_request) begin
-          if (s_reg_write && commit_pending) begin
-            ack_next = 1'b1;
-            err_next = 1'b1;
-          end else if (thr_addr) begin
-            reg_state_next    = REG_THR;
-            reg_write_op_next = s_reg_write;
-          end else if (s_reg_addr == SET_MODE_ADDR) begin
-            ack_next = 1'b1;
-            if (s_reg_write) begin
-              mode_shadow_next = s_reg_wdata[`BCP_NUM_EM_ONLY_SETS+:TAU_SETS];
-            end else begin
-              rdata_next[`BCP_NUM_EM_ONLY_SETS+:TAU_SETS] = mode_shadow_reg;
-            end
-          end else if (col_bin_addr) begin
-            ack_next = 1'b1;
-            if (s_reg_write) begin
-              if (s_reg_wdata < BINS) begin
-                col_bin_next[col_bin_index*BW+:BW] = s_reg_wdata[BW-1:0];
-              end else begin
-                err_next = 1'b1;
-              end
-            end else begin
-              rdata_next[BW-1:0] = col_bin_reg[col_bin_index*BW+:BW];
-            end
-          end else begin
-            ack_next = 1'b1;
-            err_next = 1'b1;
-          end
-        end
-      end
-
-      default: begin
-        reg_state_next = REG_IDLE;
-        ack_next       = 1'b1;
-        if (reg_write_op_reg) begin
-          written_next[thr_bin] = 1'b1;
-        end else if (thr_b_half) begin
-          rdata_next[IW-1:0] = reg_set[HAD_ISO_LSB+:IW];
-          rdata_next[16+:IW] = reg_set[HAD_CORE_LSB+:IW];
-        end else begin
-          rdata_next[CW-1:0] = reg_set[CW-1:0];
-          rdata_next[16+:IW] = reg_set[EM_ISO_LSB+:IW];
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reg_state_reg    <= REG_IDLE;
-      reg_write_op_reg <= 1'b0;
-      ack_reg          <= 1'b0;
-      err_reg          <= 1'b0;
-      rdata_reg        <= {DW{1'b0}};
-      mode_shadow_reg  <= {TAU_SETS{1'b0}};
-      col_bin_reg      <= {5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0};
-      written_reg      <= {BINS{1'b0}};
-    end else begin
-      reg_state_reg    <= reg_state_next;
-      reg_write_op_reg <= reg_write_op_next;
-      ack_reg          <= ack_next;
-      err_reg          <= err_next;
-      rdata_reg        <= rdata_next;
-      mode_shadow_reg  <= mode_shadow_next;
-      col_bin_reg      <= col_bin_next;
-      written_reg      <= written_next;
-    end
-  end
-
-  assign m_reg_ack   = ack_reg;
-  assign m_reg_err   = err_reg;
-  assign m_reg_rdata = rdata_reg;
-
-  // pending copy, one column row a cycle while the commit is pending
-  // register accesses take the table first, because the load has far more
-  // than its eight cycles before the token can reach this unit
-
-  reg  [           3:0] load_row_reg;
-  reg                   load_done_reg;
-  reg                   capture_reg;
-  reg  [           2:0] capture_row_reg;
-  reg  [COLS*ROW_W-1:0] pending_rows_reg;
-  wire                  load_issue;
-  wire [        BW-1:0] load_bin;
-  wire [        BW-1:0] capture_bin;
-
-  assign load_bin = col_bin_reg[load_row_reg[2:0]*BW+:BW];
-  assign capture_bin = col_bin_reg[capture_row_reg*BW+:BW];
-  assign load_issue = commit_pending && !load_row_reg[3] && !reg_ram_read && !reg_ram_write;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      load_row_reg    <= 4'd0;
-      load_done_reg   <= 1'b0;
-      capture_reg     <= 1'b0;
-      capture_row_reg <= 3'd0;
-    end else begin
-      capture_reg     <= load_issue;
-      capture_row_reg <= load_row_reg[2:0];
-      if (!commit_pending) begin
-        load_row_reg  <= 4'd0;
-        load_done_reg <= 1'b0;
-      end else begin
-        if (load_issue) begin
-          load_row_reg <= load_row_reg + 4'd1;
-        end
-        if (capture_reg && (&capture_row_reg)) begin
-          load_done_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  wire [ROW_W-1:0] capture_row;
-
-  assign capture_row = written_wide[capture_bin] ? ram_rdata : {ROW_W{1'b1}};
-
-  generate
-    for (p = 0; p < COLS; p = p + 1) begin : g_pending
-      always @(posedge clk) begin
-        if (capture_reg && capture_row_reg == p) begin
-          pending_rows_reg[p*ROW_W+:ROW_W] <= capture_row;
-        end
-      end
-    end
-  endgenerate
-
-  assign ram_en = reg_ram_read || reg_ram_write || load_issue;
-  assign ram_we = reg_ram_write;
-  assign ram_addr = {{(RAM_AW - BW) {1'b0}}, (reg_ram_read || reg_ram_write) ? thr_bin : load_bin};
-  assign ram_wdata = merged_row;
-
-  bcp_ram_1p #(
-      .WIDTH (ROW_W),
-      .DEPTH (RAM_DEPTH),
-      .ADDR_W(RAM_AW)
-  ) u_shadow (
-      .clk  (clk),
-      .en   (ram_en),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
+  bcp_decision_tables u_tables (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .commit_pending       (commit_pending),
+      .s_reg_addr           (s_reg_addr),
+      .s_reg_wdata          (s_reg_wdata),
+      .s_reg_write          (s_reg_write),
+      .s_reg_read           (s_reg_read),
+      .s_reg_sel            (s_reg_sel),
+      .m_reg_rdata          (m_reg_rdata),
+      .m_reg_ack            (m_reg_ack),
+      .m_reg_err            (m_reg_err),
+      .m_pending_rows       (pending_rows),
+      .m_load_done          (load_done),
+      .m_mode_shadow        (mode_shadow),
+      .m_shape_enable_shadow(shape_enable_shadow),
+      .m_col_bin_shadow     (m_col_bin_shadow)
   );
+
+  // delay register, two cycles so that stage 3 meets the shape codes
+
+  reg  [                 1:0] delay_valid_reg;
+  reg  [            IN_W-1:0] delay_first_reg;
+  reg  [            IN_W-1:0] delay_second_reg;
+
+  wire                        d_valid;
+  wire [      `BCP_COL_W-1:0] d_col;
+  wire [ `BCP_EM_PAIRS_W-1:0] d_em_pairs;
+  wire [`BCP_HAD_CORES_W-1:0] d_had_core;
+  wire [    `BCP_RINGS_W-1:0] d_em_ring;
+  wire [    `BCP_RINGS_W-1:0] d_had_ring;
+  wire [  `BCP_ROI_COL_W-1:0] d_roi_prev;
+  wire [  `BCP_ROI_COL_W-1:0] d_roi_cur;
+  wire [  `BCP_ROI_COL_W-1:0] d_roi_next;
+  wire [            WINS-1:0] d_sat;
+  wire [            WINS-1:0] d_link_err;
+  wire [          META_W-1:0] d_meta;
+  wire                        d_token;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delay_valid_reg <= 2'b00;
+    end else begin
+      delay_valid_reg <= {delay_valid_reg[0], s_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    delay_first_reg <= {
+      s_col,
+      s_em_pairs,
+      s_had_core,
+      s_em_ring,
+      s_had_ring,
+      s_roi_prev,
+      s_roi_cur,
+      s_roi_next,
+      s_sat,
+      s_link_err,
+      s_bunch,
+      s_seq,
+      s_token,
+      s_zeroed
+    };
+    delay_second_reg <= delay_first_reg;
+  end
+
+  assign d_valid = delay_valid_reg[1];
+  assign {d_col, d_em_pairs, d_had_core, d_em_ring, d_had_ring, d_roi_prev, d_roi_cur, d_roi_next,
+          d_sat, d_link_err, d_meta} = delay_second_reg;
+  assign d_token = d_meta[`BCP_NUM_LINKS];
 
   // active thresholds
   // row 0 always holds the column in the compare stage. the rows rotate by
@@ -333,18 +173,22 @@ module bcp_decision (
 
   reg  [COLS*ROW_W-1:0] active_rows_reg;
   reg  [  TAU_SETS-1:0] active_mode_reg;
+  reg  [ ENABLES_W-1:0] active_shape_enable_reg;
   wire                  token_start;
   reg                   s2_valid_reg;
 
-  assign token_start = s_valid && (s_col == 3'd0) && s_token && load_done_reg;
+  // the swap takes column 0 of the token crossing as it leaves the delay
+  assign token_start = d_valid && (d_col == 3'd0) && d_token && load_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_rows_reg <= {COLS * ROW_W{1'b1}};
-      active_mode_reg <= {TAU_SETS{1'b0}};
+      active_rows_reg         <= {COLS{RESET_ROW}};
+      active_mode_reg         <= {TAU_SETS{1'b0}};
+      active_shape_enable_reg <= {ENABLES_W{1'b0}};
     end else if (token_start) begin
-      active_rows_reg <= pending_rows_reg;
-      active_mode_reg <= mode_shadow_reg;
+      active_rows_reg         <= pending_rows;
+      active_mode_reg         <= mode_shadow;
+      active_shape_enable_reg <= shape_enable_shadow;
     end else if (s2_valid_reg) begin
       active_rows_reg <= {active_rows_reg[ROW_W-1:0], active_rows_reg[COLS*ROW_W-1:ROW_W]};
     end
@@ -362,14 +206,14 @@ module bcp_decision (
 
   generate
     for (p = 0; p < WINS; p = p + 1) begin : g_s1
-      wire [  PW-1:0] pair0 = s_em_pairs[(4*p)*PW+:PW];
-      wire [  PW-1:0] pair1 = s_em_pairs[(4*p+1)*PW+:PW];
-      wire [  PW-1:0] pair2 = s_em_pairs[(4*p+2)*PW+:PW];
-      wire [  PW-1:0] pair3 = s_em_pairs[(4*p+3)*PW+:PW];
-      wire [  RW-1:0] em_ring = s_em_ring[p*RW+:RW];
-      wire [  RW-1:0] had_ring = s_had_ring[p*RW+:RW];
-      wire [ HCW-1:0] had_core = s_had_core[p*HCW+:HCW];
-      wire [ROIW-1:0] centre = s_roi_cur[(p+1)*ROIW+:ROIW];
+      wire [  PW-1:0] pair0 = d_em_pairs[(4*p)*PW+:PW];
+      wire [  PW-1:0] pair1 = d_em_pairs[(4*p+1)*PW+:PW];
+      wire [  PW-1:0] pair2 = d_em_pairs[(4*p+2)*PW+:PW];
+      wire [  PW-1:0] pair3 = d_em_pairs[(4*p+3)*PW+:PW];
+      wire [  RW-1:0] em_ring = d_em_ring[p*RW+:RW];
+      wire [  RW-1:0] had_ring = d_had_ring[p*RW+:RW];
+      wire [ HCW-1:0] had_core = d_had_core[p*HCW+:HCW];
+      wire [ROIW-1:0] centre = d_roi_cur[(p+1)*ROIW+:ROIW];
 
       assign max01_next[p*PW+:PW] = (pair0 >= pair1) ? pair0 : pair1;
       assign max23_next[p*PW+:PW] = (pair2 >= pair3) ? pair2 : pair3;
@@ -379,14 +223,14 @@ module bcp_decision (
 
       // strict towards +phi and +eta, at least equal towards -phi and -eta
       assign local_max_next[p] =
-          (centre >  s_roi_prev[(p+2)*ROIW+:ROIW]) &&
-          (centre >  s_roi_cur[(p+2)*ROIW+:ROIW]) &&
-          (centre >  s_roi_next[(p+2)*ROIW+:ROIW]) &&
-          (centre >  s_roi_next[(p+1)*ROIW+:ROIW]) &&
-          (centre >= s_roi_prev[p*ROIW+:ROIW]) &&
-          (centre >= s_roi_cur[p*ROIW+:ROIW]) &&
-          (centre >= s_roi_next[p*ROIW+:ROIW]) &&
-          (centre >= s_roi_prev[(p+1)*ROIW+:ROIW]);
+          (centre >  d_roi_prev[(p+2)*ROIW+:ROIW]) &&
+          (centre >  d_roi_cur[(p+2)*ROIW+:ROIW]) &&
+          (centre >  d_roi_next[(p+2)*ROIW+:ROIW]) &&
+          (centre >  d_roi_next[(p+1)*ROIW+:ROIW]) &&
+          (centre >= d_roi_prev[p*ROIW+:ROIW]) &&
+          (centre >= d_roi_cur[p*ROIW+:ROIW]) &&
+          (centre >= d_roi_next[p*ROIW+:ROIW]) &&
+          (centre >= d_roi_prev[(p+1)*ROIW+:ROIW]);
       assign roi_next[p*ROIW+:ROIW] = centre;
     end
   endgenerate
@@ -408,16 +252,16 @@ module bcp_decision (
   always @(posedge clk) begin
     max01_s1_reg     <= max01_next;
     max23_s1_reg     <= max23_next;
-    had_core_s1_reg  <= s_had_core;
+    had_core_s1_reg  <= d_had_core;
     em_iso_s1_reg    <= em_iso_next;
     had_iso_s1_reg   <= had_iso_next;
     core_iso_s1_reg  <= core_iso_next;
     local_max_s1_reg <= local_max_next;
     roi_s1_reg       <= roi_next;
-    sat_s1_reg       <= s_sat;
-    err_s1_reg       <= s_link_err;
-    meta_s1_reg      <= {s_bunch, s_seq, s_token, s_zeroed};
-    col_s1_reg       <= s_col;
+    sat_s1_reg       <= d_sat;
+    err_s1_reg       <= d_link_err;
+    meta_s1_reg      <= d_meta;
+    col_s1_reg       <= d_col;
   end
 
   // stage 2, cluster sums
@@ -480,14 +324,28 @@ module bcp_decision (
     for (p = 0; p < WINS; p = p + 1) begin : g_win
       wire [ETW-1:0] em_et = em_et_s2_reg[p*ETW+:ETW];
       wire [ETW-1:0] tau_et = tau_et_s2_reg[p*ETW+:ETW];
-      wire [ IW-1:0] em_iso = em_iso_s2_reg[p*IW+:IW];
-      wire [ IW-1:0] had_iso = had_iso_s2_reg[p*IW+:IW];
-      wire [ IW-1:0] core_iso = core_iso_s2_reg[p*IW+:IW];
+      wire [IW-1:0] em_iso = em_iso_s2_reg[p*IW+:IW];
+      wire [IW-1:0] had_iso = had_iso_s2_reg[p*IW+:IW];
+      wire [IW-1:0] core_iso = core_iso_s2_reg[p*IW+:IW];
+      wire [CODE_W-1:0] concentration = s_concentration[p*CODE_W+:CODE_W];
+      wire [CODE_W-1:0] width = s_width[p*CODE_W+:CODE_W];
+      wire [CODE_W-1:0] had_fraction = s_had_fraction[p*CODE_W+:CODE_W];
 
       for (k = 0; k < SETS; k = k + 1) begin : g_set
         wire [SET_W-1:0] thr = head_row[k*SET_W+:SET_W];
+        wire [TESTS-1:0] enable = active_shape_enable_reg[k*TESTS+:TESTS];
         wire iso_ok = (em_iso < thr[EM_ISO_LSB+:IW]) && (had_iso < thr[HAD_ISO_LSB+:IW]);
-        wire em_pass = (em_et > thr[CW-1:0]) && iso_ok && (core_iso < thr[HAD_CORE_LSB+:IW]);
+
+        // shape tests, all passed by a saturated strip
+        wire concentration_ok = !enable[`BCP_SHAPE_EN_CONCENTRATION]
+            || (concentration >= thr[MIN_CONC_LSB+:CODE_W]);
+        wire width_ok = !enable[`BCP_SHAPE_EN_WIDTH] || (width <= thr[MAX_WIDTH_LSB+:CODE_W]);
+        wire had_fraction_ok = !enable[`BCP_SHAPE_EN_HAD_FRACTION]
+            || (had_fraction <= thr[MAX_HAD_FRACTION_LSB+:CODE_W]);
+        wire shape_ok = s_strip_sat[p] || (concentration_ok && width_ok && had_fraction_ok);
+
+        wire em_pass = (em_et > thr[CW-1:0]) && iso_ok && (core_iso < thr[HAD_CORE_LSB+:IW])
+            && shape_ok;
         wire tau_pass = (tau_et > thr[CW-1:0]) && iso_ok;
         wire pass = tau_mode[k] ? tau_pass : em_pass;
 
@@ -498,29 +356,31 @@ module bcp_decision (
     end
   endgenerate
 
-  reg [ WINS*SETS-1:0] hits_reg;
-  reg [      WINS-1:0] tau_reg;
-  reg [  WINS*ETW-1:0] em_et_reg;
-  reg [  WINS*ETW-1:0] tau_et_reg;
-  reg [ WINS*ROIW-1:0] roi_reg;
-  reg [      WINS-1:0] local_max_reg;
-  reg [      WINS-1:0] sat_reg;
-  reg [      WINS-1:0] err_reg_out;
-  reg [    META_W-1:0] meta_reg;
-  reg [`BCP_COL_W-1:0] col_reg;
-  reg                  out_valid_reg;
+  reg [           WINS*SETS-1:0] hits_reg;
+  reg [                WINS-1:0] tau_reg;
+  reg [            WINS*ETW-1:0] em_et_reg;
+  reg [            WINS*ETW-1:0] tau_et_reg;
+  reg [           WINS*ROIW-1:0] roi_reg;
+  reg [                WINS-1:0] local_max_reg;
+  reg [                WINS-1:0] sat_reg;
+  reg [                WINS-1:0] err_reg_out;
+  reg [              META_W-1:0] meta_reg;
+  reg [`BCP_NUM_STRIP_LINKS-1:0] strip_zeroed_reg;
+  reg [          `BCP_COL_W-1:0] col_reg;
+  reg                            out_valid_reg;
 
   always @(posedge clk) begin
-    hits_reg      <= hits_next;
-    tau_reg       <= tau_next;
-    em_et_reg     <= em_et_s2_reg;
-    tau_et_reg    <= tau_et_s2_reg;
-    roi_reg       <= roi_s2_reg;
-    local_max_reg <= local_max_s2_reg;
-    sat_reg       <= sat_s2_reg;
-    err_reg_out   <= err_s2_reg;
-    meta_reg      <= meta_s2_reg;
-    col_reg       <= col_s2_reg;
+    hits_reg         <= hits_next;
+    tau_reg          <= tau_next;
+    em_et_reg        <= em_et_s2_reg;
+    tau_et_reg       <= tau_et_s2_reg;
+    roi_reg          <= roi_s2_reg;
+    local_max_reg    <= local_max_s2_reg;
+    sat_reg          <= sat_s2_reg;
+    err_reg_out      <= err_s2_reg | s_strip_link_err;
+    meta_reg         <= meta_s2_reg;
+    strip_zeroed_reg <= s_strip_zeroed;
+    col_reg          <= col_s2_reg;
   end
 
   always @(posedge clk) begin
@@ -529,24 +389,23 @@ module bcp_decision (
       s2_valid_reg  <= 1'b0;
       out_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg  <= s_valid;
+      s1_valid_reg  <= d_valid;
       s2_valid_reg  <= s1_valid_reg;
       out_valid_reg <= s2_valid_reg;
     end
   end
 
-  assign m_valid                             = out_valid_reg;
-  assign m_col                               = col_reg;
-  assign m_hits                              = hits_reg;
-  assign m_tau                               = tau_reg;
-  assign m_em_et                             = em_et_reg;
-  assign m_tau_et                            = tau_et_reg;
-  assign m_roi                               = roi_reg;
-  assign m_local_max                         = local_max_reg;
-  assign m_sat                               = sat_reg;
-  assign m_link_err                          = err_reg_out;
-  assign {m_bunch, m_seq, m_token, m_zeroed} = meta_reg;
-
-  assign m_col_bin_shadow                    = col_bin_reg;
+  assign m_valid                                                 = out_valid_reg;
+  assign m_col                                                   = col_reg;
+  assign m_hits                                                  = hits_reg;
+  assign m_tau                                                   = tau_reg;
+  assign m_em_et                                                 = em_et_reg;
+  assign m_tau_et                                                = tau_et_reg;
+  assign m_roi                                                   = roi_reg;
+  assign m_local_max                                             = local_max_reg;
+  assign m_sat                                                   = sat_reg;
+  assign m_link_err                                              = err_reg_out;
+  assign {m_bunch, m_seq, m_token, m_zeroed[`BCP_NUM_LINKS-1:0]} = meta_reg;
+  assign m_zeroed[`BCP_ZEROED_ALL_W-1:`BCP_NUM_LINKS]            = strip_zeroed_reg;
 
 endmodule

@@ -8,6 +8,8 @@ module tb;
   localparam int DEC_BASE = 'h08000;
   localparam int SET_MODE_ADDR = 'h09000;
   localparam int COL_BIN_BASE = 'h09010;
+  localparam int SHAPE_ENABLE_BASE = 'h09040;
+  localparam int THR_C_BASE = 'h09400;
   localparam int REG_TARGETS = 1;
 
   logic                                   clk = 1'b0;
@@ -51,6 +53,12 @@ module tb;
   wire                                    se_token;
   wire  [             `BCP_NUM_LINKS-1:0] se_zeroed;
   bit                                     chain = 1'b0;
+  logic [         `BCP_SHAPE_CODES_W-1:0] s_concentration = '0;
+  logic [         `BCP_SHAPE_CODES_W-1:0] s_width = '0;
+  logic [         `BCP_SHAPE_CODES_W-1:0] s_had_fraction = '0;
+  logic [           `BCP_WIN_PER_COL-1:0] s_strip_sat = '0;
+  logic [           `BCP_WIN_PER_COL-1:0] s_strip_link_err = '0;
+  logic [       `BCP_NUM_STRIP_LINKS-1:0] s_strip_zeroed = '0;
 
   // with +chain the sum engine feeds the decision engine
   wire                                    s_valid = chain ? se_valid : drv_valid;
@@ -81,17 +89,17 @@ module tb;
   wire  [               `BCP_BUNCH_W-1:0] m_bunch;
   wire  [                 `BCP_SEQ_W-1:0] m_seq;
   wire                                    m_token;
-  wire  [             `BCP_NUM_LINKS-1:0] m_zeroed;
+  wire  [          `BCP_ZEROED_ALL_W-1:0] m_zeroed;
 
   // register bus
   logic [`BCP_REG_ADDR_W-1:0] s_reg_addr = '0;
   logic [`BCP_REG_DATA_W-1:0] s_reg_wdata = '0;
-  logic                       s_reg_write = 1'b0;
-  logic                       s_reg_read = 1'b0;
-  logic [    REG_TARGETS-1:0] s_reg_sel = '0;
-  wire  [`BCP_REG_DATA_W-1:0] m_reg_rdata        [REG_TARGETS];
-  wire  [    REG_TARGETS-1:0] m_reg_ack;
-  wire  [    REG_TARGETS-1:0] m_reg_err;
+  logic s_reg_write = 1'b0;
+  logic s_reg_read = 1'b0;
+  logic [REG_TARGETS-1:0] s_reg_sel = '0;
+  wire [`BCP_REG_DATA_W-1:0] m_reg_rdata[REG_TARGETS];
+  wire [REG_TARGETS-1:0] m_reg_ack;
+  wire [REG_TARGETS-1:0] m_reg_err;
 
   always #1.25 clk = ~clk;
 
@@ -123,46 +131,52 @@ module tb;
   );
 
   bcp_decision dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_valid       (s_valid),
-      .s_col         (s_col),
-      .s_em_pairs    (s_em_pairs),
-      .s_had_core    (s_had_core),
-      .s_em_ring     (s_em_ring),
-      .s_had_ring    (s_had_ring),
-      .s_roi_prev    (s_roi_prev),
-      .s_roi_cur     (s_roi_cur),
-      .s_roi_next    (s_roi_next),
-      .s_sat         (s_sat),
-      .s_link_err    (s_link_err),
-      .s_bunch       (s_bunch),
-      .s_seq         (s_seq),
-      .s_token       (s_token),
-      .s_zeroed      (s_zeroed),
-      .commit_pending(commit_pending),
-      .m_valid       (m_valid),
-      .m_col         (m_col),
-      .m_hits        (m_hits),
-      .m_tau         (m_tau),
-      .m_em_et       (m_em_et),
-      .m_tau_et      (m_tau_et),
-      .m_roi         (m_roi),
-      .m_local_max   (m_local_max),
-      .m_sat         (m_sat),
-      .m_link_err    (m_link_err),
-      .m_bunch       (m_bunch),
-      .m_seq         (m_seq),
-      .m_token       (m_token),
-      .m_zeroed      (m_zeroed),
-      .s_reg_addr    (s_reg_addr),
-      .s_reg_wdata   (s_reg_wdata),
-      .s_reg_write   (s_reg_write),
-      .s_reg_read    (s_reg_read),
-      .s_reg_sel     (s_reg_sel[0]),
-      .m_reg_rdata   (m_reg_rdata[0]),
-      .m_reg_ack     (m_reg_ack[0]),
-      .m_reg_err     (m_reg_err[0])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_valid         (s_valid),
+      .s_col           (s_col),
+      .s_em_pairs      (s_em_pairs),
+      .s_had_core      (s_had_core),
+      .s_em_ring       (s_em_ring),
+      .s_had_ring      (s_had_ring),
+      .s_roi_prev      (s_roi_prev),
+      .s_roi_cur       (s_roi_cur),
+      .s_roi_next      (s_roi_next),
+      .s_sat           (s_sat),
+      .s_link_err      (s_link_err),
+      .s_bunch         (s_bunch),
+      .s_seq           (s_seq),
+      .s_token         (s_token),
+      .s_zeroed        (s_zeroed),
+      .commit_pending  (commit_pending),
+      .s_concentration (s_concentration),
+      .s_width         (s_width),
+      .s_had_fraction  (s_had_fraction),
+      .s_strip_sat     (s_strip_sat),
+      .s_strip_link_err(s_strip_link_err),
+      .s_strip_zeroed  (s_strip_zeroed),
+      .m_valid         (m_valid),
+      .m_col           (m_col),
+      .m_hits          (m_hits),
+      .m_tau           (m_tau),
+      .m_em_et         (m_em_et),
+      .m_tau_et        (m_tau_et),
+      .m_roi           (m_roi),
+      .m_local_max     (m_local_max),
+      .m_sat           (m_sat),
+      .m_link_err      (m_link_err),
+      .m_bunch         (m_bunch),
+      .m_seq           (m_seq),
+      .m_token         (m_token),
+      .m_zeroed        (m_zeroed),
+      .s_reg_addr      (s_reg_addr),
+      .s_reg_wdata     (s_reg_wdata),
+      .s_reg_write     (s_reg_write),
+      .s_reg_read      (s_reg_read),
+      .s_reg_sel       (s_reg_sel[0]),
+      .m_reg_rdata     (m_reg_rdata[0]),
+      .m_reg_ack       (m_reg_ack[0]),
+      .m_reg_err       (m_reg_err[0])
   );
 
   typedef struct {
@@ -170,6 +184,7 @@ module tb;
     int unsigned em_iso;
     int unsigned had_iso;
     int unsigned had_core;
+    int unsigned shape;
   } thr_t;
 
   // one crossing of window sums as driven into the unit
@@ -183,6 +198,11 @@ module tb;
     int unsigned roi          [ROI_ROWS][COLS+2];
     bit          sat          [    COLS][  WINS];
     bit          err          [    COLS][  WINS];
+    // shape unit outputs, 8-bit codes of concentration, width and hadronic fraction
+    int unsigned code         [    COLS][  WINS] [3];
+    bit          strip_sat    [    COLS][  WINS];
+    bit          strip_err    [    COLS][  WINS];
+    int unsigned strip_zeroed;
     int unsigned bunch;
     int unsigned seq;
     bit          token;
@@ -231,20 +251,24 @@ module tb;
 
   // register and threshold model
   class model_c;
-    thr_t        shadow        [SETS] [BINS];
-    bit          mode_shadow   [SETS];
-    int unsigned col_bin_shadow[COLS];
-    thr_t        active        [COLS] [SETS];
-    bit          active_mode   [SETS];
-    int unsigned active_bin    [COLS];
+    thr_t        shadow             [SETS] [BINS];
+    bit          mode_shadow        [SETS];
+    int unsigned shape_enable_shadow[SETS];
+    int unsigned col_bin_shadow     [COLS];
+    thr_t        active             [COLS] [SETS];
+    bit          active_mode        [SETS];
+    int unsigned active_shape_enable[SETS];
+    int unsigned active_bin         [COLS];
 
     function void reset();
-      thr_t t = '{4095, 1023, 1023, 1023};
+      thr_t t = '{4095, 1023, 1023, 1023, 'hffff00};
       for (int k = 0; k < SETS; k++) begin
         for (int b = 0; b < BINS; b++) shadow[k][b] = t;
         for (int c = 0; c < COLS; c++) active[c][k] = t;
         mode_shadow[k] = 0;
         active_mode[k] = 0;
+        shape_enable_shadow[k] = 0;
+        active_shape_enable[k] = 0;
       end
       for (int c = 0; c < COLS; c++) begin
         col_bin_shadow[c] = c;
@@ -256,7 +280,8 @@ module tb;
       for (int c = 0; c < COLS; c++)
       for (int k = 0; k < SETS; k++) active[c][k] = shadow[k][col_bin_shadow[c]];
       active_mode = mode_shadow;
-      active_bin  = col_bin_shadow;
+      active_shape_enable = shape_enable_shadow;
+      active_bin = col_bin_shadow;
     endfunction
 
     function int unsigned sat_at(int unsigned value, int unsigned limit);
@@ -268,6 +293,10 @@ module tb;
       dec_c d = new();
       d.x   = x;
       d.col = c;
+      // this model applies no shape test, so the runs must leave them disabled
+      for (int k = 0; k < SETS; k++)
+      if (active_shape_enable[k] != 0)
+        $fatal(1, "set %0d has shape tests enabled, which the model does not apply", k);
       for (int p = 0; p < WINS; p++) begin
         int unsigned centre = x.roi[p+1][c+1];
         int unsigned em_et = 0, tau_et = 0;
@@ -326,6 +355,20 @@ module tb;
           end
         end else if (half_b) expected = shadow[k][b].had_iso | (shadow[k][b].had_core << 16);
         else expected = shadow[k][b].cluster | (shadow[k][b].em_iso << 16);
+      end else if (byte_addr >= THR_C_BASE && byte_addr < THR_C_BASE + 'h80 * SETS
+                   && (byte_addr - THR_C_BASE) % 'h80 / 4 < BINS) begin
+        k = (byte_addr - THR_C_BASE) / 'h80;
+        b = (byte_addr - THR_C_BASE) % 'h80 / 4;
+        if (write) begin
+          if (pending) expected_err = 1;
+          else shadow[k][b].shape = data & 'hffffff;
+        end else expected = shadow[k][b].shape;
+      end else if (byte_addr >= SHAPE_ENABLE_BASE && byte_addr < SHAPE_ENABLE_BASE + 4 * SETS) begin
+        k = (byte_addr - SHAPE_ENABLE_BASE) / 4;
+        if (write) begin
+          if (pending) expected_err = 1;
+          else shape_enable_shadow[k] = data & 7;
+        end else expected = shape_enable_shadow[k];
       end else if (byte_addr == SET_MODE_ADDR) begin
         if (write) begin
           if (pending) expected_err = 1;
@@ -414,12 +457,13 @@ module tb;
         if (m_local_max[p] !== d.local_max[p])
           fail("local max", d, $sformatf(
                "window %0d expected %b seen %b", p, d.local_max[p], m_local_max[p]));
-        if (m_sat[p] !== d.x.sat[d.col][p] || m_link_err[p] !== d.x.err[d.col][p])
+        if (m_sat[p] !== d.x.sat[d.col][p]
+            || m_link_err[p] !== (d.x.err[d.col][p] | d.x.strip_err[d.col][p]))
           fail("flags", d, $sformatf(
                "window %0d expected sat %b err %b seen %b %b",
                p,
                d.x.sat[d.col][p],
-               d.x.err[d.col][p],
+               d.x.err[d.col][p] | d.x.strip_err[d.col][p],
                m_sat[p],
                m_link_err[p]
                ));
@@ -431,7 +475,7 @@ module tb;
         lm_map[d.col][p] = m_local_max[p];
       end
       if (m_bunch !== 12'(d.x.bunch) || m_seq !== 10'(d.x.seq) || m_token !== d.x.token
-          || m_zeroed !== 12'(d.x.zeroed))
+          || m_zeroed !== {10'(d.x.strip_zeroed), 12'(d.x.zeroed)})
         fail("tags", d, $sformatf(
              "seen bunch %0d seq %0d token %b zeroed %h", m_bunch, m_seq, m_token, m_zeroed));
       if (d.col == COLS - 1) check_crossing(d.x);
@@ -467,10 +511,51 @@ module tb;
     end
   endfunction
 
+  // shape unit outputs of each column, for the cycle before its expected output
+  typedef struct {
+    longint cycle;
+    xing_c  x;
+    int     col;
+  } shape_slot_t;
+
+  shape_slot_t shape_slots[$];
+
+  function automatic void shape_slot(xing_c x, int c, longint out_cycle);
+    shape_slot_t slot;
+    slot.cycle = out_cycle - 1;
+    slot.x     = x;
+    slot.col   = c;
+    shape_slots.push_back(slot);
+  endfunction
+
+  // codes of the column due in stage 3, or noise in a cycle with none
+  function automatic void drive_shape();
+    while (shape_slots.size() != 0 && shape_slots[0].cycle < cycle) void'(shape_slots.pop_front());
+    if (shape_slots.size() != 0 && shape_slots[0].cycle == cycle) begin
+      shape_slot_t slot = shape_slots.pop_front();
+      for (int p = 0; p < WINS; p++) begin
+        s_concentration[8*p+:8] = 8'(slot.x.code[slot.col][p][0]);
+        s_width[8*p+:8]         = 8'(slot.x.code[slot.col][p][1]);
+        s_had_fraction[8*p+:8]  = 8'(slot.x.code[slot.col][p][2]);
+        s_strip_sat[p]          = slot.x.strip_sat[slot.col][p];
+        s_strip_link_err[p]     = slot.x.strip_err[slot.col][p];
+      end
+      s_strip_zeroed = 10'(slot.x.strip_zeroed);
+    end else begin
+      s_concentration  = {4{$urandom}};
+      s_width          = {4{$urandom}};
+      s_had_fraction   = {4{$urandom}};
+      s_strip_sat      = 16'($urandom);
+      s_strip_link_err = 16'($urandom);
+      s_strip_zeroed   = 10'($urandom);
+    end
+  endfunction
+
   always @(negedge clk) begin
     cycle++;
     if (cycle > watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
     if (rst_n) check_outputs();
+    drive_shape();
     ->tick;
   end
 
@@ -555,6 +640,23 @@ module tb;
       "high"
   };
 
+  // the shape inputs and shape registers draw from their own stream, so the other stimulus of a
+  // seed stays as it was before they existed
+  int shape_seed;
+
+  function automatic int unsigned shape_rand();
+    return $random(shape_seed);
+  endfunction
+
+  function automatic int unsigned code_value();
+    case (shape_rand() % 6)
+      0: return 0;
+      1: return 255;
+      2: return 127 + shape_rand() % 3;
+      default: return shape_rand() % 256;
+    endcase
+  endfunction
+
   function automatic xing_c make_xing(int sums_share);
     xing_c x = (!chain && $urandom % 100 < sums_share) ? stim.from_sums() : stim.from_image(
         image_kinds[$urandom%image_kinds.size()]
@@ -563,6 +665,13 @@ module tb;
     x.seq    = $urandom % 1024;
     x.token  = 0;
     x.zeroed = $urandom % 4096;
+    for (int c = 0; c < COLS; c++)
+    for (int p = 0; p < WINS; p++) begin
+      for (int t = 0; t < 3; t++) x.code[c][p][t] = code_value();
+      x.strip_sat[c][p] = (shape_rand() % 8 == 0);
+      x.strip_err[c][p] = (shape_rand() % 4 == 0);
+    end
+    x.strip_zeroed = shape_rand() % 1024;
     return x;
   endfunction
 
@@ -574,14 +683,16 @@ module tb;
     drv_token    = 1'($urandom);
   endtask
 
-  // an image into the sum engine, whose columns reach this unit five cycles on
+  // an image into the sum engine, whose columns reach this unit five cycles on and leave it
+  // five after that
   task automatic send_image(xing_c x, int gap);
     for (int c = 0; c < COLS; c++) begin
       dec_c d;
       for (int k = 0; k < SETS; k++) mode_used[k][m.active_mode[k]]++;
       bin_used[m.active_bin[c]] = 1;
       d = m.decide(x, c);
-      d.cycle = cycle + 8 + c;
+      d.cycle = cycle + 10 + c;
+      shape_slot(x, c, d.cycle);
       pending.push_back(d);
       added++;
     end
@@ -628,7 +739,8 @@ module tb;
       for (int k = 0; k < SETS; k++) mode_used[k][m.active_mode[k]]++;
       bin_used[m.active_bin[c]] = 1;
       d = m.decide(x, c);
-      d.cycle = cycle + 3;
+      d.cycle = cycle + 5;
+      shape_slot(x, c, d.cycle);
       pending.push_back(d);
       added++;
       drv_valid    = 1'b1;
@@ -708,6 +820,10 @@ module tb;
       reg_op(0, thr_addr(k, b, 0), 0);
       reg_op(0, thr_addr(k, b, 1), 0);
     end
+    for (int k = 0; k < SETS; k++) begin
+      for (int b = 0; b < BINS; b++) reg_op(0, THR_C_BASE + 'h80 * k + 4 * b, 0);
+      reg_op(0, SHAPE_ENABLE_BASE + 4 * k, 0);
+    end
     reg_op(0, SET_MODE_ADDR, 0);
     for (int c = 0; c < COLS; c++) reg_op(0, COL_BIN_BASE + 4 * c, 0);
   endfunction
@@ -716,7 +832,10 @@ module tb;
     reg_op(0, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7), 0);
     reg_op(1, DEC_BASE + 'h100 * ($urandom % 16) + 8 * (25 + $urandom % 7) + 4, $urandom);
     reg_op(0, SET_MODE_ADDR + 4 * (1 + $urandom % 3), 0);
-    reg_op(1, COL_BIN_BASE + 4 * COLS + 4 * ($urandom % 8), 0);
+    reg_op(1, COL_BIN_BASE + 4 * COLS + 4 * ($urandom % 4), 0);
+    reg_op(0, SHAPE_ENABLE_BASE + 4 * SETS + 4 * (shape_rand() % 224), 0);
+    reg_op(1, THR_C_BASE + 'h80 * (shape_rand() % 16) + 4 * (25 + shape_rand() % 7), shape_rand());
+    reg_op(0, THR_C_BASE + 'h80 * SETS + 4 * (shape_rand() % 8), 0);
     reg_op(0, DEC_BASE + 'h1ffc, 0);
   endfunction
 
@@ -735,7 +854,15 @@ module tb;
       bit half_b = $urandom % 2;
       reg_op(1, thr_addr(k, b, half_b), random_thr_word(half_b));
       if ($urandom % 4 == 0) reg_op(0, thr_addr(k, b, half_b), 0);
+      // shape thresholds share the row, with stray bits above the fields
+      if (shape_rand() % 3 == 0) begin
+        reg_op(1, THR_C_BASE + 'h80 * k + 4 * b, shape_rand());
+        reg_op(0, thr_addr(k, b, !half_b), 0);
+        reg_op(0, THR_C_BASE + 'h80 * k + 4 * b, 0);
+      end
     end
+    // shape tests stay off, the bits above the enables are ignored
+    reg_op(1, SHAPE_ENABLE_BASE + 4 * (shape_rand() % SETS), shape_rand() & 32'hfffffff8);
     reg_op(1, SET_MODE_ADDR, $urandom);
     reg_op(0, SET_MODE_ADDR, 0);
     for (int c = 0; c < COLS; c++) begin
@@ -760,6 +887,8 @@ module tb;
         default: reg_op(0, thr_addr(k, b, half_b), 0);
       endcase
     end
+    reg_op(1, THR_C_BASE + 'h80 * (shape_rand() % SETS) + 4 * (shape_rand() % BINS), shape_rand());
+    reg_op(1, SHAPE_ENABLE_BASE + 4 * (shape_rand() % SETS), shape_rand());
   endfunction
 
   int unsigned seed;
@@ -838,7 +967,8 @@ module tb;
     cover_all = $test$plusargs("cover_all");
     chain = $test$plusargs("chain");
     void'($urandom(seed));
-    watchdog = 20000 + epochs * 40000;
+    shape_seed = seed;
+    watchdog   = 20000 + epochs * 40000;
     $display("decision bench: seed %0d, %0d commits, gaps 10 to %0d, %0d%% free sums%s", seed,
              epochs, max_gap, chain ? 0 : sums_share, chain ? ", fed by the sum engine" : "");
 
@@ -883,6 +1013,7 @@ module tb;
       x.reset_after = 0;
       added -= pending.size();
       pending.delete();
+      shape_slots.delete();
       drive_idle();
       m.reset();
       step();
