@@ -27,6 +27,8 @@ module bcp_tower_map #(
     output wire                            m_image_token,
     output wire [      `BCP_NUM_LINKS-1:0] m_image_zeroed,
 
+    output wire [`BCP_NUM_STRIP_POS-1:0] m_core_em_mask,
+
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
     input  wire                       s_reg_write,
@@ -282,6 +284,23 @@ module bcp_tower_map #(
   assign m_image_zeroed = image_zeroed_reg;
 
   // tables and register access
+  // em masks of the core positions for the strip mapper; a reduced build has
+  // fewer positions, and the ones it lacks read as unmasked
+  genvar core_phi;
+  genvar core_eta;
+  generate
+    for (core_phi = 0; core_phi < `BCP_STRIP_POS_PHI; core_phi = core_phi + 1) begin : g_core_phi
+      for (core_eta = 0; core_eta < `BCP_STRIP_POS_ETA; core_eta = core_eta + 1) begin : g_core_eta
+        localparam ENV_POS = (core_phi + 1) * `BCP_ENV_ETA + core_eta + 1;
+        if (ENV_POS < NUM_POS) begin : g_mask
+          assign m_core_em_mask[core_phi*`BCP_STRIP_POS_ETA+core_eta] = active_mask[ENV_POS];
+        end else begin : g_none
+          assign m_core_em_mask[core_phi*`BCP_STRIP_POS_ETA+core_eta] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
   bcp_tower_map_tables #(
       .NUM_POS(NUM_POS)
   ) u_tables (
