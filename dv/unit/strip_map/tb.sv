@@ -403,14 +403,16 @@ class strip_map_bench;
 
   // ------------------------------------------------------------------ register bus
 
+  task wait_for_bus(bit write);
+    while (resetting || !vif.rst_n || (write && hold_writes)) @(posedge vif.clk);
+  endtask
+
   // one request; answers three cycles after a read and five after a write
   task reg_access(bit write, int address, bit [31:0] wdata, output bit [31:0] rdata, output bit err,
                   output longint unsigned first, output longint unsigned last, input bit now = 0);
     int waited = 0;
     int due = write ? 6 : 4;
-    if (!now) begin
-      while (resetting || !vif.rst_n || (write && hold_writes)) @(posedge vif.clk);
-    end
+    if (!now) wait_for_bus(write);
     register_active = 1;
     first = vif.cyc;
     previous_ack_cycle = ack_cycle;
@@ -486,7 +488,10 @@ class strip_map_bench;
     bit err;
     bit [31:0] rdata;
     longint unsigned first, last;
-    write_outcome_t outcome = model.write_group(g, data);
+    write_outcome_t outcome;
+    // the model takes the write when it is presented, never across a commit copy
+    wait_for_bus(1);
+    outcome = model.write_group(g, data);
     reg_access(1, ADDR_GROUP + 4 * g, data, rdata, err, first, last);
     registers_checked++;
     cover_outcome = outcome;
@@ -859,7 +864,7 @@ class strip_map_bench;
 
     for (int g = 0; g < NUM_GROUPS; g++) check_read(ADDR_GROUP + 4 * g, model.read_group(g));
     check_read(ADDR_PROBATION, 32'h3FF);
-    run_traffic(8, 1, 0);
+    bring_up();
     run_traffic(num_crossings, 0, 1);
   endtask
 
@@ -882,7 +887,7 @@ class strip_map_bench;
     write_group(155, 32'h0000_0000, ACCEPTED_DISABLED);
     write_group(152, group_word_for(0, 152), ACCEPTED_DISABLED);
     write_group(159, group_word_for(1, 152), ACCEPTED_ENABLED);
-    run_traffic(6, 1, 0);
+    bring_up();
     run_traffic(num_crossings, 0, 1);
   endtask
 
@@ -1019,7 +1024,7 @@ class strip_map_bench;
         '{"-----------", "00000000000"},
         '{"CCCCCCCCCCC", "11000000000"},
         '{"---mCCCCCCC", "00011100000"},
-        '{"CC-mCC-mCCC", "11011011100"},
+        '{"CC-mCC-mCCC", "11011101110"},
         '{"CCCCC------", "11000000000"},
         '{"CCCCE-mCCEC", "11001011110"},
         '{"-mRCCCCCCCC", "01110000000"},
@@ -1045,7 +1050,7 @@ class strip_map_bench;
             repeat (4) @(posedge vif.clk);
             if ($urandom_range(0, 2) == 0) begin
               int g = $urandom_range(0, NUM_GROUPS - 1);
-              write_group(g, {22'd0, ~model.shadow_entry[g][0], model.shadow_entry[g][9:1]});
+              write_group(g, {22'd0, model.shadow_entry[g][9:1], ~model.shadow_entry[g][0]});
             end else begin
               write_group($urandom_range(0, NUM_GROUPS - 1), group_word_for(1, free_position()));
             end
