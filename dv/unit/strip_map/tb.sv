@@ -190,11 +190,13 @@ class strip_map_bench;
 
   // enables change only with a token
   function bit [NUM_LINKS-1:0] token_enable(bit token, bit random_pick);
-    int r = $urandom_range(0, 5);
-    if (!token) return current_enable;
-    if (!random_pick || r < 3) return enable_pool;
-    if (r < 5) return 10'($urandom) & enable_pool;
-    return current_enable;
+    bit [NUM_LINKS-1:0] enable;
+    int r;
+    r = $urandom_range(0, 5);
+    enable = current_enable;
+    if (token && (!random_pick || r < 3)) enable = enable_pool;
+    else if (token && r < 5) enable = 10'($urandom) & enable_pool;
+    return enable;
   endfunction
 
   // a newly enabled link starts with an empty buffer
@@ -658,8 +660,8 @@ class strip_map_bench;
     // positions a directed case expects to carry their group
     foreach (directed_used[i]) begin
       if (x.cause[directed_used[i]] != KEPT) begin
-        $error("model: position %0d not kept in crossing %0d, the directed case expects it",
-               directed_used[i], x.number);
+        $error("model: position %0d is %s in crossing %0d, the directed case expects it kept",
+               directed_used[i], x.cause[directed_used[i]].name(), x.number);
         errors++;
       end
     end
