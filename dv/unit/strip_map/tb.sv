@@ -80,6 +80,8 @@ class strip_map_bench;
   int resets_done = 0;
   int commits_done = 0;
   int crossings_driven = 0;
+  int first_cycle_reads = 0;
+  int writes_while_pending = 0;
   bit checking = 0;
   bit pending = 0;
   bit register_active = 0;
@@ -305,6 +307,7 @@ class strip_map_bench;
 
   task first_cycle_read();
     int g = $urandom_range(0, NUM_GROUPS - 1);
+    first_cycle_reads++;
     if ($urandom_range(0, 3) == 0) check_read(ADDR_PROBATION, 32'h3FF, 1);
     else check_read(ADDR_GROUP + 4 * g, model.read_group(g), 1);
   endtask
@@ -459,6 +462,12 @@ class strip_map_bench;
     end
   endtask
 
+  // the expected value is taken once no reset can come between it and the read
+  task check_group_read(int g);
+    wait_for_bus(0);
+    check_read(ADDR_GROUP + 4 * g, model.read_group(g));
+  endtask
+
   task check_probation();
     bit [31:0] rdata;
     bit err;
@@ -493,6 +502,7 @@ class strip_map_bench;
     write_outcome_t outcome;
     // the model takes the write when it is presented, never across a commit copy
     wait_for_bus(1);
+    if (pending || token_next) writes_while_pending++;
     outcome = model.write_group(g, data);
     reg_access(1, ADDR_GROUP + 4 * g, data, rdata, err, first, last);
     registers_checked++;
@@ -586,8 +596,7 @@ class strip_map_bench;
       g = $urandom_range(0, NUM_GROUPS - 1);
       write_group(g, {22'd0, model.shadow_entry[g]});
     end else if (r < 66) begin
-      g = $urandom_range(0, NUM_GROUPS - 1);
-      check_read(ADDR_GROUP + 4 * g, model.read_group(g));
+      check_group_read($urandom_range(0, NUM_GROUPS - 1));
     end else if (r < 74) begin
       check_probation();
     end else if (r < 77) begin
@@ -1116,6 +1125,9 @@ class strip_map_bench;
     $display(
         "checked %0d rows, %0d images, %0d register accesses (%0d refused), %0d commits, %0d resets",
         rows_checked, images_checked, registers_checked, refusals_seen, commits_done, resets_done);
+    $display(
+        "register reads in the first cycle after reset: %0d, group writes while a commit was pending: %0d",
+        first_cycle_reads, writes_while_pending);
     $display("groups seen feeding a position: %0d of %0d, positions seen fed: %0d of %0d",
              groups_fed, NUM_GROUPS, positions_fed, NUM_POS);
     if (errors == 0) $display("TEST PASSED");
