@@ -1046,6 +1046,45 @@ class strip_map_bench;
     test_random();
   endtask
 
+  // four full maps that together make every group feed a position
+  task test_sweep();
+    int order[NUM_POS];
+    int unsigned saved_mask_rate = mask_rate;
+    for (int round = 0; round < 4; round++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (model.shadow_entry[g][0])
+          write_group(g, random_group_fields(1'b0) & 32'h3FE, ACCEPTED_DISABLED);
+      end
+      foreach (order[q]) order[q] = q;
+      order.shuffle();
+      for (int q = 0; q < NUM_POS; q++) begin
+        write_group((order[q] + 40 * round) % NUM_GROUPS, group_word_for(1, q), ACCEPTED_ENABLED);
+      end
+      if (round == 0) begin
+        bring_up();
+      end else begin
+        mask_rate = 0;
+        request_commit(0);
+        token_countdown = 0;
+        run_traffic(4, 1, 0);
+        mask_rate = saved_mask_rate;
+      end
+    end
+    foreach (group_seen[g]) begin
+      if (!group_seen[g]) begin
+        $error("group %0d never fed a checked position", g);
+        errors++;
+      end
+    end
+    foreach (position_seen[q]) begin
+      if (!position_seen[q]) begin
+        $error("position %0d never fed by a checked group", q);
+        errors++;
+      end
+    end
+    run_traffic(num_crossings, 0, 1);
+  endtask
+
   // commits on consecutive crossings, each with its own table change written between them
   task test_commit();
     crossing x;
@@ -1103,6 +1142,7 @@ class strip_map_bench;
       "crc_bcn": test_crc_bcn();
       "disabled": test_disabled();
       "commit": test_commit();
+      "sweep": test_sweep();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
