@@ -80,7 +80,7 @@ class strip_map_bench;
   int resets_done = 0;
   int commits_done = 0;
   int crossings_driven = 0;
-  int first_cycle_reads = 0;
+  int first_cycle_accesses = 0;
   int writes_while_pending = 0;
   bit checking = 0;
   bit pending = 0;
@@ -302,14 +302,16 @@ class strip_map_bench;
     last_image_known = 0;
     vif.rst_n <= 1'b1;
     resets_done++;
-    if (access_after) first_cycle_read();
+    if (access_after) first_cycle_access();
   endtask
 
-  task first_cycle_read();
+  task first_cycle_access();
     int g = $urandom_range(0, NUM_GROUPS - 1);
-    first_cycle_reads++;
-    if ($urandom_range(0, 3) == 0) check_read(ADDR_PROBATION, 32'h3FF, 1);
-    else check_read(ADDR_GROUP + 4 * g, model.read_group(g), 1);
+    int r = $urandom_range(0, 3);
+    first_cycle_accesses++;
+    if (r == 0) check_read(ADDR_PROBATION, 32'h3FF, 1);
+    else if (r == 1) check_read(ADDR_GROUP + 4 * g, model.read_group(g), 1);
+    else write_group(g, random_group_fields($urandom_range(0, 1)), -1, 1);
   endtask
 
   // drives one crossing from word 0; a reset at reset_word cuts it short
@@ -495,16 +497,16 @@ class strip_map_bench;
   endtask
 
   // STRIP_GROUP write checked against the model; expected < 0 leaves it to the model alone
-  task write_group(int g, bit [31:0] data, int expected = -1);
+  task write_group(int g, bit [31:0] data, int expected = -1, bit now = 0);
     bit err;
     bit [31:0] rdata;
     longint unsigned first, last;
     write_outcome_t outcome;
     // the model takes the write when it is presented, never across a commit copy
-    wait_for_bus(1);
+    if (!now) wait_for_bus(1);
     if (pending || token_next) writes_while_pending++;
     outcome = model.write_group(g, data);
-    reg_access(1, ADDR_GROUP + 4 * g, data, rdata, err, first, last);
+    reg_access(1, ADDR_GROUP + 4 * g, data, rdata, err, first, last, now);
     registers_checked++;
     cover_outcome = outcome;
     cg_write.sample();
@@ -1166,8 +1168,8 @@ class strip_map_bench;
         "checked %0d rows, %0d images, %0d register accesses (%0d refused), %0d commits, %0d resets",
         rows_checked, images_checked, registers_checked, refusals_seen, commits_done, resets_done);
     $display(
-        "register reads in the first cycle after reset: %0d, group writes while a commit was pending: %0d",
-        first_cycle_reads, writes_while_pending);
+        "register accesses in the first cycle after reset: %0d, group writes while a commit was pending: %0d",
+        first_cycle_accesses, writes_while_pending);
     $display("groups seen feeding a position: %0d of %0d, positions seen fed: %0d of %0d",
              groups_fed, NUM_GROUPS, positions_fed, NUM_POS);
     if (errors == 0) $display("TEST PASSED");
