@@ -69,6 +69,7 @@ class strip_map_bench;
   int unsigned reset_rate;
   int unsigned commit_rate;
   int unsigned mask_rate;
+  int unsigned commit_rounds;
   bit pending_writes;
 
   int errors = 0;
@@ -1090,7 +1091,7 @@ class strip_map_bench;
   // commits on consecutive crossings, each with its own table change written between them
   task test_commit();
     crossing x;
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < commit_rounds; round++) begin
       int length = $urandom_range(2, 5);
       for (int n = 0; n < length; n++) begin
         x = random_crossing(1);
@@ -1112,6 +1113,10 @@ class strip_map_bench;
       run_traffic($urandom_range(1, 4), 0, 0);
     end
     run_traffic(num_crossings, 0, 1);
+    if (commits_done < commit_rounds * 2) begin
+      $error("only %0d commits in %0d rounds", commits_done, commit_rounds);
+      errors++;
+    end
   endtask
 
   task run();
@@ -1130,6 +1135,7 @@ class strip_map_bench;
     if (!$value$plusargs("reset_rate=%d", reset_rate)) reset_rate = 0;
     if (!$value$plusargs("commit_rate=%d", commit_rate)) commit_rate = 3;
     if (!$value$plusargs("mask_rate=%d", mask_rate)) mask_rate = 30;
+    if (!$value$plusargs("commit_rounds=%d", commit_rounds)) commit_rounds = 8;
     pending_writes = $test$plusargs("pending_writes");
     $display("strip map test %s seed %0d", test_name, seed);
 
