@@ -674,7 +674,10 @@ a local maximum to hit.
 
 *Link error.* A window is flagged when any of its 32 positions is fed by a
 tower link zeroed in that crossing, or when any of its four core strip
-positions is fed by an enabled strip link zeroed in that crossing.
+positions is fed by an enabled strip link zeroed in that crossing. A masked
+position flags nothing, because it reads zero whatever its link delivers,
+and a strip position whose em tower is masked flags nothing for the same
+reason.
 
 Shower shape
 ~~~~~~~~~~~~
@@ -1875,8 +1878,9 @@ Strip mapper, base 0x06000:
      - STRIP_PROBATION
      - RO
      - 0x3FF
-     - bit j: strip link j has a probation count above 0 (always set while
-       the link is disabled)
+     - bit j: strip link j has a probation count above 0; counts change at
+       the end of word 9 of each release, so the bit of a link that a
+       commit disables is set from word 9 of the token crossing on
 
 A STRIP_GROUP write is refused when it enables a group with phi above 16 or
 eta above 8, or with a position that another enabled group already feeds, and
