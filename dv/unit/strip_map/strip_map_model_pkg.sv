@@ -212,7 +212,7 @@ package strip_map_model_pkg;
         end
         link = g / GROUPS_PER_LINK;
         n = g % GROUPS_PER_LINK;
-        x.link_error[q] = x.enable[link] && x.zeroed[link];
+        x.link_error[q] = x.enable[link] && x.zeroed[link] && !x.em_mask[q];
         if (!x.enable[link]) x.cause[q] = LINK_DISABLED;
         else if (x.zeroed[link]) x.cause[q] = LINK_ZEROED;
         else if (x.em_mask[q]) x.cause[q] = EM_MASKED;

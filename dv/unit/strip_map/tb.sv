@@ -99,6 +99,8 @@ class strip_map_bench;
   bit position_seen[NUM_POS];
   int directed_zeroed[NUM_LINKS][$];
   int directed_used[$];
+  int directed_flagged[$];
+  int directed_unflagged[$];
 
   // image held between pulses
   bit last_image_known = 0;
@@ -299,6 +301,8 @@ class strip_map_bench;
     current_enable = '0;
     foreach (directed_zeroed[j]) directed_zeroed[j].delete();
     directed_used.delete();
+    directed_flagged.delete();
+    directed_unflagged.delete();
     record(probation_history, start + 1, model.read_probation());
     last_image_known = 0;
     vif.rst_n <= 1'b1;
@@ -347,7 +351,7 @@ class strip_map_bench;
       if (w == 3 && x.token) hold_writes = token_after;
       if (w == 9) begin
         model.predict(x);
-        record(probation_history, start + 10, model.read_probation());
+        record(probation_history, start + 11, model.read_probation());
         x.row_due   = start + 11;
         x.image_due = start + 13;
         row_queue.push_back(x);
@@ -678,6 +682,23 @@ class strip_map_bench;
       end
     end
     directed_used.delete();
+    foreach (directed_flagged[i]) begin
+      if (!x.link_error[directed_flagged[i]]) begin
+        $error(
+            "model: position %0d has no link-error flag in crossing %0d, the directed case expects one",
+            directed_flagged[i], x.number);
+        errors++;
+      end
+    end
+    foreach (directed_unflagged[i]) begin
+      if (x.link_error[directed_unflagged[i]]) begin
+        $error("model: position %0d is flagged in crossing %0d, the directed case expects no flag",
+               directed_unflagged[i], x.number);
+        errors++;
+      end
+    end
+    directed_flagged.delete();
+    directed_unflagged.delete();
     last_image_known = 1;
     last_strips = vif.m_image_strips;
     last_link_error = vif.m_image_link_error;
@@ -1049,6 +1070,32 @@ class strip_map_bench;
     test_random();
   endtask
 
+  // a zeroed link flags only its unmasked positions; masks alternate between crossings
+  task test_em_mask();
+    bit [7:0] status[NUM_LINKS];
+    crossing x;
+    bring_up();
+    for (int n = 0; n < 6; n++) begin
+      int link = $urandom_range(0, NUM_LINKS - 1);
+      foreach (status[j]) status[j] = STATUS_CLEAN;
+      status[link] = n % 2 ? (8'd1 << PRESENT) | (8'd1 << CRC_OK) : (8'd1 << PRESENT) | (8'd1 << BCN_OK);
+      idle_cycles(pick_gap());
+      x = new_crossing(status, current_enable);
+      // the reset table feeds positions 16 j to 16 j + 15 from strip link j
+      for (int k = 0; k < GROUPS_PER_LINK && GROUPS_PER_LINK * link + k < NUM_POS; k++) begin
+        int q = GROUPS_PER_LINK * link + k;
+        x.em_mask[q] = (k + n) % 2;
+        if (x.em_mask[q]) directed_unflagged.push_back(q);
+        else directed_flagged.push_back(q);
+      end
+      drive_crossing(x, -1);
+      // the directed lists belong to this crossing's image, three cycles on
+      idle_cycles(4);
+    end
+    idle_cycles(16);
+    run_traffic(num_crossings, 0, 1);
+  endtask
+
   // four full maps that together make every group feed a position
   task test_sweep();
     int order[NUM_POS];
@@ -1151,6 +1198,7 @@ class strip_map_bench;
       "disabled": test_disabled();
       "commit": test_commit();
       "sweep": test_sweep();
+      "em_mask": test_em_mask();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
