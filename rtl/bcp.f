@@ -18,6 +18,9 @@ rtl/bcp_link_align.v
 rtl/bcp_tower_map_tables.v
 rtl/bcp_tower_map.v
 rtl/bcp_sum_engine.v
+rtl/bcp_shape_divide.v
+rtl/bcp_shape_window.v
+rtl/bcp_shape.v
 rtl/bcp_decision.v
 rtl/bcp_energy.v
 rtl/bcp_rank_sort.v
