@@ -242,8 +242,9 @@ module bcp_shape_window (
     end
   end
 
+  // bit 1 of a square is always zero and is not stored
   reg [   KW-1:0] peak_index_reg;
-  reg [KSQ_W-1:0] peak_square_reg;
+  reg [KSQ_W-2:0] peak_square_reg;
   reg [  E3W-1:0] e3_s3_reg;
   reg [  E8W-1:0] e8_s3_reg;
   reg [  M1W-1:0] m1_s3_reg;
@@ -259,7 +260,7 @@ module bcp_shape_window (
 
   always @(posedge clk) begin
     peak_index_reg <= peak_index;
-    peak_square_reg <= peak_square;
+    peak_square_reg <= {peak_square[KSQ_W-1:2], peak_square[0]};
     e3_s3_reg <= e3_s2_reg;
     e8_s3_reg <= e8_s2_reg;
     m1_s3_reg <= m1_s2_reg;
@@ -282,7 +283,9 @@ module bcp_shape_window (
   wire [WW-1:0] width_sum;
   wire          width_limit;
 
-  assign spread_term = {{(WW - E8W) {1'b0}}, e8_s3_reg} * {{(WW - KSQ_W) {1'b0}}, peak_square_reg};
+  assign spread_term = {{(WW - E8W) {1'b0}}, e8_s3_reg} * {
+    {(WW - KSQ_W) {1'b0}}, peak_square_reg[KSQ_W-2:1], 1'b0, peak_square_reg[0]
+  };
   assign pull_term = {{(WW - M1W) {1'b0}}, m1_s3_reg} * {{(WW - KW - 1) {1'b0}}, peak_index_reg, 1'b0};
   assign width_sum = m2_s3_reg + spread_term - pull_term;
   assign width_limit = (width_sum[WW-1:2] >= {{(WW - 2 - E8W) {1'b0}}, e8_s3_reg});
@@ -455,8 +458,9 @@ module bcp_shape_window (
   assign m_strip_sat     = strip_sat_reg;
   assign m_link_error    = link_error_reg;
 
-  wire unused_remainders = &{
+  wire unused_bits = &{
     1'b0,
+    peak_square[1],
     concentration_remainder_next[(DIV_STAGES-1)*E8W+:E8W],
     width_remainder_next[(DIV_STAGES-1)*E8W+:E8W],
     had_remainder_next[(DIV_STAGES-1)*CHW+:CHW]
