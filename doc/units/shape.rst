@@ -97,26 +97,24 @@ core columns c and c + 1 of both images.
        towers are selected into the column register (column 0 straight from
        the held images).
    * - I + c + 1
-     - s(k) of every window (128 adds of two 8-bit strips), the em and
-       hadronic phi pairs of the two columns, strip saturation and strip
-       link errors ORed over the four core positions.
+     - s(k) of every window (128 adds of two 8-bit strips), C and H as sums
+       of four towers, strip saturation and strip link errors ORed over the
+       four core positions.
    * - I + c + 2
-     - Neighbor sums s(k - 1) + s(k + 1), E8 as two half sums, C and H, the
-       first and second moments of s about k = 0 as half sums, and the 28
-       comparisons s(k) against s(m).
+     - Neighbor sums s(k - 1) + s(k + 1) and the 28 comparisons of s(k) and
+       of the neighbor sums, which leave the candidates for k* after the
+       first two rules of the interface specification. E3 from the
+       candidates, which all share s(k) and the neighbor sum. E8, M1 and M2,
+       C + H and the test C = 0.
    * - I + c + 3
-     - E8, M1, C + H and the second moment, and the tie terms
-       2 M1 against (a + b) E8 for every pair a < b of candidates.
+     - The 13 tie terms (a + b) E8 against 2 M1, one for each value of
+       a + b, and k* among the candidates by the last two rules. The tests
+       E8 = 0, E3 = E8 and C + H = 0.
    * - I + c + 4
-     - k* from the comparisons of s, of the neighbor sums, of the tie terms
-       and of the index order.
-   * - I + c + 5
-     - E3 and W selected for k*, the three limit tests (E3 = E8, W at least
-       4 E8, C = 0) and the zero tests (E8 = 0, C + H = 0).
-   * - I + c + 6 to I + c + 8
-     - Restoring division of the concentration and the width, two quotient
-       bits a step and at most two steps a stage, for the 16 windows. The
-       hadronic fraction needs no k* and is divided from I + c + 4 on.
+     - W for k* and the width limit W >= 4 E8.
+   * - I + c + 5 to I + c + 8
+     - Restoring division of the three quotients of the 16 windows, two
+       quotient bits a stage.
    * - I + c + 9
      - The codes, with the limits applied, are on the outputs with
        ``m_valid`` and ``m_col`` (R + 23 + c).
@@ -171,12 +169,13 @@ the code, so each fits in eight bits and needs exactly eight steps:
 - hadronic fraction: when C + H = 0 the code is 0, when C = 0 it is 255,
   otherwise floor(256 H / (C + H)), below 256 because H < C + H.
 
-A step retires two quotient bits: it compares the partial remainder with
-one, two and three times the divisor in parallel, keeps the largest multiple
-that is not greater, subtracts it and shifts in the two bits. Two steps a
-stage are one 14-bit compare and select behind another, and eight quotient
-bits take four steps. There is no divide operator. The three divisions of the
-16 windows are 48 dividers of four steps each.
+A step compares the partial remainder with the divisor, subtracts when it is
+not smaller, and shifts in the next quotient bit. Two steps a stage are one
+14-bit compare and select behind another, and eight quotient bits take four
+stages. The width starts from floor(W / 4) as the partial remainder and
+shifts in the two low bits of W in its first two steps, so its remainder is
+no wider than E8. There is no divide operator. The three divisions of the 16
+windows are 48 dividers of eight steps each.
 
 Reset and errors
 ~~~~~~~~~~~~~~~~
