@@ -4,8 +4,7 @@ IMPL_DIR   := $(or $(BUILD_DIR),build)/impl
 IMPL_ROOT  := $(CURDIR)
 IMPL_CORES ?= 4
 IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engine \
-              bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand \
-              bcp_shape
+              bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand
 
 # The control unit, the derandomizer, the readout pipeline, the decision
 # engine and the jet finder are laid out whole, as is every smaller unit. The
