@@ -21,6 +21,9 @@ rtl/bcp_strip_map_tables.v
 rtl/bcp_strip_map_select.v
 rtl/bcp_strip_map.v
 rtl/bcp_sum_engine.v
+rtl/bcp_shape_divide.v
+rtl/bcp_shape_window.v
+rtl/bcp_shape.v
 rtl/bcp_decision.v
 rtl/bcp_energy.v
 rtl/bcp_rank_sort.v
