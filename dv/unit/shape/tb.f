@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/bcp_shape.v
+dv/checkers/bcp_shape_sva.sv
+dv/unit/shape/shape_model_pkg.sv
+dv/unit/shape/tb.sv
