@@ -14,7 +14,8 @@ package shape_model_pkg;
   // peak choice of a window
   localparam int TIE_NONE = 0;
   localparam int TIE_NEIGHBOR = 1;
-  localparam int TIE_LOWER = 2;
+  localparam int TIE_CENTROID = 2;
+  localparam int TIE_LOWER = 3;
 
   class image_c;
     int unsigned strip    [NUM_STRIP_POS] [4];
@@ -125,12 +126,14 @@ package shape_model_pkg;
     function void shape();
       int unsigned top = 0;
       int unsigned top_neighbors = 0;
-      int ties = 0;
+      int unsigned least_moment = '1;
+      int neighbor_ties = 0;
+      int moment_ties = 0;
 
       e8 = 0;
       for (int k = 0; k < 8; k++) e8 += s[k];
 
-      // largest value, then the largest neighbor sum among those, then the lowest k
+      // largest value, then the largest neighbor sum, then the smallest W(k), then the lowest k
       for (int k = 0; k < 8; k++) if (s[k] > top) top = s[k];
       maxima = 0;
       for (int k = 0; k < 8; k++)
@@ -138,13 +141,21 @@ package shape_model_pkg;
         maxima++;
         if (neighbors(k) > top_neighbors) top_neighbors = neighbors(k);
       end
-      kstar = -1;
       for (int k = 0; k < 8; k++)
       if (s[k] == top && neighbors(k) == top_neighbors) begin
-        ties++;
+        neighbor_ties++;
+        if (second_moment(k) < least_moment) least_moment = second_moment(k);
+      end
+      kstar = -1;
+      for (int k = 0; k < 8; k++)
+      if (s[k] == top && neighbors(k) == top_neighbors && second_moment(k) == least_moment) begin
+        moment_ties++;
         if (kstar < 0) kstar = k;
       end
-      tie = (maxima == 1) ? TIE_NONE : (ties == 1) ? TIE_NEIGHBOR : TIE_LOWER;
+      if (maxima == 1) tie = TIE_NONE;
+      else if (neighbor_ties == 1) tie = TIE_NEIGHBOR;
+      else if (moment_ties == 1) tie = TIE_CENTROID;
+      else tie = TIE_LOWER;
 
       e3 = three_sum(kstar);
       w = second_moment(kstar);
@@ -276,6 +287,8 @@ package shape_model_pkg;
       add("examples", '{0, 0, 0, 80, 0, 20, 0, 0});
       add("examples", '{0, 0, 25, 0, 100, 0, 25, 0});
       add("examples", '{0, 0, 0, 70, 0, 0, 0, 30});
+      add("examples", '{0, 0, 100, 0, 100, 0, 0, 10});
+      add("examples", '{10, 0, 0, 100, 0, 100, 0, 0});
       add("examples", '{0, 0, 0, 0, 0, 0, 0, 0});
       add("examples", '{0, 0, 0, 80, 0, 20, 0, 0}, 90, 10);
       add("examples", '{0, 0, 0, 80, 0, 20, 0, 0}, 300, 20);
@@ -320,6 +333,34 @@ package shape_model_pkg;
           end
         end
       end
+
+      // peaks tied on their neighbor sums, with the centroid on either side of them or between
+      for (int i = 0; i < 8; i++)
+      for (int j = i + 1; j < 8; j++)
+      for (int relation = 0; relation < 3; relation++) begin
+        for (int attempt = 0; attempt < 2000; attempt++) begin
+          int unsigned v[8];
+          window_c x = new();
+          int balance;
+          for (int k = 0; k < 8; k++) v[k] = (rnd(2) == 0) ? 0 : 10 * rnd(3);
+          v[i] = 60;
+          v[j] = 60;
+          x.from_strips(v, 0, 0);
+          if (x.neighbors(i) != x.neighbors(j)) continue;
+          balance = int'(x.second_moment(i)) - int'(x.second_moment(j));
+          if ((relation == 0 && balance < 0) || (relation == 1 && balance == 0)
+              || (relation == 2 && balance > 0)) begin
+            add("ties", v);
+            break;
+          end
+        end
+      end
+      add("ties", '{0, 0, 100, 0, 100, 0, 0, 10}, -1, -1, 1);
+      add("ties", '{0, 0, 100, 0, 100, 0, 0, 0});
+      add("ties", '{0, 100, 0, 100, 0, 100, 0, 0}, -1, -1, 1);
+      add("ties", '{7, 100, 0, 100, 0, 100, 0, 3}, -1, -1, 1);
+      add("ties", '{255, 0, 255, 0, 255, 0, 255, 0}, -1, -1, 1);
+      add("ties", '{510, 0, 0, 510, 0, 0, 0, 510}, -1, -1, 1);
 
       // three peaks with random neighbors
       for (int n = 0; n < 24; n++) begin

@@ -73,6 +73,23 @@ module tb;
       "s(0) = s(7) = 510"
   };
 
+  // cases the directed run must reach
+  string needed_hits[13] = '{
+      "tie 0",
+      "tie 1",
+      "tie 2",
+      "tie 3",
+      "three or more maxima",
+      "strip saturation",
+      "link error",
+      "concentration 254",
+      "width 1",
+      "width 254",
+      "hadronic fraction 1",
+      "hadronic fraction 254",
+      "core edge window"
+  };
+
   function automatic bit [LIMITS-1:0] limits_of(window_c x);
     bit [LIMITS-1:0] hit = '0;
     hit[LIMIT_E8_ZERO] = (x.e8 == 0);
@@ -110,7 +127,10 @@ module tb;
       bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};
     }
     cp_tie: coverpoint tie {
-      bins none = {TIE_NONE}; bins neighbor = {TIE_NEIGHBOR}; bins lower = {TIE_LOWER};
+      bins none = {TIE_NONE};
+      bins neighbor = {TIE_NEIGHBOR};
+      bins centroid = {TIE_CENTROID};
+      bins lower = {TIE_LOWER};
     }
     cp_maxima: coverpoint maxima {bins one = {1}; bins two = {2}; bins three = {[3 : 8]};}
     cp_strip_sat: coverpoint strip_sat;
@@ -374,30 +394,34 @@ module tb;
 
   // the model against the worked examples of the specification
   function automatic int check_examples();
-    int unsigned profiles[7][8] = '{
+    int unsigned profiles[9][8] = '{
         '{0, 0, 0, 100, 100, 10, 0, 0},
         '{0, 0, 10, 100, 100, 0, 0, 0},
         '{510, 0, 0, 0, 0, 0, 0, 510},
         '{0, 0, 0, 80, 0, 20, 0, 0},
         '{0, 0, 25, 0, 100, 0, 25, 0},
         '{0, 0, 0, 70, 0, 0, 0, 30},
+        '{0, 0, 100, 0, 100, 0, 0, 10},
+        '{10, 0, 0, 100, 0, 100, 0, 0},
         '{0, 0, 0, 0, 0, 0, 0, 0}
     };
     // k*, E8, E3, W, concentration, width
-    int unsigned expected[7][6] = '{
+    int unsigned expected[9][6] = '{
         '{4, 210, 210, 110, 255, 33},
         '{3, 210, 210, 110, 255, 33},
         '{0, 1020, 510, 24990, 128, 255},
         '{3, 100, 80, 80, 204, 51},
         '{4, 150, 100, 200, 170, 85},
         '{3, 100, 70, 480, 179, 255},
+        '{4, 210, 100, 490, 121, 149},
+        '{3, 210, 100, 490, 121, 149},
         '{0, 0, 0, 0, 255, 0}
     };
     int unsigned fractions[4][3] = '{'{90, 10, 25}, '{300, 20, 16}, '{0, 5, 255}, '{0, 0, 0}};
     int wrong = 0;
     window_c x = new();
 
-    for (int n = 0; n < 7; n++) begin
+    for (int n = 0; n < 9; n++) begin
       x.from_strips(profiles[n], 0, 0);
       if (x.kstar != int'(expected[n][0]) || x.e8 != expected[n][1] || x.e3 != expected[n][2]
           || x.w != expected[n][3] || x.concentration != expected[n][4] || x.width != expected[n][5]) begin
@@ -422,6 +446,27 @@ module tb;
       wrong++;
     end
 
+    // the lower k would give the seventh profile k* = 2 and a width of 198
+    x.from_strips(profiles[6], 0, 0);
+    if (x.width_code(x.second_moment(2)) != 198) begin
+      $display("ERROR model: lower-k reading of the seventh example gives width %0d", x.width_code(
+               x.second_moment(2)));
+      wrong++;
+    end
+
+    // rule 3 as the specification states it: W(a) <= W(b) exactly when 2 M1 <= (a + b) E8
+    for (int n = 0; n < 9; n++) begin
+      int unsigned m1 = 0;
+      x.from_strips(profiles[n], 0, 0);
+      for (int k = 0; k < 8; k++) m1 += k * x.s[k];
+      for (int a = 0; a < 8; a++)
+      for (int b = a + 1; b < 8; b++)
+      if ((x.second_moment(a) <= x.second_moment(b)) != (2 * m1 <= (a + b) * x.e8)) begin
+        $display("ERROR model: centroid test of example %0d, peaks %0d and %0d", n, a, b);
+        wrong++;
+      end
+    end
+
     for (int n = 0; n < 4; n++) begin
       x.from_strips(profiles[3], fractions[n][0], fractions[n][1]);
       if (x.had_fraction != fractions[n][2]) begin
@@ -433,17 +478,20 @@ module tb;
     return wrong;
   endfunction
 
-  // tied peaks decided by the neighbor sum give the codes of the mirror image
+  // every profile and its mirror image give the same codes
   function automatic int check_mirrors();
+    string names[5] = '{"examples", "ties", "plateau", "limits", "codes"};
     int wrong = 0;
-    for (int n = 0; n < gen.list_size("ties"); n++) begin
+    foreach (names[i])
+    for (int n = 0; n < gen.list_size(names[i]); n++) begin
       window_c a = new(), b = new();
-      profile_c x = gen.lists["ties"][n];
+      profile_c x = gen.lists[names[i]][n];
       profile_c m = x.mirror();
       a.from_strips(x.s, 0, 0);
       b.from_strips(m.s, 0, 0);
-      if (a.tie != TIE_LOWER && (a.concentration != b.concentration || a.width != b.width)) begin
-        $display("ERROR model: mirror codes differ for tie profile %0d", n);
+      if (a.concentration != b.concentration || a.width != b.width) begin
+        $display("ERROR model: %s profile %0d and its mirror give %0d %0d and %0d %0d", names[i],
+                 n, a.concentration, a.width, b.concentration, b.width);
         wrong++;
       end
     end
@@ -532,24 +580,9 @@ module tb;
     end
     foreach (sb.code_hits[k]) $display("  cover %s: %0d windows", k, sb.code_hits[k]);
     if (require_cover) begin
-      static
-      string
-      needed[12] = '{
-          "tie 0",
-          "tie 1",
-          "tie 2",
-          "three or more maxima",
-          "strip saturation",
-          "link error",
-          "concentration 254",
-          "width 1",
-          "width 254",
-          "hadronic fraction 1",
-          "hadronic fraction 254",
-          "core edge window"
-      };
-      foreach (needed[i])
-      if (!sb.code_hits.exists(needed[i])) sb.fail($sformatf("no window with %s", needed[i]));
+      foreach (needed_hits[i])
+      if (!sb.code_hits.exists(needed_hits[i]))
+        sb.fail($sformatf("no window with %s", needed_hits[i]));
     end
     $display("%0d images sent, %0d resets, %0d columns and %0d checks", sent, resets, sb.columns,
              sb.checks);
