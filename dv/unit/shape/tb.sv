@@ -109,7 +109,7 @@ module tb;
     return hit;
   endfunction
 
-  // E3 is at least s(k*), so at least E8 / 8, and the concentration never reads 0
+  // E3 is at least s(k*), so at least E8 / 8, and the concentration has no bin for 0
   covergroup window_cg with function sample (
       int unsigned concentration,
       int unsigned width,
@@ -119,9 +119,7 @@ module tb;
       bit strip_sat,
       bit [LIMITS-1:0] limits
   );
-    cp_concentration: coverpoint concentration {
-      ignore_bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};
-    }
+    cp_concentration: coverpoint concentration {bins mid = {[1 : 254]}; bins full = {255};}
     cp_width: coverpoint width {bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};}
     cp_had_fraction: coverpoint had_fraction {
       bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};
