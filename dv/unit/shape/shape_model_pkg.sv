@@ -635,6 +635,12 @@ package shape_model_pkg;
             fill_strips(img, 4);
             fill_towers(img, 4);
           end
+          "tie_heavy": begin
+            // strips of a few values, so that peaks, neighbor sums and W(k) often tie
+            int unsigned values[4] = '{0, 0, 30, 60};
+            foreach (img.strip[q, k]) img.strip[q][k] = values[rnd(4)];
+            fill_towers(img, 1024);
+          end
           "high": begin
             foreach (img.strip[q, k]) img.strip[q][k] = between(240, 255);
             foreach (img.tower[i]) img.tower[i] = between(1000, 1023);

@@ -498,7 +498,7 @@ module tb;
 
   task automatic run_directed();
     string list_kinds[5] = '{"examples", "ties", "plateau", "limits", "codes"};
-    string image_kinds[13] = '{
+    string image_kinds[14] = '{
         "saturation",
         "saturation",
         "strips_full",
@@ -511,7 +511,8 @@ module tb;
         "small",
         "sparse",
         "mixed",
-        "high"
+        "high",
+        "tie_heavy"
     };
     foreach (list_kinds[i]) begin
       string kind = list_kinds[i];
@@ -541,7 +542,7 @@ module tb;
     if (!$value$plusargs("kinds=%s", kind_arg))
       kind_arg = {
         "random,random,small,mixed,high,sparse,zero,saturation,strips_full,towers_full,",
-        "towers_mix,edge,examples,ties,plateau,limits,codes"
+        "towers_mix,edge,tie_heavy,examples,ties,plateau,limits,codes"
       };
     split_kinds();
     void'($urandom(seed));
