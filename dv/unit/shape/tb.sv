@@ -585,7 +585,9 @@ module tb;
     end
     $display("%0d images sent, %0d resets, %0d columns and %0d checks", sent, resets, sb.columns,
              sb.checks);
-    if (sb.errors == 0 && sb.columns == sb.added && sb.columns > 0 && sb.columns >= (sent - resets) * COLS)
+    // a reset can cut the columns of the image before it and of the one before that
+    if (sb.errors == 0 && sb.columns == sb.added && sb.columns > 0
+        && sb.columns >= (sent - 2 * resets) * COLS)
       $display("TEST PASSED (%0d columns, %0d checks)", sb.columns, sb.checks);
     else
       $error(
