@@ -465,6 +465,24 @@ module tb;
       end
     end
 
+    // limit cases that do not reverse
+    x.from_strips('{1, 0, 0, 200, 99, 0, 0, 0}, 1, 300);
+    if (x.e3 != 299 || x.e8 != 300 || x.concentration != 255 || x.had_fraction != 255) begin
+      $display("ERROR model: one-way example gives E3 %0d E8 %0d codes %0d %0d", x.e3, x.e8,
+               x.concentration, x.had_fraction);
+      wrong++;
+    end
+    x.from_strips('{0, 0, 0, 100, 3, 0, 0, 34}, 0, 0);
+    if (x.w + 1 != 4 * x.e8 || x.width != 255) begin
+      $display("ERROR model: one-way example gives W %0d E8 %0d width %0d", x.w, x.e8, x.width);
+      wrong++;
+    end
+    x.from_strips('{0, 0, 0, 0, 0, 90, 0, 0}, 0, 0);
+    if (x.width != 0 || x.e8 == 0) begin
+      $display("ERROR model: a single strip gives width %0d", x.width);
+      wrong++;
+    end
+
     for (int n = 0; n < 4; n++) begin
       x.from_strips(profiles[3], fractions[n][0], fractions[n][1]);
       if (x.had_fraction != fractions[n][2]) begin
