@@ -9,6 +9,11 @@ module bcp_top (
     input wire [   `BCP_NUM_LINKS-1:0] s_link_valid,
     input wire [   `BCP_NUM_LINKS-1:0] s_link_sof,
 
+    // strip links
+    input wire [`BCP_STRIP_LINKS_DATA_W-1:0] s_strip_data,
+    input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_valid,
+    input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_sof,
+
     // timing
     input wire s_timing_valid,
     input wire s_timing_bcr,
@@ -55,167 +60,191 @@ module bcp_top (
 );
 
   // register bus
-  wire [               `BCP_REG_ADDR_W-1:0] reg_addr;
-  wire [               `BCP_REG_DATA_W-1:0] reg_wdata;
-  wire                                      reg_write;
-  wire                                      reg_read;
-  wire [                 `BCP_RB_UNITS-1:0] reg_sel;
-  wire [ `BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] reg_rdata;
-  wire [                 `BCP_RB_UNITS-1:0] reg_ack;
-  wire [                 `BCP_RB_UNITS-1:0] reg_err;
+  wire [                   `BCP_REG_ADDR_W-1:0] reg_addr;
+  wire [                   `BCP_REG_DATA_W-1:0] reg_wdata;
+  wire                                          reg_write;
+  wire                                          reg_read;
+  wire [                     `BCP_RB_UNITS-1:0] reg_sel;
+  wire [     `BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] reg_rdata;
+  wire [                     `BCP_RB_UNITS-1:0] reg_ack;
+  wire [                     `BCP_RB_UNITS-1:0] reg_err;
 
   // local crossing record
-  wire                                      xing_valid;
-  wire [                  `BCP_BUNCH_W-1:0] xing_bunch;
-  wire [                    `BCP_SEQ_W-1:0] xing_seq;
-  wire                                      xing_accept;
-  wire [                  `BCP_EVENT_W-1:0] xing_event;
-  wire                                      xing_commit;
-  wire                                      timing_resync;
-  wire                                      commit_armed;
-  wire                                      readout_margin_short;
-  wire                                      commit_pending;
-  wire                                      commit_done;
-  wire [                `BCP_NUM_LINKS-1:0] link_resync;
+  wire                                          xing_valid;
+  wire [                      `BCP_BUNCH_W-1:0] xing_bunch;
+  wire [                        `BCP_SEQ_W-1:0] xing_seq;
+  wire                                          xing_accept;
+  wire [                      `BCP_EVENT_W-1:0] xing_event;
+  wire                                          xing_commit;
+  wire                                          timing_resync;
+  wire                                          commit_armed;
+  wire                                          readout_margin_short;
+  wire                                          commit_pending;
+  wire                                          commit_done;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] link_resync;
 
-  // receivers to aligner
-  wire [                `BCP_NUM_LINKS-1:0] rx_valid;
-  wire [             `BCP_LINKS_DATA_W-1:0] rx_data;
-  wire [                `BCP_NUM_LINKS-1:0] rx_first;
-  wire [                `BCP_NUM_LINKS-1:0] rx_last;
-  wire [   `BCP_NUM_LINKS*`BCP_BUNCH_W-1:0] rx_tag;
-  wire [                `BCP_NUM_LINKS-1:0] rx_crc_ok;
-  wire [                `BCP_NUM_LINKS-1:0] rx_bcn_ok;
-  wire [                `BCP_NUM_LINKS-1:0] rx_abort;
-  wire [                `BCP_NUM_LINKS-1:0] rx_locked;
-  wire [                `BCP_NUM_LINKS-1:0] rx_lock_lost;
-  wire [                `BCP_NUM_LINKS-1:0] rx_error;
-  wire [`BCP_NUM_LINKS*`BCP_REG_DATA_W-1:0] rx_reg_rdata;
-  wire [                `BCP_NUM_LINKS-1:0] rx_reg_ack;
-  wire [                `BCP_NUM_LINKS-1:0] rx_reg_err;
+  // receivers to aligner, tower links then strip links
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_valid;
+  wire [    `BCP_NUM_ALL_LINKS*`BCP_WORD_W-1:0] rx_data;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_first;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_last;
+  wire [   `BCP_NUM_ALL_LINKS*`BCP_BUNCH_W-1:0] rx_tag;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_crc_ok;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_bcn_ok;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_abort;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_locked;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_lock_lost;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_error;
+  wire [`BCP_NUM_ALL_LINKS*`BCP_REG_DATA_W-1:0] rx_reg_rdata;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_reg_ack;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] rx_reg_err;
 
   // aligned crossings
-  wire                                      aligned_valid;
-  wire [             `BCP_WORD_INDEX_W-1:0] aligned_index;
-  wire [             `BCP_LINKS_DATA_W-1:0] aligned_data;
-  wire [                  `BCP_BUNCH_W-1:0] aligned_bunch;
-  wire [                    `BCP_SEQ_W-1:0] aligned_seq;
-  wire                                      aligned_token;
-  wire [                   `BCP_LSTS_W-1:0] aligned_status;
-  wire [                `BCP_NUM_LINKS-1:0] align_error;
-  wire                                      release_start;
-  wire [                    `BCP_SEQ_W-1:0] release_seq;
-  wire [                               7:0] align_latency;
+  wire                                          aligned_valid;
+  wire [                 `BCP_WORD_INDEX_W-1:0] aligned_index;
+  wire [                 `BCP_LINKS_DATA_W-1:0] aligned_data;
+  wire [                      `BCP_BUNCH_W-1:0] aligned_bunch;
+  wire [                        `BCP_SEQ_W-1:0] aligned_seq;
+  wire                                          aligned_token;
+  wire [                   `BCP_ALL_LSTS_W-1:0] aligned_status;
+  wire [           `BCP_STRIP_LINKS_DATA_W-1:0] aligned_strip_data;
+  wire [              `BCP_NUM_STRIP_LINKS-1:0] aligned_strip_enable;
+  wire [              `BCP_NUM_STRIP_LINKS-1:0] strip_enable;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] align_error;
+  wire                                          release_start;
+  wire [                        `BCP_SEQ_W-1:0] release_seq;
+  wire [                                   7:0] align_latency;
 
   // playback in place of the port words, without a register on the port path
-  wire [                `BCP_NUM_LINKS-1:0] play_select;
-  wire [                `BCP_NUM_LINKS-1:0] play_valid;
-  wire [                `BCP_NUM_LINKS-1:0] play_sof;
-  wire [             `BCP_LINKS_DATA_W-1:0] play_data;
+  wire [                    `BCP_NUM_LINKS-1:0] play_select;
+  wire [                    `BCP_NUM_LINKS-1:0] play_valid;
+  wire [                    `BCP_NUM_LINKS-1:0] play_sof;
+  wire [                 `BCP_LINKS_DATA_W-1:0] play_data;
 
   // mapper outputs
-  wire                                      row_valid;
-  wire [                `BCP_NUM_LINKS-1:0] row_zeroed;
-  wire [                `BCP_NUM_SLOTS-1:0] row_enable;
-  wire [            `BCP_MAP_VERSION_W-1:0] row_map_version;
-  wire                                      image_valid;
-  wire [                  `BCP_IMAGE_W-1:0] image_towers;
-  wire [                  `BCP_NUM_POS-1:0] image_link_err;
-  wire [                  `BCP_BUNCH_W-1:0] image_bunch;
-  wire [                    `BCP_SEQ_W-1:0] image_seq;
-  wire                                      image_token;
-  wire [                `BCP_NUM_LINKS-1:0] image_zeroed;
+  wire                                          row_valid;
+  wire [                    `BCP_NUM_LINKS-1:0] row_zeroed;
+  wire [                    `BCP_NUM_SLOTS-1:0] row_enable;
+  wire [                `BCP_MAP_VERSION_W-1:0] row_map_version;
+  wire                                          image_valid;
+  wire [                      `BCP_IMAGE_W-1:0] image_towers;
+  wire [                      `BCP_NUM_POS-1:0] image_link_err;
+  wire [                      `BCP_BUNCH_W-1:0] image_bunch;
+  wire [                        `BCP_SEQ_W-1:0] image_seq;
+  wire                                          image_token;
+  wire [                    `BCP_NUM_LINKS-1:0] image_zeroed;
+  wire [                `BCP_NUM_STRIP_POS-1:0] core_em_mask;
+
+  // strip mapper outputs; the row record is for the strip readout, which is not built yet
+  wire                                          strip_row_valid;
+  wire [              `BCP_NUM_STRIP_LINKS-1:0] strip_row_zeroed;
+  wire [             `BCP_NUM_STRIP_GROUPS-1:0] strip_row_enable;
+  wire [                `BCP_MAP_VERSION_W-1:0] strip_row_map_version;
+  wire                                          strip_image_valid;
+  wire [                `BCP_STRIP_IMAGE_W-1:0] strip_image;
+  wire [                `BCP_NUM_STRIP_POS-1:0] strip_image_link_error;
+  wire [              `BCP_NUM_STRIP_LINKS-1:0] strip_image_zeroed;
+
+  // shape codes, one window column a cycle
+  wire                                          shape_valid;
+  wire [                        `BCP_COL_W-1:0] shape_col;
+  wire [                `BCP_SHAPE_CODES_W-1:0] shape_concentration;
+  wire [                `BCP_SHAPE_CODES_W-1:0] shape_width;
+  wire [                `BCP_SHAPE_CODES_W-1:0] shape_had_fraction;
+  wire [                  `BCP_WIN_PER_COL-1:0] shape_strip_sat;
+  wire [                  `BCP_WIN_PER_COL-1:0] shape_link_error;
+  wire [              `BCP_NUM_STRIP_LINKS-1:0] shape_zeroed;
 
   // window sums, one column a cycle
-  wire                                      sums_valid;
-  wire [                    `BCP_COL_W-1:0] sums_col;
-  wire [               `BCP_EM_PAIRS_W-1:0] sums_em_pairs;
-  wire [              `BCP_HAD_CORES_W-1:0] sums_had_core;
-  wire [                  `BCP_RINGS_W-1:0] sums_em_ring;
-  wire [                  `BCP_RINGS_W-1:0] sums_had_ring;
-  wire [                `BCP_ROI_COL_W-1:0] sums_roi_prev;
-  wire [                `BCP_ROI_COL_W-1:0] sums_roi_cur;
-  wire [                `BCP_ROI_COL_W-1:0] sums_roi_next;
-  wire [              `BCP_WIN_PER_COL-1:0] sums_sat;
-  wire [              `BCP_WIN_PER_COL-1:0] sums_link_err;
-  wire [                  `BCP_BUNCH_W-1:0] sums_bunch;
-  wire [                    `BCP_SEQ_W-1:0] sums_seq;
-  wire                                      sums_token;
-  wire [                `BCP_NUM_LINKS-1:0] sums_zeroed;
+  wire                                          sums_valid;
+  wire [                        `BCP_COL_W-1:0] sums_col;
+  wire [                   `BCP_EM_PAIRS_W-1:0] sums_em_pairs;
+  wire [                  `BCP_HAD_CORES_W-1:0] sums_had_core;
+  wire [                      `BCP_RINGS_W-1:0] sums_em_ring;
+  wire [                      `BCP_RINGS_W-1:0] sums_had_ring;
+  wire [                    `BCP_ROI_COL_W-1:0] sums_roi_prev;
+  wire [                    `BCP_ROI_COL_W-1:0] sums_roi_cur;
+  wire [                    `BCP_ROI_COL_W-1:0] sums_roi_next;
+  wire [                  `BCP_WIN_PER_COL-1:0] sums_sat;
+  wire [                  `BCP_WIN_PER_COL-1:0] sums_link_err;
+  wire [                      `BCP_BUNCH_W-1:0] sums_bunch;
+  wire [                        `BCP_SEQ_W-1:0] sums_seq;
+  wire                                          sums_token;
+  wire [                    `BCP_NUM_LINKS-1:0] sums_zeroed;
 
   // decisions, one column a cycle
-  wire                                      dec_valid;
-  wire [                    `BCP_COL_W-1:0] dec_col;
-  wire [                   `BCP_HITS_W-1:0] dec_hits;
-  wire [              `BCP_WIN_PER_COL-1:0] dec_tau;
-  wire [    `BCP_WIN_PER_COL*`BCP_ET_W-1:0] dec_em_et;
-  wire [    `BCP_WIN_PER_COL*`BCP_ET_W-1:0] dec_tau_et;
-  wire [   `BCP_WIN_PER_COL*`BCP_ROI_W-1:0] dec_roi;
-  wire [              `BCP_WIN_PER_COL-1:0] dec_local_max;
-  wire [              `BCP_WIN_PER_COL-1:0] dec_sat;
-  wire [              `BCP_WIN_PER_COL-1:0] dec_link_err;
-  wire [                  `BCP_BUNCH_W-1:0] dec_bunch;
-  wire [                    `BCP_SEQ_W-1:0] dec_seq;
-  wire                                      dec_token;
-  wire [                `BCP_NUM_LINKS-1:0] dec_zeroed;
-  wire [               `BCP_COL_BINS_W-1:0] col_bin_shadow;
+  wire                                          dec_valid;
+  wire [                        `BCP_COL_W-1:0] dec_col;
+  wire [                       `BCP_HITS_W-1:0] dec_hits;
+  wire [                  `BCP_WIN_PER_COL-1:0] dec_tau;
+  wire [        `BCP_WIN_PER_COL*`BCP_ET_W-1:0] dec_em_et;
+  wire [        `BCP_WIN_PER_COL*`BCP_ET_W-1:0] dec_tau_et;
+  wire [       `BCP_WIN_PER_COL*`BCP_ROI_W-1:0] dec_roi;
+  wire [                  `BCP_WIN_PER_COL-1:0] dec_local_max;
+  wire [                  `BCP_WIN_PER_COL-1:0] dec_sat;
+  wire [                  `BCP_WIN_PER_COL-1:0] dec_link_err;
+  wire [                      `BCP_BUNCH_W-1:0] dec_bunch;
+  wire [                        `BCP_SEQ_W-1:0] dec_seq;
+  wire                                          dec_token;
+  wire [                 `BCP_ZEROED_ALL_W-1:0] dec_zeroed;
+  wire [                   `BCP_COL_BINS_W-1:0] col_bin_shadow;
 
   // sorted objects of one crossing
-  wire                                      obj_valid;
-  wire [                `BCP_OBJECTS_W-1:0] obj_words;
-  wire [                  `BCP_MULTS_W-1:0] obj_mults;
-  wire                                      obj_overflow;
-  wire [                  `BCP_BUNCH_W-1:0] obj_bunch;
-  wire [                    `BCP_SEQ_W-1:0] obj_seq;
-  wire                                      obj_token;
-  wire [                `BCP_NUM_LINKS-1:0] obj_zeroed;
+  wire                                          obj_valid;
+  wire [                    `BCP_OBJECTS_W-1:0] obj_words;
+  wire [                      `BCP_MULTS_W-1:0] obj_mults;
+  wire                                          obj_overflow;
+  wire [                      `BCP_BUNCH_W-1:0] obj_bunch;
+  wire [                        `BCP_SEQ_W-1:0] obj_seq;
+  wire                                          obj_token;
+  wire [                 `BCP_ZEROED_ALL_W-1:0] obj_zeroed;
 
   // sorted jets and energy sums of one crossing
-  wire                                      jet_valid;
-  wire [                   `BCP_JETS_W-1:0] jet_words;
-  wire [              `BCP_JET_MULTS_W-1:0] jet_mults;
-  wire                                      jet_overflow;
-  wire                                      energy_valid;
-  wire [              `BCP_ENERGY_ET_W-1:0] energy_et;
-  wire [              `BCP_ENERGY_XY_W-1:0] energy_ex;
-  wire [              `BCP_ENERGY_XY_W-1:0] energy_ey;
-  wire                                      energy_sat;
+  wire                                          jet_valid;
+  wire [                       `BCP_JETS_W-1:0] jet_words;
+  wire [                  `BCP_JET_MULTS_W-1:0] jet_mults;
+  wire                                          jet_overflow;
+  wire                                          energy_valid;
+  wire [                  `BCP_ENERGY_ET_W-1:0] energy_et;
+  wire [                  `BCP_ENERGY_XY_W-1:0] energy_ex;
+  wire [                  `BCP_ENERGY_XY_W-1:0] energy_ey;
+  wire                                          energy_sat;
 
   // result frame tap for the readout pipeline
-  wire [                    `BCP_SEQ_W-1:0] result_seq;
+  wire [                        `BCP_SEQ_W-1:0] result_seq;
 
   // readout pipeline to derandomizer
-  wire                                      acc_valid;
-  wire [                  `BCP_EVENT_W-1:0] acc_event;
-  wire [                  `BCP_BUNCH_W-1:0] acc_bunch;
-  wire [              `BCP_SLICE_CNT_W-1:0] acc_ntower;
-  wire [              `BCP_SLICE_CNT_W-1:0] acc_nresult;
-  wire [              `BCP_SLICE_CNT_W-1:0] acc_njet;
-  wire                                      acc_resp_valid;
-  wire [                    `BCP_EVQ_W-1:0] acc_resp_slot;
-  wire                                      acc_resp_keep;
-  wire                                      tcopy_valid;
-  wire [                    `BCP_EVQ_W-1:0] tcopy_slot;
-  wire [              `BCP_SLICE_CNT_W-1:0] tcopy_index;
-  wire                                      tcopy_empty;
-  wire [               `BCP_SLICE_BITS-1:0] tcopy_data;
-  wire                                      rcopy_valid;
-  wire [                    `BCP_EVQ_W-1:0] rcopy_slot;
-  wire [              `BCP_SLICE_CNT_W-1:0] rcopy_index;
-  wire                                      rcopy_empty;
-  wire [                 `BCP_ROW_BITS-1:0] rcopy_data;
-  wire                                      jcopy_valid;
-  wire [                    `BCP_EVQ_W-1:0] jcopy_slot;
-  wire [              `BCP_SLICE_CNT_W-1:0] jcopy_index;
-  wire                                      jcopy_empty;
-  wire [           `BCP_JET_SLICE_BITS-1:0] jcopy_data;
-  wire [              `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
-  wire [              `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
-  wire [              `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
-  wire [              `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
-  wire [              `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
-  wire [              `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
-  wire [                               1:0] readout_error;
+  wire                                          acc_valid;
+  wire [                      `BCP_EVENT_W-1:0] acc_event;
+  wire [                      `BCP_BUNCH_W-1:0] acc_bunch;
+  wire [                  `BCP_SLICE_CNT_W-1:0] acc_ntower;
+  wire [                  `BCP_SLICE_CNT_W-1:0] acc_nresult;
+  wire [                  `BCP_SLICE_CNT_W-1:0] acc_njet;
+  wire                                          acc_resp_valid;
+  wire [                        `BCP_EVQ_W-1:0] acc_resp_slot;
+  wire                                          acc_resp_keep;
+  wire                                          tcopy_valid;
+  wire [                        `BCP_EVQ_W-1:0] tcopy_slot;
+  wire [                  `BCP_SLICE_CNT_W-1:0] tcopy_index;
+  wire                                          tcopy_empty;
+  wire [                   `BCP_SLICE_BITS-1:0] tcopy_data;
+  wire                                          rcopy_valid;
+  wire [                        `BCP_EVQ_W-1:0] rcopy_slot;
+  wire [                  `BCP_SLICE_CNT_W-1:0] rcopy_index;
+  wire                                          rcopy_empty;
+  wire [                     `BCP_ROW_BITS-1:0] rcopy_data;
+  wire                                          jcopy_valid;
+  wire [                        `BCP_EVQ_W-1:0] jcopy_slot;
+  wire [                  `BCP_SLICE_CNT_W-1:0] jcopy_index;
+  wire                                          jcopy_empty;
+  wire [               `BCP_JET_SLICE_BITS-1:0] jcopy_data;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
+  wire [                                   1:0] readout_error;
 
   // control
   bcp_control u_control (
@@ -268,7 +297,7 @@ module bcp_top (
       .s_aligned_index       (aligned_index),
       .s_aligned_data        (aligned_data),
       .s_aligned_bunch       (aligned_bunch),
-      .s_aligned_status      (aligned_status),
+      .s_aligned_status      (aligned_status[`BCP_LSTS_W-1:0]),
       .s_row_valid           (row_valid),
       .s_row_zeroed          (row_zeroed),
       .s_row_map_version     (row_map_version),
@@ -279,24 +308,31 @@ module bcp_top (
       .s_rx_error            (rx_error),
       .s_align_error         (align_error),
       .s_align_latency       (align_latency),
+      .s_strip_enable        (strip_enable),
       .s_readout_error       (readout_error),
       .s_readout_busy        (readout_busy),
       .s_readout_margin_short(readout_margin_short),
       .irq                   (irq)
   );
 
-  // link receivers
+  // link receivers; strip links take their ports directly, because they have no playback yet
   genvar link;
   generate
-    for (link = 0; link < `BCP_NUM_LINKS; link = link + 1) begin : g_rx
+    for (link = 0; link < `BCP_NUM_ALL_LINKS; link = link + 1) begin : g_rx
       wire [`BCP_WORD_W-1:0] rx_in_data;
       wire                   rx_in_valid;
       wire                   rx_in_sof;
 
-      assign rx_in_data  = play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
-          s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W];
-      assign rx_in_valid = play_select[link] ? play_valid[link] : s_link_valid[link];
-      assign rx_in_sof = play_select[link] ? play_sof[link] : s_link_sof[link];
+      if (link < `BCP_NUM_LINKS) begin : g_tower
+        assign rx_in_data  = play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
+            s_link_data[link*`BCP_WORD_W+:`BCP_WORD_W];
+        assign rx_in_valid = play_select[link] ? play_valid[link] : s_link_valid[link];
+        assign rx_in_sof = play_select[link] ? play_sof[link] : s_link_sof[link];
+      end else begin : g_strip
+        assign rx_in_data  = s_strip_data[(link-`BCP_NUM_LINKS)*`BCP_WORD_W+:`BCP_WORD_W];
+        assign rx_in_valid = s_strip_valid[link-`BCP_NUM_LINKS];
+        assign rx_in_sof   = s_strip_sof[link-`BCP_NUM_LINKS];
+      end
 
       bcp_link_rx #(
           .LINK(link)
@@ -332,7 +368,7 @@ module bcp_top (
 
   // receivers answer only for their own link, so their responses merge by OR
   bcp_reg_merge #(
-      .PORTS(`BCP_NUM_LINKS)
+      .PORTS(`BCP_NUM_ALL_LINKS)
   ) u_rx_reg_merge (
       .s_rdata(rx_reg_rdata),
       .s_ack  (rx_reg_ack),
@@ -364,6 +400,9 @@ module bcp_top (
       .m_valid       (aligned_valid),
       .m_index       (aligned_index),
       .m_data        (aligned_data),
+      .m_strip_data  (aligned_strip_data),
+      .m_strip_enable(aligned_strip_enable),
+      .strip_enable  (strip_enable),
       .m_bunch       (aligned_bunch),
       .m_seq         (aligned_seq),
       .m_token       (aligned_token),
@@ -392,7 +431,7 @@ module bcp_top (
       .s_bunch          (aligned_bunch),
       .s_seq            (aligned_seq),
       .s_token          (aligned_token),
-      .s_status         (aligned_status),
+      .s_status         (aligned_status[`BCP_LSTS_W-1:0]),
       .m_row_valid      (row_valid),
       .m_row_zeroed     (row_zeroed),
       .m_row_enable     (row_enable),
@@ -404,6 +443,7 @@ module bcp_top (
       .m_image_seq      (image_seq),
       .m_image_token    (image_token),
       .m_image_zeroed   (image_zeroed),
+      .m_core_em_mask   (core_em_mask),
       .s_reg_addr       (reg_addr),
       .s_reg_wdata      (reg_wdata),
       .s_reg_write      (reg_write),
@@ -442,6 +482,54 @@ module bcp_top (
       .m_zeroed        (sums_zeroed)
   );
 
+  // strip mapper
+  bcp_strip_map u_strip_map (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_valid           (aligned_valid),
+      .s_index           (aligned_index),
+      .s_data            (aligned_strip_data),
+      .s_token           (aligned_token),
+      .s_enable          (aligned_strip_enable),
+      .s_status          (aligned_status[`BCP_ALL_LSTS_W-1:`BCP_LSTS_W]),
+      .s_em_mask         (core_em_mask),
+      .m_row_valid       (strip_row_valid),
+      .m_row_zeroed      (strip_row_zeroed),
+      .m_row_enable      (strip_row_enable),
+      .m_row_map_version (strip_row_map_version),
+      .m_image_valid     (strip_image_valid),
+      .m_image_strips    (strip_image),
+      .m_image_link_error(strip_image_link_error),
+      .m_image_zeroed    (strip_image_zeroed),
+      .s_reg_addr        (reg_addr),
+      .s_reg_wdata       (reg_wdata),
+      .s_reg_write       (reg_write),
+      .s_reg_read        (reg_read),
+      .s_reg_sel         (reg_sel[`BCP_RB_STRIP_MAP]),
+      .m_reg_rdata       (reg_rdata[`BCP_RB_STRIP_MAP*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack         (reg_ack[`BCP_RB_STRIP_MAP]),
+      .m_reg_err         (reg_err[`BCP_RB_STRIP_MAP])
+  );
+
+  // shape codes
+  bcp_shape u_shape (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_image_valid     (strip_image_valid),
+      .s_strips          (strip_image),
+      .s_strip_link_error(strip_image_link_error),
+      .s_zeroed          (strip_image_zeroed),
+      .s_towers          (image_towers),
+      .m_valid           (shape_valid),
+      .m_col             (shape_col),
+      .m_concentration   (shape_concentration),
+      .m_width           (shape_width),
+      .m_had_fraction    (shape_had_fraction),
+      .m_strip_sat       (shape_strip_sat),
+      .m_link_error      (shape_link_error),
+      .m_zeroed          (shape_zeroed)
+  );
+
   // decision engine
   bcp_decision u_decision (
       .clk             (clk),
@@ -462,6 +550,12 @@ module bcp_top (
       .s_token         (sums_token),
       .s_zeroed        (sums_zeroed),
       .commit_pending  (commit_pending),
+      .s_concentration (shape_concentration),
+      .s_width         (shape_width),
+      .s_had_fraction  (shape_had_fraction),
+      .s_strip_sat     (shape_strip_sat),
+      .s_strip_link_err(shape_link_error),
+      .s_strip_zeroed  (shape_zeroed),
       .m_valid         (dec_valid),
       .m_col           (dec_col),
       .m_hits          (dec_hits),
@@ -615,7 +709,7 @@ module bcp_top (
       .s_aligned_data      (aligned_data),
       .s_aligned_bunch     (aligned_bunch),
       .s_aligned_seq       (aligned_seq),
-      .s_aligned_status    (aligned_status),
+      .s_aligned_status    (aligned_status[`BCP_LSTS_W-1:0]),
       .s_row_valid         (row_valid),
       .s_row_zeroed        (row_zeroed),
       .s_row_enable        (row_enable),

@@ -16,7 +16,10 @@ module bcp_latency_sva (
     input logic                         jet_valid,
     input logic                         energy_valid,
     input logic                         m_jet_valid,
-    input logic                         m_jet_sof
+    input logic                         m_jet_sof,
+    input logic                         strip_image_valid,
+    input logic                         shape_valid,
+    input logic [       `BCP_COL_W-1:0] shape_col
 );
 
   localparam int WORDS = `BCP_WORDS_PER_XING;
@@ -77,15 +80,28 @@ module bcp_latency_sva (
       sums_col
   ) == sums_col - 1'b1));
 
-  // decision engine, 3 cycles
+  // strip image with the tower image
+  a_strip_image_with_image :
+  assert property (@(posedge clk) disable iff (!rst_n) strip_image_valid == image_valid);
+
+  // decision engine, 5 cycles, the shape codes of a column one cycle before its decisions
   a_dec_after_sums :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sums_valid |-> ##3 dec_valid && dec_col == $past(
-      sums_col, 3
+      sums_valid |-> ##5 dec_valid && dec_col == $past(
+      sums_col, 5
   ));
 
   a_dec_only_after_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(sums_valid, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(sums_valid, 5));
+
+  a_shape_before_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shape_valid |=> dec_valid && dec_col == $past(
+      shape_col
+  ));
+
+  a_dec_after_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(shape_valid));
 
   // object selector, 11 cycles from column 0
   a_obj_after_first_col :
@@ -107,14 +123,14 @@ module bcp_latency_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_result_valid && !m_result_sof |-> frame_word >= 1 && frame_word < WORDS);
 
-  // whole path, 32 cycles from aligned word 0 to result word 0
+  // whole path, 34 cycles from aligned word 0 to result word 0
   a_result_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word0 |-> ##32 m_result_valid && m_result_sof
+      word0 |-> ##34 m_result_valid && m_result_sof
       ##1 (m_result_valid && !m_result_sof) [* WORDS - 1]);
 
   a_result_only_after_word0 :
-  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(word0, 32));
+  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(word0, 34));
 
   // jets and energy sums with the objects, and the jet frame in the cycles of the result frame
   a_jet_with_obj :
@@ -129,7 +145,7 @@ module bcp_latency_sva (
 
   a_jet_frame_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word0 |-> ##32 m_jet_valid && m_jet_sof ##1 (m_jet_valid && !m_jet_sof) [* WORDS - 1]);
+      word0 |-> ##34 m_jet_valid && m_jet_sof ##1 (m_jet_valid && !m_jet_sof) [* WORDS - 1]);
 
   c_frames_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) m_result_sof && frame_word == WORDS);
@@ -137,20 +153,23 @@ module bcp_latency_sva (
 endmodule
 
 bind bcp_top bcp_latency_sva u_latency_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .aligned_valid (aligned_valid),
-    .aligned_index (aligned_index),
-    .image_valid   (image_valid),
-    .sums_valid    (sums_valid),
-    .sums_col      (sums_col),
-    .dec_valid     (dec_valid),
-    .dec_col       (dec_col),
-    .obj_valid     (obj_valid),
-    .m_result_valid(m_result_valid),
-    .m_result_sof  (m_result_sof),
-    .jet_valid     (jet_valid),
-    .energy_valid  (energy_valid),
-    .m_jet_valid   (m_jet_valid),
-    .m_jet_sof     (m_jet_sof)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .aligned_valid    (aligned_valid),
+    .aligned_index    (aligned_index),
+    .image_valid      (image_valid),
+    .sums_valid       (sums_valid),
+    .sums_col         (sums_col),
+    .dec_valid        (dec_valid),
+    .dec_col          (dec_col),
+    .obj_valid        (obj_valid),
+    .m_result_valid   (m_result_valid),
+    .m_result_sof     (m_result_sof),
+    .jet_valid        (jet_valid),
+    .energy_valid     (energy_valid),
+    .m_jet_valid      (m_jet_valid),
+    .m_jet_sof        (m_jet_sof),
+    .strip_image_valid(strip_image_valid),
+    .shape_valid      (shape_valid),
+    .shape_col        (shape_col)
 );
