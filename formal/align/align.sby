@@ -22,8 +22,8 @@ spacing: read_slang --top align_formal -DCHECK_SPACING -I . bcp_ram_1r1w_model.v
 cover: read_slang --top align_formal -DCHECK_COVER -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_link_align.v align_formal.sv
 hierarchy -top align_formal
 proc
-# order and cover: the release schedule and the tag comparison are free
-~spacing: cutpoint w:dut.due_valid_reg w:dut.token_now w:dut.latency_change w:*.u_lane.tag_delta
+# order and cover: the release schedule, the tag comparison and the STRIP_ENABLE shadow are free
+~spacing: cutpoint w:dut.due_valid_reg w:dut.token_now w:dut.latency_change w:*.u_lane.tag_delta w:dut.strip_shadow_reg
 flatten
 memory_map
 opt -full

@@ -3,14 +3,14 @@
 module align_formal (
     input wire        clk,
     input wire        rst_n,
-    input wire [ 1:0] rx_valid,
-    input wire [ 1:0] rx_abort,
-    input wire [ 1:0] rx_lock_lost,
-    input wire [ 1:0] rx_crc_ok,
-    input wire [ 1:0] rx_bcn_ok,
-    input wire [23:0] rx_tag,
-    input wire [ 1:0] pick_first,
-    input wire [ 1:0] pick_second,
+    input wire [ 2:0] rx_valid,
+    input wire [ 2:0] rx_abort,
+    input wire [ 2:0] rx_lock_lost,
+    input wire [ 2:0] rx_crc_ok,
+    input wire [ 2:0] rx_bcn_ok,
+    input wire [35:0] rx_tag,
+    input wire [ 2:0] pick_first,
+    input wire [ 2:0] pick_second,
     input wire        xing_valid,
     input wire [11:0] xing_bunch,
     input wire [ 9:0] xing_seq,
@@ -24,6 +24,8 @@ module align_formal (
 );
 
   localparam LINKS = 2;
+  localparam STRIP_LINKS = 1;
+  localparam ALL_LINKS = LINKS + STRIP_LINKS;
 
   // low two bits of every received word
   localparam [1:0] PLAIN = 2'b00;
@@ -31,44 +33,55 @@ module align_formal (
   localparam [1:0] SECOND = 2'b10;
   localparam [1:0] BODY = 2'b11;
 
-  reg                 init = 1'b1;
-  reg  [         3:0] position       [0:LINKS-1];
-  reg                 first_written  [0:LINKS-1];
-  reg                 second_written [0:LINKS-1];
-  reg                 first_released [0:LINKS-1];
-  reg                 second_released[0:LINKS-1];
-  reg  [         4:0] since_word0;
+  reg                       init = 1'b1;
+  reg  [               3:0] position          [0:ALL_LINKS-1];
+  reg                       first_written     [0:ALL_LINKS-1];
+  reg                       second_written    [0:ALL_LINKS-1];
+  reg                       first_released    [0:ALL_LINKS-1];
+  reg                       second_released   [0:ALL_LINKS-1];
+  reg  [               4:0] since_word0;
 
   // cover marks
-  reg                 wrapped        [0:LINKS-1];
-  reg                 flushed;
-  reg                 wrap_release   [0:LINKS-1];
-  reg                 flush_release;
+  reg                       wrapped           [0:ALL_LINKS-1];
+  reg                       flushed;
+  reg                       wrap_release      [0:ALL_LINKS-1];
+  reg                       flush_release;
+  reg                       strip_was_off;
+  reg                       strip_off_release;
 
-  wire [   LINKS-1:0] rx_first;
-  wire [   LINKS-1:0] rx_last;
-  wire [LINKS*64-1:0] rx_data;
-  wire [   LINKS-1:0] mark_first;
-  wire [   LINKS-1:0] mark_second;
-  wire                m_valid;
-  wire [         3:0] m_index;
-  wire [LINKS*64-1:0] m_data;
-  wire [        11:0] m_bunch;
-  wire [         9:0] m_seq;
-  wire                m_token;
-  wire [ LINKS*8-1:0] m_status;
-  wire [   LINKS-1:0] error;
-  wire [        31:0] m_reg_rdata;
-  wire                m_reg_ack;
-  wire                m_reg_err;
+  wire [     ALL_LINKS-1:0] rx_first;
+  wire [     ALL_LINKS-1:0] rx_last;
+  wire [  ALL_LINKS*64-1:0] rx_data;
+  wire [     ALL_LINKS-1:0] mark_first;
+  wire [     ALL_LINKS-1:0] mark_second;
+  wire                      m_valid;
+  wire [               3:0] m_index;
+  wire [      LINKS*64-1:0] m_data;
+  wire [STRIP_LINKS*64-1:0] m_strip_data;
+  wire [  ALL_LINKS*64-1:0] all_data;
+  wire [              11:0] m_bunch;
+  wire [               9:0] m_seq;
+  wire                      m_token;
+  wire [   ALL_LINKS*8-1:0] m_status;
+  wire [   STRIP_LINKS-1:0] m_strip_enable;
+  wire [     ALL_LINKS-1:0] error;
+  wire                      m_release;
+  wire [               9:0] m_release_seq;
+  wire [               7:0] m_latency;
+  wire [   STRIP_LINKS-1:0] strip_enable;
+  wire [              31:0] m_reg_rdata;
+  wire                      m_reg_ack;
+  wire                      m_reg_err;
+
+  assign all_data = {m_strip_data, m_data};
 
   // Frames carry no numbers. Two frames of each link, chosen freely as they
   // are written, are marked first and second, and every other frame is
   // plain. Because the lanes never look at the data, order for every such
-  // pair is order for every frame.
+  // pair is order for every frame. The strip link follows the same protocol.
   genvar link;
   generate
-    for (link = 0; link < LINKS; link = link + 1) begin : g_link
+    for (link = 0; link < ALL_LINKS; link = link + 1) begin : g_link
       wire [1:0] code;
       wire       start;
 
@@ -106,23 +119,23 @@ module align_formal (
           first_released[link]  <= 1'b0;
           second_released[link] <= 1'b0;
         end else if (start) begin
-          if (m_data[64*link+:2] == FIRST) first_released[link] <= 1'b1;
-          if (m_data[64*link+:2] == SECOND) second_released[link] <= 1'b1;
+          if (all_data[64*link+:2] == FIRST) first_released[link] <= 1'b1;
+          if (all_data[64*link+:2] == SECOND) second_released[link] <= 1'b1;
         end
 `ifdef CHECK_ORDER
         if (!init && m_valid) begin
           // word 0 of a release is word 0 of a frame, or a zero word
           if (m_index == 4'd0) begin
-            assert (m_data[64*link+:2] != BODY);
+            assert (all_data[64*link+:2] != BODY);
           end else begin
-            assert (m_data[64*link+:2] == BODY || m_data[64*link+:2] == PLAIN);
+            assert (all_data[64*link+:2] == BODY || all_data[64*link+:2] == PLAIN);
           end
 
           // the first frame leaves at most once and never after the second
-          if (start && m_data[64*link+:2] == FIRST) begin
+          if (start && all_data[64*link+:2] == FIRST) begin
             assert (!first_released[link] && !second_released[link]);
           end
-          if (start && m_data[64*link+:2] == SECOND) begin
+          if (start && all_data[64*link+:2] == SECOND) begin
             assert (!second_released[link]);
           end
         end
@@ -165,7 +178,7 @@ module align_formal (
         seen_second = 1'b0;
 
         // output word, then the read data behind it
-        if (m_valid && m_index == 4'd0) start_code(m_data[64*link+:2]);
+        if (m_valid && m_index == 4'd0) start_code(all_data[64*link+:2]);
         read_code = dut.g_lane[link].u_lane.u_buffer.g_flops.u_model.rd_data[1:0];
         if (dut.g_lane[link].u_lane.word_ok_reg) begin
           if (dut.read_index_reg == 4'd0) begin
@@ -217,11 +230,55 @@ module align_formal (
           if (dut.g_lane[link].u_lane.wr_ptr_reg == 4'd15 && dut.g_lane[link].u_lane.write) begin
             wrapped[link] <= 1'b1;
           end
-          if (wrapped[link] && start && m_data[64*link+:2] == SECOND && first_released[link]) begin
+          if (wrapped[link] && start && all_data[64*link+:2] == SECOND && first_released[link]) begin
             wrap_release[link] <= 1'b1;
           end
         end
       end
+    end
+  endgenerate
+
+  // A strip lane with its STRIP_ENABLE bit clear releases zero words and a
+  // zero status byte. The bit of a release comes with its word 0.
+  genvar strip;
+  generate
+    for (strip = 0; strip < STRIP_LINKS; strip = strip + 1) begin : g_strip
+      localparam LANE = LINKS + strip;
+
+      reg  off_reg;
+      wire off;
+
+      assign off = (m_index == 4'd0) ? !m_strip_enable[strip] : off_reg;
+
+      always @(posedge clk) begin
+        if (m_valid && m_index == 4'd0) off_reg <= !m_strip_enable[strip];
+`ifdef CHECK_ORDER
+        if (!init && m_valid && off) begin
+          assert (m_strip_data[64*strip+:64] == 64'd0);
+          if (m_index == 4'd9) assert (m_status[8*LANE+:8] == 8'd0);
+        end
+`endif
+      end
+
+`ifdef CHECK_ORDER
+      // invariant: a closed lane is empty, idle and silent, and the bit of
+      // a release holds until the next release can start
+      always @(posedge clk) begin
+        if (!init) begin
+          if (!dut.strip_active_reg[strip]) begin
+            assert (dut.g_lane[LANE].u_lane.discard_reg);
+            assert (dut.g_lane[LANE].u_lane.occupancy_reg == 0);
+            assert (!dut.g_lane[LANE].u_lane.active_reg);
+            assert (!dut.g_lane[LANE].u_lane.word_ok_reg);
+            assert (dut.g_lane[LANE].u_lane.status_reg == 8'd0);
+          end
+          if (m_valid && m_index <= 4'd8) begin
+            assert (dut.strip_active_reg[strip] == m_strip_enable[strip]);
+          end
+          if (m_valid && m_index != 4'd0) assert (off_reg == !m_strip_enable[strip]);
+        end
+      end
+`endif
     end
   endgenerate
 
@@ -247,11 +304,18 @@ module align_formal (
   end
 
   // flush, and a marked frame released after it
+  // strip lane closed in a release, then a marked frame released by it
   always @(posedge clk) begin
     if (init) begin
-      flushed       <= 1'b0;
-      flush_release <= 1'b0;
+      flushed           <= 1'b0;
+      flush_release     <= 1'b0;
+      strip_was_off     <= 1'b0;
+      strip_off_release <= 1'b0;
     end else begin
+      if (m_valid && m_index == 4'd0 && !m_strip_enable[0]) begin
+        strip_was_off <= 1'b1;
+        if (first_released[LINKS]) strip_off_release <= 1'b1;
+      end
       if (dut.flush_now) flushed <= 1'b1;
       if (flushed && m_valid && m_index == 4'd0 && m_data[1:0] == SECOND && first_released[0]) begin
         flush_release <= 1'b1;
@@ -281,12 +345,15 @@ module align_formal (
     if (!init) begin
       cover (wrap_release[0] && flush_release);
       cover (wrap_release[0] && wrap_release[1]);
+      cover (strip_was_off && second_released[LINKS] && first_released[LINKS]);
+      cover (strip_off_release);
     end
   end
 `endif
 
   bcp_link_align #(
       .LINKS        (LINKS),
+      .STRIP_LINKS  (STRIP_LINKS),
       .DEPTH        (16),
       .DESC_DEPTH   (4),
       .RECORDS      (8),
@@ -302,7 +369,7 @@ module align_formal (
       .s_rx_crc_ok   (rx_crc_ok),
       .s_rx_bcn_ok   (rx_bcn_ok),
       .s_rx_abort    (rx_abort),
-      .s_rx_locked   (2'b11),
+      .s_rx_locked   ({ALL_LINKS{1'b1}}),
       .s_rx_lock_lost(rx_lock_lost),
       .s_xing_valid  (xing_valid),
       .s_xing_bunch  (xing_bunch),
@@ -312,11 +379,17 @@ module align_formal (
       .m_valid       (m_valid),
       .m_index       (m_index),
       .m_data        (m_data),
+      .m_strip_data  (m_strip_data),
       .m_bunch       (m_bunch),
       .m_seq         (m_seq),
       .m_token       (m_token),
       .m_status      (m_status),
+      .m_strip_enable(m_strip_enable),
       .error         (error),
+      .m_release     (m_release),
+      .m_release_seq (m_release_seq),
+      .m_latency     (m_latency),
+      .strip_enable  (strip_enable),
       .s_reg_addr    (reg_addr),
       .s_reg_wdata   (reg_wdata),
       .s_reg_write   (reg_write),
