@@ -1,16 +1,16 @@
 `include "bcp_defines.vh"
 
 module bcp_fv_out_format (
-    input wire                      clk,
-    input wire                      rst_n,
-    input wire                      s_valid,
-    input wire [`BCP_OBJECTS_W-1:0] s_objects,
-    input wire [  `BCP_MULTS_W-1:0] s_mults,
-    input wire                      s_overflow,
-    input wire [  `BCP_BUNCH_W-1:0] s_bunch,
-    input wire [    `BCP_SEQ_W-1:0] s_seq,
-    input wire                      s_token,
-    input wire [`BCP_NUM_LINKS-1:0] s_zeroed,
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         s_valid,
+    input wire [   `BCP_OBJECTS_W-1:0] s_objects,
+    input wire [     `BCP_MULTS_W-1:0] s_mults,
+    input wire                         s_overflow,
+    input wire [     `BCP_BUNCH_W-1:0] s_bunch,
+    input wire [       `BCP_SEQ_W-1:0] s_seq,
+    input wire                         s_token,
+    input wire [`BCP_ZEROED_ALL_W-1:0] s_zeroed,
 
     input wire                        s_jet_valid,
     input wire [     `BCP_JETS_W-1:0] s_jets,

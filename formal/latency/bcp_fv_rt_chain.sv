@@ -1,21 +1,24 @@
 `include "bcp_defines.vh"
 
 module bcp_fv_rt_chain (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         aligned_valid,
-    input wire [`BCP_WORD_INDEX_W-1:0] aligned_index,
-    input wire [`BCP_LINKS_DATA_W-1:0] aligned_data,
-    input wire [     `BCP_BUNCH_W-1:0] aligned_bunch,
-    input wire [       `BCP_SEQ_W-1:0] aligned_seq,
-    input wire                         aligned_token,
-    input wire [      `BCP_LSTS_W-1:0] aligned_status,
-    input wire                         commit_pending,
-    input wire [  `BCP_REG_ADDR_W-1:0] reg_addr,
-    input wire [  `BCP_REG_DATA_W-1:0] reg_wdata,
-    input wire                         reg_write,
-    input wire                         reg_read,
-    input wire [    `BCP_RB_UNITS-1:0] reg_sel
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire                               aligned_valid,
+    input wire [      `BCP_WORD_INDEX_W-1:0] aligned_index,
+    input wire [      `BCP_LINKS_DATA_W-1:0] aligned_data,
+    input wire [           `BCP_BUNCH_W-1:0] aligned_bunch,
+    input wire [             `BCP_SEQ_W-1:0] aligned_seq,
+    input wire                               aligned_token,
+    input wire [        `BCP_ALL_LSTS_W-1:0] aligned_status,
+    input wire [`BCP_STRIP_LINKS_DATA_W-1:0] aligned_strip_data,
+    input wire [   `BCP_NUM_STRIP_LINKS-1:0] aligned_strip_enable,
+    input wire                               commit_pending,
+    input wire [        `BCP_REG_ADDR_W-1:0] reg_addr,
+    input wire [        `BCP_REG_DATA_W-1:0] reg_wdata,
+    input wire                               reg_write,
+    input wire                               reg_read,
+    input wire [          `BCP_RB_UNITS-1:0] reg_sel,
+    input wire                               strip_reg_sel
 );
 
   localparam COLS = `BCP_NUM_COLS;
@@ -24,9 +27,10 @@ module bcp_fv_rt_chain (
   // cycles from aligned word 0, as in the internal schedule less two
   localparam IMAGE_LATENCY = 12;
   localparam SUMS_LATENCY = 17;
-  localparam DEC_LATENCY = 20;
-  localparam OBJ_LATENCY = 31;
-  localparam RESULT_LATENCY = 32;
+  localparam SHAPE_LATENCY = 21;
+  localparam DEC_LATENCY = 22;
+  localparam OBJ_LATENCY = 33;
+  localparam RESULT_LATENCY = 34;
   localparam DEPTH = RESULT_LATENCY + WORDS - 1;
   localparam HISTORY = RESULT_LATENCY + WORDS;
 
@@ -53,6 +57,30 @@ module bcp_fv_rt_chain (
   wire [                   `BCP_SEQ_W-1:0] image_seq;
   wire                                     image_token;
   wire [               `BCP_NUM_LINKS-1:0] image_zeroed;
+  wire [           `BCP_NUM_STRIP_POS-1:0] core_em_mask;
+
+  // strip mapper outputs
+  wire                                     strip_row_valid;
+  wire [         `BCP_NUM_STRIP_LINKS-1:0] strip_row_zeroed;
+  wire [        `BCP_NUM_STRIP_GROUPS-1:0] strip_row_enable;
+  wire [           `BCP_MAP_VERSION_W-1:0] strip_row_map_version;
+  wire                                     strip_image_valid;
+  wire [           `BCP_STRIP_IMAGE_W-1:0] strip_image;
+  wire [           `BCP_NUM_STRIP_POS-1:0] strip_image_link_error;
+  wire [         `BCP_NUM_STRIP_LINKS-1:0] strip_image_zeroed;
+  wire [              `BCP_REG_DATA_W-1:0] strip_reg_rdata;
+  wire                                     strip_reg_ack;
+  wire                                     strip_reg_err;
+
+  // shape codes, one column a cycle
+  wire                                     shape_valid;
+  wire [                   `BCP_COL_W-1:0] shape_col;
+  wire [           `BCP_SHAPE_CODES_W-1:0] shape_concentration;
+  wire [           `BCP_SHAPE_CODES_W-1:0] shape_width;
+  wire [           `BCP_SHAPE_CODES_W-1:0] shape_had_fraction;
+  wire [             `BCP_WIN_PER_COL-1:0] shape_strip_sat;
+  wire [             `BCP_WIN_PER_COL-1:0] shape_link_error;
+  wire [         `BCP_NUM_STRIP_LINKS-1:0] shape_zeroed;
 
   // window sums, one column a cycle
   wire                                     sums_valid;
@@ -85,7 +113,7 @@ module bcp_fv_rt_chain (
   wire [                 `BCP_BUNCH_W-1:0] dec_bunch;
   wire [                   `BCP_SEQ_W-1:0] dec_seq;
   wire                                     dec_token;
-  wire [               `BCP_NUM_LINKS-1:0] dec_zeroed;
+  wire [            `BCP_ZEROED_ALL_W-1:0] dec_zeroed;
   wire [              `BCP_COL_BINS_W-1:0] col_bin_shadow;
 
   // sorted objects of one crossing
@@ -96,7 +124,7 @@ module bcp_fv_rt_chain (
   wire [                 `BCP_BUNCH_W-1:0] obj_bunch;
   wire [                   `BCP_SEQ_W-1:0] obj_seq;
   wire                                     obj_token;
-  wire [               `BCP_NUM_LINKS-1:0] obj_zeroed;
+  wire [            `BCP_ZEROED_ALL_W-1:0] obj_zeroed;
 
   // sorted jets and energy sums of one crossing
   wire                                     jet_valid;
@@ -121,7 +149,7 @@ module bcp_fv_rt_chain (
       .s_bunch          (aligned_bunch),
       .s_seq            (aligned_seq),
       .s_token          (aligned_token),
-      .s_status         (aligned_status),
+      .s_status         (aligned_status[`BCP_LSTS_W-1:0]),
       .m_row_valid      (row_valid),
       .m_row_zeroed     (row_zeroed),
       .m_row_enable     (row_enable),
@@ -133,6 +161,7 @@ module bcp_fv_rt_chain (
       .m_image_seq      (image_seq),
       .m_image_token    (image_token),
       .m_image_zeroed   (image_zeroed),
+      .m_core_em_mask   (core_em_mask),
       .s_reg_addr       (reg_addr),
       .s_reg_wdata      (reg_wdata),
       .s_reg_write      (reg_write),
@@ -171,6 +200,54 @@ module bcp_fv_rt_chain (
       .m_zeroed        (sums_zeroed)
   );
 
+  // strip mapper, on a select of its own
+  bcp_strip_map u_strip_map (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_valid           (aligned_valid),
+      .s_index           (aligned_index),
+      .s_data            (aligned_strip_data),
+      .s_token           (aligned_token),
+      .s_enable          (aligned_strip_enable),
+      .s_status          (aligned_status[`BCP_ALL_LSTS_W-1:`BCP_LSTS_W]),
+      .s_em_mask         (core_em_mask),
+      .m_row_valid       (strip_row_valid),
+      .m_row_zeroed      (strip_row_zeroed),
+      .m_row_enable      (strip_row_enable),
+      .m_row_map_version (strip_row_map_version),
+      .m_image_valid     (strip_image_valid),
+      .m_image_strips    (strip_image),
+      .m_image_link_error(strip_image_link_error),
+      .m_image_zeroed    (strip_image_zeroed),
+      .s_reg_addr        (reg_addr),
+      .s_reg_wdata       (reg_wdata),
+      .s_reg_write       (reg_write),
+      .s_reg_read        (reg_read),
+      .s_reg_sel         (strip_reg_sel),
+      .m_reg_rdata       (strip_reg_rdata),
+      .m_reg_ack         (strip_reg_ack),
+      .m_reg_err         (strip_reg_err)
+  );
+
+  // shape codes
+  bcp_shape u_shape (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_image_valid     (strip_image_valid),
+      .s_strips          (strip_image),
+      .s_strip_link_error(strip_image_link_error),
+      .s_zeroed          (strip_image_zeroed),
+      .s_towers          (image_towers),
+      .m_valid           (shape_valid),
+      .m_col             (shape_col),
+      .m_concentration   (shape_concentration),
+      .m_width           (shape_width),
+      .m_had_fraction    (shape_had_fraction),
+      .m_strip_sat       (shape_strip_sat),
+      .m_link_error      (shape_link_error),
+      .m_zeroed          (shape_zeroed)
+  );
+
   // decision engine
   bcp_decision u_decision (
       .clk             (clk),
@@ -191,6 +268,12 @@ module bcp_fv_rt_chain (
       .s_token         (sums_token),
       .s_zeroed        (sums_zeroed),
       .commit_pending  (commit_pending),
+      .s_concentration (shape_concentration),
+      .s_width         (shape_width),
+      .s_had_fraction  (shape_had_fraction),
+      .s_strip_sat     (shape_strip_sat),
+      .s_strip_link_err(shape_link_error),
+      .s_strip_zeroed  (shape_zeroed),
       .m_valid         (dec_valid),
       .m_col           (dec_col),
       .m_hits          (dec_hits),
@@ -352,10 +435,13 @@ module bcp_fv_rt_chain (
   always @(*) begin
     if (started) begin
       assert (image_valid == history_reg[IMAGE_LATENCY]);
+      assert (strip_image_valid == history_reg[IMAGE_LATENCY]);
       assert (sums_valid == |history_reg[SUMS_LATENCY+COLS-1:SUMS_LATENCY]);
+      assert (shape_valid == |history_reg[SHAPE_LATENCY+COLS-1:SHAPE_LATENCY]);
       assert (dec_valid == |history_reg[DEC_LATENCY+COLS-1:DEC_LATENCY]);
       for (c = 0; c < COLS; c = c + 1) begin
         if (history_reg[SUMS_LATENCY+c]) assert (sums_col == c);
+        if (history_reg[SHAPE_LATENCY+c]) assert (shape_col == c);
         if (history_reg[DEC_LATENCY+c]) assert (dec_col == c);
       end
       assert (obj_valid == history_reg[OBJ_LATENCY]);

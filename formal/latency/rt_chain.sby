@@ -13,10 +13,12 @@ prove: abc pdr
 cover: smtbmc
 
 [script]
-read_slang --top bcp_fv_rt_chain -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_crc32_d64.v bcp_tower_map_tables.v bcp_tower_map.v bcp_sum_engine.v bcp_decision.v bcp_rank_sort.v bcp_object_sel.v bcp_jet.v bcp_energy.v bcp_out_format.v bcp_fv_aligned_stream.sv bcp_fv_rt_chain.sv
+read_slang --top bcp_fv_rt_chain -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_crc32_d64.v bcp_tower_map_tables.v bcp_tower_map.v bcp_sum_engine.v bcp_strip_map_select.v bcp_strip_map_tables.v bcp_strip_map.v bcp_shape_divide.v bcp_shape_window.v bcp_shape.v bcp_decision_tables.v bcp_decision.v bcp_rank_sort.v bcp_object_sel.v bcp_jet.v bcp_energy.v bcp_out_format.v bcp_fv_aligned_stream.sv bcp_fv_rt_chain.sv
 hierarchy -top bcp_fv_rt_chain
 proc
 flatten
+# one bit a flop, so that a register packing a column index with data keeps only the index
+simplemap t:$dff
 opt_clean
 prep -top bcp_fv_rt_chain
 
@@ -28,6 +30,13 @@ rtl/bcp_crc32_d64.v
 rtl/bcp_tower_map_tables.v
 rtl/bcp_tower_map.v
 rtl/bcp_sum_engine.v
+rtl/bcp_strip_map_select.v
+rtl/bcp_strip_map_tables.v
+rtl/bcp_strip_map.v
+rtl/bcp_shape_divide.v
+rtl/bcp_shape_window.v
+rtl/bcp_shape.v
+rtl/bcp_decision_tables.v
 rtl/bcp_decision.v
 rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v
