@@ -188,15 +188,58 @@ module bcp_jet (
     end
   endgenerate
 
+  // column delay
+  // the sums wait here so that their local maxima, which the decision engine
+  // holds back for the shape codes, meet them in the hit stage
+  localparam DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
+  localparam DELAY_W = 2 * `BCP_RINGS_W + WINS * ROIW + 2 * WINS + `BCP_COL_W + 1;
+
+  wire [WINS*ROIW-1:0] roi_in;
+
+  generate
+    for (p = 0; p < WINS; p = p + 1) begin : g_roi_in
+      assign roi_in[p*ROIW+:ROIW] = s_roi_cur[(p+1)*ROIW+:ROIW];
+    end
+  endgenerate
+
+  reg [DELAY*DELAY_W-1:0] delay_reg;
+  reg [DELAY-1:0] delay_valid_reg;
+  wire [DELAY:0] delay_valid_chain = {delay_valid_reg, s_sums_valid};
+  wire [(DELAY+1)*DELAY_W-1:0] delay_chain = {
+    delay_reg, s_em_ring, s_had_ring, roi_in, s_sat, s_link_err, s_sums_col, s_sums_token
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delay_valid_reg <= {DELAY{1'b0}};
+    end else begin
+      delay_valid_reg <= delay_valid_chain[DELAY-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    delay_reg <= delay_chain[DELAY*DELAY_W-1:0];
+  end
+
+  wire [`BCP_RINGS_W-1:0] em_ring;
+  wire [`BCP_RINGS_W-1:0] had_ring;
+  wire [   WINS*ROIW-1:0] roi_cur;
+  wire [        WINS-1:0] sat;
+  wire [        WINS-1:0] link_err;
+  wire [  `BCP_COL_W-1:0] sums_col;
+  wire                    sums_token;
+  wire                    sums_valid = delay_valid_chain[DELAY];
+
+  assign {em_ring, had_ring, roi_cur, sat, link_err, sums_col, sums_token} =
+      delay_chain[DELAY*DELAY_W+:DELAY_W];
+
   // stage a, ring sum
 
-  wire [ WINS*ETW-1:0] ring_sum_next;
-  wire [WINS*ROIW-1:0] roi_next;
+  wire [WINS*ETW-1:0] ring_sum_next;
 
   generate
     for (p = 0; p < WINS; p = p + 1) begin : g_a
-      assign ring_sum_next[p*ETW+:ETW] = {1'b0, s_em_ring[p*RW+:RW]} + {1'b0, s_had_ring[p*RW+:RW]};
-      assign roi_next[p*ROIW+:ROIW] = s_roi_cur[(p+1)*ROIW+:ROIW];
+      assign ring_sum_next[p*ETW+:ETW] = {1'b0, em_ring[p*RW+:RW]} + {1'b0, had_ring[p*RW+:RW]};
     end
   endgenerate
 
@@ -210,11 +253,11 @@ module bcp_jet (
 
   always @(posedge clk) begin
     ring_sum_a_reg <= ring_sum_next;
-    roi_a_reg      <= roi_next;
-    sat_a_reg      <= s_sat;
-    err_a_reg      <= s_link_err;
-    col_a_reg      <= s_sums_col;
-    token_a_reg    <= s_sums_token;
+    roi_a_reg      <= roi_cur;
+    sat_a_reg      <= sat;
+    err_a_reg      <= link_err;
+    col_a_reg      <= sums_col;
+    token_a_reg    <= sums_token;
   end
 
   // stage b, jet et
@@ -299,7 +342,7 @@ module bcp_jet (
       valid_a_reg <= 1'b0;
       valid_b_reg <= 1'b0;
     end else begin
-      valid_a_reg <= s_sums_valid;
+      valid_a_reg <= sums_valid;
       valid_b_reg <= valid_a_reg;
     end
   end

@@ -27,14 +27,16 @@ module bcp_jet_sva (
   localparam int JETS = `BCP_JETS_W / `BCP_JET_W;
   localparam int JET_W = `BCP_JET_W;
   localparam int SETS = `BCP_NUM_JET_SETS;
-  localparam int DEC_DELAY = 3;
+  // the sums wait in the column delay, then three stages to the hit stage
+  localparam int SUMS_DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
+  localparam int DEC_DELAY = SUMS_DELAY + 3;
   localparam int LATENCY = 4;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // column order of both inputs, decisions three cycles behind the sums
+  // column order of both inputs, decisions five cycles behind the sums
   a_sums_columns_in_order :
   assert property (s_sums_valid && s_sums_col != COLS - 1 |=> s_sums_valid && s_sums_col == $past(
       s_sums_col
@@ -70,7 +72,8 @@ module bcp_jet_sva (
 
   // the pending rows must be complete when the token crossing reaches the compare stage
   a_commit_loaded :
-  assert property (s_sums_valid && s_sums_col == 0 && s_sums_token && commit_pending |=> load_done);
+  assert property (s_sums_valid && s_sums_col == 0 && s_sums_token && commit_pending |->
+      ##(SUMS_DELAY + 1) load_done);
 
   // local maxima of the crossing, kept for the output check
   logic [COLS*WINDOWS-1:0] local_max_columns;
