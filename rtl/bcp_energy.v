@@ -54,6 +54,7 @@ module bcp_energy (
 
   genvar row;
   genvar pos;
+  genvar stage;
 
   // register access
 
@@ -493,11 +494,36 @@ module bcp_energy (
     end
   end
 
-  assign m_valid = out_valid_reg;
-  assign m_et    = out_et_reg;
-  assign m_ex    = out_ex_reg;
-  assign m_ey    = out_ey_reg;
-  assign m_sat   = out_sat_reg;
+  // output delay
+  // the sums wait for the sorted objects, which the shape codes hold back
+  localparam DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
+  localparam SUMS_W = ETW + 2 * XYW + 1;
+
+  reg [DELAY-1:0] delay_valid_reg;
+  reg [DELAY*SUMS_W-1:0] delay_sums_reg;
+  wire [DELAY:0] delay_valid_chain = {delay_valid_reg, out_valid_reg};
+  wire [(DELAY+1)*SUMS_W-1:0] delay_sums_chain = {
+    delay_sums_reg, out_sat_reg, out_ey_reg, out_ex_reg, out_et_reg
+  };
+
+  generate
+    for (stage = 0; stage < DELAY; stage = stage + 1) begin : g_delay
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          delay_valid_reg[stage] <= 1'b0;
+          delay_sums_reg[stage*SUMS_W+:SUMS_W] <= {SUMS_W{1'b0}};
+        end else begin
+          delay_valid_reg[stage] <= delay_valid_chain[stage];
+          if (delay_valid_chain[stage]) begin
+            delay_sums_reg[stage*SUMS_W+:SUMS_W] <= delay_sums_chain[stage*SUMS_W+:SUMS_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign m_valid = delay_valid_chain[DELAY];
+  assign {m_sat, m_ey, m_ex, m_et} = delay_sums_chain[DELAY*SUMS_W+:SUMS_W];
 
   wire unused_bits = &{1'b0, ex_sum[FRAC-1:0], ey_sum[FRAC-1:0], s_reg_wdata[DW-1:HAD_FIELD_LSB+CW],
       s_reg_wdata[HAD_FIELD_LSB-1:WW]};

@@ -23,15 +23,18 @@ module bcp_energy_sva (
   endclocking
   default disable iff (!rst_n);
 
-  // images at most once a crossing, sums exactly 19 cycles after each
+  // image in R + 14, sums in R + 35
+  localparam int LATENCY = 19 + `BCP_SHAPE_SCHEDULE_SHIFT;
+
+  // images at most once a crossing, sums exactly LATENCY cycles after each
   a_image_spacing :
   assert property (s_image_valid |=> !s_image_valid [* 9]);
 
   a_latency :
-  assert property (s_image_valid |-> ##19 m_valid);
+  assert property (s_image_valid |-> ##LATENCY m_valid);
 
   a_no_stray_valid :
-  assert property (m_valid |-> $past(s_image_valid, 19));
+  assert property (m_valid |-> $past(s_image_valid, LATENCY));
 
   a_output_spacing :
   assert property (m_valid |=> !m_valid [* 9]);

@@ -8,7 +8,8 @@ module tb;
   localparam int ROWS = 16;
   localparam int COLS = 8;
   localparam int BINS = 25;
-  localparam int LATENCY = 19;
+  // image in R + 14, sums in R + 35
+  localparam int LATENCY = 21;
   localparam int SAT = 1023;
   localparam int ENERGY_BASE = 'h0E000;
   localparam int COS_BASE = 'h0E100;
@@ -751,7 +752,7 @@ module tb;
   endtask
 
   task automatic test_reset_mid();
-    int offsets[$] = '{1, 2, 7, 8, 9, 10, 12, 16, 17, 18, 19};
+    int offsets[$] = '{1, 2, 7, 8, 9, 10, 12, 16, 17, 18, 19, 20, 21};
     foreach (offsets[i]) begin
       plan.new_tables();
       random_bins();
