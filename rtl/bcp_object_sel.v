@@ -17,16 +17,16 @@ module bcp_object_sel (
     input wire [               `BCP_BUNCH_W-1:0] s_bunch,
     input wire [                 `BCP_SEQ_W-1:0] s_seq,
     input wire                                   s_token,
-    input wire [             `BCP_NUM_LINKS-1:0] s_zeroed,
+    input wire [          `BCP_ZEROED_ALL_W-1:0] s_zeroed,
 
-    output wire                      m_valid,
-    output wire [`BCP_OBJECTS_W-1:0] m_objects,
-    output wire [  `BCP_MULTS_W-1:0] m_mults,
-    output wire                      m_overflow,
-    output wire [  `BCP_BUNCH_W-1:0] m_bunch,
-    output wire [    `BCP_SEQ_W-1:0] m_seq,
-    output wire                      m_token,
-    output wire [`BCP_NUM_LINKS-1:0] m_zeroed
+    output wire                         m_valid,
+    output wire [   `BCP_OBJECTS_W-1:0] m_objects,
+    output wire [     `BCP_MULTS_W-1:0] m_mults,
+    output wire                         m_overflow,
+    output wire [     `BCP_BUNCH_W-1:0] m_bunch,
+    output wire [       `BCP_SEQ_W-1:0] m_seq,
+    output wire                         m_token,
+    output wire [`BCP_ZEROED_ALL_W-1:0] m_zeroed
 );
 
   localparam WINDOWS = `BCP_WIN_PER_COL;
@@ -171,10 +171,10 @@ module bcp_object_sel (
   end
 
   // crossing fields, taken with the last column
-  reg [  `BCP_BUNCH_W-1:0] bunch_reg;
-  reg [    `BCP_SEQ_W-1:0] seq_reg;
-  reg                      token_reg;
-  reg [`BCP_NUM_LINKS-1:0] zeroed_reg;
+  reg [     `BCP_BUNCH_W-1:0] bunch_reg;
+  reg [       `BCP_SEQ_W-1:0] seq_reg;
+  reg                         token_reg;
+  reg [`BCP_ZEROED_ALL_W-1:0] zeroed_reg;
 
   always @(posedge clk) begin
     if (xing_done) begin
@@ -186,14 +186,14 @@ module bcp_object_sel (
   end
 
   // outputs
-  reg                      valid_reg;
-  reg [`BCP_OBJECTS_W-1:0] objects_reg;
-  reg [  `BCP_MULTS_W-1:0] mults_reg;
-  reg                      overflow_reg;
-  reg [  `BCP_BUNCH_W-1:0] out_bunch_reg;
-  reg [    `BCP_SEQ_W-1:0] out_seq_reg;
-  reg                      out_token_reg;
-  reg [`BCP_NUM_LINKS-1:0] out_zeroed_reg;
+  reg                         valid_reg;
+  reg [   `BCP_OBJECTS_W-1:0] objects_reg;
+  reg [     `BCP_MULTS_W-1:0] mults_reg;
+  reg                         overflow_reg;
+  reg [     `BCP_BUNCH_W-1:0] out_bunch_reg;
+  reg [       `BCP_SEQ_W-1:0] out_seq_reg;
+  reg                         out_token_reg;
+  reg [`BCP_ZEROED_ALL_W-1:0] out_zeroed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -4,14 +4,14 @@ module bcp_out_format (
     input wire clk,
     input wire rst_n,
 
-    input wire                      s_valid,
-    input wire [`BCP_OBJECTS_W-1:0] s_objects,
-    input wire [  `BCP_MULTS_W-1:0] s_mults,
-    input wire                      s_overflow,
-    input wire [  `BCP_BUNCH_W-1:0] s_bunch,
-    input wire [    `BCP_SEQ_W-1:0] s_seq,
-    input wire                      s_token,
-    input wire [`BCP_NUM_LINKS-1:0] s_zeroed,
+    input wire                         s_valid,
+    input wire [   `BCP_OBJECTS_W-1:0] s_objects,
+    input wire [     `BCP_MULTS_W-1:0] s_mults,
+    input wire                         s_overflow,
+    input wire [     `BCP_BUNCH_W-1:0] s_bunch,
+    input wire [       `BCP_SEQ_W-1:0] s_seq,
+    input wire                         s_token,
+    input wire [`BCP_ZEROED_ALL_W-1:0] s_zeroed,
 
     input wire                        s_jet_valid,
     input wire [     `BCP_JETS_W-1:0] s_jets,
@@ -39,7 +39,8 @@ module bcp_out_format (
   localparam [INDEX_W-1:0] LAST_OBJECT_WORD = `BCP_NUM_OBJECTS;
   localparam [INDEX_W-1:0] CRC_WORD = `BCP_WORDS_PER_XING - 1;
   localparam HEADER_W = `BCP_RES_MULT_LSB + `BCP_MULTS_W;
-  localparam TRAILER_W = `BCP_RES_ZEROED_LSB + `BCP_NUM_LINKS;
+  localparam TRAILER_W = `BCP_RES_STRIP_ZEROED_LSB + `BCP_NUM_STRIP_LINKS;
+  localparam TOWER_LINKS = `BCP_NUM_LINKS;
   localparam [INDEX_W-1:0] LAST_CRC_WORD = CRC_WORD - 1'b1;
   localparam [INDEX_W-1:0] LAST_JET_WORD = `BCP_JET_SLICE_WORDS - 1;
   localparam JET_HEADER_W = `BCP_JF_MARKER_LSB + 8;
@@ -47,12 +48,12 @@ module bcp_out_format (
   localparam ENERGY_W = `BCP_JF_ENERGY_SAT + 1;
 
   // frame held while its words leave
-  reg [`BCP_OBJECTS_W-1:0] objects_reg;
-  reg                      overflow_reg;
-  reg                      token_reg;
-  reg [`BCP_NUM_LINKS-1:0] zeroed_reg;
-  reg [   `BCP_JETS_W-1:0] jets_reg;
-  reg [      ENERGY_W-1:0] energy_reg;
+  reg [   `BCP_OBJECTS_W-1:0] objects_reg;
+  reg                         overflow_reg;
+  reg                         token_reg;
+  reg [`BCP_ZEROED_ALL_W-1:0] zeroed_reg;
+  reg [      `BCP_JETS_W-1:0] jets_reg;
+  reg [         ENERGY_W-1:0] energy_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
@@ -95,9 +96,15 @@ module bcp_out_format (
   wire [1:0] jet_word;
 
   wire [HEADER_W-1:0] header = {s_mults, s_bunch};
+  // strip links follow the tower links in the result frame, the jet frame keeps the tower links
   wire [TRAILER_W-1:0] trailer = {zeroed_reg, overflow_reg, crc_step ^ `BCP_CRC_XOROUT};
   wire [JET_HEADER_W-1:0] jet_header = {
-    `BCP_JF_MARKER, {JET_GAP_W{1'b0}}, s_zeroed, s_jet_overflow, s_jet_mults, s_bunch
+    `BCP_JF_MARKER,
+    {JET_GAP_W{1'b0}},
+    s_zeroed[TOWER_LINKS-1:0],
+    s_jet_overflow,
+    s_jet_mults,
+    s_bunch
   };
 
   // words 2 to 5 follow index 1 to 4 on the port

@@ -64,7 +64,7 @@ module tb;
     bit [`BCP_BUNCH_W-1:0] bunch;
     bit [`BCP_SEQ_W-1:0] seq;
     bit token;
-    bit [`BCP_NUM_LINKS-1:0] zeroed;
+    bit [`BCP_ZEROED_ALL_W-1:0] zeroed;
 
     bit [63:0] expected_objects[OBJECTS];
     bit [`BCP_MULTS_W-1:0] expected_mults;
@@ -293,7 +293,7 @@ module tb;
   logic [  `BCP_BUNCH_W-1:0] s_bunch;
   logic [    `BCP_SEQ_W-1:0] s_seq;
   logic                      s_token;
-  logic [`BCP_NUM_LINKS-1:0] s_zeroed;
+  logic [`BCP_ZEROED_ALL_W-1:0] s_zeroed;
   logic                      m_valid;
   logic [`BCP_OBJECTS_W-1:0] m_objects;
   logic [  `BCP_MULTS_W-1:0] m_mults;
@@ -301,7 +301,7 @@ module tb;
   logic [  `BCP_BUNCH_W-1:0] m_bunch;
   logic [    `BCP_SEQ_W-1:0] m_seq;
   logic                      m_token;
-  logic [`BCP_NUM_LINKS-1:0] m_zeroed;
+  logic [`BCP_ZEROED_ALL_W-1:0] m_zeroed;
 
   bcp_object_sel dut (
       .clk        (clk),

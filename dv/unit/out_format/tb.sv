@@ -66,7 +66,8 @@ module tb;
     bit [`BCP_BUNCH_W-1:0] bunch;
     bit [`BCP_SEQ_W-1:0] seq;
     bit token;
-    bit [`BCP_NUM_LINKS-1:0] zeroed;
+    // tower links in bits 11:0, strip links in bits 21:12
+    bit [`BCP_ZEROED_ALL_W-1:0] zeroed;
     bit [63:0] words[WORDS];
     bit check_frame;
     bit [`BCP_JETS_W-1:0] jets;
@@ -88,14 +89,15 @@ module tb;
     f.words[WORDS-1] = '0;
     f.words[WORDS-1][31:0] = crc.frame_crc(f.words);
     f.words[WORDS-1][32] = f.overflow;
-    f.words[WORDS-1][44:33] = f.zeroed;
+    f.words[WORDS-1][44:33] = f.zeroed[11:0];
+    f.words[WORDS-1][54:45] = f.zeroed[21:12];
 
     // jet frame layout of the interface specification
     f.jet_words = '{default: '0};
     f.jet_words[0][11:0] = f.bunch;
     f.jet_words[0][35:12] = f.jet_mults;
     f.jet_words[0][36] = f.jet_overflow;
-    f.jet_words[0][48:37] = f.zeroed;
+    f.jet_words[0][48:37] = f.zeroed[11:0];
     f.jet_words[0][63:56] = 8'h1E;
     f.jet_words[1][17:0] = f.et;
     f.jet_words[1][37:18] = f.ex;
@@ -115,7 +117,7 @@ module tb;
   logic [    `BCP_BUNCH_W-1:0] s_bunch;
   logic [      `BCP_SEQ_W-1:0] s_seq;
   logic                        s_token;
-  logic [  `BCP_NUM_LINKS-1:0] s_zeroed;
+  logic [`BCP_ZEROED_ALL_W-1:0] s_zeroed;
   logic [     `BCP_WORD_W-1:0] m_result_data;
   logic                        m_result_valid;
   logic                        m_result_sof;
@@ -190,6 +192,9 @@ module tb;
   int full_jet_frames = 0;
   int negative_energy_frames = 0;
   int energy_sat_frames = 0;
+  int strip_zeroed_frames = 0;
+  int strip_only_frames = 0;
+  int all_zeroed_frames = 0;
 
   rng_t rng;
   crc_model_t crc;
@@ -263,6 +268,9 @@ module tb;
     f.seq = rng.next();
     f.token = rng.chance(10);
     f.zeroed = rng.chance(20) ? rng.next() : 0;
+    // strip links alone, so that a strip bit in the jet frame shows, and every link
+    if (rng.chance(5)) f.zeroed = {10'(rng.next() | 1), 12'h000};
+    else if (rng.chance(2)) f.zeroed = '1;
     f.check_frame = 1'b0;
     random_jets(f);
     predict(f, crc);
@@ -319,6 +327,21 @@ module tb;
                m_result_valid, m_result_sof, m_result_data, m_result_seq, commit_done);
       errors++;
     end
+    // the zeroed-link fields alone, from the bit layout of the specification
+    if (slot.word == WORDS - 1 && m_result_valid === 1'b1 &&
+        (m_result_data[44:33] !== slot.frame.zeroed[11:0] ||
+         m_result_data[54:45] !== slot.frame.zeroed[21:12] || m_result_data[63:55] !== '0)) begin
+      $error("frame %0d word 9: zeroed links %h, seen tower field %h strip field %h bits 63:55 %h",
+             slot.frame.number, slot.frame.zeroed, m_result_data[44:33], m_result_data[54:45],
+             m_result_data[63:55]);
+      errors++;
+    end
+    if (slot.word == 0 && m_jet_valid === 1'b1 &&
+        (m_jet_data[48:37] !== slot.frame.zeroed[11:0] || m_jet_data[55:49] !== '0)) begin
+      $error("frame %0d jet word 0: zeroed links %h, seen tower field %h bits 55:49 %h",
+             slot.frame.number, slot.frame.zeroed, m_jet_data[48:37], m_jet_data[55:49]);
+      errors++;
+    end
     expected = slot.frame.jet_words[slot.word];
     if (m_jet_valid !== 1'b1 || m_jet_sof !== (slot.word == 0) || m_jet_data !== expected) begin
       $error({"frame %0d jet word %0d (bunch %0d): expected valid 1 sof %0b data %h, ",
@@ -333,6 +356,9 @@ module tb;
       if (slot.frame.energy_sat) energy_sat_frames++;
       if (slot.frame.token) tokens_expected++;
       if (slot.frame.check_frame) check_frames++;
+      if (slot.frame.zeroed[21:12] != 0) strip_zeroed_frames++;
+      if (slot.frame.zeroed[21:12] != 0 && slot.frame.zeroed[11:0] == 0) strip_only_frames++;
+      if (&slot.frame.zeroed) all_zeroed_frames++;
     end
     if (commit_done === 1'b1) tokens_done++;
   endtask
@@ -408,6 +434,8 @@ module tb;
              frames, frames_checked, check_frames, frames_cut, back_to_back);
     $display("jet frames with eight jets %0d, negative Ex or Ey %0d, energy saturation %0d",
              full_jet_frames, negative_energy_frames, energy_sat_frames);
+    $display("zeroed strip links %0d, strip links alone %0d, every link %0d",
+             strip_zeroed_frames, strip_only_frames, all_zeroed_frames);
     $display("words checked %0d, commit_done %0d of %0d token frames, inputs during reset %0d",
              words_checked, tokens_done, tokens_expected, ignored_in_reset);
     require(frames_checked + frames_cut == frames, "every frame checked or cut by reset");
@@ -417,6 +445,9 @@ module tb;
     require(full_jet_frames > 0, "jet frame with eight jets");
     require(negative_energy_frames > 0, "negative Ex or Ey");
     require(energy_sat_frames > 0, "energy saturation flag");
+    require(strip_zeroed_frames > 0, "zeroed strip links");
+    require(strip_only_frames > 0, "zeroed strip links with no tower link zeroed");
+    require(all_zeroed_frames > 0, "every link zeroed");
     if (reset_percent > 0) require(frames_cut > 0, "reset in mid-frame");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
