@@ -194,13 +194,7 @@ module bcp_jet (
   localparam DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
   localparam DELAY_W = 2 * `BCP_RINGS_W + WINS * ROIW + 2 * WINS + `BCP_COL_W + 1;
 
-  wire [WINS*ROIW-1:0] roi_in;
-
-  generate
-    for (p = 0; p < WINS; p = p + 1) begin : g_roi_in
-      assign roi_in[p*ROIW+:ROIW] = s_roi_cur[(p+1)*ROIW+:ROIW];
-    end
-  endgenerate
+  wire [WINS*ROIW-1:0] roi_in = s_roi_cur[(WINS+1)*ROIW-1:ROIW];
 
   reg [DELAY*DELAY_W-1:0] delay_reg;
   reg [DELAY-1:0] delay_valid_reg;

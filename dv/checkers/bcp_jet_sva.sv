@@ -1,25 +1,26 @@
 `include "bcp_defines.vh"
 
 module bcp_jet_sva (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        s_sums_valid,
-    input logic [      `BCP_COL_W-1:0] s_sums_col,
-    input logic                        s_sums_token,
-    input logic                        s_dec_valid,
-    input logic [      `BCP_COL_W-1:0] s_dec_col,
-    input logic [`BCP_WIN_PER_COL-1:0] s_local_max,
-    input logic                        commit_pending,
-    input logic                        load_done,
-    input logic                        m_valid,
-    input logic [     `BCP_JETS_W-1:0] m_jets,
-    input logic                        m_overflow,
-    input logic                        s_reg_sel,
-    input logic                        s_reg_read,
-    input logic                        s_reg_write,
-    input logic [ `BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic                        m_reg_ack,
-    input logic                        m_reg_err
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 s_sums_valid,
+    input logic [               `BCP_COL_W-1:0] s_sums_col,
+    input logic                                 s_sums_token,
+    input logic                                 s_dec_valid,
+    input logic [               `BCP_COL_W-1:0] s_dec_col,
+    input logic [         `BCP_WIN_PER_COL-1:0] s_local_max,
+    input logic                                 commit_pending,
+    input logic                                 load_done,
+    input logic [`BCP_SHAPE_SCHEDULE_SHIFT-1:0] delay_valid,
+    input logic                                 m_valid,
+    input logic [              `BCP_JETS_W-1:0] m_jets,
+    input logic                                 m_overflow,
+    input logic                                 s_reg_sel,
+    input logic                                 s_reg_read,
+    input logic                                 s_reg_write,
+    input logic [          `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic                                 m_reg_ack,
+    input logic                                 m_reg_err
 );
 
   localparam int WINDOWS = `BCP_WIN_PER_COL;
@@ -55,6 +56,10 @@ module bcp_jet_sva (
 
   a_no_stray_decision :
   assert property (!s_sums_valid |-> ##DEC_DELAY !s_dec_valid);
+
+  // reset clears the column delay, so no column follows it
+  a_reset_clears_delay :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> delay_valid == '0);
 
   // at most one local maximum in each group
   logic [WINDOWS-1:0] even_local_max;
@@ -189,6 +194,7 @@ bind bcp_jet bcp_jet_sva u_jet_sva (
     .s_local_max   (s_local_max),
     .commit_pending(commit_pending),
     .load_done     (load_done),
+    .delay_valid   (delay_valid_reg),
     .m_valid       (m_valid),
     .m_jets        (m_jets),
     .m_overflow    (m_overflow),
