@@ -1,22 +1,26 @@
 `include "bcp_defines.vh"
 
 module bcp_energy_sva (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       s_image_valid,
-    input logic                       s_image_token,
-    input logic                       col_valid,
-    input logic                       cut_load,
-    input logic                       hold_load,
-    input logic                       weight_load,
-    input logic                       mult_active,
-    input logic                       m_valid,
-    input logic                       s_reg_sel,
-    input logic                       s_reg_read,
-    input logic                       s_reg_write,
-    input logic [`BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic                       m_reg_ack,
-    input logic                       m_reg_err
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        s_image_valid,
+    input logic                        s_image_token,
+    input logic                        col_valid,
+    input logic                        cut_load,
+    input logic                        hold_load,
+    input logic                        weight_load,
+    input logic                        mult_active,
+    input logic                        m_valid,
+    input logic [`BCP_ENERGY_ET_W-1:0] m_et,
+    input logic [`BCP_ENERGY_XY_W-1:0] m_ex,
+    input logic [`BCP_ENERGY_XY_W-1:0] m_ey,
+    input logic                        m_sat,
+    input logic                        s_reg_sel,
+    input logic                        s_reg_read,
+    input logic                        s_reg_write,
+    input logic [ `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic                        m_reg_ack,
+    input logic                        m_reg_err
 );
 
   default clocking cb @(posedge clk);
@@ -41,6 +45,13 @@ module bcp_energy_sva (
 
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !m_valid);
+
+  // the sums read zero after reset and hold until the next m_valid
+  a_reset_clears_outputs :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> {m_et, m_ex, m_ey, m_sat} == '0);
+
+  a_outputs_hold :
+  assert property (!m_valid && $past(rst_n) |-> $stable({m_et, m_ex, m_ey, m_sat}));
 
   // reset clears the sweep, so no column is valid in the cycle after it
   a_reset_clears_sweep :
@@ -88,6 +99,10 @@ bind bcp_energy bcp_energy_sva u_energy_sva (
     .weight_load  (weight_load),
     .mult_active  (mult_active_reg),
     .m_valid      (m_valid),
+    .m_et         (m_et),
+    .m_ex         (m_ex),
+    .m_ey         (m_ey),
+    .m_sat        (m_sat),
     .s_reg_sel    (s_reg_sel),
     .s_reg_read   (s_reg_read),
     .s_reg_write  (s_reg_write),
