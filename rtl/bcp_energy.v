@@ -54,7 +54,6 @@ module bcp_energy (
 
   genvar row;
   genvar pos;
-  genvar stage;
 
   // register access
 
@@ -498,6 +497,7 @@ module bcp_energy (
   // the sums wait for the sorted objects, which the shape codes hold back
   localparam DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
   localparam SUMS_W = ETW + 2 * XYW + 1;
+  genvar stage;
 
   reg [DELAY-1:0] delay_valid_reg;
   reg [DELAY*SUMS_W-1:0] delay_sums_reg;
