@@ -3,6 +3,7 @@
 rtl/bcp_ram_1p_model.v
 rtl/bcp_ram_1p.v
 rtl/bcp_sum_engine.v
+rtl/bcp_decision_tables.v
 rtl/bcp_decision.v
 rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v

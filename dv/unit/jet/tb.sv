@@ -15,9 +15,6 @@ module tb;
   localparam int COL_BIN_BASE = 'h09010;
   // image in the cycle of R + 14, sorted jets in R + 35
   localparam int LATENCY = 21;
-  // the decision engine of this tree answers in R + 22 + c, so its outputs are held back to
-  // R + 24 + c, the cycle of the shape-code schedule
-  localparam int DEC_HOLD = `BCP_SHAPE_SCHEDULE_SHIFT;
   // register bus targets
   localparam int DEC_TARGET = 0;
   localparam int JET_TARGET = 1;
@@ -58,21 +55,7 @@ module tb;
   wire  [               `BCP_BUNCH_W-1:0] dec_bunch;
   wire  [                 `BCP_SEQ_W-1:0] dec_seq;
   wire                                    dec_token;
-  wire  [             `BCP_NUM_LINKS-1:0] dec_zeroed;
-  wire                                    raw_valid;
-  wire  [                 `BCP_COL_W-1:0] raw_col;
-  wire  [                `BCP_HITS_W-1:0] raw_hits;
-  wire  [           `BCP_WIN_PER_COL-1:0] raw_tau;
-  wire  [ `BCP_WIN_PER_COL*`BCP_ET_W-1:0] raw_em_et;
-  wire  [ `BCP_WIN_PER_COL*`BCP_ET_W-1:0] raw_tau_et;
-  wire  [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] raw_roi;
-  wire  [           `BCP_WIN_PER_COL-1:0] raw_local_max;
-  wire  [           `BCP_WIN_PER_COL-1:0] raw_sat;
-  wire  [           `BCP_WIN_PER_COL-1:0] raw_link_err;
-  wire  [               `BCP_BUNCH_W-1:0] raw_bunch;
-  wire  [                 `BCP_SEQ_W-1:0] raw_seq;
-  wire                                    raw_token;
-  wire  [             `BCP_NUM_LINKS-1:0] raw_zeroed;
+  wire  [          `BCP_ZEROED_ALL_W-1:0] dec_zeroed;
   wire  [            `BCP_COL_BINS_W-1:0] col_bin_shadow;
   wire                                    obj_valid;
   wire  [             `BCP_OBJECTS_W-1:0] obj_words;
@@ -143,20 +126,26 @@ module tb;
       .s_token         (se_token),
       .s_zeroed        (se_zeroed),
       .commit_pending  (commit_pending),
-      .m_valid         (raw_valid),
-      .m_col           (raw_col),
-      .m_hits          (raw_hits),
-      .m_tau           (raw_tau),
-      .m_em_et         (raw_em_et),
-      .m_tau_et        (raw_tau_et),
-      .m_roi           (raw_roi),
-      .m_local_max     (raw_local_max),
-      .m_sat           (raw_sat),
-      .m_link_err      (raw_link_err),
-      .m_bunch         (raw_bunch),
-      .m_seq           (raw_seq),
-      .m_token         (raw_token),
-      .m_zeroed        (raw_zeroed),
+      .s_concentration ('0),
+      .s_width         ('0),
+      .s_had_fraction  ('0),
+      .s_strip_sat     ('0),
+      .s_strip_link_err('0),
+      .s_strip_zeroed  ('0),
+      .m_valid         (dec_valid),
+      .m_col           (dec_col),
+      .m_hits          (dec_hits),
+      .m_tau           (dec_tau),
+      .m_em_et         (dec_em_et),
+      .m_tau_et        (dec_tau_et),
+      .m_roi           (dec_roi),
+      .m_local_max     (dec_local_max),
+      .m_sat           (dec_sat),
+      .m_link_err      (dec_link_err),
+      .m_bunch         (dec_bunch),
+      .m_seq           (dec_seq),
+      .m_token         (dec_token),
+      .m_zeroed        (dec_zeroed),
       .m_col_bin_shadow(col_bin_shadow),
       .s_reg_addr      (s_reg_addr),
       .s_reg_wdata     (s_reg_wdata),
@@ -169,35 +158,6 @@ module tb;
   );
 
 
-  // decision outputs held back by DEC_HOLD cycles, valid cleared by reset as in the pipeline
-  localparam int DEC_BUNDLE_W = 1 + `BCP_COL_W + `BCP_HITS_W + 4 * `BCP_WIN_PER_COL
-      + 2 * `BCP_WIN_PER_COL * `BCP_ET_W + `BCP_WIN_PER_COL * `BCP_ROI_W + `BCP_BUNCH_W
-      + `BCP_SEQ_W + 1 + `BCP_NUM_LINKS;
-  logic [DEC_BUNDLE_W-1:0] dec_hold[DEC_HOLD];
-
-  always_ff @(posedge clk) begin
-    dec_hold[0] <= {
-      raw_valid && rst_n,
-      raw_col,
-      raw_hits,
-      raw_tau,
-      raw_em_et,
-      raw_tau_et,
-      raw_roi,
-      raw_local_max,
-      raw_sat,
-      raw_link_err,
-      raw_bunch,
-      raw_seq,
-      raw_token,
-      raw_zeroed
-    };
-    for (int i = 1; i < DEC_HOLD; i++) dec_hold[i] <= dec_hold[i-1];
-    if (!rst_n) for (int i = 0; i < DEC_HOLD; i++) dec_hold[i][DEC_BUNDLE_W-1] <= 1'b0;
-  end
-
-  assign {dec_valid, dec_col, dec_hits, dec_tau, dec_em_et, dec_tau_et, dec_roi, dec_local_max,
-          dec_sat, dec_link_err, dec_bunch, dec_seq, dec_token, dec_zeroed} = dec_hold[DEC_HOLD-1];
 
   bcp_object_sel u_object_sel (
       .clk        (clk),
@@ -215,7 +175,7 @@ module tb;
       .s_bunch    (dec_bunch),
       .s_seq      (dec_seq),
       .s_token    (dec_token),
-      .s_zeroed   ({{`BCP_NUM_STRIP_LINKS{1'b0}}, dec_zeroed}),
+      .s_zeroed   (dec_zeroed),
       .m_valid    (obj_valid),
       .m_objects  (obj_words),
       .m_mults    (obj_mults),
