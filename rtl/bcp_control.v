@@ -36,14 +36,14 @@ module bcp_control (
     input  wire [                `BCP_RB_UNITS-1:0] s_reg_ack,
     input  wire [                `BCP_RB_UNITS-1:0] s_reg_err,
 
-    output wire                      m_xing_valid,
-    output wire [  `BCP_BUNCH_W-1:0] m_xing_bunch,
-    output wire [    `BCP_SEQ_W-1:0] m_xing_seq,
-    output wire                      m_xing_accept,
-    output wire [  `BCP_EVENT_W-1:0] m_xing_event,
-    output wire                      m_xing_commit,
-    output wire                      m_timing_resync,
-    output wire [`BCP_NUM_LINKS-1:0] m_link_resync,
+    output wire                          m_xing_valid,
+    output wire [      `BCP_BUNCH_W-1:0] m_xing_bunch,
+    output wire [        `BCP_SEQ_W-1:0] m_xing_seq,
+    output wire                          m_xing_accept,
+    output wire [      `BCP_EVENT_W-1:0] m_xing_event,
+    output wire                          m_xing_commit,
+    output wire                          m_timing_resync,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_link_resync,
 
     output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
     output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
@@ -65,14 +65,15 @@ module bcp_control (
     output wire m_commit_pending,
     input  wire s_commit_done,
 
-    input  wire [`BCP_NUM_LINKS-1:0] s_rx_locked,
-    input  wire [`BCP_NUM_LINKS-1:0] s_rx_error,
-    input  wire [`BCP_NUM_LINKS-1:0] s_align_error,
-    input  wire [               7:0] s_align_latency,
-    input  wire [               1:0] s_readout_error,
-    input  wire                      s_readout_busy,
-    input  wire                      s_readout_margin_short,
-    output wire                      irq
+    input  wire [      `BCP_NUM_LINKS-1:0] s_rx_locked,
+    input  wire [  `BCP_NUM_ALL_LINKS-1:0] s_rx_error,
+    input  wire [  `BCP_NUM_ALL_LINKS-1:0] s_align_error,
+    input  wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_enable,
+    input  wire [                     7:0] s_align_latency,
+    input  wire [                     1:0] s_readout_error,
+    input  wire                            s_readout_busy,
+    input  wire                            s_readout_margin_short,
+    output wire                            irq
 );
 
   localparam [31:0] VERSION_VALUE = `BCP_VERSION_VALUE;
@@ -97,61 +98,65 @@ module bcp_control (
   localparam COMMIT_ARM = 0;
   localparam COMMIT_CANCEL = 1;
 
-  wire                         local_write;
-  wire [ `BCP_AXIL_ADDR_W-1:0] local_addr;
-  wire [  `BCP_REG_DATA_W-1:0] local_wdata;
-  reg  [  `BCP_REG_DATA_W-1:0] local_rdata;
-  reg                          local_err;
+  wire                            local_write;
+  wire [    `BCP_AXIL_ADDR_W-1:0] local_addr;
+  wire [     `BCP_REG_DATA_W-1:0] local_wdata;
+  reg  [     `BCP_REG_DATA_W-1:0] local_rdata;
+  reg                             local_err;
 
-  wire                         phase_set;
-  wire                         record_fire;
-  wire [     `BCP_BUNCH_W-1:0] record_bunch;
-  wire                         timing_error;
-  wire                         bcr_moved;
-  wire                         bcr_error;
-  wire [     `BCP_EVENT_W-1:0] event_count;
-  wire [                 31:0] accept_count;
-  wire                         record_commit;
-  reg                          resync_request;
+  wire                            phase_set;
+  wire                            record_fire;
+  wire [        `BCP_BUNCH_W-1:0] record_bunch;
+  wire                            timing_error;
+  wire                            bcr_moved;
+  wire                            bcr_error;
+  wire [        `BCP_EVENT_W-1:0] event_count;
+  wire [                    31:0] accept_count;
+  wire                            record_commit;
+  reg                             resync_request;
 
-  reg  [                 15:0] timing_errors_reg;
-  reg  [                 15:0] timing_errors_next;
-  reg  [     `BCP_BUNCH_W-1:0] target_reg;
-  reg  [     `BCP_BUNCH_W-1:0] target_next;
-  reg                          armed_reg;
-  reg                          armed_next;
-  reg                          pending_reg;
-  reg                          pending_next;
-  reg  [                  7:0] commits_reg;
-  reg  [                  7:0] commits_next;
-  reg  [                 31:0] error_status_reg;
-  reg  [                 31:0] error_status_next;
-  reg  [                 31:0] irq_enable_reg;
-  reg  [                 31:0] irq_enable_next;
-  reg  [                 31:0] scratch_reg;
-  reg  [                 31:0] scratch_next;
-  reg  [   `BCP_NUM_LINKS-1:0] link_resync_reg;
-  reg  [   `BCP_NUM_LINKS-1:0] link_resync_next;
-  reg  [                  7:0] latency_reg;
-  reg                          released_valid_reg;
-  reg  [       `BCP_SEQ_W-1:0] released_seq_reg;
-  wire                         released_recent;
-  reg                          recovery_on_reg;
-  reg                          recovery_on_next;
-  reg                          recovery_short_reg;
-  reg                          recovery_short_next;
-  reg  [                  7:0] recovery_age_reg;
-  reg  [                  7:0] recovery_age_next;
-  wire                         recovery_fire;
+  reg  [                    15:0] timing_errors_reg;
+  reg  [                    15:0] timing_errors_next;
+  reg  [        `BCP_BUNCH_W-1:0] target_reg;
+  reg  [        `BCP_BUNCH_W-1:0] target_next;
+  reg                             armed_reg;
+  reg                             armed_next;
+  reg                             pending_reg;
+  reg                             pending_next;
+  reg  [                     7:0] commits_reg;
+  reg  [                     7:0] commits_next;
+  reg  [                    31:0] error_status_reg;
+  reg  [                    31:0] error_status_next;
+  reg  [                    31:0] irq_enable_reg;
+  reg  [                    31:0] irq_enable_next;
+  reg  [                    31:0] scratch_reg;
+  reg  [                    31:0] scratch_next;
+  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_error_status_reg;
+  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_error_status_next;
+  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_irq_enable_reg;
+  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_irq_enable_next;
+  reg  [  `BCP_NUM_ALL_LINKS-1:0] link_resync_reg;
+  reg  [  `BCP_NUM_ALL_LINKS-1:0] link_resync_next;
+  reg  [                     7:0] latency_reg;
+  reg                             released_valid_reg;
+  reg  [          `BCP_SEQ_W-1:0] released_seq_reg;
+  wire                            released_recent;
+  reg                             recovery_on_reg;
+  reg                             recovery_on_next;
+  reg                             recovery_short_reg;
+  reg                             recovery_short_next;
+  reg  [                     7:0] recovery_age_reg;
+  reg  [                     7:0] recovery_age_next;
+  wire                            recovery_fire;
 
-  // playback and spy answer on select bit 6
-  wire [`BCP_RB_UNITS_ALL-1:0] reg_sel_all;
-  wire                         reg_write_all;
-  wire                         reg_read_all;
-  wire [  `BCP_REG_DATA_W-1:0] play_reg_rdata;
-  wire                         play_reg_ack;
-  wire                         play_reg_err;
-  wire [   `BCP_NUM_LINKS-1:0] play_resync;
+  // playback and spy answer on the last select, which stays inside the unit
+  wire [   `BCP_RB_UNITS_ALL-1:0] reg_sel_all;
+  wire                            reg_write_all;
+  wire                            reg_read_all;
+  wire [     `BCP_REG_DATA_W-1:0] play_reg_rdata;
+  wire                            play_reg_ack;
+  wire                            play_reg_err;
+  wire [      `BCP_NUM_LINKS-1:0] play_resync;
 
   bcp_control_axil u_axil (
       .clk           (clk),
@@ -266,6 +271,8 @@ module bcp_control (
       `BCP_ADDR_IRQ_ENABLE: local_rdata = irq_enable_reg;
       `BCP_ADDR_ACCEPT_COUNT: local_rdata = accept_count;
       `BCP_ADDR_SCRATCH: local_rdata = scratch_reg;
+      `BCP_ADDR_STRIP_ERROR_STATUS: local_rdata = {22'd0, strip_error_status_reg};
+      `BCP_ADDR_STRIP_IRQ_ENABLE: local_rdata = {22'd0, strip_irq_enable_reg};
       default: local_err = 1'b1;
     endcase
 
@@ -302,19 +309,48 @@ module bcp_control (
   assign recovery_fire = recovery_on_reg &&
       (recovery_short_reg || (recovery_age_reg + RECOVERY_MARGIN >= latency_reg));
 
-  // register writes and status updates
-  reg [31:0] error_set;
+  // a disabled strip link sets no error bit
+  wire [  `BCP_NUM_ALL_LINKS-1:0] link_enable;
+  wire [  `BCP_NUM_ALL_LINKS-1:0] rx_error;
+  wire [  `BCP_NUM_ALL_LINKS-1:0] align_error;
+  wire [      `BCP_NUM_LINKS-1:0] tower_error;
+  reg  [                    31:0] error_set;
+  wire [`BCP_NUM_STRIP_LINKS-1:0] strip_error_set;
+
+  assign link_enable = {s_strip_enable, {`BCP_NUM_LINKS{1'b1}}};
+  assign rx_error    = s_rx_error & link_enable;
+  assign align_error = s_align_error & link_enable;
+  assign tower_error = rx_error[`BCP_NUM_LINKS-1:0] | align_error[`BCP_NUM_LINKS-1:0];
 
   always @(*) begin
     error_set                               = 32'd0;
     error_set[ERR_TIMING]                   = timing_error || bcr_error;
-    error_set[ERR_RX]                       = |s_rx_error;
-    error_set[ERR_ALIGN]                    = |s_align_error;
+    error_set[ERR_RX]                       = |rx_error;
+    error_set[ERR_ALIGN]                    = |align_error;
     error_set[ERR_TRUNCATED]                = s_readout_error[0];
     error_set[ERR_LOST]                     = s_readout_error[1];
-    error_set[ERR_LINK_LSB+:`BCP_NUM_LINKS] = s_rx_error | s_align_error;
+    error_set[ERR_LINK_LSB+:`BCP_NUM_LINKS] = tower_error;
   end
 
+  assign strip_error_set = rx_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS]
+      | align_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS];
+
+  // strip link status
+  always @(*) begin
+    strip_error_status_next = strip_error_status_reg;
+    strip_irq_enable_next   = strip_irq_enable_reg;
+    if (local_write && !local_err) begin
+      case (local_addr)
+        `BCP_ADDR_STRIP_ERROR_STATUS:
+        strip_error_status_next = strip_error_status_reg & ~local_wdata[`BCP_NUM_STRIP_LINKS-1:0];
+        `BCP_ADDR_STRIP_IRQ_ENABLE: strip_irq_enable_next = local_wdata[`BCP_NUM_STRIP_LINKS-1:0];
+        default: ;
+      endcase
+    end
+    strip_error_status_next = strip_error_status_next | strip_error_set;
+  end
+
+  // register writes and status updates
   always @(*) begin
     resync_request      = 1'b0;
     timing_errors_next  = timing_errors_reg;
@@ -325,7 +361,7 @@ module bcp_control (
     error_status_next   = error_status_reg;
     irq_enable_next     = irq_enable_reg;
     scratch_next        = scratch_reg;
-    link_resync_next    = {`BCP_NUM_LINKS{1'b0}};
+    link_resync_next    = {`BCP_NUM_ALL_LINKS{1'b0}};
     recovery_on_next    = recovery_on_reg && !recovery_fire;
     recovery_short_next = recovery_short_reg;
     recovery_age_next   = recovery_age_reg;
@@ -334,7 +370,7 @@ module bcp_control (
       case (local_addr)
         `BCP_ADDR_CONTROL:       resync_request = local_wdata[CTRL_RESYNC];
         `BCP_ADDR_TIMING_ERRORS: timing_errors_next = 16'd0;
-        `BCP_ADDR_LINK_RESYNC:   link_resync_next = local_wdata[`BCP_NUM_LINKS-1:0];
+        `BCP_ADDR_LINK_RESYNC:   link_resync_next = local_wdata[`BCP_NUM_ALL_LINKS-1:0];
         `BCP_ADDR_COMMIT_TARGET: target_next = local_wdata[`BCP_BUNCH_W-1:0];
         `BCP_ADDR_ERROR_STATUS:  error_status_next = error_status_reg & ~local_wdata;
         `BCP_ADDR_IRQ_ENABLE:    irq_enable_next = local_wdata & ERROR_MASK;
@@ -356,7 +392,7 @@ module bcp_control (
       recovery_age_next = recovery_age_reg + 1'b1;
     end
     if (recovery_fire) begin
-      link_resync_next = {`BCP_NUM_LINKS{1'b1}};
+      link_resync_next = {`BCP_NUM_ALL_LINKS{1'b1}};
     end
     if (bcr_moved) begin
       recovery_on_next    = 1'b1;
@@ -394,7 +430,7 @@ module bcp_control (
       error_status_reg   <= 32'd0;
       irq_enable_reg     <= 32'd0;
       scratch_reg        <= 32'd0;
-      link_resync_reg    <= {`BCP_NUM_LINKS{1'b0}};
+      link_resync_reg    <= {`BCP_NUM_ALL_LINKS{1'b0}};
       latency_reg        <= LATENCY_RESET;
       recovery_on_reg    <= 1'b0;
       recovery_short_reg <= 1'b0;
@@ -417,6 +453,16 @@ module bcp_control (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      strip_error_status_reg <= {`BCP_NUM_STRIP_LINKS{1'b0}};
+      strip_irq_enable_reg   <= {`BCP_NUM_STRIP_LINKS{1'b0}};
+    end else begin
+      strip_error_status_reg <= strip_error_status_next;
+      strip_irq_enable_reg   <= strip_irq_enable_next;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) released_valid_reg <= 1'b0;
     else if (s_release) released_valid_reg <= 1'b1;
   end
@@ -425,10 +471,17 @@ module bcp_control (
     if (s_release) released_seq_reg <= s_release_seq;
   end
 
-  assign m_link_resync    = link_resync_reg | play_resync;
+  // playback covers the tower links only
+  wire [`BCP_NUM_ALL_LINKS-1:0] play_resync_all;
+  wire                          strip_irq;
+
+  assign play_resync_all = {{`BCP_NUM_STRIP_LINKS{1'b0}}, play_resync};
+  assign strip_irq       = |(strip_error_status_reg & strip_irq_enable_reg);
+
+  assign m_link_resync    = link_resync_reg | play_resync_all;
   assign m_commit_armed   = armed_reg;
   assign m_commit_pending = pending_reg;
-  assign irq              = |(error_status_reg & irq_enable_reg);
+  assign irq              = |(error_status_reg & irq_enable_reg) || strip_irq;
 
   bcp_control_playspy u_playspy (
       .clk              (clk),

@@ -51,6 +51,8 @@ module bcp_control_axil (
   // shadowed ranges
   localparam [`BCP_AXIL_ADDR_W-1:0] SLOT_LAST = `BCP_ADDR_MAP_SLOT_BASE + 4 * (`BCP_NUM_SLOTS - 1);
   localparam [`BCP_AXIL_ADDR_W-1:0] MASK_LAST = `BCP_ADDR_MAP_MASK_BASE + 4 * (`BCP_MAP_MASK_WORDS - 1);
+  localparam [`BCP_AXIL_ADDR_W-1:0] STRIP_GROUP_LAST =
+      `BCP_ADDR_STRIP_GROUP_BASE + 4 * (`BCP_NUM_STRIP_GROUPS - 1);
 
   reg  [                  1:0] state_reg;
   reg  [                  1:0] state_next;
@@ -99,33 +101,37 @@ module bcp_control_axil (
   always @(*) begin
     unit_sel = {`BCP_RB_UNITS_ALL{1'b0}};
     case (region)
-      `BCP_REGION_RX:     unit_sel[`BCP_RB_RX] = (rx_link < `BCP_NUM_LINKS);
-      `BCP_REGION_ALIGN:  unit_sel[`BCP_RB_ALIGN] = 1'b1;
-      `BCP_REGION_MAP_LO: unit_sel[`BCP_RB_MAP] = 1'b1;
-      `BCP_REGION_MAP_HI: unit_sel[`BCP_RB_MAP] = 1'b1;
-      `BCP_REGION_DEC_LO: unit_sel[`BCP_RB_DEC] = 1'b1;
-      `BCP_REGION_DEC_HI: unit_sel[`BCP_RB_DEC] = 1'b1;
+      `BCP_REGION_RX:        unit_sel[`BCP_RB_RX] = (rx_link < `BCP_NUM_ALL_LINKS);
+      `BCP_REGION_ALIGN:     unit_sel[`BCP_RB_ALIGN] = 1'b1;
+      `BCP_REGION_MAP_LO:    unit_sel[`BCP_RB_MAP] = 1'b1;
+      `BCP_REGION_MAP_HI:    unit_sel[`BCP_RB_MAP] = 1'b1;
+      `BCP_REGION_STRIP_MAP: unit_sel[`BCP_RB_STRIP_MAP] = 1'b1;
+      `BCP_REGION_DEC_LO:    unit_sel[`BCP_RB_DEC] = 1'b1;
+      `BCP_REGION_DEC_HI:    unit_sel[`BCP_RB_DEC] = 1'b1;
       `BCP_REGION_READOUT: begin
         unit_sel[`BCP_RB_PIPE]   = (addr_reg[9:6] == 4'd0);
         unit_sel[`BCP_RB_DERAND] = (addr_reg[9:6] != 4'd0);
       end
-      `BCP_REGION_JET:    unit_sel[`BCP_RB_JET] = 1'b1;
-      `BCP_REGION_ENERGY: unit_sel[`BCP_RB_ENERGY] = 1'b1;
-      default:            unit_sel[`BCP_RB_PLAY] = (region[5:4] == `BCP_REGION_PLAY);
+      `BCP_REGION_JET:       unit_sel[`BCP_RB_JET] = 1'b1;
+      `BCP_REGION_ENERGY:    unit_sel[`BCP_RB_ENERGY] = 1'b1;
+      default:               unit_sel[`BCP_RB_PLAY] = (region[5:4] == `BCP_REGION_PLAY);
     endcase
   end
 
   assign byte_addr = {addr_reg, 2'b00};
   assign shadowed = (byte_addr == `BCP_ADDR_ALIGN_LATENCY)
       || (byte_addr == `BCP_ADDR_ALIGN_SKEW_LIMIT)
+      || (byte_addr == `BCP_ADDR_ALIGN_STRIP_ENABLE)
       || ((byte_addr >= `BCP_ADDR_MAP_SLOT_BASE) && (byte_addr <= SLOT_LAST))
       || ((byte_addr >= `BCP_ADDR_MAP_MASK_BASE) && (byte_addr <= MASK_LAST))
+      || ((byte_addr >= `BCP_ADDR_STRIP_GROUP_BASE) && (byte_addr <= STRIP_GROUP_LAST))
       || (region == `BCP_REGION_DEC_LO)
       || (region == `BCP_REGION_DEC_HI)
       || (region == `BCP_REGION_JET)
       || (region == `BCP_REGION_ENERGY)
       || ((byte_addr >= `BCP_ADDR_RO_TOWER_OFFSET) && (byte_addr <= `BCP_ADDR_RO_RESULT_SLICES))
-      || (byte_addr == `BCP_ADDR_RO_JET_SLICES);
+      || (byte_addr == `BCP_ADDR_RO_JET_SLICES)
+      || (byte_addr == `BCP_ADDR_RO_FINE_SLICES);
 
   assign refused = write_reg && commit_pending && shadowed;
 

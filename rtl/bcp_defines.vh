@@ -311,7 +311,7 @@
 `define BCP_VERSION_STRIPS_VALUE 32'h00010200
 
 // register bus unit selects
-`define BCP_RB_UNITS 8
+`define BCP_RB_UNITS 9
 `define BCP_RB_RX 0
 `define BCP_RB_ALIGN 1
 `define BCP_RB_MAP 2
@@ -320,7 +320,8 @@
 `define BCP_RB_DERAND 5
 `define BCP_RB_JET 6
 `define BCP_RB_ENERGY 7
-`define BCP_RB_UNITS_ALL 9
-`define BCP_RB_PLAY 8
+`define BCP_RB_STRIP_MAP 8
+`define BCP_RB_UNITS_ALL 10
+`define BCP_RB_PLAY 9
 
 `endif

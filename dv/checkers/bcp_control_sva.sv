@@ -34,26 +34,37 @@ module bcp_control_sva (
     input logic                    m_commit_armed,
     input logic                    m_commit_pending,
 
-    input logic [`BCP_NUM_LINKS-1:0] m_link_resync,
-    input logic                      s_readout_margin_short,
-    input logic                      bcr_moved,
-    input logic                      bcr_error,
-    input logic [               7:0] s_align_latency,
-    input logic [               7:0] latency_reg,
-    input logic                      released_recent,
-    input logic                      recovery_on_reg,
-    input logic                      recovery_short_reg,
-    input logic [               7:0] recovery_age_reg,
-    input logic                      recovery_fire,
+    input logic [`BCP_NUM_ALL_LINKS-1:0] m_link_resync,
+    input logic                          s_readout_margin_short,
+    input logic                          bcr_moved,
+    input logic                          bcr_error,
+    input logic [                   7:0] s_align_latency,
+    input logic [                   7:0] latency_reg,
+    input logic                          released_recent,
+    input logic                          recovery_on_reg,
+    input logic                          recovery_short_reg,
+    input logic [                   7:0] recovery_age_reg,
+    input logic                          recovery_fire,
 
     input logic [31:0] error_status_reg,
     input logic [31:0] irq_enable_reg,
-    input logic        irq
+    input logic        irq,
+
+    input logic [  `BCP_NUM_ALL_LINKS-1:0] s_rx_error,
+    input logic [  `BCP_NUM_ALL_LINKS-1:0] s_align_error,
+    input logic [`BCP_NUM_STRIP_LINKS-1:0] s_strip_enable,
+    input logic [`BCP_NUM_STRIP_LINKS-1:0] strip_error_status_reg,
+    input logic [`BCP_NUM_STRIP_LINKS-1:0] strip_irq_enable_reg
 );
 
-  logic unit_answer;
+  logic                            unit_answer;
+  logic [`BCP_NUM_STRIP_LINKS-1:0] strip_raw;
+  logic [`BCP_NUM_STRIP_LINKS-1:0] strip_fault;
 
   assign unit_answer = |(s_reg_ack & m_reg_sel);
+  assign strip_raw = s_rx_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS]
+      | s_align_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS];
+  assign strip_fault = strip_raw & s_strip_enable;
 
   // quiet in reset
   a_reset_handshake :
@@ -241,7 +252,33 @@ module bcp_control_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_timing_resync |-> s_timing_valid);
 
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(error_status_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (|(error_status_reg & irq_enable_reg)
+                   || |(strip_error_status_reg & strip_irq_enable_reg)));
+
+  // an enabled strip link sets its bit and bit 1 or 2, a disabled one nothing
+  a_strip_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && (strip_fault != '0) |=> ((strip_error_status_reg & $past(
+      strip_fault
+  )) == $past(
+      strip_fault
+  )) && (error_status_reg[2:1] != 2'b00));
+
+  a_strip_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n ##1 rst_n |-> (strip_error_status_reg & ~$past(
+      strip_error_status_reg
+  ) & ~$past(
+      strip_fault
+  )) == '0);
+
+  a_strip_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && (strip_raw != '0) && (strip_fault == '0)
+                   && (s_rx_error[`BCP_NUM_LINKS-1:0] == '0)
+                   && (s_align_error[`BCP_NUM_LINKS-1:0] == '0) |=> (error_status_reg[2:1] & ~$past(
+      error_status_reg[2:1]
+  )) == 2'b00);
 
   // coverage
   c_same_cycle :
@@ -262,6 +299,9 @@ module bcp_control_sva (
 
   c_arm_margin :
   cover property (@(posedge clk) disable iff (!rst_n) s_readout_margin_short && m_commit_armed);
+
+  c_strip_error :
+  cover property (@(posedge clk) disable iff (!rst_n) (strip_fault != '0) && (strip_raw != strip_fault));
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) m_xing_valid && m_xing_commit);
