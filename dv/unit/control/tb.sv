@@ -64,7 +64,9 @@ class control_model;
   bit [31:0] error_status;
   bit [31:0] irq_enable;
   bit [31:0] scratch;
-  bit [11:0] link_resync;
+  bit [9:0] strip_error_status;
+  bit [9:0] strip_irq_enable;
+  bit [21:0] link_resync;
 
   // bunch-counter reset inside the orbit
   longint now;
@@ -111,6 +113,8 @@ class control_model;
     error_status = 0;
     irq_enable = 0;
     scratch = 0;
+    strip_error_status = 0;
+    strip_irq_enable = 0;
     link_resync = 0;
     now = 0;
     after_restart = 0;
@@ -134,7 +138,7 @@ class control_model;
   endfunction
 
   function bit irq();
-    return |(error_status & irq_enable);
+    return |(error_status & irq_enable) || |(strip_error_status & strip_irq_enable);
   endfunction
 
   function bit target_begun();
@@ -143,9 +147,10 @@ class control_model;
 
   function bit shadowed(bit [17:0] addr);
     bit [17:0] a = {addr[17:2], 2'b00};
-    return a == 18'h02000 || a == 18'h02004 || (a >= 18'h04000 && a <= 18'h048FC)
-        || (a >= 18'h05000 && a <= 18'h05034) || (a >= 18'h08000 && a <= 18'h09FFC)
-        || (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h0A014 || (a >= 18'h0C000 && a <= 18'h0CFFC)
+    return a == 18'h02000 || a == 18'h02004 || a == 18'h02010 || (a >= 18'h04000 && a <= 18'h048FC)
+        || (a >= 18'h05000 && a <= 18'h05034) || (a >= 18'h06000 && a <= 18'h0627C)
+        || (a >= 18'h08000 && a <= 18'h09FFC) || (a >= 18'h0A000 && a <= 18'h0A00C)
+        || a == 18'h0A014 || a == 18'h0A018 || (a >= 18'h0C000 && a <= 18'h0CFFC)
         || (a >= 18'h0E000 && a <= 18'h0EFFC);
   endfunction
 
@@ -153,9 +158,10 @@ class control_model;
   function int region_unit(bit [17:0] addr);
     case (addr[17:12])
       6'h00: return UNIT_LOCAL;
-      6'h01: return (addr[11:6] < 12) ? `BCP_RB_RX : UNIT_NONE;
+      6'h01: return (addr[11:6] < 22) ? `BCP_RB_RX : UNIT_NONE;
       6'h02: return `BCP_RB_ALIGN;
       6'h04, 6'h05: return `BCP_RB_MAP;
+      6'h06: return `BCP_RB_STRIP_MAP;
       6'h08, 6'h09: return `BCP_RB_DEC;
       6'h0A: return (addr[11:8] == 0) ? `BCP_RB_PIPE : `BCP_RB_DERAND;
       6'h0C: return `BCP_RB_JET;
@@ -174,16 +180,18 @@ class control_model;
       return UNIT_NONE;
     end
     if (unit == UNIT_NONE) hit("unmapped");
-    if (addr[17:12] == 6'h01 && addr[11:6] >= 12) hit("rx_link_refused");
+    if (addr[17:12] == 6'h01 && addr[11:6] >= 22) hit("rx_link_refused");
+    if (addr[17:12] == 6'h01 && addr[11:6] >= 12 && addr[11:6] < 22) hit("rx_strip_link");
+    if (addr[17:12] == 6'h06) hit("strip_map");
     return unit;
   endfunction
 
   // one cycle: the inputs and at most one control register access; returns the access answer
-  function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [11:0] rx_error,
-                     bit [11:0] align_error, bit [7:0] align_latency, bit release_now,
-                     bit [9:0] release_seq, bit [1:0] readout_error, bit busy, bit margin_short,
-                     bit commit_done, bit access, bit write, bit [17:0] addr_in, bit [31:0] wdata,
-                     output bit err, output bit [31:0] rdata);
+  function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [21:0] rx_error,
+                     bit [21:0] align_error, bit [9:0] strip_enable, bit [7:0] align_latency,
+                     bit release_now, bit [9:0] release_seq, bit [1:0] readout_error, bit busy,
+                     bit margin_short, bit commit_done, bit access, bit write, bit [17:0] addr_in,
+                     bit [31:0] wdata, output bit err, output bit [31:0] rdata);
     bit [17:0] addr = {addr_in[17:2], 2'b00};
     bit restart;
     int ph;
@@ -200,14 +208,19 @@ class control_model;
     bit cancel_now;
     bit clear_errors;
     bit resync_now;
-    bit [11:0] resync_links;
+    bit [21:0] resync_links;
     int bunch;
     int next_target;
     bit [31:0] next_scratch;
     bit [31:0] next_status;
     bit [31:0] next_enable;
+    bit [9:0] next_strip_status;
+    bit [9:0] next_strip_enable;
     bit begun = target_begun();
     bit [31:0] set_bits;
+    // a receiver or aligner error of a disabled strip link sets nothing
+    bit [9:0] strip_rx = rx_error[21:12] & strip_enable;
+    bit [9:0] strip_align = align_error[21:12] & strip_enable;
 
     err = 0;
     rdata = 0;
@@ -220,6 +233,8 @@ class control_model;
     next_scratch = scratch;
     next_status = error_status;
     next_enable = irq_enable;
+    next_strip_status = strip_error_status;
+    next_strip_enable = strip_irq_enable;
 
     // control register access, against the state of this cycle
     if (access) begin
@@ -249,7 +264,11 @@ class control_model;
           rdata = timing_errors;
           clear_errors = write;
         end
-        12'h01C: if (write) resync_links = wdata[11:0];
+        12'h01C:
+        if (write) begin
+          resync_links = wdata[21:0];
+          if (wdata[21:12] != 0) hit("link_resync_strip");
+        end
         12'h020: begin
           rdata = target;
           if (write) begin
@@ -321,6 +340,14 @@ class control_model;
         12'h03C: begin
           rdata = scratch;
           if (write) next_scratch = wdata;
+        end
+        12'h040: begin
+          rdata = strip_error_status;
+          if (write) next_strip_status = strip_error_status & ~wdata[9:0];
+        end
+        12'h044: begin
+          rdata = strip_irq_enable;
+          if (write) next_strip_enable = wdata[9:0];
         end
         default: err = 1;
       endcase
@@ -452,22 +479,31 @@ class control_model;
     if (bcr_error && timing_errors < 16'hFFFF) timing_errors++;
     set_bits = {
       4'd0,
-      rx_error | align_error,
+      rx_error[11:0] | align_error[11:0],
       11'd0,
       readout_error,
-      |align_error,
-      |rx_error,
+      |align_error[11:0] || |strip_align,
+      |rx_error[11:0] || |strip_rx,
       timing_error || bcr_error
     };
     next_status |= set_bits;
+    next_strip_status |= strip_rx | strip_align;
     if (access && write && addr[11:0] == 12'h02C && (wdata & set_bits) != 0) hit("clear_and_set");
+    if (access && write && addr[11:0] == 12'h040 && (wdata[9:0] & (strip_rx | strip_align)) != 0)
+      hit("strip_clear_and_set");
+    if ((strip_rx | strip_align) != 0) hit("strip_error_enabled");
+    if (((rx_error[21:12] | align_error[21:12]) & ~strip_enable) != 0) hit("strip_error_disabled");
+    if (|(next_strip_status & next_strip_enable) && !(|(next_status & next_enable)))
+      hit("strip_irq");
     error_status = next_status;
     irq_enable = next_enable;
+    strip_error_status = next_strip_status;
+    strip_irq_enable = next_strip_enable;
     scratch = next_scratch;
     target = next_target;
     link_resync = resync_links;
     if (recovery_fire) begin
-      link_resync = 12'hFFF;
+      link_resync = 22'h3FFFFF;
       hit("bcr_recovery_resync");
       if (resync_links != 0) hit("bcr_recovery_with_write");
     end
@@ -543,13 +579,14 @@ module tb;
   logic [                 `BCP_EVENT_W-1:0] m_xing_event;
   logic                                     m_xing_commit;
   logic                                     m_timing_resync;
-  logic [               `BCP_NUM_LINKS-1:0] m_link_resync;
+  logic [           `BCP_NUM_ALL_LINKS-1:0] m_link_resync;
   logic                                     m_commit_armed;
   logic                                     m_commit_pending;
   logic                                     s_commit_done;
   logic [               `BCP_NUM_LINKS-1:0] s_rx_locked;
-  logic [               `BCP_NUM_LINKS-1:0] s_rx_error;
-  logic [               `BCP_NUM_LINKS-1:0] s_align_error;
+  logic [           `BCP_NUM_ALL_LINKS-1:0] s_rx_error;
+  logic [           `BCP_NUM_ALL_LINKS-1:0] s_align_error;
+  logic [         `BCP_NUM_STRIP_LINKS-1:0] s_strip_enable;
   logic [                              7:0] s_align_latency;
   logic                                     s_release;
   logic [                   `BCP_SEQ_W-1:0] s_release_seq;
@@ -604,6 +641,7 @@ module tb;
       .s_rx_locked           (s_rx_locked),
       .s_rx_error            (s_rx_error),
       .s_align_error         (s_align_error),
+      .s_strip_enable        (s_strip_enable),
       .s_align_latency       (s_align_latency),
       .s_readout_error       (s_readout_error),
       .s_readout_busy        (s_readout_busy),
@@ -643,6 +681,7 @@ module tb;
   tb_rng               input_rng;
   tb_rng               margin_rng;
   tb_rng               test_rng;
+  tb_rng               strip_rng;
   string               test_name;
   int unsigned         seed;
   longint              cycle;
@@ -666,9 +705,11 @@ module tb;
   int                  late_per_mille;
   int                  done_delay_min;
   int                  done_delay_max;
+  bit                  strip_traffic;
   bit           [ 2:0] strobe_plan         [longint];
   bit                  strobe_skip         [longint];
-  bit           [25:0] error_plan          [longint];
+  // rx and aligner errors of links 0 to 11, readout errors, rx and aligner errors of links 12 to 21
+  bit           [45:0] error_plan          [longint];
 
   // expected answers
   typedef struct {
@@ -699,23 +740,25 @@ module tb;
     int        unit;
   } route_t;
 
-  answer_t         answers            [$];
-  request_t        requests           [$];
+  answer_t                           answers            [$];
+  request_t                          requests           [$];
 
   // register-bus units
-  bit              unit_busy;
-  int              unit_index;
-  bit              unit_silent;
-  bit              unit_fail;
-  bit              unit_write;
-  bit       [15:0] unit_addr;
-  bit       [31:0] unit_wdata;
-  bit       [31:0] unit_data;
-  longint          unit_request_cycle;
-  longint          unit_ack_cycle;
-  bit       [31:0] unit_memory        [bit [21:0]];
-  int              last_unit;
-  longint          commit_done_cycle;
+  bit                                unit_busy;
+  int                                unit_index;
+  bit                                unit_silent;
+  bit                                unit_fail;
+  bit                                unit_write;
+  bit       [                  15:0] unit_addr;
+  bit       [                  31:0] unit_wdata;
+  bit       [                  31:0] unit_data;
+  longint                            unit_request_cycle;
+  longint                            unit_ack_cycle;
+  bit       [                  31:0] unit_memory        [bit [21:0]];
+  int                                last_unit;
+  bit       [     `BCP_RB_UNITS-1:0] last_sel;
+  bit       [`BCP_NUM_ALL_LINKS-1:0] resync_seen;
+  longint                            commit_done_cycle;
 
   // stand-in for the aligner's schedule: crossings are released at P0 + L at least ten cycles
   // apart, the shadow takes accepted LATENCY writes and becomes active in R(x) + 1 of the
@@ -727,6 +770,9 @@ module tb;
   } crossing_t;
   bit        [7:0] align_shadow;
   bit        [7:0] align_active;
+  bit        [9:0] strip_shadow;
+  bit        [9:0] strip_active;
+  bit        [9:0] strip_change_value;
   crossing_t       align_queue        [$];
   bit              align_token;
   longint          align_last_release;
@@ -747,6 +793,8 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  always @(posedge clk) resync_seen <= resync_seen | m_link_resync;
+
   function automatic bit [31:0] unit_read_value(int unit, bit [15:0] addr);
     bit [21:0] key = {unit[5:0], addr};
     if (unit_memory.exists(key)) return unit_memory[key];
@@ -758,7 +806,7 @@ module tb;
     longint next_cycle;
     bit valid;
     bit [2:0] bits;
-    bit [25:0] errors;
+    bit [45:0] errors;
 
     next_cycle = cycle + 1;
     valid = 0;
@@ -793,12 +841,13 @@ module tb;
     s_timing_accept <= bits[0];
 
     for (int i = 0; i < 26; i++) errors[i] = input_rng.chance(error_per_mille);
+    for (int i = 26; i < 46; i++) errors[i] = strip_rng.chance(error_per_mille);
     if (error_plan.exists(next_cycle)) begin
       errors |= error_plan[next_cycle];
       error_plan.delete(next_cycle);
     end
-    s_rx_error      <= errors[11:0];
-    s_align_error   <= errors[23:12];
+    s_rx_error      <= {errors[35:26], errors[11:0]};
+    s_align_error   <= {errors[45:36], errors[23:12]};
     s_readout_error <= errors[25:24];
     s_rx_locked     <= 12'(input_rng.next());
     if (input_rng.chance(busy_per_mille)) s_readout_busy <= !s_readout_busy;
@@ -815,6 +864,8 @@ module tb;
     if (!rst_n) begin
       align_shadow = 40;
       align_active = 40;
+      strip_shadow = 0;
+      strip_active = 0;
       align_queue.delete();
       align_token = 0;
       align_last_release = -100;
@@ -861,8 +912,9 @@ module tb;
       // dropped, and a dropped token moves on
       if (token_now) begin
         token_release = next_cycle;
-        change_cycle  = next_cycle + 1;
-        change_value  = align_shadow;
+        change_cycle = next_cycle + 1;
+        change_value = align_shadow;
+        strip_change_value = strip_shadow;
         kept.delete();
         foreach (align_queue[i]) begin
           if (align_queue[i].p0 + align_shadow <= next_cycle + 1) begin
@@ -874,9 +926,14 @@ module tb;
         end
         align_queue = kept;
       end
-      if (change_cycle == next_cycle) align_active = change_value;
+      if (change_cycle == next_cycle) begin
+        align_active = change_value;
+        if (strip_active != strip_change_value) model.hit("strip_enable_changed");
+        strip_active = strip_change_value;
+      end
     end
     s_align_latency <= align_active;
+    s_strip_enable  <= strip_active;
   end
 
   // expected-value model, register-bus units and checks
@@ -937,7 +994,7 @@ module tb;
         mismatches++;
       end
       if (m_link_resync !== model.link_resync) begin
-        $error("cycle %0d: m_link_resync %03h, expected %03h", cycle, m_link_resync,
+        $error("cycle %0d: m_link_resync %06h, expected %06h", cycle, m_link_resync,
                model.link_resync);
         mismatches++;
       end
@@ -1006,8 +1063,9 @@ module tb;
                  m_reg_addr, m_reg_write);
           mismatches++;
         end else begin
-          request = requests.pop_front();
-          if (m_reg_sel != (6'd1 << request.unit) || m_reg_addr != request.addr
+          request  = requests.pop_front();
+          last_sel = m_reg_sel;
+          if (m_reg_sel != (`BCP_RB_UNITS'(1) << request.unit) || m_reg_addr != request.addr
               || m_reg_write != request.write || (request.write && m_reg_wdata != request.wdata)) begin
             $error(
                 "cycle %0d: request sel %b addr %04h write %0b data %08h, expected unit %0d addr %04h write %0b data %08h",
@@ -1050,7 +1108,7 @@ module tb;
           answers.push_back(answer);
         end
       end else if (unit_busy) begin
-        if (m_reg_sel != (6'd1 << unit_index) || m_reg_addr != unit_addr
+        if (m_reg_sel != (`BCP_RB_UNITS'(1) << unit_index) || m_reg_addr != unit_addr
             || (unit_write && m_reg_wdata != unit_wdata)) begin
           $error("cycle %0d: request to unit %0d changed before its answer (sel %b addr %04h)",
                  cycle, unit_index, m_reg_sel, m_reg_addr);
@@ -1064,13 +1122,17 @@ module tb;
             align_shadow = (unit_wdata[7:0] < 8) ? 8'd8 : unit_wdata[7:0];
             model.hit("latency_written");
           end
+          if (unit_write && !unit_fail && unit_index == `BCP_RB_ALIGN && unit_addr == 16'h0804
+              && unit_wdata[31:10] == 0)
+            strip_shadow = unit_wdata[9:0];
         end
         if (unit_silent && cycle == unit_request_cycle + 16) unit_busy = 0;
       end
       if (unit_busy && !unit_silent && cycle + 1 == unit_ack_cycle) begin
-        s_reg_ack   <= 6'd1 << unit_index;
-        s_reg_err   <= unit_fail ? 6'd1 << unit_index : 6'd0;
-        s_reg_rdata <= (unit_write || unit_fail) ? '0 : 192'(unit_data) << (32 * unit_index);
+        s_reg_ack <= `BCP_RB_UNITS'(1) << unit_index;
+        s_reg_err <= unit_fail ? `BCP_RB_UNITS'(1) << unit_index : `BCP_RB_UNITS'(0);
+        s_reg_rdata <= (unit_write || unit_fail) ? '0 :
+            (`BCP_RB_UNITS * `BCP_REG_DATA_W)'(unit_data) << (32 * unit_index);
       end else begin
         s_reg_ack   <= '0;
         s_reg_err   <= '0;
@@ -1078,9 +1140,9 @@ module tb;
       end
 
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
-                 s_align_error, s_align_latency, s_release, s_release_seq, s_readout_error,
-                 s_readout_busy, s_readout_margin_short, s_commit_done, access, write, addr, wdata,
-                 err, rdata);
+                 s_align_error, s_strip_enable, s_align_latency, s_release, s_release_seq,
+                 s_readout_error, s_readout_busy, s_readout_margin_short, s_commit_done, access,
+                 write, addr, wdata, err, rdata);
       if (access) begin
         answer = '{
             write: write,
@@ -1260,7 +1322,21 @@ module tb;
     int        offset;
 
     data = 32'(test_rng.next());
-    if (pick < 35) begin
+    if (strip_traffic && pick < 12) begin
+      // strip enables through the aligner, strip status and masks, strip mapper
+      case (test_rng.range(
+          0, 3
+      ))
+        0: addr = 18'h02010;
+        1: addr = test_rng.chance(500) ? 18'h00040 : 18'h00044;
+        2: addr = 18'h06000 + 18'(test_rng.range(0, 1023) * 4);
+        default:
+        addr = 18'h01300 + 18'(test_rng.range(0, 11) * 64) + 18'(test_rng.range(0, 15) * 4);
+      endcase
+      if (addr == 18'h02010 && test_rng.chance(900)) data = 32'(data[9:0]);
+      if (test_rng.chance(400)) axi_read(addr, data, resp);
+      else axi_write(addr, data, resp);
+    end else if (pick < 35) begin
       addr = 18'(test_rng.range(0, 16) * 4);
       if (test_rng.chance(100)) addr = 18'(test_rng.range(0, 1023) * 4);
       if (test_rng.chance(500)) axi_read(addr, data, resp);
@@ -1321,9 +1397,11 @@ module tb;
         '{18'h02C, "ERROR_STATUS", "W1C", 0, 0},
         '{18'h030, "IRQ_ENABLE", "RW", 0, 32'h0FFF001F},
         '{18'h034, "ACCEPT_COUNT", "RO", 0, 0},
-        '{18'h03C, "SCRATCH", "RW", 0, 32'hFFFFFFFF}
+        '{18'h03C, "SCRATCH", "RW", 0, 32'hFFFFFFFF},
+        '{18'h040, "STRIP_ERROR_STATUS", "W1C", 0, 0},
+        '{18'h044, "STRIP_IRQ_ENABLE", "RW", 0, 32'h000003FF}
     };
-    bit [17:0] unlisted[] = '{18'h038, 18'h040, 18'h100, 18'h800, 18'hFFC};
+    bit [17:0] unlisted[] = '{18'h038, 18'h048, 18'h100, 18'h800, 18'hFFC};
     bit [31:0] data;
     bit [1:0] resp;
     bit [31:0] pattern;
@@ -1377,7 +1455,7 @@ module tb;
 
     // the error and interrupt path
     axi_write(18'h030, 32'hFFFFFFFF, resp);
-    error_plan[cycle+3] = 26'h1 << 24;
+    error_plan[cycle+3] = 46'h1 << 24;
     wait_cycles(5);
     axi_read(18'h02C, data, resp);
     expect_word("ERROR_STATUS after a truncated event", data, 32'h8);
@@ -1395,7 +1473,9 @@ module tb;
         '{18'h01000, `BCP_RB_RX},
         '{18'h012FC, `BCP_RB_RX},
         '{18'h012C0, `BCP_RB_RX},
-        '{18'h01300, UNIT_NONE},
+        '{18'h01300, `BCP_RB_RX},
+        '{18'h0157C, `BCP_RB_RX},
+        '{18'h01580, UNIT_NONE},
         '{18'h01FFC, UNIT_NONE},
         '{18'h02000, `BCP_RB_ALIGN},
         '{18'h02FFC, `BCP_RB_ALIGN},
@@ -1403,7 +1483,9 @@ module tb;
         '{18'h03FFC, UNIT_NONE},
         '{18'h04000, `BCP_RB_MAP},
         '{18'h05FFC, `BCP_RB_MAP},
-        '{18'h06000, UNIT_NONE},
+        '{18'h06000, `BCP_RB_STRIP_MAP},
+        '{18'h06FFC, `BCP_RB_STRIP_MAP},
+        '{18'h07000, UNIT_NONE},
         '{18'h07FFC, UNIT_NONE},
         '{18'h08000, `BCP_RB_DEC},
         '{18'h09FFC, `BCP_RB_DEC},
@@ -1812,7 +1894,7 @@ module tb;
         wait_cycles(test_rng.range(3, 9));
         strobe_plan[cycle+offset+1] = 0;
         axi_write(18'h018, 0, resp);
-        error_plan[cycle+offset+1] = 26'(test_rng.next()) | 26'h1;
+        error_plan[cycle+offset+1] = 46'(26'(test_rng.next()) | 26'h1);
         axi_write(18'h02C, 32'hFFFFFFFF, resp);
         axi_read(18'h018, data, resp);
         axi_read(18'h02C, data, resp);
@@ -1867,7 +1949,7 @@ module tb;
         mismatches++;
       end
     end
-    if (m_link_resync != 12'hFFF) begin
+    if (m_link_resync != 22'h3FFFFF) begin
       $error("cycle %0d: no link resync %0d cycles after the record of a moved bcr", cycle,
              delay - 5);
       mismatches++;
@@ -1984,7 +2066,7 @@ module tb;
     while (resync < 0) begin
       @(posedge clk);
       if (cycle == p0 + 6) seq_n = int'(m_xing_seq);
-      if (cycle > p0 + 6 && m_link_resync == 12'hFFF) resync = cycle - 1;
+      if (cycle > p0 + 6 && m_link_resync == 22'h3FFFFF) resync = cycle - 1;
       if (++guard > 10 * k + 400) $fatal(1, "no link resync after a bcr");
     end
     seq_old = (seq_n + 1022) % 1024;
@@ -2104,6 +2186,251 @@ module tb;
     require('{"arm_refused_margin", "arm", "cancel", "commit_target", "commit_done"});
   endtask
 
+  // STRIP_ENABLE through the stand-in aligner: written, committed, active from R + 1 of the token
+  task automatic commit_strip_enable(bit [9:0] value);
+    bit [1:0] resp;
+    int       guard = 0;
+    axi_write(18'h02010, 32'(value), resp);
+    expect_resp("STRIP_ENABLE write", resp, 2'b00);
+    arm_commit(5, 60);
+    while (s_strip_enable !== value) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 2000) $fatal(1, "STRIP_ENABLE %03h never became active", value);
+    end
+    @(posedge clk iff !m_commit_pending);
+  endtask
+
+  // one receiver or aligner error of a strip link, with the status words it must leave
+  task automatic strip_error_once(int link, bit aligner, bit enabled);
+    bit [31:0] data;
+    bit [1:0] resp;
+    string what = $sformatf("%s error of strip link %0d", aligner ? "aligner" : "receiver", link);
+    error_plan[cycle+2] = 46'h1 << ((aligner ? 36 : 26) + link);
+    wait_cycles(4);
+    axi_read(18'h040, data, resp);
+    expect_word({"STRIP_ERROR_STATUS after ", what}, data, enabled ? 32'h1 << link : 32'h0);
+    axi_read(18'h02C, data, resp);
+    expect_word({"ERROR_STATUS after ", what}, data, enabled ? (aligner ? 32'h4 : 32'h2) : 32'h0);
+    axi_write(18'h040, 32'h3FF, resp);
+    axi_write(18'h02C, 32'hFFFFFFFF, resp);
+  endtask
+
+  task automatic test_strip_errors();
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    bit [ 9:0] enables[] = '{10'h155, 10'h3FF, 10'h000};
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    late_per_mille     = 0;
+    wait_cycles(30);
+
+    // every strip link is disabled after reset
+    for (int link = 0; link < 10; link++) begin
+      strip_error_once(link, 0, 0);
+      strip_error_once(link, 1, 0);
+    end
+
+    foreach (enables[i]) begin
+      commit_strip_enable(enables[i]);
+      for (int link = 0; link < 10; link++) begin
+        strip_error_once(link, 0, enables[i][link]);
+        strip_error_once(link, 1, enables[i][link]);
+      end
+
+      // the interrupt from the strip status alone, and a mask that leaves it low
+      axi_write(18'h030, 0, resp);
+      for (int link = 0; link < 10; link++) begin
+        axi_write(18'h044, 32'h1 << link, resp);
+        error_plan[cycle+2] = 46'h1 << (26 + link);
+        wait_cycles(4);
+        if (irq !== enables[i][link]) begin
+          $error("irq %0b after a receiver error of strip link %0d with STRIP_ENABLE %03h", irq,
+                 link, enables[i]);
+          mismatches++;
+        end
+        axi_write(18'h044, 32'h1 << ((link + 1) % 10), resp);
+        wait_cycles(2);
+        if (irq !== 1'b0) begin
+          $error("irq high with strip link %0d masked", link);
+          mismatches++;
+        end
+        axi_write(18'h040, 32'h3FF, resp);
+        axi_write(18'h02C, 32'hFFFFFFFF, resp);
+      end
+
+      // W1C in the cycle of a new error
+      axi_write(18'h044, 32'hFFFFFFFF, resp);
+      for (int offset = 1; offset < 7; offset++) begin
+        repeat (3) begin
+          wait_cycles(test_rng.range(3, 9));
+          error_plan[cycle+offset+1] = {20'(strip_rng.next()) | 20'h1, 26'd0};
+          axi_write(18'h040, 32'h3FF, resp);
+          axi_read(18'h040, data, resp);
+          axi_read(18'h02C, data, resp);
+        end
+      end
+
+      // random errors on every link
+      axi_write(18'h030, 32'h0FFF001F, resp);
+      error_per_mille = 30;
+      repeat (6) begin
+        wait_cycles(test_rng.range(10, 60));
+        axi_read(18'h040, data, resp);
+        observe();
+        axi_write(18'h040, 32'(test_rng.next()), resp);
+        axi_write(18'h02C, 32'(test_rng.next()), resp);
+      end
+      error_per_mille = 0;
+      wait_cycles(5);
+      axi_write(18'h040, 32'h3FF, resp);
+      axi_write(18'h02C, 32'hFFFFFFFF, resp);
+      axi_write(18'h044, 0, resp);
+    end
+    require('{"strip_error_enabled", "strip_error_disabled", "strip_clear_and_set", "strip_irq",
+            "strip_enable_changed", "commit_done"});
+  endtask
+
+  // LINK_RESYNC of the strip links and the bcr recovery of all 22 links
+  task automatic resync_once(bit [31:0] value);
+    bit [1:0] resp;
+    // after the edge, so that the collector's own update of this edge is not lost
+    #1;
+    resync_seen = 0;
+    axi_write(18'h01C, value, resp);
+    expect_resp("LINK_RESYNC write", resp, 2'b00);
+    wait_cycles(2);
+    expect_word($sformatf("links resynced by LINK_RESYNC %08h", value), 32'(resync_seen),
+                value & 32'h003FFFFF);
+  endtask
+
+  task automatic test_strip_resync();
+    regular_strobes();
+    release_drive = 1;
+    wait_cycles(30);
+    for (int link = 12; link < 22; link++) resync_once(32'h1 << link);
+    resync_once(32'h003FF000);
+    resync_once(32'hFFFFFFFF);
+    resync_once(32'h00000FFF);
+    resync_once(32'hFFC00000);
+    repeat (10) resync_once(32'(test_rng.next()));
+    wait_cycles(30);
+    bcr_next_crossing(40);
+    wait_cycles(60);
+    commit_latency(57);
+    bcr_next_crossing(57);
+    wait_cycles(80);
+    commit_latency(8);
+    bcr_next_crossing(8);
+    wait_cycles(40);
+    require('{"link_resync_strip", "bcr_recovery_resync", "bcr_move"});
+  endtask
+
+  // receiver region of the strip links, strip mapper select, shadowed strip registers
+  task automatic test_strip_regions();
+    route_t routes[$];
+    bit [17:0] shadows[] = '{
+        18'h02010,
+        18'h06000,
+        18'h06140,
+        18'h0627C,
+        18'h09040,
+        18'h0907C,
+        18'h09400,
+        18'h09BFC,
+        18'h0A018
+    };
+    bit [17:0] plain[] = '{
+        18'h06280,
+        18'h06400,
+        18'h06FFC,
+        18'h0200C,
+        18'h02014,
+        18'h0A010,
+        18'h0A01C,
+        18'h01300,
+        18'h0157C
+    };
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    for (int link = 12; link < 22; link++) begin
+      routes.push_back('{18'h01000 + 18'(64 * link), `BCP_RB_RX});
+      routes.push_back('{18'h0103C + 18'(64 * link), `BCP_RB_RX});
+    end
+    for (int link = 22; link < 64; link++)
+      routes.push_back('{18'h01000 + 18'(64 * link) + 18'(4 * (link % 16)), UNIT_NONE});
+    foreach (plain[i])
+      if (plain[i][17:12] == 6'h06) routes.push_back('{plain[i], `BCP_RB_STRIP_MAP});
+    routes.push_back('{18'h06000, `BCP_RB_STRIP_MAP});
+    routes.push_back('{18'h0627C, `BCP_RB_STRIP_MAP});
+    routes.push_back('{18'h02010, `BCP_RB_ALIGN});
+    routes.push_back('{18'h0A018, `BCP_RB_PIPE});
+    routes.push_back('{18'h20000, UNIT_NONE});
+    routes.push_back('{18'h20040, UNIT_NONE});
+    routes.push_back('{18'h24000, UNIT_NONE});
+    routes.push_back('{18'h2A000, UNIT_NONE});
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    late_per_mille     = 0;
+    foreach (routes[i]) begin
+      for (int write = 0; write < 2; write++) begin
+        last_unit = UNIT_NONE;
+        last_sel  = 0;
+        if (write) axi_write(routes[i].addr, 32'(test_rng.next()), resp);
+        else axi_read(routes[i].addr, data, resp);
+        if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
+          $error("%s of %05h went to unit %0d with response %0d, expected unit %0d",
+                 write ? "write" : "read", routes[i].addr, last_unit, resp, routes[i].unit);
+          mismatches++;
+        end
+        if (routes[i].unit == `BCP_RB_STRIP_MAP && last_sel != `BCP_RB_UNITS'(9'h100)) begin
+          $error("%s of %05h raised select %b, expected bit 8 only", write ? "write" : "read",
+                 routes[i].addr, last_sel);
+          mismatches++;
+        end
+      end
+    end
+
+    // shadowed strip registers refused while a commit is pending, neighbours forwarded
+    wait_cycles(30);
+    arm_commit(6, 600);
+    foreach (shadows[i]) begin
+      last_unit = UNIT_NONE;
+      axi_write(shadows[i], 32'(test_rng.next()), resp);
+      expect_resp("shadow write while pending", resp, 2'b10);
+      if (last_unit != UNIT_NONE) begin
+        $error("shadow write to %05h forwarded while pending", shadows[i]);
+        mismatches++;
+      end
+      axi_read(shadows[i], data, resp);
+      expect_resp("shadow read while pending", resp, 2'b00);
+    end
+    foreach (plain[i]) begin
+      last_unit = UNIT_NONE;
+      axi_write(plain[i], 32'(test_rng.next()), resp);
+      expect_resp("plain write while pending", resp, 2'b00);
+      if (last_unit == UNIT_NONE) begin
+        $error("write to %05h not forwarded while pending", plain[i]);
+        mismatches++;
+      end
+    end
+    if (!m_commit_pending) begin
+      $error("commit completed before the shadowed writes were tried");
+      mismatches++;
+    end
+    @(posedge clk iff !m_commit_pending);
+    foreach (shadows[i]) begin
+      axi_write(shadows[i], 32'(test_rng.next()) & 32'h3FF, resp);
+      expect_resp("shadow write after commit", resp, 2'b00);
+    end
+    require('{"rx_strip_link", "rx_link_refused", "strip_map", "shadow_refused", "commit_done"});
+  endtask
+
   task automatic test_random(int operations);
     regular_strobes();
     strobe_ok_per_mille = 950;
@@ -2135,12 +2462,14 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("ops=%d", operations)) operations = 1500;
+    strip_traffic = $test$plusargs("strips");
     bus_rng    = new(64'(seed) * 5 + 1);
     unit_rng   = new(64'(seed) * 5 + 2);
     timing_rng = new(64'(seed) * 5 + 3);
     input_rng  = new(64'(seed) * 5 + 4);
     margin_rng = new(64'(seed) * 5 + 6);
     test_rng   = new(64'(seed) * 5 + 5);
+    strip_rng  = new(64'(seed) * 5 + 7);
     model = new();
     cycle = 0;
     model_ready = 0;
@@ -2177,6 +2506,7 @@ module tb;
     s_readout_busy = 0;
     s_readout_margin_short = 0;
     s_align_latency = 40;
+    s_strip_enable = 0;
     s_release = 0;
     s_release_seq = 0;
     s_reg_ack = 0;
@@ -2188,23 +2518,26 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "reset_values": test_reset_values();
-      "regions":      test_regions();
-      "shadow":       test_shadow();
-      "arm":          test_arm();
-      "wrap":         test_wrap();
-      "strobes":      test_strobes();
-      "resync":       test_resync();
-      "same_cycle":   test_same_cycle();
-      "reset_mid":    test_reset_mid();
-      "clear_race":   test_clear_race();
-      "saturate":     test_saturate();
-      "bcr_move":     test_bcr_move();
-      "bcr_commit":   test_bcr_commit();
-      "bcr_latency":  test_bcr_latency();
-      "arm_margin":   test_arm_margin();
-      "random":       test_random(operations);
-      default:        $fatal(1, "unknown test %s", test_name);
+      "reset_values":  test_reset_values();
+      "regions":       test_regions();
+      "shadow":        test_shadow();
+      "arm":           test_arm();
+      "wrap":          test_wrap();
+      "strobes":       test_strobes();
+      "resync":        test_resync();
+      "same_cycle":    test_same_cycle();
+      "reset_mid":     test_reset_mid();
+      "clear_race":    test_clear_race();
+      "saturate":      test_saturate();
+      "bcr_move":      test_bcr_move();
+      "bcr_commit":    test_bcr_commit();
+      "bcr_latency":   test_bcr_latency();
+      "arm_margin":    test_arm_margin();
+      "strip_errors":  test_strip_errors();
+      "strip_resync":  test_strip_resync();
+      "strip_regions": test_strip_regions();
+      "random":        test_random(operations);
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
 

@@ -69,7 +69,7 @@ module tb;
   logic [      `BCP_EVENT_W-1:0] m_xing_event;
   logic                          m_xing_commit;
   logic                          m_timing_resync;
-  logic [    `BCP_NUM_LINKS-1:0] m_link_resync;
+  logic [`BCP_NUM_ALL_LINKS-1:0] m_link_resync;
   logic                          m_commit_armed;
   logic                          m_commit_pending;
   logic                          irq;
@@ -134,6 +134,7 @@ module tb;
       .s_rx_locked      ('0),
       .s_rx_error       ('0),
       .s_align_error    ('0),
+      .s_strip_enable   ('0),
       .s_align_latency  (8'd40),
       .s_readout_error  ('0),
       .s_readout_busy   (1'b0),
@@ -585,7 +586,7 @@ module tb;
   // one cycle of the model, in the order the specification gives
 
   bit reset_seen;
-  bit [LINKS-1:0] link_resync_write;
+  bit [`BCP_NUM_ALL_LINKS-1:0] link_resync_write;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -675,10 +676,10 @@ module tb;
           expect_word[i].delete(cycle);
         end
         begin
-          automatic bit [LINKS-1:0] e = link_resync_write;
+          automatic bit [`BCP_NUM_ALL_LINKS-1:0] e = link_resync_write;
           if (expect_resync.exists(cycle)) e = e | expect_resync[cycle];
           if (m_link_resync !== e) begin
-            $error("cycle %0d: m_link_resync %03h, expected %03h", cycle, m_link_resync, e);
+            $error("cycle %0d: m_link_resync %06h, expected %06h", cycle, m_link_resync, e);
             mismatches++;
           end
           if (expect_resync.exists(cycle) && (link_resync_write & expect_resync[cycle]) != 0) begin
@@ -711,7 +712,7 @@ module tb;
       act_addr  <= s_axil_araddr;
     end
     if (rst_n && s_axil_awvalid && s_axil_awready && s_axil_awaddr[17:2] == 16'h0007) begin
-      link_resync_write <= s_axil_wdata[11:0];
+      link_resync_write <= s_axil_wdata[`BCP_NUM_ALL_LINKS-1:0];
     end
   end
 
