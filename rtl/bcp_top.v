@@ -304,7 +304,7 @@ module bcp_top (
       .m_commit_armed        (commit_armed),
       .m_commit_pending      (commit_pending),
       .s_commit_done         (commit_done),
-      .s_rx_locked           (rx_locked),
+      .s_rx_locked           (rx_locked[`BCP_NUM_LINKS-1:0]),
       .s_rx_error            (rx_error),
       .s_align_error         (align_error),
       .s_align_latency       (align_latency),
