@@ -21,4 +21,19 @@ foreach net [$block getNets] {
 }
 puts $out "signal_nets $signal_nets"
 puts $out "unrouted_nets $unrouted"
+
+# hold buffers of the PDK left in the routed netlist
+set hold_cells 0
+foreach inst [$block getInsts] {
+  if {[string match {HB*xp67_ASAP7*} [[$inst getMaster] getName]]} { incr hold_cells }
+}
+puts $out "hold_cells $hold_cells"
 close $out
+
+# earliest and latest clock arrival at the register and macro clock pins
+foreach corner $::env(CORNERS) {
+  set out [open $::env(REPORTS_DIR)/bcp_route.rpt a]
+  puts $out "clock_latency $corner"
+  close $out
+  report_clock_latency -corner $corner -digits 1 >> $::env(REPORTS_DIR)/bcp_route.rpt
+}
