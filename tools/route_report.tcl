@@ -22,11 +22,16 @@ foreach net [$block getNets] {
 puts $out "signal_nets $signal_nets"
 puts $out "unrouted_nets $unrouted"
 
-# hold buffers of the PDK left in the routed netlist
+# Buffers that hold repair inserted (named holdN) and are left in the routed
+# netlist, whatever cell a later repair gave them, and cells of the PDK's hold
+# buffer type, which also count buffers that hold repair resized to one.
+set hold_buffers 0
 set hold_cells 0
 foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} { incr hold_buffers }
   if {[string match {HB*xp67_ASAP7*} [[$inst getMaster] getName]]} { incr hold_cells }
 }
+puts $out "hold_buffers $hold_buffers"
 puts $out "hold_cells $hold_cells"
 close $out
 
