@@ -35,15 +35,53 @@ multicycle paths or other timing exceptions.
    * - clock uncertainty
      - 50 ps setup, 20 ps hold
    * - input delay
-     - 748.5 ps maximum (30% of the period), 100 ps minimum
+     - 748.5 ps maximum (30% of the period), 145 ps minimum
    * - output delay
      - 748.5 ps maximum, -20 ps minimum
    * - output load
      - 2 fF
 
 The minimum input delay stands for a register of a neighbouring unit on the
-same clock tree. It does not grow with the unit's own tree, so a unit whose
-tree is much later pays the difference in hold buffers at its inputs.
+same chip clock tree, whose clock arrives after that unit's own insertion
+delay. It is taken from the earliest clock arrival at a register or macro
+clock pin in the layouts of the control unit, the derandomizer and the
+readout pipeline, which is 143.1 ps at BC in the control unit. Less a margin
+of 30 ps, the skew to which the trees of these units are balanced, for the
+difference between the units' clock pins on the chip tree, and plus 32 ps
+from ``CLK`` to ``QN`` of the PDK's ``DFFHQNx1`` register at BC (the falling
+output at the least slew and load of its table, 5 ps and 0.72 fF), this gives
+145 ps. Release 1.1 was laid out with 100 ps. The arrivals below come from the
+route report of each unit's target (``make build/impl/unit/UNIT/result.txt``)
+in the layouts made with 100 ps, and rise edges are given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - clock arrival, WC
+     - clock arrival, BC
+   * - ``bcp_control``
+     - 240.4 to 277.8 ps
+     - 143.1 to 169.2 ps
+   * - ``bcp_derand``
+     - 307.5 to 373.2 ps
+     - 191.6 to 241.5 ps
+   * - ``bcp_readout_pipe``
+     - 372.0 to 429.2 ps
+     - 212.6 to 266.7 ps
+
+One minimum input delay serves both corners, so hold at WC is timed against
+the arrival at BC, although the neighbouring tree is later at WC too. Before
+hold repair the worst hold path of each of the three units starts at an input
+at WC, and the 45 ps more of input delay moved it by exactly that much. The
+inputs of the derandomizer and the readout pipeline still need about 270 ps
+and 370 ps of delay at WC. The value assumes that no driving unit has a tree
+earlier than 143 ps at BC. The trees of the link aligner, the mapper and the
+output formatter, which drive inputs of the readout pipeline, were not
+measured at BC, and the chip inputs that reach a unit without a register
+(the AXI4-Lite and timing inputs of the control unit, ``m_readout_tready``
+and ``rst_n``) come from outside the chip tree. The other units were laid out
+with 100 ps and were not laid out again.
 
 The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). The link aligner and the decision engine are laid out at
@@ -60,10 +98,9 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline reach 308 to 373 ps and
-372 to 429 ps at WC, timed on the extracted wires of their current layouts by
-a clock latency report that is not part of ``make pnr``, so their inputs need
-a few hundred picoseconds of delay to meet the 100 ps minimum input delay. In
+The trees of the derandomizer and the readout pipeline reach 309 to 376 ps and
+372 to 428 ps at WC in their current layouts, so their inputs need a few
+hundred picoseconds of delay to meet the 145 ps minimum input delay. In
 release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
 router on the placement of an earlier derandomizer layout, where the tree as
 set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24`` root
@@ -79,7 +116,14 @@ tree and after global routing runs from layout hooks (``syn/hold_cts.tcl``, ``sy
 in place of the flow's own. It may use the PDK's hold buffers (``HB1xp67``
 to ``HB4xp67``), which stay on the don't-use list for every other step, and
 aims at a hold margin of 25 ps instead of 10 ps. It keeps 60 ps of setup
-slack in hand after the tree and 80 ps after global routing.
+slack in hand after the tree and 80 ps after global routing. With the 145 ps
+minimum input delay the inputs of the three units still miss hold at WC by
+180 ps (control unit), 270 ps (derandomizer) and 368 ps (readout pipeline)
+after the tree, so the hooks were kept for all three. A trial layout of the
+control unit with the flow's own hold repair and ``BUFx2`` cells, run outside
+``make pnr`` and without the equivalence checks, met setup and hold at both
+corners and routed clean, but with 9,751 hold buffers against 6,602 with the
+hooks. The derandomizer and the readout pipeline were not tried without them.
 
 Full-design synthesis
 ---------------------
@@ -207,8 +251,10 @@ figure. Slack is in ps after routing. Every row is on the RTL of the
 full-design synthesis above. The rows of the link receiver, the sum engine
 and the reduced mapper come from the release 1.0 runs, because the RTL of
 these units has not changed since, and they were not run again. Every other
-row was measured on the current RTL. Routed nets counts signal nets with two
-or more pins, and every one of them has a wire. The equivalence
+row was measured on the current RTL. The rows of the control unit, the
+derandomizer and the readout pipeline were laid out with the minimum input
+delay of 145 ps, every other row with 100 ps. Routed nets counts signal nets
+with two or more pins, and every one of them has a wire. The equivalence
 columns give the check's exit code, where only 0 is a pass.
 
 .. list-table::
@@ -230,12 +276,12 @@ columns give the check's exit code, where only 0 is a pass.
      - 57,878
      - 24,542
      - +25
-     - +102
-     - +54
-     - +728
-     - +14
+     - +333
+     - +62
+     - +714
+     - +11
      - 0
-     - 75,007
+     - 73,803
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -326,24 +372,24 @@ columns give the check's exit code, where only 0 is a pass.
      - 43,813
      - 119,208
      - +214
-     - +240
+     - +36
      - +75
-     - +1,065
+     - +995
      - +15
      - 0
-     - 120,306
+     - 115,460
      - 0
      - 0
    * - ``bcp_derand``
      - 46,445
      - 60,227
      - +72
-     - +14
-     - +70
-     - +616
-     - +23
+     - +115
+     - +57
+     - +639
+     - +24
      - 0
-     - 135,341
+     - 129,907
      - 0
      - 0
    * - ``bcp_decision``
@@ -374,6 +420,90 @@ columns give the check's exit code, where only 0 is a pass.
 The link receiver is laid out with its default parameters. Its twelve
 instances in the top level differ only in parameters.
 
+The control unit, the derandomizer and the readout pipeline were laid out
+twice on the same RTL and settings, first with the minimum input delay of
+100 ps and then with 145 ps (Constraints, above). Every figure below was
+measured by ``make build/impl/unit/UNIT/result.txt``, one target per unit and
+layout, with ``BUILD_DIR`` set to a folder of its own for each set and
+``IMPL_CORES=2``, two targets at a time. The layouts with 100 ps gave the
+figures of release 1.1 to the decimal. Hold buffers counts the buffers that
+hold repair inserted and that are left in the routed netlist, whatever cell
+a later repair gave them. Hold cells counts the cells of the PDK's hold
+buffer types (``HB1xp67`` to ``HB4xp67``), including buffers that hold repair
+resized to one. Both come from the route report. Every layout passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - minimum input delay
+     - hold buffers
+     - hold cells
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+   * - ``bcp_control``
+     - 100 ps
+     - 8,335
+     - 8,635
+     - +102.0
+     - +53.7
+     - +727.6
+     - +14.2
+   * - ``bcp_control``
+     - 145 ps
+     - 6,602
+     - 6,578
+     - +332.7
+     - +62.0
+     - +713.6
+     - +10.8
+   * - ``bcp_readout_pipe``
+     - 100 ps
+     - 48,312
+     - 46,312
+     - +239.9
+     - +74.5
+     - +1,065.3
+     - +15.1
+   * - ``bcp_readout_pipe``
+     - 145 ps
+     - 43,544
+     - 42,556
+     - +35.8
+     - +74.8
+     - +995.1
+     - +15.2
+   * - ``bcp_derand``
+     - 100 ps
+     - 55,004
+     - 60,506
+     - +14.3
+     - +69.8
+     - +616.0
+     - +23.3
+   * - ``bcp_derand``
+     - 145 ps
+     - 51,409
+     - 45,903
+     - +115.2
+     - +57.1
+     - +639.4
+     - +24.2
+
+The 45 ps of input delay took 21% of the hold buffers from the control
+unit, 10% from the readout pipeline and 7% from the derandomizer. The rest
+stays because hold at WC is timed against the arrival at BC (Constraints,
+above). In the derandomizer the hooks' hold repair inserted 21% fewer
+buffers after the tree and 17% fewer after global routing. The setup repair
+after global routing also inserts hold buffers, from ``BUFx2`` cells because
+the hold buffer types are excluded there. With 100 ps it was taken back
+together with its 6,262 hold buffers. With 145 ps it was kept with 7,196, and
+6,956 of the hold buffers in the routed netlist are ``BUFx2`` to ``BUFx6f``
+cells (34 with 100 ps). The hold cells therefore fell by 24% and the hold
+buffers by 7%.
+
 The output formatter with its jet frame has grown from 2,731 to 4,617 cells
 and passes, in a step of about a minute. Its worst setup path at WC stays
 within the jet frame's data register (``jet_data_reg``), with 594 ps to
@@ -389,12 +519,14 @@ The control unit passes, on the RTL with the bunch-counter recovery from
 the active latency and the PLAY_ACTIVE changes, in a step of under five
 minutes. Its 24 memories of 256x64 take two thirds of its area and stand in
 six columns of four on a core of about 250 um at 40% utilization. It takes
-the hold repair of the derandomizer and the readout pipeline (above), which
-added about 5,500 hold buffers after the tree and 2,800 after global routing.
-Setup is met with 102 ps to spare at WC, on the path from the input
-``s_timing_valid`` through hold buffers to the accept counter
-(``u_timing.accept_count_reg``), and hold at BC by 14 ps at a data pin of a
-playback memory.
+the hold repair of the derandomizer and the readout pipeline (above). With
+the 145 ps minimum input delay 2,610 endpoints missed hold after the tree,
+and the repair added 4,557 hold buffers there and 2,045 after global routing
+(5,503 and 2,832 with 100 ps). Setup is met with 333 ps to spare at WC, on
+the path from the input ``s_timing_valid`` through hold buffers to the accept
+counter (``u_timing.accept_count_reg``), against 102 ps with 100 ps. Hold at
+BC is met by 11 ps, from a spy word register (``u_spy.word_data_reg``) to a
+data pin of a spy memory.
 
 In the release 1.0 layout the clock tree reached 200 to 329 ps at WC against
 the 100 ps minimum input delay. With the flow's own hold repair that layout
@@ -423,12 +555,16 @@ and passes. The step took seven and a half minutes. The jet row memory of
 address and is read in the same cycle. The column placement fills eight
 columns of six in name order, so the 41 macros stand in seven columns and the
 column at the east core edge stays empty. The core is 550 um wide at 40%
-utilization. After the tree 18,730 endpoints missed hold. Hold repair added
-about 34,100 hold buffers after the tree and 14,200 after global routing,
-which closed hold and raised the utilization to 42%. Detailed routing cleared
-the 4,844 violations of its first pass. The worst setup path at WC runs from
-the register bus input ``s_reg_addr`` to ``reg_rdata_reg``, with 240 ps to
-spare. Hold at BC is met by 15 ps, on a path from a register
+utilization. With the 145 ps minimum input delay 18,450 endpoints missed hold
+after the tree (18,730 with 100 ps). Hold repair added 30,602 hold buffers
+after the tree and 12,942 after global routing (34,089 and 14,223 with
+100 ps), which closed hold and raised the utilization to 42%. Detailed
+routing cleared the 4,876 violations of its first pass. The worst setup path
+at WC runs from the register bus input ``s_reg_wdata`` to ``jet_slices_reg``
+through 13 hold buffers, five of them behind the input and eight on
+internal nets of the path. It has 36 ps to spare,
+where the layout with 100 ps had 240 ps on the path from ``s_reg_addr`` to
+``reg_rdata_reg``. Hold at BC is met by 15 ps, on a path from a register
 (``stage_link_reg``) to a tower copy memory data pin.
 
 Before its release 1.0 layout the tower copy's memory enable went through the
@@ -456,14 +592,17 @@ The derandomizer (46,445 cells, 44 macros) is laid out whole by
 minutes. Its 28 memories of 64x256, ten result memories of 256x64 and six
 jet-word memories of 256x64 stand in six columns of eight on a core of
 383 um at 42% utilization. The 64x256 memories of a column are 0.7 um apart,
-and the layout still routes clean. After the tree 12,538 endpoints missed
-hold. Hold repair added about 40,300 hold buffers after the tree and 14,980
-after global routing, where the setup repair ended worse than it began and
-was undone by the router. The core utilization rose to 47%. Detailed routing
-cleared the 16,398 violations of its first pass. Setup is met with 14 ps to
-spare at WC, on the path from the input ``s_reg_sel`` through hold buffers and
-the increment of ``lost_count_reg``, where a counter's low bits need hold
-delay and its carry to bit 31 needs setup. Hold at BC is met by 23 ps.
+and the layout still routes clean. With the 145 ps minimum input delay
+12,025 endpoints missed hold after the tree (12,538 with 100 ps). Hold repair
+added 31,795 hold buffers after the tree and 19,614 after global routing
+(40,308 and 21,242 with 100 ps), and the core utilization rose to 46% (47%
+with 100 ps). Detailed routing cleared the 16,942 violations of its first
+pass. Setup is met with 115 ps to spare at WC, on the path from the input
+``s_reg_addr`` through hold buffers and the increment of ``lost_count_reg``,
+where a counter's low bits need hold delay and its carry to bit 31 needs
+setup. With 100 ps it had 14 ps on the same counter, from ``s_reg_sel``, and
+the setup repair after global routing ended worse than it began and was
+undone by the router. Hold at BC is met by 24 ps.
 
 In the release 1.0 layout (42,478 cells, 38 macros in six columns of seven
 on a core of 367 um) the clock tree reached 399 to 422 ps at WC, against

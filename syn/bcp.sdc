@@ -12,7 +12,11 @@ set_output_delay -clock clk -min -20 [all_outputs]
 set_load 2 [all_outputs]
 
 # Every unit input is driven by a register of a neighbouring unit on the same
-# clock tree, so its earliest arrival holds that tree's insertion delay and a
-# clock-to-output delay (about 80 ps and 40 ps). Without this the router pads
-# every input with hold buffers against an ideal source clock.
-set_input_delay -clock clk -min 100 $data_inputs
+# chip clock tree, so its earliest arrival holds that unit's insertion delay
+# and a clock-to-output delay. The earliest clock arrival measured in the
+# layouts of the control unit, the derandomizer and the readout pipeline is
+# 143 ps, at BC in the control unit. Less 30 ps for skew between the units'
+# clock pins, plus 32 ps from CLK to QN of a DFFHQNx1 at BC, gives 145 ps.
+# One value serves both corners, so hold at WC is checked against the BC
+# arrival, which is earlier than a neighbour at WC would send.
+set_input_delay -clock clk -min 145 $data_inputs

@@ -103,10 +103,12 @@ export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -max_ske
 endif
 
 # The data inputs of the derandomizer, the readout pipeline and the control
-# unit meet macro write data pins a whole tree after the 100 ps port budget.
-# With BUFx2 cells the hold repair stopped at its buffer limit, so it runs
-# from hooks with the kit's hold buffers. Routed wires took about 17 ps of hold at BC from the
-# global-route estimate, hence the wider hold margin.
+# unit meet macro write data pins a whole tree after the 145 ps minimum input
+# delay. With BUFx2 cells the hold repair stopped at its buffer limit, so it
+# runs from hooks with the kit's hold buffers. The control unit closes hold
+# with BUFx2 cells too, but with half as many buffers again. Routed wires took
+# about 17 ps of hold at BC from the global-route estimate, hence the wider
+# hold margin.
 ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control),)
 export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
