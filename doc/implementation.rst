@@ -425,8 +425,11 @@ twice on the same RTL and settings, first with the minimum input delay of
 100 ps and then with 145 ps (Constraints, above). Every figure below was
 measured by ``make build/impl/unit/UNIT/result.txt``, one target per unit and
 layout, with ``BUILD_DIR`` set to a folder of its own for each set and
-``IMPL_CORES=2``, two targets at a time. The layouts with 100 ps gave the
-figures of release 1.1 to the decimal. Hold buffers counts the buffers that
+``IMPL_CORES=2``, two targets at a time. The layouts with 100 ps were made
+from a copy of the tree with the earlier constraint file, and they gave the
+figures of release 1.1 to the decimal. Each set was laid out twice, and the
+second run, whose route report also counts the hold buffers, repeated every
+figure of the first. Hold buffers counts the buffers that
 hold repair inserted and that are left in the routed netlist, whatever cell
 a later repair gave them. Hold cells counts the cells of the PDK's hold
 buffer types (``HB1xp67`` to ``HB4xp67``), including buffers that hold repair
