@@ -207,12 +207,12 @@ Playback and spy
 
 Playback and spy capture sit under ``bcp_control`` in
 ``bcp_control_playspy``, which takes the requests of register-bus select bit
-6 and hands the spy registers (0x100 to 0x1FF) and the spy windows (0xA000 and
+9 and hands the spy registers (0x100 to 0x1FF) and the spy windows (0xA000 and
 up) to ``bcp_control_spy`` and everything else in the region to
 ``bcp_control_play``. Both answer in the cycle after the request, which is
-cycle H + 2 of the handshake. Select bit 6 exists only inside the control
+cycle H + 2 of the handshake. Select bit 9 exists only inside the control
 unit: its requests are kept off ``m_reg_write`` and ``m_reg_read``, so the
-register bus of the other units keeps six selects. A buffer is either played
+register bus of the other units keeps nine selects. A buffer is either played
 or captured or open to the register bus, never two at once, which is why
 those accesses are refused while a link plays or a capture runs.
 

@@ -92,7 +92,7 @@ environment row p + 1 of each layer.
        with the sorted objects, which the shape codes hold back by two
        cycles
 
-The depth is 19 cycles from the image to the sums. The row sums are 14 bits
+The depth is 21 cycles from the image to the sums, two of them output delay stages. The row sums are 14 bits
 (at most 16 x 1023). A new image can arrive in ``R + 24`` and its gate stage
 rewrites the row sums from ``R + 25``. The sums of the earlier crossing are
 safe in the bank by then, which is loaded again only with column 7 of the new
@@ -211,7 +211,7 @@ Checker
    * - ``a_image_spacing``
      - images at least ten cycles apart
    * - ``a_latency``, ``a_no_stray_valid``
-     - ``m_valid`` exactly 19 cycles after every image and at no other time
+     - ``m_valid`` exactly 21 cycles after every image and at no other time
    * - ``a_output_spacing``
      - ``m_valid`` at least ten cycles apart
    * - ``a_reset_quiet``
@@ -240,7 +240,7 @@ always carries random towers and 1023s, which must never count. The model is
 written from the specification: it applies the active cut of each core
 tower's layer and column bin, sums the rows, and forms Ex and Ey as the floor
 of the exact integer sums divided by 1024. Every cycle is checked:
-``m_valid`` must pulse exactly 19 cycles after each image with ET, Ex, Ey and
+``m_valid`` must pulse exactly 21 cycles after each image with ET, Ex, Ey and
 the flag equal to the model, and nowhere else. Register reads are checked
 against the model's shadow after reset, after writes with stray bits outside
 the fields, and at unlisted offsets.
@@ -277,7 +277,7 @@ against the new ones.
        every commit changes the sums of both crossings, so that a table
        copied a stage early or late shows.
    * - ``reset_mid``
-     - reset 1 to 19 cycles after an image, while its predecessor is in the
+     - reset 1 to 21 cycles after an image, while its predecessor is in the
        multipliers, with and without the token, then register reads and
        crossings on the reset tables
    * - ``back_to_back``, ``random_gaps``, ``random_8``

@@ -147,7 +147,7 @@ Checker
        ``a_sums_crossing_end``
      - window columns 0 to 7 on consecutive cycles
    * - ``a_decisions_follow_sums``, ``a_no_stray_decision``
-     - decisions of column c exactly three cycles after its sums
+     - decisions of column c exactly five cycles after its sums
    * - ``a_one_local_max``
      - at most one local maximum in each group
    * - ``a_commit_loaded``
@@ -181,7 +181,7 @@ the interface specification works out the RoI core, rings, jet ET,
 saturation, link error and local maximum of every window from the image
 alone, applies the active thresholds and size bits, picks one jet per group,
 sorts by insertion and counts the hits of each set. Every crossing is checked
-in exactly the cycle 19 after its image, ``m_valid`` must equal the object
+in exactly the cycle 21 after its image, ``m_valid`` must equal the object
 selector's in every cycle, and registers are read back after reset and after
 writes, including unlisted offsets, stray bits and writes while a commit is
 pending. In every cycle, reset included, the acknowledge must be high exactly
