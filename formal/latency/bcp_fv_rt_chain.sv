@@ -17,8 +17,7 @@ module bcp_fv_rt_chain (
     input wire [        `BCP_REG_DATA_W-1:0] reg_wdata,
     input wire                               reg_write,
     input wire                               reg_read,
-    input wire [          `BCP_RB_UNITS-1:0] reg_sel,
-    input wire                               strip_reg_sel
+    input wire [          `BCP_RB_UNITS-1:0] reg_sel
 );
 
   localparam COLS = `BCP_NUM_COLS;
@@ -68,9 +67,6 @@ module bcp_fv_rt_chain (
   wire [           `BCP_STRIP_IMAGE_W-1:0] strip_image;
   wire [           `BCP_NUM_STRIP_POS-1:0] strip_image_link_error;
   wire [         `BCP_NUM_STRIP_LINKS-1:0] strip_image_zeroed;
-  wire [              `BCP_REG_DATA_W-1:0] strip_reg_rdata;
-  wire                                     strip_reg_ack;
-  wire                                     strip_reg_err;
 
   // shape codes, one column a cycle
   wire                                     shape_valid;
@@ -200,7 +196,7 @@ module bcp_fv_rt_chain (
       .m_zeroed        (sums_zeroed)
   );
 
-  // strip mapper, on a select of its own
+  // strip mapper
   bcp_strip_map u_strip_map (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -223,10 +219,10 @@ module bcp_fv_rt_chain (
       .s_reg_wdata       (reg_wdata),
       .s_reg_write       (reg_write),
       .s_reg_read        (reg_read),
-      .s_reg_sel         (strip_reg_sel),
-      .m_reg_rdata       (strip_reg_rdata),
-      .m_reg_ack         (strip_reg_ack),
-      .m_reg_err         (strip_reg_err)
+      .s_reg_sel         (reg_sel[`BCP_RB_STRIP_MAP]),
+      .m_reg_rdata       (reg_rdata[`BCP_RB_STRIP_MAP*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack         (reg_ack[`BCP_RB_STRIP_MAP]),
+      .m_reg_err         (reg_err[`BCP_RB_STRIP_MAP])
   );
 
   // shape codes
