@@ -34,20 +34,21 @@ module align_formal (
   localparam [1:0] BODY = 2'b11;
 
   reg                       init = 1'b1;
-  reg  [               3:0] position          [0:ALL_LINKS-1];
-  reg                       first_written     [0:ALL_LINKS-1];
-  reg                       second_written    [0:ALL_LINKS-1];
-  reg                       first_released    [0:ALL_LINKS-1];
-  reg                       second_released   [0:ALL_LINKS-1];
+  reg  [               3:0] position           [0:ALL_LINKS-1];
+  reg                       first_written      [0:ALL_LINKS-1];
+  reg                       second_written     [0:ALL_LINKS-1];
+  reg                       first_released     [0:ALL_LINKS-1];
+  reg                       second_released    [0:ALL_LINKS-1];
   reg  [               4:0] since_word0;
 
   // cover marks
-  reg                       wrapped           [0:ALL_LINKS-1];
+  reg                       wrapped            [0:ALL_LINKS-1];
   reg                       flushed;
-  reg                       wrap_release      [0:ALL_LINKS-1];
+  reg                       wrap_release       [0:ALL_LINKS-1];
   reg                       flush_release;
   reg                       strip_was_off;
   reg                       strip_off_release;
+  reg                       strip_open_release;
 
   wire [     ALL_LINKS-1:0] rx_first;
   wire [     ALL_LINKS-1:0] rx_last;
@@ -307,14 +308,19 @@ module align_formal (
   // strip lane closed in a release, then a marked frame released by it
   always @(posedge clk) begin
     if (init) begin
-      flushed           <= 1'b0;
-      flush_release     <= 1'b0;
-      strip_was_off     <= 1'b0;
-      strip_off_release <= 1'b0;
+      flushed            <= 1'b0;
+      flush_release      <= 1'b0;
+      strip_was_off      <= 1'b0;
+      strip_off_release  <= 1'b0;
+      strip_open_release <= 1'b0;
     end else begin
       if (m_valid && m_index == 4'd0 && !m_strip_enable[0]) begin
         strip_was_off <= 1'b1;
         if (first_released[LINKS]) strip_off_release <= 1'b1;
+      end
+      if (strip_was_off && m_valid && m_index == 4'd0 && m_strip_data[1:0] == SECOND &&
+          first_released[LINKS]) begin
+        strip_open_release <= 1'b1;
       end
       if (dut.flush_now) flushed <= 1'b1;
       if (flushed && m_valid && m_index == 4'd0 && m_data[1:0] == SECOND && first_released[0]) begin
@@ -345,7 +351,7 @@ module align_formal (
     if (!init) begin
       cover (wrap_release[0] && flush_release);
       cover (wrap_release[0] && wrap_release[1]);
-      cover (strip_was_off && second_released[LINKS] && first_released[LINKS]);
+      cover (strip_open_release);
       cover (strip_off_release);
     end
   end
