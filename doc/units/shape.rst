@@ -41,7 +41,7 @@ Ports
    * - ``s_zeroed``
      - in
      - 10
-     - strip links zeroed in the crossing
+     - strip links zeroed in the crossing, valid with ``s_image_valid`` only
    * - ``s_towers``
      - in
      - 4180

@@ -354,6 +354,8 @@ module tb;
     step();
     s_image_valid = 1'b0;
     for (int i = 1; i < gap; i++) begin
+      // the zeroed mask is defined only with the pulse
+      s_zeroed = 10'($urandom);
       if (i >= free_from) scramble();
       step();
     end
