@@ -4,15 +4,17 @@ IMPL_DIR   := $(or $(BUILD_DIR),build)/impl
 IMPL_ROOT  := $(CURDIR)
 IMPL_CORES ?= 4
 IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engine \
-              bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand bcp_strip_map
+              bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand bcp_strip_map \
+              bcp_shape
 
 # The control unit, the derandomizer, the readout pipeline, the decision
-# engine and the jet finder are laid out whole, as is every smaller unit. The
-# mapper is laid out at a reduced size (syn/reduced.mk), and its full netlist
-# is only checked.
+# engine, the jet finder and the strip mapper are laid out whole, as is every
+# smaller unit. The mapper is laid out at a reduced size (syn/reduced.mk), and
+# its full netlist is only checked.
 include syn/reduced.mk
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
-              bcp_energy bcp_jet bcp_derand bcp_readout_pipe bcp_decision bcp_tower_map.pos76
+              bcp_energy bcp_jet bcp_derand bcp_readout_pipe bcp_decision bcp_tower_map.pos76 \
+              bcp_shape bcp_strip_map
 
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
