@@ -40,6 +40,11 @@ endif
 ifeq ($(UNIT),bcp_energy)
 export CORE_UTILIZATION = 17
 endif
+# The shape unit's 9,672 port bits need a die perimeter of about 930 um at the
+# same pin spacing, against about 680 um for its cells at 40%.
+ifeq ($(UNIT),bcp_shape)
+export CORE_UTILIZATION = 20
+endif
 # At 40% the whole mapper left 9.3% of the die over the global router's
 # capacity, in the wiring of its 72-to-1 selects.
 ifeq ($(UNIT),bcp_tower_map)
