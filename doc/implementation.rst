@@ -3,9 +3,10 @@ Implementation
 
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
-under 40,000 cells, the control unit, the derandomizer, the readout pipeline,
-the decision engine and the jet finder are then synthesized alone and placed
-and routed whole, and the mapper is laid out at a reduced size (below). Each
+under 40,000 cells and the larger control unit, link aligner, derandomizer,
+readout pipeline, decision engine, jet finder, strip mapper and shape unit
+are then synthesized alone and placed and routed whole, and the tower mapper
+is laid out at a reduced size (below). Each
 layout uses one layout configuration (``syn/config.mk``) and one constraint
 file (``syn/bcp.sdc``), and both its synthesized and its routed netlist are
 checked against the RTL by the equivalence check. The synthesized full netlist
@@ -76,19 +77,70 @@ hold repair the worst hold path of each of the three units starts at an input
 at WC, and the 45 ps more of input delay moved it by exactly that much. The
 inputs of the derandomizer and the readout pipeline still need about 270 ps
 and 370 ps of delay at WC. The value assumes that no driving unit has a tree
-earlier than 143 ps at BC. The trees of the link aligner, the mapper and the
-output formatter, which drive inputs of the readout pipeline, were not
-measured at BC, and the chip inputs that reach a unit without a register
-(the AXI4-Lite and timing inputs of the control unit, ``m_readout_tready``
-and ``rst_n``) come from outside the chip tree. The other units were laid out
-with 100 ps and were not laid out again.
+earlier than 143 ps at BC, and the layouts of this release show that most
+units have one (table below). The chip inputs that reach a unit without a
+register (the AXI4-Lite and timing inputs of the control unit,
+``m_readout_tready`` and ``rst_n``) come from outside the chip tree. The link
+receiver and the sum engine were laid out with 100 ps and were not laid out
+again, nor were the derandomizer and the readout pipeline (Unit layouts,
+below). Every other unit was laid out with 145 ps.
+
+The trees of the units laid out in this release are given below, rise edges
+from the route report of each unit's target. Of these, only the shape unit,
+the strip mapper and the control unit stay at or above 143 ps at BC. The
+aligner, which drives the mapper, the strip mapper and the readout pipeline,
+starts at 119 ps, and the output formatter, which drives the readout
+pipeline, at 48 ps. A register behind such a tree can send data up to about
+95 ps before the 145 ps minimum input delay, so hold at the inputs that these
+units drive is not covered by the unit layouts. The constraint was kept
+as it is for these layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - clock arrival, WC
+     - clock arrival, BC
+   * - ``bcp_control``
+     - 270.1 to 314.7 ps
+     - 161.7 to 186.5 ps
+   * - ``bcp_strip_map``
+     - 276.6 to 316.0 ps
+     - 169.6 to 197.5 ps
+   * - ``bcp_shape``
+     - 237.6 to 280.0 ps
+     - 144.0 to 175.0 ps
+   * - ``bcp_tower_map``, 76 of 418 positions
+     - 223.4 to 264.0 ps
+     - 128.5 to 158.8 ps
+   * - ``bcp_link_align``
+     - 207.3 to 237.1 ps
+     - 118.9 to 144.7 ps
+   * - ``bcp_decision``
+     - 177.0 to 342.2 ps
+     - 117.2 to 214.6 ps
+   * - ``bcp_jet``
+     - 176.3 to 204.6 ps
+     - 103.6 to 124.7 ps
+   * - ``bcp_object_sel``
+     - 136.2 to 164.3 ps
+     - 84.7 to 104.8 ps
+   * - ``bcp_energy``
+     - 124.3 to 152.5 ps
+     - 78.1 to 96.0 ps
+   * - ``bcp_out_format``
+     - 79.9 to 95.5 ps
+     - 47.6 to 57.8 ps
 
 The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). The link aligner and the decision engine are laid out at
 25% core utilization, the readout pipeline at 40% and the derandomizer at
 42%, where macros take most of the area. The sum engine is laid out at 12%,
 because its 6,807 port bits need a die perimeter of about 650 um, and the
-energy unit at 17% for its 4,369 port bits. The other units use 40%.
+energy unit at 17% for its 4,369 port bits. The shape unit is laid out at
+20%, because its 9,672 port bits need a die perimeter of about 930 um, and
+the reduced tower mapper at 30% (below). The other units, the strip mapper
+among them, use 40%.
 
 The macros of the aligner, the derandomizer, the readout pipeline and the
 control unit are placed in columns, one at each core edge and pairs back to
@@ -128,9 +180,9 @@ hooks. The derandomizer and the readout pipeline were not tried without them.
 Full-design synthesis
 ---------------------
 
-Measured by ``make synth`` on the RTL with the jet finder, the energy unit
-and the jet frame and slices of the readout units. The slack is the synthesis
-estimate of the layout (wires, clock tree and port buffers).
+Measured by ``make synth`` on the RTL with the strip links, the strip mapper
+and the shape unit. The slack is the synthesis estimate of the layout (wires,
+clock tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -140,16 +192,18 @@ estimate of the layout (wires, clock tree and port buffers).
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 646,790
-     - 111,943
-     - 284,159
-     - +48 ps
-     - ``rst_n`` to ``s_axil_awready`` (control unit)
+   * - 906,856
+     - 164,894
+     - 329,026
+     - +28 ps
+     - ``written_d_reg`` to ``crc_reg`` in a playback lane (control unit)
 
-The latest path is the reset gating of the AXI4-Lite valid and ready outputs,
-which runs from one input port to an output port through the reset net.
-Against release 1.0 (584,314 cells, +45 ps) the design grew by 62,476 cells,
-most of them in the jet finder and the energy unit.
+The latest path runs in the first playback lane from its written flag
+(``u_play.g_lane[0].u_lane.written_d_reg``) through the CRC insertion to
+``crc_reg``. Against release 1.1 (646,790 cells, +48 ps) the design grew by
+260,066 cells. The strip mapper and the shape unit add 188,497 of them, the
+ten strip link receivers about 17,000 and the decision engine with its wider
+threshold rows 33,339.
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -164,98 +218,117 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 285,599
-     - 40,432
-     - +727 ps
-   * - ``bcp_control``
-     - 57,246
-     - 24,555
-     - +8 ps
+     - 285,424
+     - 40,557
+     - +876 ps
+   * - ``bcp_strip_map``
+     - 105,496
+     - 16,603
+     - +684 ps
    * - ``bcp_decision``
-     - 55,377
-     - 13,355
-     - +848 ps
-   * - ``bcp_derand``
-     - 47,069
-     - 60,297
-     - +174 ps
-   * - ``bcp_readout_pipe``
-     - 44,040
-     - 119,232
-     - -461 ps
-   * - ``bcp_jet``
-     - 40,486
-     - 5,986
-     - +409 ps
-   * - ``bcp_link_align``
-     - 27,773
-     - 7,103
-     - +85 ps
-   * - ``bcp_object_sel``
-     - 27,202
-     - 3,830
-     - +537 ps
-   * - ``bcp_sum_engine``
+     - 88,716
      - 21,643
-     - 3,510
-     - +1,139 ps
+     - +713 ps
+   * - ``bcp_shape``
+     - 83,001
+     - 11,496
+     - -342 ps
+   * - ``bcp_control``
+     - 58,024
+     - 24,617
+     - -84 ps
+   * - ``bcp_derand``
+     - 46,808
+     - 60,291
+     - -469 ps
+   * - ``bcp_link_align``
+     - 45,787
+     - 12,352
+     - +116 ps
+   * - ``bcp_readout_pipe``
+     - 43,981
+     - 119,241
+     - -429 ps
+   * - ``bcp_jet``
+     - 42,896
+     - 6,444
+     - +469 ps
+   * - ``bcp_object_sel``
+     - 27,289
+     - 3,848
+     - +540 ps
+   * - ``bcp_sum_engine``
+     - 21,712
+     - 3,514
+     - +1,091 ps
    * - ``bcp_energy``
-     - 14,220
-     - 2,067
-     - +109 ps
+     - 14,276
+     - 2,103
+     - +26 ps
    * - ``bcp_out_format``
-     - 4,624
-     - 692
-     - +170 ps
-   * - ``bcp_link_rx`` (each of 12)
-     - 1,677 to 1,746
-     - 244 to 254
-     - -59 ps (link 1), -26 ps (link 7), +3 to +242 ps (others)
+     - 4,645
+     - 696
+     - +179 ps
+   * - ``bcp_link_rx`` (each of 22)
+     - 1,642 to 1,756
+     - 240 to 254
+     - -65 ps (link 16), -24 ps (link 3), +15 to +215 ps (others)
    * - top-level logic
-     - 937
-     - 110
+     - 1,068
+     - 127
      -
 
-The control unit's 24 memories of 256x64 take 16,854 um\ :sup:`2` of its
-area, and the written flags of the twelve playback buffers add 3,072
-registers. Its worst unbuffered path runs from a playback lane's word counter
-(``word_index_reg``) through the bunch-number and CRC insertion and the CRC
-step to ``crc_reg``. The top-level logic holds the playback selects in front
-of the twelve receivers.
-
-The mapper's worst path runs between two of its selector tables
-(``u_tables.self_sel_reg`` to ``u_tables.shadow_sel_reg``), with 727 ps to
-spare before buffering.
+The strip mapper's worst path runs from ``rst_n`` into its active selector
+table (``u_tables.active_sel_reg``), with 684 ps to spare before buffering.
+The tower mapper's runs between two registers of its tables
+(``u_tables.addr_reg`` to ``u_tables.old_row_reg``). The decision engine's
+starts at the register bus address of the control unit
+(``u_axil.addr_reg``) and ends at the read data of the threshold tables
+(``u_tables.rdata_reg``).
 
 The jet finder's worst unbuffered path starts at the decision engine's local
 maxima (``local_max_reg``) and ends in the ranking
-(``u_rank_sort.new_beats_reg``). The energy unit's runs from a weight register
-(``sin_active_reg``) through a multiplier to ``sin_even_product_reg``.
+(``u_rank_sort.pair_beats_reg``), as does the object selector's from the
+hit flags (``hits_reg``). The energy unit's runs from a weight register
+(``sin_active_reg``) through a multiplier to ``sin_even_product_reg``, with
+26 ps to spare.
 
-Two units show negative slack before buffering. In the link receivers 1 and
-7 the path runs from ``hunt_count_reg`` to ``crc_reg``, and the routed layout
-of the receiver meets setup with margin (below). In the readout pipeline, the
-tower copy's queue register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in``
-pins of the tower copy memories through fan-outs of 21 and 20 and a last gate
-driving 36 pins. The layout of the unit meets setup at these pins. The
-derandomizer's worst path, which was negative in release 1.0, now runs from
-the readout pipeline's jet slice count (``acc_njet_reg``) to ``busy_reg``
-with 174 ps to spare.
+Five units show negative slack before buffering. In the shape unit the path
+of window 3 runs from its profile register (``profile_reg``) to
+``e3_s2_reg`` through 30 cells, most of them the full adders of two carry
+chains. The register and the inverter behind it each drive 25 pins, and the
+two take 512 ps of the path at slews of 385 and 305 ps. The unit layout meets
+setup on the same path of window 12 with 630 ps to spare (below). In the
+control unit the path runs from the input ``s_timing_valid`` to the accept
+counter (``u_timing.accept_count_reg``), which the unit layout meets with
+132 ps to spare. In the link receivers 16 and 3 the path ends at ``crc_reg``,
+in link 16 from the control unit's resync flag (``link_resync_reg``) and in
+link 3 from ``hunt_count_reg``, and the routed layout of the receiver meets
+setup with margin (below). In the readout pipeline, the tower copy's queue
+register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in`` pins of the tower
+copy memories through fan-outs of 21 and 20 and a last gate driving 36 pins.
+In the derandomizer the path starts in the readout pipeline
+(``u_tower_copy.copy_lanes_reg``) and reaches an address pin of a tile memory
+through three gates, which drive 37, 38 and 28 pins unbuffered. Neither RTL
+has changed since release 1.1, and the layouts of both units meet setup at
+their memory pins, but a path that crosses from the readout pipeline into
+the derandomizer is timed in the layouts only against the port budgets.
 
 Unit layouts
 ------------
 
 Measured by the unit targets of ``make pnr`` (above). Each unit is
 synthesized alone, so its cell count differs a little from the full-design
-figure. Slack is in ps after routing. Every row is on the RTL of the
-full-design synthesis above. The rows of the link receiver, the sum engine
-and the reduced mapper come from the release 1.0 runs, because the RTL of
-these units has not changed since, and they were not run again. Every other
-row was measured on the current RTL. The rows of the control unit, the
-derandomizer and the readout pipeline were laid out with the minimum input
-delay of 145 ps, every other row with 100 ps. Routed nets counts signal nets
-with two or more pins, and every one of them has a wire. The equivalence
-columns give the check's exit code, where only 0 is a pass.
+figure. Slack is in ps after routing. The rows of the link receiver and the
+sum engine come from the release 1.0 runs, with the minimum input delay of
+100 ps, and those of the derandomizer and the readout pipeline from their
+runs with 145 ps (below). The RTL of these four units has not changed since,
+and they were not run again. Every other row was measured on the RTL of the
+full-design synthesis above, with the minimum input delay of 145 ps, by
+``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4`` and at most
+two targets at a time. Routed nets counts signal nets with two or more pins,
+and every one of them has a wire. The equivalence columns give the check's
+exit code, where only 0 is a pass.
 
 .. list-table::
    :header-rows: 1
@@ -273,15 +346,15 @@ columns give the check's exit code, where only 0 is a pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 57,878
-     - 24,542
-     - +25
-     - +333
-     - +62
-     - +714
-     - +11
+     - 58,203
+     - 24,592
+     - +42
+     - +132
+     - +57
+     - +665
+     - +8
      - 0
-     - 73,803
+     - 74,844
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -297,15 +370,15 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_out_format``
-     - 4,617
-     - 689
-     - +56
-     - +594
-     - +18
-     - +1,319
-     - +15
+     - 4,696
+     - 698
+     - +49
+     - +588
+     - +51
+     - +1,318
+     - +12
      - 0
-     - 6,825
+     - 6,912
      - 0
      - 0
    * - ``bcp_sum_engine``
@@ -321,51 +394,51 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_energy``
-     - 13,886
-     - 2,034
-     - +134
-     - +650
-     - +33
-     - +1,341
+     - 14,222
+     - 2,086
+     - +92
+     - +689
+     - +48
+     - +1,321
      - +13
      - 0
-     - 21,527
+     - 21,291
      - 0
      - 0
    * - ``bcp_object_sel``
-     - 27,111
-     - 3,878
-     - +83
-     - +735
-     - +31
-     - +1,248
+     - 27,357
+     - 3,893
+     - +30
+     - +805
+     - +28
+     - +1,282
      - +16
      - 0
-     - 33,998
+     - 33,165
      - 0
      - 0
    * - ``bcp_link_align``
-     - 27,430
-     - 7,080
-     - +38
-     - +600
-     - +40
-     - +782
-     - +9
+     - 45,194
+     - 12,325
+     - +0
+     - +610
+     - +28
+     - +776
+     - +4
      - 0
-     - 43,725
+     - 73,125
      - 0
      - 0
    * - ``bcp_jet``
-     - 41,303
-     - 6,025
-     - +104
-     - +797
-     - +42
-     - +1,269
-     - +7
+     - 43,730
+     - 6,482
+     - +116
+     - +871
+     - +41
+     - +1,309
+     - +8
      - 0
-     - 49,838
+     - 53,708
      - 0
      - 0
    * - ``bcp_readout_pipe``
@@ -393,31 +466,55 @@ columns give the check's exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_decision``
-     - 59,542
-     - 13,391
-     - +647
-     - +647
-     - +42
-     - +1,198
+     - 94,341
+     - 21,856
+     - +62
+     - +221
+     - +32
+     - +1,014
+     - +6
+     - 0
+     - 133,532
+     - 0
+     - 0
+   * - ``bcp_shape``
+     - 81,823
+     - 11,075
+     - +1
+     - +618
+     - +38
+     - +1,148
+     - +8
+     - 0
+     - 127,683
+     - 0
+     - 0
+   * - ``bcp_strip_map``
+     - 105,729
+     - 16,854
+     - +246
+     - +1,028
+     - +40
+     - +1,392
      - +9
      - 0
-     - 83,061
+     - 135,208
      - 0
      - 0
    * - ``bcp_tower_map``, 76 of 418 positions
-     - 77,886
-     - 11,107
-     - +158
-     - +1,039
-     - +40
-     - +1,349
+     - 78,006
+     - 11,119
+     - +545
+     - +1,103
+     - +41
+     - +1,393
      - +9
      - 0
-     - 95,505
+     - 93,977
      - 0
      - 0
 
-The link receiver is laid out with its default parameters. Its twelve
+The link receiver is laid out with its default parameters. Its 22
 instances in the top level differ only in parameters.
 
 The control unit, the derandomizer and the readout pipeline were laid out
@@ -433,7 +530,9 @@ figure of the first. Hold buffers counts the buffers that
 hold repair inserted and that are left in the routed netlist, whatever cell
 a later repair gave them. Hold cells counts the cells of the PDK's hold
 buffer types (``HB1xp67`` to ``HB4xp67``), including buffers that hold repair
-resized to one. Both come from the route report. Every layout passes.
+resized to one. Both come from the route report. Every layout passes. The
+control unit has since been laid out again on the current RTL (above and
+below), and the table keeps the figures of these six layouts.
 
 .. list-table::
    :header-rows: 1
@@ -507,29 +606,31 @@ together with its 6,262 hold buffers. With 145 ps it was kept with 7,196, and
 cells (34 with 100 ps). The hold cells therefore fell by 24% and the hold
 buffers by 7%.
 
-The output formatter with its jet frame has grown from 2,731 to 4,617 cells
-and passes, in a step of about a minute. Its worst setup path at WC stays
-within the jet frame's data register (``jet_data_reg``), with 594 ps to
-spare.
+The output formatter, which now carries the 22-bit zeroed-link mask, has
+4,696 cells and passes, in a step of about a minute. Its worst setup path at
+WC stays within the jet frame's data register (``jet_data_reg``), with 588 ps
+to spare. Its clock tree is the shortest of all units, 48 to 58 ps at BC
+(Constraints, above).
 
 The object selector ranks its objects through ``bcp_rank_sort``, the module
-it now shares with the jet finder. It synthesizes to the same 27,111 cells
-as before and passes again, in a step of three minutes, with its worst setup
-path at WC from the input ``s_hits`` into the ranking
-(``u_rank_sort.pair_beats_reg``).
+it shares with the jet finder. On the RTL with the 22-bit zeroed-link mask
+it synthesizes to 27,357 cells and passes, in a step of about two minutes,
+with its worst setup path at WC from the input ``s_hits`` into the ranking
+(``u_rank_sort.pair_beats_reg``) and 805 ps to spare.
 
-The control unit passes, on the RTL with the bunch-counter recovery from
-the active latency and the PLAY_ACTIVE changes, in a step of under five
-minutes. Its 24 memories of 256x64 take two thirds of its area and stand in
-six columns of four on a core of about 250 um at 40% utilization. It takes
-the hold repair of the derandomizer and the readout pipeline (above). With
-the 145 ps minimum input delay 2,610 endpoints missed hold after the tree,
-and the repair added 4,557 hold buffers there and 2,045 after global routing
-(5,503 and 2,832 with 100 ps). Setup is met with 333 ps to spare at WC, on
-the path from the input ``s_timing_valid`` through hold buffers to the accept
-counter (``u_timing.accept_count_reg``), against 102 ps with 100 ps. Hold at
-BC is met by 11 ps, from a spy word register (``u_spy.word_data_reg``) to a
-data pin of a spy memory.
+The control unit passes, on the RTL with the resync, errors and registers of
+the strip links (58,203 cells), in a step of about four minutes. Its 24
+memories of 256x64 take two thirds of its area and stand in six columns of
+four on a core of about 250 um at 40% utilization. It takes the hold repair
+of the derandomizer and the readout pipeline (above). With the 145 ps
+minimum input delay 3,251 endpoints missed hold after the tree, and the
+repairs added 5,639 hold buffers there and 2,032 after global routing. Its
+clock tree reaches 270 to 315 ps at WC, against 239 to 278 ps before the
+strip links. Setup is met with 132 ps to spare at WC, on the path from the
+input ``s_timing_valid`` through hold buffers to the accept counter
+(``u_timing.accept_count_reg``), against 333 ps in the layout of release
+1.1 with 145 ps. Hold at BC is met by 8 ps, from a spy word register
+(``u_spy.word_data_reg``) to a data pin of a spy memory.
 
 In the release 1.0 layout the clock tree reached 200 to 329 ps at WC against
 the 100 ps minimum input delay. With the flow's own hold repair that layout
@@ -539,17 +640,27 @@ event counter (``u_timing.event_reg[23]``) through 28 hold buffers, and by
 repair hooks. The RTL of the playback and spy modules was not changed for
 timing.
 
-The link aligner passes. Its twelve 128x64 register files stand in four
-columns of three with every pin edge toward the core. When the automatic
+The link aligner passes. Its 22 register files of 128x64, one for each of
+the twelve tower links and ten strip links, stand in four columns with every
+pin edge toward the core, six at the west core edge, two back-to-back
+columns of six in the middle and four at the east edge, on a core of about
+223 um at 25% utilization. When the automatic
 placer turned pin edges to the die edge or to a neighbouring macro, detailed
 routing left 574 to 2,874 violations on M4 at those edges. A first run of
 the column placement still left 1,046 at the east column. Where an M5 track
 passes over the pins, the router dropped a via onto each pin, and its M4
 enclosure touched the power straps 24 nm beyond the pin. With the west
-pin edges set midway between M5 tracks the layout routes clean. On the
-current RTL, which adds the active latency as an output, the step took under
-three minutes and hold repair added 10,684 buffers, 6,892 after the tree and
-3,792 after global routing.
+pin edges set midway between M5 tracks the layout routes clean. With the
+22 lanes the unit has grown from 27,430 to 45,194 cells, above the 40,000
+under which a unit is laid out whole by rule. It has no size parameter for a
+reduced build, so it is laid out whole. The step took about three minutes.
+Hold repair added 17,900 buffers, 11,457 after the tree and 6,443 after
+global routing, and detailed routing cleared the 3,672 violations of its
+first pass. The worst setup path at WC runs from the input
+``timing_resync`` to a lane's head tag (``head_tag_reg``), with 610 ps to
+spare. Hold at BC is met by 4 ps only, from a lane's active flag
+(``active_reg``) to its register file, below the 10 ps margin that hold
+repair aims at on the wires of the global route.
 
 The readout pipeline (43,813 cells, 41 macros of 256x256 that take 96% of
 its area) is laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``
@@ -624,16 +735,49 @@ any value. The derandomizer is synthesized with provable rewrites only, which
 the check turned out not to need (an earlier netlist without them also
 passed).
 
-The decision engine is laid out whole, at 25% utilization for its three
-64x256 threshold memories, and passes in a step of four and a half minutes.
-It now also sends the shadow eta bins (``COL_BIN``) to the jet finder and the
-energy unit. Hold repair added 11,064 buffers after the clock tree and 1,800
-after global routing. The worst setup path at WC runs from the register bus
-input ``s_reg_addr`` to a threshold memory (``u_shadow``), with 647 ps to
-spare, and hold at BC is met by 9 ps between two stages of the RoI sums
-(``roi_s1_reg`` to ``roi_s2_reg``). In the release 1.0 layout its clock tree
-had 132 to 264 ps of insertion delay at WC, and the worst hold path before
-repair (-184 ps) ran from an input to a first-stage register.
+The decision engine is laid out whole, at 25% utilization, and passes in a
+step of about five minutes. With the shape tests, the threshold rows of
+1,056 bits in five 64x256 memories (``u_tables``) and the two-cycle delay in
+front of its first stage it has grown from 59,542 to 94,341 cells. The
+memories are placed by the automatic placer with a 10 um halo on a core of
+about 297 um. Hold repair added 21,322 buffers after the clock tree and 2,802
+after global routing, and detailed routing cleared the 10,724 violations of
+its first pass. The worst setup path at WC runs from the register bus input
+``s_reg_addr`` to the table read data (``u_tables.rdata_reg``), with 221 ps
+to spare, against 647 ps into a threshold memory before. Hold at BC is met
+by 6 ps between two stages of the core isolation sums (``core_iso_s1_reg``
+to ``core_iso_s2_reg``). The clock tree reaches 177 to 342 ps at WC. In the
+release 1.0 layout it had 132 to 264 ps of insertion delay at WC, and the
+worst hold path before repair (-184 ps) ran from an input to a first-stage
+register.
+
+The shape unit (81,823 cells, no macros) is laid out whole by
+``make build/impl/unit/bcp_shape/result.txt`` and passes, in a step of about
+four minutes. It has no size parameter for a reduced build. Its first run at
+the default 40% utilization stopped at pin placement, because its 9,672 port
+bits, most of them the strip image and the tower image, need a die perimeter
+of about 930 um at one pin every second track, against 682 um at 40%. It is
+therefore laid out at 20% utilization (``syn/config.mk``), on a core of
+about 235 um. Global routing left no overflow, and detailed routing cleared
+the 7,278 violations of its first pass. Hold repair added 15,165 buffers
+after the clock tree and 1,096 after global routing. The worst setup path at
+WC runs from the input ``s_image_valid`` to the hadronic column register
+(``had_left_reg``), with 618 ps to spare. The worst path between registers
+is the one that the full-design synthesis shows at -342 ps before buffering
+(above), here in window 12 from ``profile_reg`` to ``e3_s2_reg``, with
+630 ps to spare. Hold at BC is met by 8 ps, from the concentration quotient
+to ``concentration_reg`` in window 13.
+
+The strip mapper (105,729 cells, no macros) is laid out whole at the default
+40% utilization by ``make build/impl/unit/bcp_strip_map/result.txt`` and
+passes, in a step of about five minutes. It has no size parameter for a
+reduced build. Global routing left 76 tracks of overflow, and detailed
+routing cleared the 22,077 violations of its first pass. Hold repair added
+8,085 buffers after the clock tree and 2,098 after global routing. The worst
+setup path at WC runs from ``rst_n`` to the commit copy flag
+(``commit_copy_reg``), with 1,028 ps to spare, and hold at BC is met by 9 ps
+from the select stage's pick register to its assembled row
+(``u_select.pick_reg`` to ``u_select.assembled_reg``).
 
 The whole mapper was tried first by the same ``make pnr`` rule, at 40%
 utilization. Its 282,853 cells placed, and setup and hold were met by the
@@ -659,28 +803,37 @@ copy, the row and keep valid flags, the zeroed flags and the released word)
 carry the load of 76 positions and two copies instead of 418 and eleven, so
 their full load is timed only by the estimate of the whole run above. The reduced build does not
 refuse a slot write to a position past 75, and it is never simulated. It is
-placed at 30% utilization because of the congestion of the whole run.
-Global routing left 48 tracks of overflow there, and detailed routing ended
-with no violation. Its clock tree has 281 to 289 ps of insertion delay at WC,
-and hold repair added 7,115 buffers after the clock tree.
+placed at 30% utilization because of the congestion of the whole run. Its
+em mask output for the strip mapper reads the core positions that the build
+lacks as unmasked.
+
+The reduced mapper was laid out again by
+``make build/impl/unit/bcp_tower_map.pos76/result.txt`` on the RTL with that
+output (78,006 cells) and passes. Global routing left 91 tracks of overflow,
+and detailed routing cleared the 14,947 violations of its first pass. Its
+clock tree has 223 to 264 ps of insertion delay at WC, and hold repair added
+5,124 buffers after the clock tree and 919 after global routing. The worst
+setup path at WC runs between two registers of the tables
+(``u_tables.addr_reg`` to ``u_tables.old_row_reg``), with 1,103 ps to
+spare.
 
 Energy unit
 -----------
 
 The energy unit has no macros and is laid out whole by
-``make build/impl/unit/bcp_energy/result.txt``, one step of ``make pnr``. It
-passes, with the figures in the table above, and the whole step took three
-minutes.
+``make build/impl/unit/bcp_energy/result.txt``, one step of ``make pnr``. On
+the RTL with the sums held in two output stages (14,222 cells) it passes,
+with the figures in the table above, in a step of about two minutes.
 
 Its die is set by its 4,369 port bits, 4,180 of them the tower image. At 40%
 utilization its 2,034 um\ :sup:`2` of cells would give a die perimeter of
 about 285 um, while the pins need about 420 um at the spacing of the sum
 engine. The unit is therefore laid out at 17% utilization, on a core of
-109 um. Hold repair added 617 buffers after the clock tree and 202 after
-global routing.
+111 um. Hold repair added one buffer after the clock tree and 193 after
+global routing, against 617 and 202 with the 100 ps minimum input delay.
 
 The worst setup path at WC runs from a weight register (``sin_active_reg``)
-through one of the four multipliers to ``sin_even_product_reg``, with 650 ps
+through one of the four multipliers to ``sin_even_product_reg``, with 689 ps
 to spare. The thinnest hold margin is 13 ps at BC, between two weight
 registers (``cos_active_reg``).
 
@@ -689,29 +842,31 @@ Jet finder
 
 The jet finder, with its ranking (``bcp_rank_sort``), is laid out whole by
 ``make build/impl/unit/bcp_jet/result.txt`` and passes, with the figures in
-the table above. The step took six minutes. At 41,303 cells the unit is just
-above the 40,000 cells under which a unit is laid out whole by rule. It has
-no size parameter for a reduced build such as the mapper's, so it is laid
-out whole like the larger control unit and decision engine.
+the table above. On the RTL that delays the sum columns by two cycles it has
+43,730 cells, and the step took about three minutes. The unit is above the
+40,000 cells under which a unit is laid out whole by rule. It has no size
+parameter for a reduced build such as the mapper's, so it is laid out whole
+like the larger control unit and decision engine.
 
-It has no macros and uses the default 40% utilization, on a core of 122 um.
-Hold repair added 2,884 buffers after the clock tree and 453 after global
-routing. Global routing left 4 tracks of overflow, and detailed routing
-cleared its 4,557 violations of the first pass by the sixth.
+It has no macros and uses the default 40% utilization, on a core of 127 um.
+Hold repair added 4,084 buffers after the clock tree and 696 after global
+routing. Global routing left no overflow, and detailed routing cleared its
+4,447 violations of the first pass by the sixth.
 
 The worst setup path at WC runs from the local maxima input
-(``s_local_max``) into the ranking (``u_rank_sort.new_beats_reg``), with
-797 ps to spare. The thinnest hold margin is 7 ps at BC, between two stages
-of the link error flags (``err_b_reg`` to ``err_c_reg``).
+(``s_local_max``) into the ranking (``u_rank_sort.pair_beats_reg``), with
+871 ps to spare. The thinnest hold margin is 9 ps at BC, from the column
+delay (``delay_reg``) to ``roi_a_reg``.
 
 Units not laid out
 ------------------
 
 The whole mapper is synthesized alone by ``make pnr`` and its netlist is
-checked against its RTL. It was equivalent (exit code 0) in release 1.0,
-and the check took eight minutes. The mapper's RTL has not changed since,
-and the check was not run again. With ``NUM_POS`` at its default it
-synthesizes to the same 282,853 cells as before the parameter was added.
+checked against its RTL. On the RTL with the em mask output for the strip
+mapper it synthesizes to 283,154 cells, against 282,853 before, and the
+netlist is equivalent (exit code 0), measured by
+``make build/impl/equiv/bcp_tower_map/result.txt``. The step took about three
+minutes.
 
 Netlist simulation
 ------------------
@@ -726,8 +881,7 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
    * - run
      - result
    * - top-level test ``rt_one_crossing``, seed 1
-     - passes, 167 result frames and 167 jet frames checked against the
-       reference model
+     - fails with 334 errors
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
      - passes
 
@@ -741,15 +895,27 @@ netlist are not checked either. Both runs were made on the full netlist
 of the synthesis above, by ``make build/impl/gate/reset.txt`` and
 ``make build/impl/gate/top.txt``.
 
+Every error of the top-level test is of one kind. Result word 0 and jet
+word 0 of each crossing leave in R + 36, where the bench expects R + 34, and
+the 167 result frames and 167 jet frames otherwise match the reference
+model. The RTL fails the same test on the same seed with the same 334
+errors, in a run of the simulator outside ``make``, so the failure is not one
+of synthesis. It is a known issue of the current RTL or bench and was not
+investigated here.
+
 Not run
 -------
 
 - A layout of the whole mapper (above).
 - ``make pnr`` in one call. Its steps were run one target at a time.
-- New layouts of the link receiver, the sum engine and the reduced mapper,
-  and a new equivalence check of the whole mapper, whose RTL has not changed
-  since release 1.0.
-- A reduced build of the jet finder, which has no size parameter (above).
+- New layouts of the link receiver and the sum engine, whose RTL has not
+  changed since release 1.0, and of the derandomizer and the readout
+  pipeline, whose RTL has not changed since their layouts with the 145 ps
+  minimum input delay.
+- Hold at the inputs driven by units whose clock tree is earlier than 143 ps
+  at BC (Constraints, above).
+- A reduced build of the jet finder, the link aligner, the decision engine,
+  the shape unit and the strip mapper, which have no size parameter (above).
 - An equivalence check of the full netlist. Only unit netlists are checked.
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
