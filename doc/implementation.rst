@@ -619,7 +619,7 @@ with its worst setup path at WC from the input ``s_hits`` into the ranking
 (``u_rank_sort.pair_beats_reg``) and 805 ps to spare.
 
 The control unit passes, on the RTL with the resync, errors and registers of
-the strip links (58,203 cells), in a step of about four minutes. Its 24
+the strip links (58,203 cells), in a step of under four minutes. Its 24
 memories of 256x64 take two thirds of its area and stand in six columns of
 four on a core of about 250 um at 40% utilization. It takes the hold repair
 of the derandomizer and the readout pipeline (above). With the 145 ps
@@ -653,7 +653,7 @@ enclosure touched the power straps 24 nm beyond the pin. With the west
 pin edges set midway between M5 tracks the layout routes clean. With the
 22 lanes the unit has grown from 27,430 to 45,194 cells, above the 40,000
 under which a unit is laid out whole by rule. It has no size parameter for a
-reduced build, so it is laid out whole. The step took about three minutes.
+reduced build, so it is laid out whole. The step took under four minutes.
 Hold repair added 17,900 buffers, 11,457 after the tree and 6,443 after
 global routing, and detailed routing cleared the 3,672 violations of its
 first pass. The worst setup path at WC runs from the input
@@ -843,7 +843,7 @@ Jet finder
 The jet finder, with its ranking (``bcp_rank_sort``), is laid out whole by
 ``make build/impl/unit/bcp_jet/result.txt`` and passes, with the figures in
 the table above. On the RTL that delays the sum columns by two cycles it has
-43,730 cells, and the step took about three minutes. The unit is above the
+43,730 cells, and the step took under three minutes. The unit is above the
 40,000 cells under which a unit is laid out whole by rule. It has no size
 parameter for a reduced build such as the mapper's, so it is laid out whole
 like the larger control unit and decision engine.
