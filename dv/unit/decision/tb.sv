@@ -185,6 +185,10 @@ module tb;
     int unsigned shape;
   } thr_t;
 
+  function automatic int unsigned shape_field(int unsigned row, int t);
+    return (row >> (8 * t)) & 'hff;
+  endfunction
+
   // one crossing of window sums as driven into the unit
   class xing_c;
     string       kind;
@@ -245,6 +249,12 @@ module tb;
     int unsigned tau_et   [WINS];
     int unsigned roi      [WINS];
     bit          local_max[WINS];
+    // the tests of each set apart, for the coverage counts
+    bit          base_pass[WINS] [SETS];
+    bit [2:0]    shape_fail[WINS] [SETS];
+    bit          tau_mode [SETS];
+    int unsigned shape_en [SETS];
+    int unsigned shape_thr[SETS];
   endclass
 
   // register and threshold model
@@ -286,15 +296,24 @@ module tb;
       return (value > limit) ? limit : value;
     endfunction
 
+    // bit t set where shape test t fails: concentration below its minimum, width or hadronic
+    // fraction above its maximum
+    function bit [2:0] shape_failures(int unsigned code[3], int unsigned row);
+      shape_failures[0] = code[0] < shape_field(row, 0);
+      shape_failures[1] = code[1] > shape_field(row, 1);
+      shape_failures[2] = code[2] > shape_field(row, 2);
+    endfunction
+
     // the algorithm of the interface specification, window by window
     function dec_c decide(xing_c x, int c);
       dec_c d = new();
       d.x   = x;
       d.col = c;
-      // this model applies no shape test, so the runs must leave them disabled
-      for (int k = 0; k < SETS; k++)
-      if (active_shape_enable[k] != 0)
-        $fatal(1, "set %0d has shape tests enabled, which the model does not apply", k);
+      for (int k = 0; k < SETS; k++) begin
+        d.tau_mode[k]  = k >= 8 && active_mode[k];
+        d.shape_en[k]  = active_shape_enable[k];
+        d.shape_thr[k] = active[c][k].shape;
+      end
       for (int p = 0; p < WINS; p++) begin
         int unsigned centre = x.roi[p+1][c+1];
         int unsigned em_et = 0, tau_et = 0;
@@ -316,13 +335,21 @@ module tb;
         for (int k = 0; k < SETS; k++) begin
           thr_t t = active[c][k];
           bit em_test = 0, tau_test = 0, pass;
+          bit [2:0] shape_fail;
           for (int q = 0; q < 4; q++) begin
             if (x.pair[c][p][q] > t.cluster) em_test = 1;
             if (sat_at(x.pair[c][p][q] + x.had_core[c][p], 4095) > t.cluster) tau_test = 1;
           end
           em_test = em_test && em_iso < t.em_iso && had_iso < t.had_iso && core_iso < t.had_core;
           tau_test = tau_test && em_iso < t.em_iso && had_iso < t.had_iso;
-          pass = (k >= 8 && active_mode[k]) ? tau_test : em_test;
+
+          // shape tests of the em test, passed by strip saturation
+          shape_fail = shape_failures(x.code[c][p], t.shape);
+          d.shape_fail[p][k] = shape_fail;
+          d.base_pass[p][k] = d.tau_mode[k] ? tau_test : em_test;
+          if (!x.strip_sat[c][p] && (shape_fail & active_shape_enable[k][2:0]) != 0) em_test = 0;
+
+          pass = d.tau_mode[k] ? tau_test : em_test;
           d.hit[p][k] = d.local_max[p] && (pass || x.sat[c][p]);
           if (d.hit[p][k] && k >= 8 && active_mode[k]) d.tau[p] = 1;
         end
@@ -404,6 +431,88 @@ module tb;
   longint watchdog;
   event   tick;
 
+  // shape runs: own stream, case name and counts of what the checked columns exercised
+  bit     shape_on = 1'b0;
+  string  shape_case = "";
+  int     test_seed;
+  int     shape_seen           [string];
+
+  function automatic int unsigned test_rand();
+    return $random(test_seed);
+  endfunction
+
+  function automatic void seen(string what);
+    if (shape_seen.exists(what)) shape_seen[what]++;
+    else shape_seen[what] = 1;
+  endfunction
+
+  covergroup shape_cg with function sample (
+      int set,
+      int unsigned concentration,
+      int unsigned width,
+      int unsigned had_fraction,
+      int unsigned enable,
+      bit strip_sat,
+      bit tau_mode
+  );
+    cp_set: coverpoint set {bins set[] = {[0 : SETS - 1]};}
+    cp_concentration: coverpoint concentration {
+      bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};
+    }
+    cp_width: coverpoint width {bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};}
+    cp_had_fraction: coverpoint had_fraction {
+      bins zero = {0}; bins mid = {[1 : 254]}; bins full = {255};
+    }
+    cp_enable: coverpoint enable {bins enable[] = {[0 : 7]};}
+    cp_strip_sat: coverpoint strip_sat;
+    cp_tau_mode: coverpoint tau_mode;
+    set_concentration: cross cp_set, cp_concentration;
+    set_width: cross cp_set, cp_width;
+    set_had_fraction: cross cp_set, cp_had_fraction;
+    set_enable: cross cp_set, cp_enable;
+    enable_strip_sat: cross cp_enable, cp_strip_sat;
+    enable_mode: cross cp_enable, cp_tau_mode;
+  endgroup
+
+  shape_cg shape_cover = new();
+
+  // what each checked window did to the shape tests of each set
+  function automatic void shape_count(dec_c d);
+    for (int p = 0; p < WINS; p++) begin
+      int unsigned code[3] = d.x.code[d.col][p];
+      bit strip_sat = d.x.strip_sat[d.col][p];
+      bit tower_sat = d.x.sat[d.col][p];
+      seen($sformatf("link error %0d strip %0d", d.x.err[d.col][p], d.x.strip_err[d.col][p]));
+      for (int k = 0; k < SETS; k++) begin
+        int unsigned enable = d.shape_en[k];
+        bit [2:0] failing = d.shape_fail[p][k] & enable[2:0];
+        shape_cover.sample(k, code[0], code[1], code[2], enable, strip_sat, d.tau_mode[k]);
+        if (!d.local_max[p]) continue;
+        if (d.tau_mode[k]) begin
+          if (failing != 0 && d.base_pass[p][k] && !tower_sat && !strip_sat)
+            seen($sformatf("tau set %0d hits with failing shape tests", k));
+          continue;
+        end
+        if (d.base_pass[p][k] && !tower_sat && !strip_sat) begin
+          // windows that the shape tests alone decide
+          seen($sformatf("enable %0d failing %0d", enable, d.shape_fail[p][k]));
+          if (failing != 0) seen("em set shape failure");
+          for (int t = 0; t < 3; t++) begin
+            int delta = int'(code[t]) - int'(shape_field(d.shape_thr[k], t));
+            if (enable[t] && (failing & ~(3'b1 << t)) == 0 && delta >= -1 && delta <= 1)
+              seen($sformatf("test %0d at threshold %0d", t, delta));
+          end
+          if (enable == 7 && d.shape_thr[k] == 'hffff00 && code[0] == 0 && code[1] == 255
+              && code[2] == 255)
+            seen("reset thresholds pass extreme codes");
+        end
+        if (failing != 0 && strip_sat && d.base_pass[p][k] && !tower_sat)
+          seen("strip saturation passes failing shape tests");
+        if (failing != 0 && tower_sat && !strip_sat) seen("tower saturation passes failing shape tests");
+      end
+    end
+  endfunction
+
   function automatic void fail(string what, dec_c d, string detail);
     errors++;
     if (errors <= 20)
@@ -476,6 +585,7 @@ module tb;
           || m_zeroed !== {10'(d.x.strip_zeroed), 12'(d.x.zeroed)})
         fail("tags", d, $sformatf(
              "seen bunch %0d seq %0d token %b zeroed %h", m_bunch, m_seq, m_token, m_zeroed));
+      shape_count(d);
       if (d.col == COLS - 1) check_crossing(d.x);
     end else if (m_valid !== 1'b0) begin
       errors++;
@@ -670,7 +780,40 @@ module tb;
       x.strip_err[c][p] = (shape_rand() % 4 == 0);
     end
     x.strip_zeroed = shape_rand() % 1024;
+    if (shape_on) shape_codes(x);
     return x;
+  endfunction
+
+  // shape thresholds at the ends of the range and anywhere between
+  function automatic int unsigned shape_thr_value();
+    case (test_rand() % 8)
+      0: return 0;
+      1: return 1;
+      2: return 254;
+      3: return 255;
+      4: return 127 + test_rand() % 3;
+      default: return test_rand() % 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned clamp_code(int value);
+    return (value < 0) ? 0 : (value > 255) ? 255 : value;
+  endfunction
+
+  // codes of shape runs: most at a threshold of a random set of the column, old or new, give
+  // or take one
+  function automatic void shape_codes(xing_c x);
+    for (int c = 0; c < COLS; c++)
+    for (int p = 0; p < WINS; p++) begin
+      for (int t = 0; t < 3; t++) begin
+        int k = test_rand() % SETS;
+        int unsigned row = (test_rand() % 2) ? m.active[c][k].shape
+            : m.shadow[k][m.col_bin_shadow[c]].shape;
+        if (test_rand() % 4 == 0) x.code[c][p][t] = shape_thr_value();
+        else x.code[c][p][t] = clamp_code(int'(shape_field(row, t)) + int'(test_rand() % 3) - 1);
+      end
+      x.strip_sat[c][p] = (test_rand() % 6 == 0);
+    end
   endfunction
 
   task automatic drive_idle();
@@ -863,6 +1006,19 @@ module tb;
     reg_op(1, SHAPE_ENABLE_BASE + 4 * (shape_rand() % SETS), shape_rand() & 32'hfffffff8);
     reg_op(1, SET_MODE_ADDR, $urandom);
     reg_op(0, SET_MODE_ADDR, 0);
+    if (shape_on) begin
+      // shape runs: thresholds of the bins about to be used and enables of every set
+      for (int c = 0; c < COLS; c++)
+      for (int k = 0; k < SETS; k++) begin
+        int unsigned row = shape_thr_value() | (shape_thr_value() << 8)
+            | (shape_thr_value() << 16) | ((test_rand() % 4 == 0) ? test_rand() & 'hff000000 : 0);
+        reg_op(1, THR_C_BASE + 'h80 * k + 4 * chosen_bin[c], row);
+      end
+      for (int k = 0; k < SETS; k++) begin
+        reg_op(1, SHAPE_ENABLE_BASE + 4 * k, (test_rand() % 4 == 0) ? 0 : test_rand());
+        reg_op(0, SHAPE_ENABLE_BASE + 4 * k, 0);
+      end
+    end
     for (int c = 0; c < COLS; c++) begin
       if ($urandom % 5 == 0)
         reg_op(1, COL_BIN_BASE + 4 * c,
@@ -956,6 +1112,255 @@ module tb;
     commit_pending = 1'b0;
   endtask
 
+  // directed shape cases: free sums with a local maximum on every other window of every other
+  // column, all passing a cluster threshold of 100 and the isolation thresholds
+  int unsigned directed_bin[COLS];
+  int          directed_commits = 0;
+
+  function automatic xing_c grid_xing();
+    xing_c x = new();
+    int phi_offset = test_rand() % 2, eta_offset = test_rand() % 2;
+    x.kind = "shape";
+    for (int c = 0; c < COLS; c++)
+    for (int p = 0; p < WINS; p++) begin
+      for (int q = 0; q < 4; q++) x.pair[c][p][q] = 101 + test_rand() % 1946;
+      x.had_core[c][p] = test_rand() % 1023;
+      x.em_ring[c][p] = test_rand() % 1023;
+      x.had_ring[c][p] = test_rand() % 1023;
+      x.sat[c][p] = 0;
+      x.err[c][p] = test_rand() % 2;
+      x.strip_sat[c][p] = 0;
+      x.strip_err[c][p] = test_rand() % 2;
+      for (int t = 0; t < 3; t++) x.code[c][p][t] = test_rand() % 256;
+    end
+    for (int r = 0; r < ROI_ROWS; r++)
+    for (int e = 0; e < COLS + 2; e++)
+    x.roi[r][e] = ((r + phi_offset) % 2 == 0 && (e + eta_offset) % 2 == 0) ? 100 + test_rand() % 8000
+        : test_rand() % 100;
+    x.bunch = test_rand() % 3564;
+    x.seq = test_rand() % 1024;
+    x.token = 0;
+    x.zeroed = test_rand() % 4096;
+    x.strip_zeroed = test_rand() % 1024;
+    return x;
+  endfunction
+
+  // code of test t that fails or passes a threshold, where it can
+  function automatic int unsigned shape_code(int t, int unsigned threshold, bit failing);
+    if (t == 0) begin
+      if (failing && threshold > 0) return test_rand() % threshold;
+      return threshold + test_rand() % (256 - threshold);
+    end
+    if (failing && threshold < 255) return threshold + 1 + test_rand() % (255 - threshold);
+    return test_rand() % (threshold + 1);
+  endfunction
+
+  // thresholds that every code but a few fails
+  function automatic int unsigned strict_row();
+    return (128 + test_rand() % 128) | ((test_rand() % 128) << 8) | ((test_rand() % 128) << 16);
+  endfunction
+
+  // bins, cluster and isolation thresholds of the directed crossings, then the shape settings
+  function automatic void directed_config(int unsigned enable[SETS], int unsigned set_mode,
+                                          bit write_thr_c, int unsigned row_kind);
+    for (int c = 0; c < COLS; c++) begin
+      directed_bin[c] = test_rand() % BINS;
+      reg_op(1, COL_BIN_BASE + 4 * c, directed_bin[c]);
+    end
+    for (int c = 0; c < COLS; c++)
+    for (int k = 0; k < SETS; k++) begin
+      reg_op(1, thr_addr(k, directed_bin[c], 0), 100 | (1023 << 16));
+      reg_op(1, thr_addr(k, directed_bin[c], 1), 'h03ff03ff);
+      if (write_thr_c) begin
+        int unsigned row;
+        case (row_kind)
+          0: row = shape_thr_value() | (shape_thr_value() << 8) | (shape_thr_value() << 16);
+          1: row = (64 + test_rand() % 128) | ((64 + test_rand() % 128) << 8)
+              | ((64 + test_rand() % 128) << 16);
+          default: row = strict_row();
+        endcase
+        reg_op(1, THR_C_BASE + 'h80 * k + 4 * directed_bin[c], row);
+      end
+      reg_op(0, THR_C_BASE + 'h80 * k + 4 * directed_bin[c], 0);
+    end
+    for (int k = 0; k < SETS; k++) begin
+      reg_op(1, SHAPE_ENABLE_BASE + 4 * k, enable[k] | (test_rand() & 32'hfffffff8));
+      reg_op(0, SHAPE_ENABLE_BASE + 4 * k, 0);
+    end
+    reg_op(1, SET_MODE_ADDR, set_mode);
+  endfunction
+
+  // the queued writes, then a commit at a token crossing of the grid
+  task automatic directed_commit();
+    xing_c x;
+    reg_run();
+    commit_pending = 1'b1;
+    repeat (40) step();
+    x = grid_xing();
+    x.token = 1;
+    queue_xing(x, 10);
+    xing_drain();
+    commit_pending = 1'b0;
+    directed_commits++;
+  endtask
+
+  task automatic directed_crossings(int count, int code_kind);
+    repeat (count) begin
+      xing_c x = grid_xing();
+      for (int c = 0; c < COLS; c++)
+      for (int p = 0; p < WINS; p++) begin
+        int k = test_rand() % SETS;
+        int unsigned row = m.active[c][k].shape;
+        case (code_kind)
+          // one test of one set at its threshold give or take one, the others passing that set
+          0: begin
+            int t = test_rand() % 3;
+            for (int u = 0; u < 3; u++) x.code[c][p][u] = (u == 0) ? 255 : 0;
+            x.code[c][p][t] = clamp_code(int'(shape_field(row, t)) + int'(test_rand() % 3) - 1);
+          end
+          // each test of one set failing or passing at random
+          1: for (int t = 0; t < 3; t++) x.code[c][p][t] = shape_code(t, shape_field(row, t),
+                                                                     test_rand() % 2);
+          // failing codes, saturated strips on some windows and towers on a few
+          2: begin
+            for (int t = 0; t < 3; t++) x.code[c][p][t] = shape_code(t, shape_field(row, t), 1);
+            x.strip_sat[c][p] = test_rand() % 2;
+            x.sat[c][p] = (test_rand() % 8 == 0);
+          end
+          // the ends of the range
+          3: for (int t = 0; t < 3; t++) x.code[c][p][t] = (test_rand() % 2) ? 0 : 255;
+          // every pairing of the two link-error flags
+          default: begin
+            x.err[c][p] = p % 2;
+            x.strip_err[c][p] = (p / 2) % 2;
+          end
+        endcase
+      end
+      queue_xing(x, 10 + test_rand() % 6);
+    end
+    xing_drain();
+  endtask
+
+  task automatic shape_directed();
+    int unsigned enable[SETS];
+    if (chain && shape_case != "random")
+      $fatal(1, "the directed shape cases need free sums, not +chain");
+    case (shape_case)
+      "edges": begin
+        for (int k = 0; k < SETS; k++) enable[k] = (k % 2) ? 7 : 1 + test_rand() % 7;
+        directed_config(enable, 0, 1, 0);
+        directed_commit();
+        directed_crossings(16, 0);
+      end
+      "enables": begin
+        for (int k = 0; k < SETS; k++) enable[k] = k % 8;
+        directed_config(enable, 0, 1, 1);
+        directed_commit();
+        directed_crossings(16, 1);
+      end
+      "strip_sat": begin
+        for (int k = 0; k < SETS; k++) enable[k] = 7;
+        directed_config(enable, 0, 1, 2);
+        directed_commit();
+        directed_crossings(8, 2);
+      end
+      "tau": begin
+        // tau mode ignores the shape settings, which must still apply once back in em mode
+        for (int k = 0; k < SETS; k++) enable[k] = 7;
+        directed_config(enable, 'hff00, 1, 2);
+        directed_commit();
+        directed_crossings(8, 2);
+        reg_op(1, SET_MODE_ADDR, 0);
+        directed_commit();
+        directed_crossings(4, 2);
+      end
+      "reset_thr": begin
+        for (int k = 0; k < SETS; k++) enable[k] = 7;
+        directed_config(enable, 0, 0, 0);
+        directed_commit();
+        directed_crossings(8, 3);
+        directed_crossings(4, 1);
+      end
+      "commit": begin
+        // the crossing before the token on the old shape settings, the token crossing on the new
+        repeat (4) begin
+          xing_c earlier, token_xing;
+          model_c next_model;
+          int changed = 0;
+          for (int k = 0; k < SETS; k++) enable[k] = test_rand() % 8;
+          directed_config(enable, test_rand() << 8, 1, 1);
+          reg_run();
+          next_model = new m;
+          next_model.commit();
+          commit_pending = 1'b1;
+          repeat (40) step();
+          earlier = grid_xing();
+          for (int c = 0; c < COLS; c++)
+          for (int p = 0; p < WINS; p++)
+          for (int t = 0; t < 3; t++) begin
+            int k = test_rand() % SETS;
+            int unsigned row = (test_rand() % 2) ? m.active[c][k].shape
+                : next_model.active[c][k].shape;
+            earlier.code[c][p][t] = clamp_code(
+                int'(shape_field(row, t)) + int'(test_rand() % 3) - 1);
+          end
+          token_xing = new earlier;
+          token_xing.token = 1;
+          token_xing.bunch = (earlier.bunch + 1) % 3564;
+          for (int c = 0; c < COLS; c++) begin
+            dec_c old_dec = m.decide(earlier, c), new_dec = next_model.decide(earlier, c);
+            if (old_dec.hit != new_dec.hit) changed++;
+          end
+          if (changed == 0) begin
+            errors++;
+            $error("commit case: the new shape settings change no hit of the crossing");
+          end
+          queue_xing(earlier, 10);
+          queue_xing(token_xing, 10);
+          xing_drain();
+          commit_pending = 1'b0;
+          directed_commits++;
+        end
+      end
+      "link_err": directed_crossings(8, 4);
+      "random": ;
+      default: $fatal(1, "unknown shape case %s", shape_case);
+    endcase
+  endtask
+
+  // what each case must have exercised in the checked columns
+  function automatic void shape_require();
+    string required[$];
+    case (shape_case)
+      "edges":
+      for (int t = 0; t < 3; t++)
+      for (int delta = -1; delta <= 1; delta++)
+      required.push_back($sformatf("test %0d at threshold %0d", t, delta));
+      "enables":
+      for (int e = 0; e < 8; e++)
+      for (int f = 0; f < 8; f++) required.push_back($sformatf("enable %0d failing %0d", e, f));
+      "strip_sat": begin
+        required.push_back("strip saturation passes failing shape tests");
+        required.push_back("tower saturation passes failing shape tests");
+      end
+      "tau": begin
+        for (int k = 8; k < SETS; k++)
+        required.push_back($sformatf("tau set %0d hits with failing shape tests", k));
+      end
+      "reset_thr": required.push_back("reset thresholds pass extreme codes");
+      "link_err":
+      for (int e = 0; e < 4; e++)
+      required.push_back($sformatf("link error %0d strip %0d", e % 2, e / 2));
+      default: ;
+    endcase
+    required.push_back("em set shape failure");
+    foreach (required[i])
+    if (!shape_seen.exists(required[i])) begin
+      errors++;
+      $error("shape case %s never saw: %s", shape_case, required[i]);
+    end else $display("  %s: %0d", required[i], shape_seen[required[i]]);
+  endfunction
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("epochs=%d", epochs)) epochs = 4;
@@ -964,9 +1369,11 @@ module tb;
     if (!$value$plusargs("pending_wait=%d", pending_wait)) pending_wait = 20;
     cover_all = $test$plusargs("cover_all");
     chain = $test$plusargs("chain");
+    shape_on = $value$plusargs("shape=%s", shape_case);
     void'($urandom(seed));
     shape_seed = seed;
-    watchdog   = 20000 + epochs * 40000;
+    test_seed = seed ^ 'h5a3c96e1;
+    watchdog   = 20000 + epochs * 40000 + (shape_on ? 40000 : 0);
     $display("decision bench: seed %0d, %0d commits, gaps 10 to %0d, %0d%% free sums%s", seed,
              epochs, max_gap, chain ? 0 : sums_share, chain ? ", fed by the sum engine" : "");
 
@@ -987,6 +1394,11 @@ module tb;
     reg_run();
     xing_run = 0;
     xing_drain();
+
+    if (shape_on) begin
+      shape_directed();
+      xing_drain();
+    end
 
     // diagonal plateau and saturation
     begin
@@ -1027,6 +1439,22 @@ module tb;
       queue_xing(x, 10);
       xing_drain();
     end
+
+    // rows written before the reset read as the reset row again, whatever the RAM holds
+    if (shape_case == "reset_thr") begin
+      int unsigned enable[SETS];
+      string key = "reset thresholds pass extreme codes";
+      int earlier_count;
+      earlier_count = shape_seen.exists(key) ? shape_seen[key] : 0;
+      for (int k = 0; k < SETS; k++) enable[k] = 7;
+      directed_config(enable, 0, 0, 0);
+      directed_commit();
+      directed_crossings(8, 3);
+      if (shape_seen[key] == earlier_count) begin
+        errors++;
+        $error("no window checked the reset shape thresholds after the reset");
+      end else $display("  %s after the reset: %0d", key, shape_seen[key] - earlier_count);
+    end
     repeat (10) step();
 
     if (pending.size() != 0) begin
@@ -1051,7 +1479,13 @@ module tb;
         $error("set %0d was not used in both modes", k);
       end
     end
-    if (errors == 0 && columns == added && token_crossings == epochs && diagonal_checked > 0
+    if (shape_on) begin
+      shape_require();
+      $display("  shape case %s: %0d directed commits, %0d kinds of window seen", shape_case,
+               directed_commits, shape_seen.num());
+    end
+    if (errors == 0 && columns == added && token_crossings == epochs + directed_commits
+        && diagonal_checked > 0
         && plain_hits > 0 && tau_seen > 0 && sat_hits > 0
         && commits_visible > 0) begin
       $display("TEST PASSED");
