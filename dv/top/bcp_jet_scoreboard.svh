@@ -94,7 +94,7 @@ class bcp_jet_scoreboard;
     checked++;
     if (f.word0_cycle != e.word0_cycle)
       report($sformatf(
-             "bunch %0d (seq %0d): jet word 0 at cycle %0d, expected R+34 = %0d",
+             "bunch %0d (seq %0d): jet word 0 at cycle %0d, expected R+36 = %0d",
              r.bunch,
              r.seq,
              f.word0_cycle,

@@ -456,7 +456,7 @@ class bcp_rt_model;
         if (latency_switch_due) active.latency = old_latency;
       end
       map_version = (map_version + 1) % 256;
-      commit_done_cycle = now + 43;
+      commit_done_cycle = now + 45;
       commit_done_due = 1;
     end
     for (int link = 0; link < 12; link++) begin
@@ -644,7 +644,7 @@ class bcp_rt_model;
     e.image = image;
     e.fed_by_zeroed = fed_by_zeroed;
     e.zeroed = zeroed;
-    e.word0_cycle = r.cycle + 34;
+    e.word0_cycle = r.cycle + 36;
     e.word8_latest = word8;
     e.all_present = all_present;
     e.token = r.token;

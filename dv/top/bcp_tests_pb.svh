@@ -376,9 +376,9 @@ class bcp_tests_pb extends bcp_tests_rt;
           bcp_error($sformatf("skew phase %0d: bunch %0d zeroes links %03h", phase, bunch, f.words[9][44:33]));
           continue;
         end
-        if (f.word0_cycle - play.p0_of_bunch[bunch] != 134)
+        if (f.word0_cycle - play.p0_of_bunch[bunch] != 136)
           bcp_error($sformatf(
-                    "skew phase %0d: bunch %0d word 0 %0d cycles after phase 0, expected L + 34 = 134",
+                    "skew phase %0d: bunch %0d word 0 %0d cycles after phase 0, expected L + 36 = 136",
                     phase,
                     bunch,
                     f.word0_cycle - play.p0_of_bunch[bunch]
