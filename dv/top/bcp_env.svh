@@ -7,6 +7,7 @@ class bcp_env;
   virtual bcp_dut_if vif;
   bcp_axil_driver axil;
   bcp_link_driver links;
+  bcp_strip_driver strips;
   bcp_timing_driver timing;
   bcp_result_monitor result_monitor;
   bcp_rt_model rt_model;
@@ -25,8 +26,11 @@ class bcp_env;
   bit in_reset;
   int unsigned min_frames = 1;
   bit [31:0] scratch;
+  bit [9:0] strip_irq_enable;
   bit check_reads = 1;
   longint unsigned arm_end_cycle;
+  bit [9:0] strip_group_value[160];
+  bit strip_group_written[160];
 
   // pending windows of the last commits: from the ARM handshake (unknown up to its response) to the
   // completion cycle C or the CANCEL handshake, inclusive
@@ -45,6 +49,11 @@ class bcp_env;
     this.vif = vif;
     axil = new(vif);
     links = new(vif);
+    begin
+      int unsigned seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      strips = new(vif, seed);
+    end
     timing = new(vif);
     result_monitor = new(vif);
     rt_model = new();
@@ -90,11 +99,13 @@ class bcp_env;
     rt_scoreboard.trace = $test$plusargs("trace");
     jet_scoreboard.trace = rt_scoreboard.trace;
     links.trace = rt_scoreboard.trace;
+    strips.trace = rt_scoreboard.trace;
     rt_model.trace = rt_scoreboard.trace;
     check_crc();
     vif.rst_n <= 1'b0;
     axil.idle();
     links.idle();
+    strips.idle();
     timing.idle();
     vif.m_readout_tready <= 1'b1;
     in_reset = 1;
@@ -132,6 +143,8 @@ class bcp_env;
     forever begin
       bcp_word_t data[12];
       bit [11:0] valid, sof;
+      bcp_word_t strip_data[10];
+      bit [9:0] strip_valid, strip_sof;
       bit strobe, bcr, ecr, accept;
       bcp_nominal n;
       @(posedge vif.clk);
@@ -144,6 +157,9 @@ class bcp_env;
           // the whole system restarts with the block: links go quiet and the source counts bunches
           // from 0 again at the first crossing the block can see
           links.flush();
+          strips.flush();
+          strip_irq_enable = 0;
+          foreach (strip_group_written[g]) strip_group_written[g] = 0;
           quiet_until = cycle + reset_cycles;
           timing.restart_numbering(quiet_until);
           axil.flush();
@@ -169,13 +185,17 @@ class bcp_env;
 
       axil.drive(cycle);
       n = timing.plan(cycle);
-      if (n != null && n.p0_cycle >= quiet_until) links.add_crossing(n);
+      if (n != null && n.p0_cycle >= quiet_until) begin
+        links.add_crossing(n);
+        strips.add_crossing(n);
+      end
       strobe = timing.drive(cycle, bcr, ecr, accept);
       if (strobe) begin
         strobes_sent++;
         last_strobe_cycle = cycle;
       end
       links.drive(cycle, data, valid, sof);
+      strips.drive(cycle, strip_data, strip_valid, strip_sof);
 
       if (!in_reset) begin
         play.begin_cycle(cycle);
@@ -199,7 +219,7 @@ class bcp_env;
       // the link words of this cycle reach the model after the write handshake of the same cycle,
       // because a resync acts on the word presented in its handshake cycle
       if (!in_reset) begin
-        step_models(data, valid, sof);
+        step_models(data, valid, sof, strip_data, strip_valid, strip_sof);
         while (rt_model.info_q.size() > 0) coverage.sample(rt_model.info_q.pop_front());
       end
       while (axil.handshake_q.size() > 0) begin
@@ -215,11 +235,15 @@ class bcp_env;
   endtask
 
   // playing links replace their port words before the receivers see them
-  function void step_models(bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
+  function void step_models(bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof,
+                            bcp_word_t strip_data[10], bit [9:0] strip_valid, bit [9:0] strip_sof);
     bit [11:0] resync;
+    bcp_word_t all_data[BCP_ALL_LINKS];
     play.drive(cycle, data, valid, sof, resync);
     for (int link = 0; link < 12; link++) if (resync[link]) rt_model.link_resync(link, cycle);
-    rt_model.step(cycle, data, valid, sof);
+    foreach (data[i]) all_data[i] = data[i];
+    foreach (strip_data[j]) all_data[12+j] = strip_data[j];
+    rt_model.step(cycle, all_data, {strip_valid, valid}, {strip_sof, sof});
     while (rt_model.release_started_q.size() > 0)
     play.on_release_start(rt_model.release_started_q.pop_front(), cycle);
     while (rt_model.skipped_q.size() > 0) begin
@@ -284,8 +308,13 @@ class bcp_env;
     return a >= 18'h0C000 && a < 18'h10000;
   endfunction
 
+  static function bit thr_c_listed(bit [17:0] a);
+    return a >= 18'h09400 && a < 18'h09400 + 18'h80 * 16 && a[6:2] < 25;
+  endfunction
+
   function bit is_shadowed(bit [17:0] a);
-    return jet_listed(a) || a == 18'h0A014 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
+    return jet_listed(a) || thr_c_listed(a) || (a >= 18'h09040 && a < 18'h09080) ||
+        (a >= 18'h06000 && a < 18'h06000 + 4 * 160) || a == 18'h02010 || a == 18'h0A014 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
         (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
@@ -304,6 +333,16 @@ class bcp_env;
       if (t != slot && s.slot_enable[t] && s.slot_pos[t] == (layer * 19 + phi) * 11 + eta) return 0;
       return 1;
     end
+    if (a >= 18'h06000 && a < 18'h06000 + 4 * 160) begin
+      int group = (a - 18'h06000) / 4;
+      int phi = d[5:1], eta = d[9:6];
+      if (d[31:10] != 0) return 0;
+      if (!d[0]) return 1;
+      if (phi > 16 || eta > 8) return 0;
+      for (int g = 0; g < 160; g++)
+      if (g != group && s.group_enable[g] && s.group_pos[g] == 9 * phi + eta) return 0;
+      return 1;
+    end
     if (a >= 18'h09010 && a < 18'h09030) return d <= 24;
     if (a == 18'h02000) return d >= 8 && d <= 255;
     if (a == 18'h02004) return d <= 64;
@@ -319,6 +358,20 @@ class bcp_env;
       int slot = (a - 18'h04000) / 4;
       s.slot_enable[slot] = d[0];
       s.slot_pos[slot] = (d[10] * 19 + d[5:1]) * 11 + d[9:6];
+    end else if (a >= 18'h06000 && a < 18'h06000 + 4 * 160) begin
+      int group = (a - 18'h06000) / 4;
+      s.group_enable[group] = d[0];
+      s.group_pos[group] = 9 * d[5:1] + d[9:6];
+      strip_group_value[group] = d[9:0];
+      strip_group_written[group] = 1;
+    end else if (a == 18'h02010) s.strip_enable = d[9:0];
+    else if (a >= 18'h09040 && a < 18'h09080) s.shape_enable[(a-18'h09040)/4] = d[2:0];
+    else if (thr_c_listed(a)) begin
+      int k = (a - 18'h09400) / 18'h80;
+      int b = a[6:2];
+      s.min_conc[k][b]  = d[7:0];
+      s.max_width[k][b] = d[15:8];
+      s.max_hadf[k][b]  = d[23:16];
     end else if (a >= 18'h05000 && a < 18'h05000 + 4 * 14) begin
       int k = (a - 18'h05000) / 4;
       for (int b = 0; b < 32; b++) if (32 * k + b < 418) s.mask[32*k+b] = d[b];
@@ -382,6 +435,22 @@ class bcp_env;
       return v;
     end
     if (a >= 18'h09010 && a < 18'h09030) return s.col_bin[(a-18'h09010)/4];
+    if (a >= 18'h06000 && a < 18'h06000 + 4 * 160) begin
+      int group = (a - 18'h06000) / 4;
+      int q = s.group_pos[group];
+      // a disabled entry is known only once written: the reset table leaves its fields open
+      if (s.group_enable[group]) return {22'd0, 4'(q % 9), 5'(q / 9), 1'b1};
+      known = strip_group_written[group];
+      return strip_group_value[group];
+    end
+    if (a == 18'h02010) return s.strip_enable;
+    if (a >= 18'h09040 && a < 18'h09080) return s.shape_enable[(a-18'h09040)/4];
+    if (thr_c_listed(a)) begin
+      int k = (a - 18'h09400) / 18'h80;
+      int b = a[6:2];
+      return {8'd0, 8'(s.max_hadf[k][b]), 8'(s.max_width[k][b]), 8'(s.min_conc[k][b])};
+    end
+    if (a == 18'h00044) return strip_irq_enable;
     if (a == 18'h02000) return s.latency;
     if (a == 18'h02004) return s.skew_limit;
     if (a == 18'h0A000) return s.tower_offset;
@@ -409,7 +478,7 @@ class bcp_env;
     bit [17:0] a = {t.addr[17:2], 2'b00};
     if (a == 18'h00008 && t.data[0]) timing.arm_resync(t.accept_cycle);
     if (a == 18'h0001C)
-      for (int i = 0; i < 12; i++) if (t.data[i]) rt_model.link_resync(i, t.accept_cycle);
+      for (int i = 0; i < BCP_ALL_LINKS; i++) if (t.data[i]) rt_model.link_resync(i, t.accept_cycle);
     // CANCEL acts by its handshake cycle; the target's record, made in its phase 6 before this
     // point of the cycle, ends the armed state
     if (a == 18'h00024 && t.data[1:0] == 2'b10) begin
@@ -514,13 +583,17 @@ class bcp_env;
       18'h0001C: if (!ok) bcp_error("LINK_RESYNC write refused");
       18'h00024: on_commit_ctrl(t, ok);
       18'h0003C: if (ok) scratch = t.data;
+      18'h00044: begin
+        if (!ok) bcp_error("STRIP_IRQ_ENABLE write refused");
+        else strip_irq_enable = t.data[9:0];
+      end
       18'h0A100: begin
         bit allowed = write_allowed(a, t.data);
         if (ok != allowed) bcp_error($sformatf("BUSY_EVENTS = %0d: resp %0d", t.data, t.resp));
         if (ok) ro_scoreboard.busy_events_write(t.data[3:0], t.accept_cycle, t.end_cycle);
       end
       18'h00000, 18'h00004, 18'h0000C, 18'h00010, 18'h00014, 18'h00028, 18'h00034, 18'h02008, 18'h05100,
-          18'h05104, 18'h0A010, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114:
+          18'h05104, 18'h0A010, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114, 18'h06400:
       if (ok) bcp_error($sformatf("write to read-only 0x%05h accepted", a));
       default: ;
     endcase

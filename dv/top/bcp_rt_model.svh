@@ -1,4 +1,8 @@
 localparam longint unsigned BCP_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+localparam int BCP_TOWER_LINKS = 12;
+localparam int BCP_STRIP_LINKS = 10;
+localparam int BCP_ALL_LINKS = 22;
+localparam int BCP_STRIP_POSITIONS = 153;
 
 typedef class bcp_jet_model;
 typedef class bcp_jet_info;
@@ -30,6 +34,11 @@ class bcp_tables;
   bit [7:0] jet_size;
   int unsigned noise_em[25], noise_had[25];
   int weight_cos[16], weight_sin[16];
+  bit [9:0] strip_enable;
+  bit group_enable[160];
+  int group_pos[160];
+  int unsigned min_conc[16][25], max_width[16][25], max_hadf[16][25];
+  bit [2:0] shape_enable[16];
 
   function new();
     foreach (slot_enable[s]) begin
@@ -62,6 +71,17 @@ class bcp_tables;
       weight_cos[p] = 0;
       weight_sin[p] = 0;
     end
+    strip_enable = 0;
+    foreach (group_enable[g]) begin
+      group_enable[g] = g < BCP_STRIP_POSITIONS;
+      group_pos[g] = g < BCP_STRIP_POSITIONS ? g : 0;
+    end
+    foreach (min_conc[k, b]) begin
+      min_conc[k][b]  = 0;
+      max_width[k][b] = 255;
+      max_hadf[k][b]  = 255;
+    end
+    foreach (shape_enable[k]) shape_enable[k] = 0;
   endfunction
 
   function bcp_tables copy();
@@ -88,6 +108,13 @@ class bcp_tables;
     t.noise_had = noise_had;
     t.weight_cos = weight_cos;
     t.weight_sin = weight_sin;
+    t.strip_enable = strip_enable;
+    t.group_enable = group_enable;
+    t.group_pos = group_pos;
+    t.min_conc = min_conc;
+    t.max_width = max_width;
+    t.max_hadf = max_hadf;
+    t.shape_enable = shape_enable;
     return t;
   endfunction
 endclass
@@ -104,6 +131,13 @@ class bcp_rt_info;
   bit sat_ring;
   bit overflow;
   int objects;
+  // shape tests of local maxima: per set and code, below, at and above the threshold while enabled
+  bit shape_seen[16][3][3];
+  bit [7:0] enables_seen[16];
+  bit tie_rule[4];
+  bit strip_sat_hit;
+  bit strip_sat_shape_fail;
+  int unsigned code_range[3][4];
 endclass
 
 class bcp_expected;
@@ -111,6 +145,9 @@ class bcp_expected;
   bit [9:0] image[418];
   bit fed_by_zeroed[418];
   bit [11:0] zeroed;
+  bit [7:0] strips[BCP_STRIP_POSITIONS][4];
+  bit strip_flag[BCP_STRIP_POSITIONS];
+  bit [9:0] strip_zeroed;
   longint unsigned word0_cycle;
   longint unsigned word8_latest;
   bit all_present;
@@ -142,13 +179,13 @@ class bcp_release;
   bcp_xing xing;
   longint unsigned cycle;
   bit token;
-  bcp_rx_frame head[12];
-  bit [7:0] status[12];
+  bcp_rx_frame head[BCP_ALL_LINKS];
+  bit [7:0] status[BCP_ALL_LINKS];
 endclass
 
 class bcp_rt_model;
   bcp_tables shadow, active, previous;
-  bcp_link_state links[12];
+  bcp_link_state links[BCP_ALL_LINKS];
   bcp_xing waiting[$];
   bcp_release releasing[$];
   bcp_expected expected_q[$];
@@ -190,7 +227,8 @@ class bcp_rt_model;
   int unsigned bcr_latency;
   int unsigned bcr_delay;
   int unsigned bcr_short_delay;
-  int resync_word[12];
+  int resync_word[BCP_ALL_LINKS];
+  int unsigned strip_enables_seen, strip_disables_seen;
   int unsigned resync_word_count[10];
 
   function new();
@@ -231,6 +269,20 @@ class bcp_rt_model;
 
   // receiver
 
+  // the aligner keeps the words of the tower links and the enabled strip links only
+  function bit link_in(int link);
+    return link < BCP_TOWER_LINKS || active.strip_enable[link-BCP_TOWER_LINKS];
+  endfunction
+
+  // a disabled strip link keeps nothing, but the frames it would keep from R(x) - 1 on must be at
+  // hand when a commit enables it at R(x)
+  function void trim_disabled(int link, longint unsigned earliest);
+    bcp_rx_frame keep[$];
+    foreach (links[link].buffer[i])
+    if (links[link].buffer[i].arrival[0] >= earliest) keep.push_back(links[link].buffer[i]);
+    links[link].buffer = keep;
+  endfunction
+
   function void empty_link(int link, longint unsigned cycle, bit count_restart = 1);
     bcp_rx_frame keep[$];
     foreach (links[link].buffer[i])
@@ -243,7 +295,8 @@ class bcp_rt_model;
     bcp_link_state ls = links[link];
     if (trace) $display("model: link %0d loses lock at cycle %0d", link, now);
     if (counted && ls.lock_losses < 16'hFFFF) ls.lock_losses++;
-    if (ls.current != null && !ls.current.complete && ls.aborts < 16'hFFFF) ls.aborts++;
+    if (ls.current != null && !ls.current.complete && ls.aborts < 16'hFFFF && link_in(link))
+      ls.aborts++;
     ls.locked = 0;
     ls.current = null;
     ls.empty_due = 1;
@@ -406,7 +459,7 @@ class bcp_rt_model;
           bcr_latency,
           now
       );
-    for (int link = 0; link < 12; link++) link_resync(link, now);
+    for (int link = 0; link < BCP_ALL_LINKS; link++) link_resync(link, now);
   endfunction
 
   // timing and schedule
@@ -459,10 +512,29 @@ class bcp_rt_model;
       commit_done_cycle = now + 45;
       commit_done_due = 1;
     end
-    for (int link = 0; link < 12; link++) begin
+    for (int link = 0; link < BCP_ALL_LINKS; link++) begin
       bcp_link_state ls = links[link];
       bcp_rx_frame head = null;
       bit [7:0] status = 0;
+      if (link >= BCP_TOWER_LINKS) begin
+        int j = link - BCP_TOWER_LINKS;
+        bit was_in = r.token ? previous.strip_enable[j] : active.strip_enable[j];
+        if (!active.strip_enable[j]) begin
+          if (was_in) strip_disables_seen++;
+          ls.restart = 0;
+          trim_disabled(link, now - 1);
+          r.status[link] = 0;
+          continue;
+        end
+        if (!was_in) begin
+          // the enabling release finds the buffer empty, which then fills from R(x) - 1 on
+          strip_enables_seen++;
+          ls.restart = 0;
+          trim_disabled(link, now - 1);
+          r.status[link] = 8'h50;
+          continue;
+        end
+      end
       if (ls.buffer.size() > 0 && ls.buffer[0].arrival[0] + 3 <= now) head = ls.buffer[0];
       if (ls.restart) status[6] = 1;
       ls.restart = 0;
@@ -511,9 +583,10 @@ class bcp_rt_model;
   endfunction
 
   // one cycle: link words in, releases, and finished crossings out
-  function void step(longint unsigned now, bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof);
+  function void step(longint unsigned now, bcp_word_t data[BCP_ALL_LINKS], bit [21:0] valid,
+                     bit [21:0] sof);
     if (bcr_resync_due) bcr_resync_step(now);
-    for (int link = 0; link < 12; link++)
+    for (int link = 0; link < BCP_ALL_LINKS; link++)
     if (valid[link]) receive(link, data[link], sof[link], now);
 
     if (latency_switch_due && now >= latency_switch_cycle) begin
@@ -521,14 +594,15 @@ class bcp_rt_model;
       active.latency = next_latency;
     end
     if (flush_due && now == flush_cycle) begin
-      for (int link = 0; link < 12; link++) empty_link(link, now);
+      for (int link = 0; link < BCP_ALL_LINKS; link++) empty_link(link, now);
     end
     if (flush_due && now > flush_cycle + 300) flush_due = 0;
 
     // an overflow found when its word is written empties the buffer one cycle later, which is
     // where a release first sees it
-    for (int link = 0; link < 12; link++)
-    if (links[link].overflow_due && now >= links[link].overflow_cycle) begin
+    for (int link = 0; link < BCP_ALL_LINKS; link++)
+    if (!link_in(link)) links[link].overflow_due = 0;
+    else if (links[link].overflow_due && now >= links[link].overflow_cycle) begin
       if (trace) $display("model: link %0d overflows, emptied in cycle %0d", link, now);
       links[link].overflow_due = 0;
       empty_link(link, now);
@@ -538,10 +612,12 @@ class bcp_rt_model;
       links[link].overflow_cycle = now + 1;
     end
 
-    for (int link = 0; link < 12; link++)
+    for (int link = 0; link < BCP_ALL_LINKS; link++)
     if (links[link].empty_due && now >= links[link].empty_cycle) empty_after_lock_loss(link, now);
 
     schedule(now);
+    for (int link = BCP_TOWER_LINKS; link < BCP_ALL_LINKS; link++)
+    if (!link_in(link)) trim_disabled(link, now - 1);
 
     while (releasing.size() > 0 && releasing[0].cycle + 9 <= now)
     finish_release(releasing.pop_front());
@@ -559,20 +635,33 @@ class bcp_rt_model;
     bcp_released out = new();
     bcp_expected e = new();
     bit [11:0] zeroed = 0;
+    bit [9:0] strip_zeroed = 0;
     bit [9:0] image[418];
     bit fed_by_zeroed[418];
+    bit [7:0] strips[BCP_STRIP_POSITIONS][4];
+    bit strip_flag[BCP_STRIP_POSITIONS];
     longint unsigned word8 = 0;
     bit all_present = 1;
     out.seq = r.xing.seq;
     out.bunch = r.xing.bunch;
     out.release_cycle = r.cycle;
     out.map_version = map_version;
-    for (int link = 0; link < 12; link++) begin
+    for (int link = 0; link < BCP_ALL_LINKS; link++) begin
       bcp_link_state ls = links[link];
       bcp_rx_frame f = r.head[link];
       bit [7:0] status = r.status[link];
       bit clean = 0;
-      for (int w = 0; w < 10; w++) out.frame[link][w] = 0;
+      bcp_word_t words[10];
+      bit strip = link >= BCP_TOWER_LINKS;
+      int j = link - BCP_TOWER_LINKS;
+      for (int w = 0; w < 10; w++) words[w] = 0;
+      // a disabled strip link releases zeros with a status byte of 0 and holds its count at 2
+      if (strip && !active.strip_enable[j]) begin
+        ls.probation = 2;
+        out.strip_frame[j] = words;
+        out.strip_status[j] = 0;
+        continue;
+      end
       if (f != null) begin
         int under = 10;
         for (int w = 0; w < 10; w++)
@@ -580,7 +669,7 @@ class bcp_rt_model;
           under = w;
           break;
         end
-        for (int w = 0; w < under; w++) out.frame[link][w] = f.words[w];
+        for (int w = 0; w < under; w++) words[w] = f.words[w];
         if (under < 10) begin
           status[3] = 1;
           status[6] = 1;
@@ -595,13 +684,20 @@ class bcp_rt_model;
         end
       end else all_present = 0;
       if (status[6]) ls.probation = 2;
-      if (clean && ls.probation == 0) zeroed[link] = 0;
+      if (clean && ls.probation == 0) status[7] = 0;
       else begin
-        zeroed[link] = 1;
+        status[7] = 1;
         if (clean) ls.probation--;
       end
-      status[7] = zeroed[link];
-      out.status[link] = status;
+      if (strip) begin
+        strip_zeroed[j] = status[7];
+        out.strip_frame[j] = words;
+        out.strip_status[j] = status;
+      end else begin
+        zeroed[link] = status[7];
+        out.frame[link] = words;
+        out.status[link] = status;
+      end
       if (trace && (status != 8'h07 || f == null))
         $display(
             "model: bunch %0d (R %0d) link %0d status %08b probation %0d%s",
@@ -617,7 +713,7 @@ class bcp_rt_model;
                 longint'(f.arrival[0]) - longint'(r.cycle)
             )
         );
-      for (int j = 0; j < 48; j++) out.enable[link][j] = active.slot_enable[48*link+j];
+      if (!strip) for (int s = 0; s < 48; s++) out.enable[link][s] = active.slot_enable[48*link+s];
     end
 
     foreach (image[p]) begin
@@ -636,7 +732,9 @@ class bcp_rt_model;
       else image[p] = tower;
     end
 
-    compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.result);
+    map_strips(out, strip_zeroed, strips, strip_flag);
+    compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, strips, strip_flag,
+                   strip_zeroed, out.result);
     e.jet_info =
         jet_model.compute(active, r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.jet);
     e.jet_info.token = r.token;
@@ -644,6 +742,9 @@ class bcp_rt_model;
     e.image = image;
     e.fed_by_zeroed = fed_by_zeroed;
     e.zeroed = zeroed;
+    e.strips = strips;
+    e.strip_flag = strip_flag;
+    e.strip_zeroed = strip_zeroed;
     e.word0_cycle = r.cycle + 36;
     e.word8_latest = word8;
     e.all_present = all_present;
@@ -660,11 +761,31 @@ class bcp_rt_model;
     int unsigned infos = info_q.size();
     if (previous == null) return 0;
     active = previous;
-    compute_result(e.released.bunch, e.released.seq, e.image, e.fed_by_zeroed, e.zeroed, result);
+    compute_result(e.released.bunch, e.released.seq, e.image, e.fed_by_zeroed, e.zeroed, e.strips,
+                   e.strip_flag, e.strip_zeroed, result);
     active = keep;
     while (info_q.size() > infos) void'(info_q.pop_back());
     for (int w = 0; w < 9; w++) if (result[w] != seen[w]) return 0;
     return 1;
+  endfunction
+
+  // strips of every strip position after the group table, the enables, zeroing and the em masks
+  function void map_strips(bcp_released out, bit [9:0] strip_zeroed,
+                           output bit [7:0] strips[BCP_STRIP_POSITIONS][4],
+                           output bit strip_flag[BCP_STRIP_POSITIONS]);
+    foreach (strips[q, k]) strips[q][k] = 0;
+    foreach (strip_flag[q]) strip_flag[q] = 0;
+    for (int g = 0; g < 160; g++)
+    if (active.group_enable[g]) begin
+      int j = g / 16;
+      int n = g % 16;
+      int q = active.group_pos[g];
+      bit [31:0] group = out.strip_frame[j][1+n/2][32*(n%2)+:32];
+      if (!active.strip_enable[j]) continue;
+      if (active.mask[env_pos(0, q / 9 + 1, q % 9 + 1)]) continue;
+      if (strip_zeroed[j]) strip_flag[q] = 1;
+      else for (int k = 0; k < 4; k++) strips[q][k] = group[8*k+:8];
+    end
   endfunction
 
   static function int env_pos(int layer, int phi, int eta);
@@ -692,8 +813,68 @@ class bcp_rt_model;
         roi[p][e] >= roi[p-1][e] && roi[p][e] >= roi[p-1][e+1] && roi[p][e] >= roi[p][e-1];
   endfunction
 
+  // k* by the four rules, then E8, E3, W and the three codes
+  static function void shape_codes(int unsigned s[8], int unsigned c, int unsigned h,
+                                   output int peak, output int unsigned e8, output int unsigned e3,
+                                   output int unsigned width_sum, output int unsigned codes[3],
+                                   output int rule);
+    int unsigned largest = 0, best_neighbors = 0, best_w = 0;
+    int unsigned neighbors[8], w_of[8];
+    bit candidate[8];
+    int count;
+    e8 = 0;
+    foreach (s[k]) begin
+      e8 += s[k];
+      if (s[k] > largest) largest = s[k];
+    end
+    foreach (s[k]) begin
+      neighbors[k] = (k > 0 ? s[k-1] : 0) + (k < 7 ? s[k+1] : 0);
+      w_of[k] = 0;
+      foreach (s[m]) w_of[k] += int'(s[m]) * (m - k) * (m - k);
+    end
+    // rule 1, the largest value
+    count = 0;
+    foreach (s[k]) begin
+      candidate[k] = s[k] == largest;
+      count += candidate[k];
+    end
+    rule = 1;
+    // rule 2, the larger neighbor sum
+    if (count > 1) begin
+      rule = 2;
+      foreach (s[k]) if (candidate[k] && neighbors[k] > best_neighbors) best_neighbors = neighbors[k];
+      count = 0;
+      foreach (s[k]) begin
+        candidate[k] = candidate[k] && neighbors[k] == best_neighbors;
+        count += candidate[k];
+      end
+    end
+    // rule 3, the smaller W
+    if (count > 1) begin
+      rule = 3;
+      best_w = 1 << 30;
+      foreach (s[k]) if (candidate[k] && w_of[k] < best_w) best_w = w_of[k];
+      count = 0;
+      foreach (s[k]) begin
+        candidate[k] = candidate[k] && w_of[k] == best_w;
+        count += candidate[k];
+      end
+    end
+    // rule 4, the lower k
+    if (count > 1) rule = 4;
+    peak = 0;
+    for (int k = 7; k >= 0; k--) if (candidate[k]) peak = k;
+    e3 = s[peak] + (peak > 0 ? s[peak-1] : 0) + (peak < 7 ? s[peak+1] : 0);
+    width_sum = w_of[peak];
+    codes[0] = e8 == 0 ? 255 : (256 * e3 / e8 > 255 ? 255 : 256 * e3 / e8);
+    codes[1] = e8 == 0 ? 0 : (width_sum >= 4 * e8 ? 255 : 64 * width_sum / e8);
+    codes[2] = c + h == 0 ? 0 : (256 * h / (c + h) > 255 ? 255 : 256 * h / (c + h));
+  endfunction
+
   function void compute_result(int unsigned bunch, int unsigned seq, bit [9:0] image[418],
                                bit fed_by_zeroed[418], bit [11:0] zeroed,
+                               bit [7:0] strips[BCP_STRIP_POSITIONS][4],
+                               bit strip_flag[BCP_STRIP_POSITIONS], bit [9:0] strip_zeroed,
                                output bcp_word_t result[10]);
     int unsigned roi[-1:16][-1:8];
     int unsigned em_et[16][8], tau_et[16][8];
@@ -717,6 +898,10 @@ class bcp_rt_model;
     for (int e = 0; e < 8; e++) begin
       int unsigned em[2][2], had_sum = 0, em_ring = 0, had_ring = 0, pair[4], best = 0;
       int unsigned had_sat, em_ring_sat, had_ring_sat, tau_sum[4];
+      int unsigned s_profile[8], e8, e3, width_sum, codes[3];
+      int peak, tie_rule;
+      bit strip_sat;
+      bit shape_pass[3];
       int bin = active.col_bin[e];
       bit core_sat = 0, ring_sat = 0;
       sat[p][e] = 0;
@@ -740,6 +925,20 @@ class bcp_rt_model;
           else had_ring += t;
         end
       end
+      // shower shape from the strips of the 2x2 core
+      for (int k = 0; k < 8; k++) s_profile[k] = 0;
+      strip_sat = 0;
+      for (int dp = 0; dp < 2; dp++)
+      for (int de = 0; de < 2; de++) begin
+        int q = 9 * (p + dp) + e + de;
+        if (strip_flag[q]) link_err[p][e] = 1;
+        for (int k = 0; k < 4; k++) begin
+          s_profile[4*de+k] += strips[q][k];
+          if (strips[q][k] == 255) strip_sat = 1;
+        end
+      end
+      shape_codes(s_profile, em[0][0] + em[0][1] + em[1][0] + em[1][1], had_sum, peak, e8, e3,
+                  width_sum, codes, tie_rule);
       pair[0] = em[0][0] + em[1][0];
       pair[1] = em[0][1] + em[1][1];
       pair[2] = em[0][0] + em[0][1];
@@ -764,6 +963,22 @@ class bcp_rt_model;
           foreach (pair[q]) if (pair[q] > active.cluster[k][bin]) pass = 1;
           pass = pass && em_ring_sat < active.em_iso[k][bin] && had_ring_sat < active.had_iso[k][bin] &&
               had_sat < active.had_core[k][bin];
+          shape_pass[0] = codes[0] >= active.min_conc[k][bin];
+          shape_pass[1] = codes[1] <= active.max_width[k][bin];
+          shape_pass[2] = codes[2] <= active.max_hadf[k][bin];
+          for (int c = 0; c < 3; c++)
+          if (active.shape_enable[k][c] && !strip_sat && !shape_pass[c]) pass = 0;
+          if (local_max[p][e]) begin
+            int unsigned thr[3] = '{
+                active.min_conc[k][bin], active.max_width[k][bin], active.max_hadf[k][bin]
+            };
+            info.enables_seen[k][active.shape_enable[k]] = 1;
+            for (int c = 0; c < 3; c++)
+            if (active.shape_enable[k][c])
+              info.shape_seen[k][c][codes[c] < thr[c] ? 0 : codes[c] == thr[c] ? 1 : 2] = 1;
+            if (active.shape_enable[k] != 0 && strip_sat && !(shape_pass[0] && shape_pass[1] && shape_pass[2]))
+              info.strip_sat_shape_fail = 1;
+          end
         end
         if (sat[p][e]) pass = 1;
         if (pass && local_max[p][e]) begin
@@ -775,6 +990,12 @@ class bcp_rt_model;
           info.bin_used[bin] = 1;
         end
       end
+      if (local_max[p][e] && e8 > 0) begin
+        info.tie_rule[tie_rule-1] = 1;
+        for (int c = 0; c < 3; c++)
+        info.code_range[c][codes[c] == 0 ? 0 : codes[c] < 128 ? 1 : codes[c] < 255 ? 2 : 3]++;
+      end
+      if (hits[p][e] != 0 && strip_sat) info.strip_sat_hit = 1;
       if (hits[p][e] != 0) begin
         if (core_sat) info.sat_core = 1;
         if (ring_sat) info.sat_ring = 1;
@@ -854,6 +1075,7 @@ class bcp_rt_model;
     result[9][31:0] = crc;
     result[9][32] = objects > 8;
     result[9][44:33] = zeroed;
+    result[9][54:45] = strip_zeroed;
     info.overflow = objects > 8;
     info.objects = objects;
     info_q.push_back(info);

@@ -9,6 +9,10 @@ interface bcp_dut_if (
   logic [   `BCP_NUM_LINKS-1:0] s_link_valid;
   logic [   `BCP_NUM_LINKS-1:0] s_link_sof;
 
+  logic [                639:0] s_strip_data;
+  logic [                  9:0] s_strip_valid;
+  logic [                  9:0] s_strip_sof;
+
   logic                         s_timing_valid;
   logic                         s_timing_bcr;
   logic                         s_timing_ecr;

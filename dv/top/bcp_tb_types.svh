@@ -16,6 +16,8 @@ class bcp_released;
   bcp_word_t frame[12][10];
   bit [7:0] status[12];
   bit [47:0] enable[12];
+  bcp_word_t strip_frame[10][10];
+  bit [7:0] strip_status[10];
   bit [7:0] map_version;
   bcp_word_t result[10];
   bcp_word_t jet[10];
