@@ -1,4 +1,5 @@
 typedef class bcp_tests_rt;
+typedef class bcp_tests_strip;
 typedef class bcp_tests_ro;
 typedef class bcp_tests_pb;
 typedef class bcp_tests_jet;
@@ -697,7 +698,11 @@ class bcp_env;
     bcp_tests_ro  tests_ro;
     bcp_tests_pb  tests_pb;
     bcp_tests_jet tests_jet;
-    if (name.substr(0, 3) == "jet_") begin
+    bcp_tests_strip tests_strip;
+    if (name.substr(0, 7) == "rt_strip" || name.substr(0, 7) == "rt_shape") begin
+      tests_strip = new(this);
+      tests_strip.run(name);
+    end else if (name.substr(0, 3) == "jet_") begin
       tests_jet = new(this);
       tests_jet.run(name);
     end else if (name.substr(0, 2) == "pb_" || name.substr(0, 3) == "spy_") begin

@@ -140,6 +140,12 @@ class bcp_strip_driver;
     foreach (active[j]) active[j] = links[j];
   endfunction
 
+  function bit [9:0] active_mask();
+    bit [9:0] links = 0;
+    foreach (active[j]) links[j] = active[j];
+    return links;
+  endfunction
+
   function void set_skew(int link, int base, int cap = -1, int gaps = 0);
     if (base < skew[link])
       foreach (queue[link][i])

@@ -20,6 +20,7 @@ package bcp_tb_pkg;
   `include "bcp_jet_scoreboard.svh"
   `include "bcp_env.svh"
   `include "bcp_tests_rt.svh"
+  `include "bcp_tests_strip.svh"
   `include "bcp_tests_ro.svh"
   `include "bcp_tests_pb.svh"
   `include "bcp_tests_jet.svh"
