@@ -13,6 +13,8 @@ dv/checkers/bcp_link_rx_sva.sv
 dv/checkers/bcp_object_sel_sva.sv
 dv/checkers/bcp_out_format_sva.sv
 dv/checkers/bcp_readout_pipe_sva.sv
+dv/checkers/bcp_shape_sva.sv
+dv/checkers/bcp_strip_map_sva.sv
 dv/checkers/bcp_sum_engine_sva.sv
 dv/checkers/bcp_tower_map_sva.sv
 dv/top/bcp_tb_if.sv
