@@ -29,6 +29,56 @@ class bcp_coverage;
     cp_objects: coverpoint objects {bins none = {0}; bins some = {[1 : 8]}; bins more = {[9 : 32]};}
   endgroup
 
+  // shape tests of local maxima, sampled once per case reached in a crossing
+  int unsigned shape_set;
+  int unsigned shape_code;
+  int unsigned shape_side;
+  int unsigned shape_enables;
+  int unsigned code_range;
+  int unsigned peak_rule;
+  int unsigned strip_sat_case;
+
+  covergroup cg_shape_thresholds;
+    cp_set: coverpoint shape_set {bins set[] = {[0 : 15]};}
+    cp_code: coverpoint shape_code {
+      bins concentration = {0}; bins width = {1}; bins hadronic_fraction = {2};
+    }
+    cp_side: coverpoint shape_side {bins below = {0}; bins at = {1}; bins above = {2};}
+    x_set_code_side: cross cp_set, cp_code, cp_side;
+  endgroup
+
+  covergroup cg_shape_enables;
+    cp_set: coverpoint shape_set {bins set[] = {[0 : 15]};}
+    cp_enables: coverpoint shape_enables {bins enables[] = {[0 : 7]};}
+  endgroup
+
+  // concentration is at least 32 while E8 is above 0, because the peak alone is an eighth of E8
+  covergroup cg_shape_codes;
+    cp_range: coverpoint code_range {
+      bins concentration_low = {1};
+      bins concentration_high = {2};
+      bins concentration_full = {3};
+      bins width_zero = {4};
+      bins width_low = {5};
+      bins width_high = {6};
+      bins width_full = {7};
+      bins fraction_zero = {8};
+      bins fraction_low = {9};
+      bins fraction_high = {10};
+      bins fraction_full = {11};
+    }
+  endgroup
+
+  covergroup cg_shape_peak;
+    cp_rule: coverpoint peak_rule {
+      bins largest = {1}; bins neighbors = {2}; bins centroid = {3}; bins lower_k = {4};
+    }
+  endgroup
+
+  covergroup cg_strip_sat;
+    cp_case: coverpoint strip_sat_case {bins hit = {0}; bins passes_failing_shape = {1};}
+  endgroup
+
   // restarts and busy effects, sampled once per case reached
   int unsigned resync_word;
   int unsigned bcr_case;
@@ -116,6 +166,11 @@ class bcp_coverage;
     cg_bins = new();
     cg_ties = new();
     cg_crossing = new();
+    cg_shape_thresholds = new();
+    cg_shape_enables = new();
+    cg_shape_codes = new();
+    cg_shape_peak = new();
+    cg_strip_sat = new();
   endfunction
 
   function void sample (bcp_rt_info info);
@@ -147,6 +202,44 @@ class bcp_coverage;
     overflow = info.overflow;
     objects  = info.objects;
     cg_crossing.sample();
+    sample_shape(info);
+  endfunction
+
+  function void sample_shape(bcp_rt_info info);
+    for (int k = 0; k < 16; k++) begin
+      shape_set = k;
+      for (int c = 0; c < 3; c++)
+      for (int side = 0; side < 3; side++)
+      if (info.shape_seen[k][c][side]) begin
+        shape_code = c;
+        shape_side = side;
+        cg_shape_thresholds.sample();
+      end
+      for (int v = 0; v < 8; v++)
+      if (info.enables_seen[k][v]) begin
+        shape_enables = v;
+        cg_shape_enables.sample();
+      end
+    end
+    for (int c = 0; c < 3; c++)
+    for (int r = 0; r < 4; r++)
+    if (info.code_range[c][r] > 0) begin
+      code_range = 4 * c + r;
+      cg_shape_codes.sample();
+    end
+    for (int rule = 1; rule <= 4; rule++)
+    if (info.tie_rule[rule-1]) begin
+      peak_rule = rule;
+      cg_shape_peak.sample();
+    end
+    if (info.strip_sat_hit) begin
+      strip_sat_case = 0;
+      cg_strip_sat.sample();
+    end
+    if (info.strip_sat_shape_fail) begin
+      strip_sat_case = 1;
+      cg_strip_sat.sample();
+    end
   endfunction
 
   function void sample_restarts(int unsigned words[10], int unsigned bcr_counts[6],

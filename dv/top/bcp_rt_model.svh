@@ -990,11 +990,11 @@ class bcp_rt_model;
           info.bin_used[bin] = 1;
         end
       end
-      if (local_max[p][e] && e8 > 0) begin
-        info.tie_rule[tie_rule-1] = 1;
+      if (local_max[p][e])
         for (int c = 0; c < 3; c++)
-        info.code_range[c][codes[c] == 0 ? 0 : codes[c] < 128 ? 1 : codes[c] < 255 ? 2 : 3]++;
-      end
+        if (e8 > 0 || c == 2)
+          info.code_range[c][codes[c] == 0 ? 0 : codes[c] < 128 ? 1 : codes[c] < 255 ? 2 : 3]++;
+      if (local_max[p][e] && e8 > 0) info.tie_rule[tie_rule-1] = 1;
       if (hits[p][e] != 0 && strip_sat) info.strip_sat_hit = 1;
       if (hits[p][e] != 0) begin
         if (core_sat) info.sat_core = 1;
