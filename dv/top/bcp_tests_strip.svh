@@ -151,10 +151,12 @@ class bcp_tests_strip extends bcp_tests_rt;
     env.links.towers.mode = TOWERS_CLUSTERED;
     program_random();
     commit();
+    settle(10);
+    // the tower links settle first, so that their start-up errors are cleared
+    write(18'h0002C, 32'hFFFF_FFFF);
     env.strips.strips.mode = STRIPS_RANDOM;
     env.strips.set_active(all_strips);
     for (int j = 0; j < 10; j++) env.strips.set_skew(j, env.strips.rng.range(30), 40, 30);
-    write(18'h0003C, 0);
     for (int n = 0; n < 24; n++) begin
       int j = env.strips.rng.range(9);
       case (n % 6)
@@ -419,6 +421,13 @@ class bcp_tests_strip extends bcp_tests_rt;
     for (int k = 0; k < 8; k++) write(shape_enable_addr(k), 7);
     enable_strips(all_strips, 6);
     settle(4);
+    // enabling counts newer heads while the slack is large, so start from clear flags
+    write(18'h00040, 32'hFFFF_FFFF);
+    write(18'h0002C, 32'hFFFF_FFFF);
+    env.wait_cycles(4);
+    read(18'h00040, data);
+    if (data != 0) bcp_error($sformatf("STRIP_ERROR_STATUS %08h after clearing", data));
+    if (env.vif.irq !== 1'b0) bcp_error("irq high with every flag clear");
     write(18'h00044, 10'h3FF);
     env.timing.min_accept_spacing = 1;
     env.strips.inject(4, FAULT_CRC, 9);
@@ -638,6 +647,7 @@ class bcp_tests_strip extends bcp_tests_rt;
     env.timing.min_accept_spacing = 4;
     for (int phase = 0; phase < 4; phase++) begin
       env.strips.strips.mode = phase % 2 ? STRIPS_RANDOM : STRIPS_SHOWERS;
+      env.links.towers.mode = phase == 1 ? TOWERS_RANDOM : TOWERS_CLUSTERED;
       env.strips.strips.saturated_per_mille = phase == 2 ? 5 : 0;
       for (int n = 0; n < crossings / 40; n++) begin
         int j = env.strips.rng.range(9);
