@@ -9,6 +9,7 @@ package bcp_tb_pkg;
   `include "bcp_result_monitor.svh"
   `include "bcp_rt_model.svh"
   `include "bcp_strip_driver.svh"
+  `include "bcp_model_check.svh"
   `include "bcp_jet_model.svh"
   `include "bcp_play_model.svh"
   `include "bcp_ro_model.svh"

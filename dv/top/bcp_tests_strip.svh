@@ -26,6 +26,7 @@ class bcp_tests_strip extends bcp_tests_rt;
       "rt_shape_reset_thresholds": shape_reset_thresholds();
       "rt_strip_enable_latency": strip_enable_latency();
       "rt_strip_random": strip_random();
+      "rt_shape_model": shape_model();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -142,6 +143,14 @@ class bcp_tests_strip extends bcp_tests_rt;
     for (int j = 0; j < 10; j++) expected[j] = env.rt_model.links[12+j].probation > 0;
     read(18'h06400, data);
     if (data != expected) bcp_error($sformatf("STRIP_PROBATION %08h, expected %03h", data, expected));
+  endtask
+
+  // the model against the worked examples first, so a wrong model cannot pass the other runs
+  task shape_model();
+    bcp_model_check check = new();
+    start(0);
+    check.run();
+    settle(4);
   endtask
 
   // faults on strip links that are off: receivers count, nothing else moves
