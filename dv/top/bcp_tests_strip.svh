@@ -593,12 +593,14 @@ class bcp_tests_strip extends bcp_tests_rt;
     if (data[29:20] != 10'h2A5) bcp_error($sformatf("ALIGN_STATUS %08h, strip enables 2a5 active", data));
     expect_read(18'h02010, 10'h2A5, "STRIP_ENABLE after the commit");
     expect_read(group_addr(21), group_value(1, 2, 3), "group 21 after the commit");
-    // the sources of links 0 and 2 stay silent, so they fault as soon as they are on
+    // links 0 and 2 stay silent: they only miss, which counts nothing, while the others count the
+    // newer heads of their large slack once enabled
     env.strips.set_active(10'h2A0);
     settle(10);
     check_probation();
     read(18'h00040, data);
-    $display("STRIP_ERROR_STATUS %08h with silent enabled links 0 and 2", data);
+    if (data[9:0] != 10'h2A0)
+      bcp_error($sformatf("STRIP_ERROR_STATUS %08h, expected 2a0 from the enabled links with sources", data));
     write(18'h00040, 32'hFFFF_FFFF);
     expect_read(18'h00040, 0, "STRIP_ERROR_STATUS cleared with its links quiet");
   endtask
