@@ -679,6 +679,46 @@ class bcp_tests_strip extends bcp_tests_rt;
       commit();
     end
     check_strip_counters();
+    check_strip_errors();
+  endtask
+
+  function void strip_counts(output int unsigned counts[10][7]);
+    for (int j = 0; j < 10; j++) begin
+      bcp_link_state ls = env.rt_model.links[12+j];
+      counts[j] = '{
+          ls.crc_errors,
+          ls.bcn_errors,
+          ls.lock_losses,
+          ls.tag_errors,
+          ls.underflows,
+          ls.overflows,
+          ls.aborts
+      };
+    end
+  endfunction
+
+  // flags from clear, faults on enabled and disabled links alike, then the flags against the counts
+  task check_strip_errors();
+    int unsigned base[10][7], now[10][7];
+    bit [9:0] expected = 0;
+    bit [31:0] data;
+    settle(10);
+    write(18'h00040, 32'hFFFF_FFFF);
+    env.wait_cycles(4);
+    strip_counts(base);
+    for (int n = 0; n < 4; n++) begin
+      env.strips.inject(env.strips.rng.range(9), n % 2 ? FAULT_CRC : FAULT_WRONG_BUNCH, 3);
+      settle(3);
+    end
+    settle(6);
+    strip_counts(now);
+    for (int j = 0; j < 10; j++) expected[j] = env.rt_model.active.strip_enable[j] && now[j] != base[j];
+    $display("strip error flags expected %03h with links %03h enabled", expected,
+             env.rt_model.active.strip_enable);
+    read(18'h00040, data);
+    if (data != expected)
+      bcp_error($sformatf("STRIP_ERROR_STATUS %08h, expected %03h from the counts of enabled links",
+                          data, expected));
   endtask
 
   task random_shape();
