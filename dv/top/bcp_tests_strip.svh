@@ -638,6 +638,28 @@ class bcp_tests_strip extends bcp_tests_rt;
     set_latency(44);
     commit();
     settle(10);
+    // at a slack of 5 an enabled link is zeroed in x, x + 1 and x + 2 and used from x + 3 on
+    for (int j = 0; j < 10; j++) env.strips.set_skew(j, 22);
+    set_latency(30);
+    commit();
+    settle(10);
+    begin
+      int unsigned target = bcp_bunch_add(env.timing.last_bunch, 4);
+      write(18'h02010, 10'h3F1);
+      commit();
+      settle(8);
+      for (int n = 0; n < 6; n++) begin
+        bit found = 0;
+        foreach (env.rt_scoreboard.seen_log[i])
+        if (env.rt_scoreboard.seen_log[i].words[0][11:0] == bcp_bunch_add(target, n)) begin
+          found = 1;
+          if (env.rt_scoreboard.seen_log[i].words[9][45] != (n < 3))
+            bcp_error($sformatf("strip link 0 enabled at bunch %0d: zeroed bit %0d in x + %0d",
+                                target, env.rt_scoreboard.seen_log[i].words[9][45], n));
+        end
+        if (!found) bcp_error($sformatf("no result frame of x + %0d", n));
+      end
+    end
   endtask
 
   // random traffic, remaps, thresholds and faults with the strips and shape tests on
