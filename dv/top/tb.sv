@@ -15,11 +15,9 @@ module tb;
       .s_link_data     (dut_if.s_link_data),
       .s_link_valid    (dut_if.s_link_valid),
       .s_link_sof      (dut_if.s_link_sof),
-`ifndef BCP_TB_TOWER_LINKS_ONLY
       .s_strip_data    (dut_if.s_strip_data),
       .s_strip_valid   (dut_if.s_strip_valid),
       .s_strip_sof     (dut_if.s_strip_sof),
-`endif
       .s_timing_valid  (dut_if.s_timing_valid),
       .s_timing_bcr    (dut_if.s_timing_bcr),
       .s_timing_ecr    (dut_if.s_timing_ecr),
