@@ -303,13 +303,9 @@ class bcp_rt_model;
     ls.empty_cycle = now + 3;
   endfunction
 
-  // the emptying reaches the buffer reads three cycles after the word that caused it, like any
-  // word does; a frame being released then is cut and reports the restart itself
-  function void empty_after_lock_loss(int link, longint unsigned now);
-    bcp_link_state ls = links[link];
+  // words of a frame being released that are read from cycle now on are lost
+  function bit cut_release(int link, longint unsigned now);
     bit cut = 0;
-    ls.empty_due = 0;
-    ls.buffer.delete();
     foreach (releasing[r])
     if (releasing[r].head[link] != null)
       for (int w = 0; w < 10; w++)
@@ -317,7 +313,16 @@ class bcp_rt_model;
         releasing[r].head[link].arrival[w] = BCP_NEVER;
         cut = 1;
       end
-    if (!cut) ls.restart = 1;
+    return cut;
+  endfunction
+
+  // the emptying reaches the buffer reads three cycles after the word that caused it, like any
+  // word does; a frame being released then is cut and reports the restart itself
+  function void empty_after_lock_loss(int link, longint unsigned now);
+    bcp_link_state ls = links[link];
+    ls.empty_due = 0;
+    ls.buffer.delete();
+    if (!cut_release(link, now)) ls.restart = 1;
   endfunction
 
   function void finish_frame(int link);
@@ -605,7 +610,9 @@ class bcp_rt_model;
     else if (links[link].overflow_due && now >= links[link].overflow_cycle) begin
       if (trace) $display("model: link %0d overflows, emptied in cycle %0d", link, now);
       links[link].overflow_due = 0;
-      empty_link(link, now);
+      // like every emptying it cuts a release that reads the link from this cycle on, and that
+      // release reports the restart itself
+      empty_link(link, now, !cut_release(link, now));
       if (links[link].overflows < 16'hFFFF) links[link].overflows++;
     end else if (!links[link].overflow_due && occupancy(link, now) > active.skew_limit + 24) begin
       links[link].overflow_due   = 1;

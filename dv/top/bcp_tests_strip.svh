@@ -482,6 +482,22 @@ class bcp_tests_strip extends bcp_tests_rt;
     commit();
     env.strips.inject(0, FAULT_CRC, 1);
     settle(10);
+    // a strip link later than the release underflows, one far ahead overflows a tight skew limit
+    env.strips.set_skew(2, 39);
+    env.strips.set_skew(6, 0);
+    set_latency(60);
+    write(18'h02004, 10);
+    commit();
+    settle(10);
+    env.strips.set_skew(2, 4);
+    write(18'h02004, 64);
+    commit();
+    settle(10);
+    check_strip_counters();
+    for (int j = 0; j < 10; j++)
+    $display("strip link %0d: tag errors %0d, underflows %0d, overflows %0d, aborts %0d", j,
+             env.rt_model.links[12+j].tag_errors, env.rt_model.links[12+j].underflows,
+             env.rt_model.links[12+j].overflows, env.rt_model.links[12+j].aborts);
   endtask
 
   // a commit of every strip table on the crossing of an accept, checked on T - 1 and T
