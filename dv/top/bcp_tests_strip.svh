@@ -457,6 +457,9 @@ class bcp_tests_strip extends bcp_tests_rt;
     read(18'h00040, data);
     if (data != 0) bcp_error($sformatf("STRIP_ERROR_STATUS %08h after clearing", data));
     if (env.vif.irq !== 1'b0) bcp_error("irq high after clearing");
+    // a resync of an enabled strip link restarts its probation
+    write(18'h0001C, 32'h0000_8000);
+    settle(8);
     check_strip_counters();
     drain_readout();
   endtask
