@@ -140,9 +140,8 @@ group), hits only on local maxima, the pending copy at the token and the
 register-bus handshake.
 
 For the shape tests the bench drives the three codes, the strip saturation
-and the strip link-error flags of each column beside the sums, from the
-model of the shape unit bench or, in the ``chained`` runs, from the shape
-unit itself. It checks each enabled test with the code equal to its
+and the strip link-error flags of each column beside the sums, in the
+``chained`` runs too, so the shape unit is not in this bench. It checks each enabled test with the code equal to its
 threshold and one step either side, every combination of SHAPE_ENABLE bits,
 strip saturation with failing codes, and sets 8 to 15 in tau mode with
 shape tests enabled and failing codes, which must still hit.
