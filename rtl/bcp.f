@@ -24,6 +24,7 @@ rtl/bcp_sum_engine.v
 rtl/bcp_shape_divide.v
 rtl/bcp_shape_window.v
 rtl/bcp_shape.v
+rtl/bcp_decision_tables.v
 rtl/bcp_decision.v
 rtl/bcp_energy.v
 rtl/bcp_rank_sort.v

@@ -1,25 +1,26 @@
 `include "bcp_defines.vh"
 
 module bcp_jet_sva (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        s_sums_valid,
-    input logic [      `BCP_COL_W-1:0] s_sums_col,
-    input logic                        s_sums_token,
-    input logic                        s_dec_valid,
-    input logic [      `BCP_COL_W-1:0] s_dec_col,
-    input logic [`BCP_WIN_PER_COL-1:0] s_local_max,
-    input logic                        commit_pending,
-    input logic                        load_done,
-    input logic                        m_valid,
-    input logic [     `BCP_JETS_W-1:0] m_jets,
-    input logic                        m_overflow,
-    input logic                        s_reg_sel,
-    input logic                        s_reg_read,
-    input logic                        s_reg_write,
-    input logic [ `BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic                        m_reg_ack,
-    input logic                        m_reg_err
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 s_sums_valid,
+    input logic [               `BCP_COL_W-1:0] s_sums_col,
+    input logic                                 s_sums_token,
+    input logic                                 s_dec_valid,
+    input logic [               `BCP_COL_W-1:0] s_dec_col,
+    input logic [         `BCP_WIN_PER_COL-1:0] s_local_max,
+    input logic                                 commit_pending,
+    input logic                                 load_done,
+    input logic [`BCP_SHAPE_SCHEDULE_SHIFT-1:0] delay_valid,
+    input logic                                 m_valid,
+    input logic [              `BCP_JETS_W-1:0] m_jets,
+    input logic                                 m_overflow,
+    input logic                                 s_reg_sel,
+    input logic                                 s_reg_read,
+    input logic                                 s_reg_write,
+    input logic [          `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic                                 m_reg_ack,
+    input logic                                 m_reg_err
 );
 
   localparam int WINDOWS = `BCP_WIN_PER_COL;
@@ -27,14 +28,16 @@ module bcp_jet_sva (
   localparam int JETS = `BCP_JETS_W / `BCP_JET_W;
   localparam int JET_W = `BCP_JET_W;
   localparam int SETS = `BCP_NUM_JET_SETS;
-  localparam int DEC_DELAY = 3;
+  // the sums wait in the column delay, then three stages to the hit stage
+  localparam int SUMS_DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
+  localparam int DEC_DELAY = SUMS_DELAY + 3;
   localparam int LATENCY = 4;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // column order of both inputs, decisions three cycles behind the sums
+  // column order of both inputs, decisions five cycles behind the sums
   a_sums_columns_in_order :
   assert property (s_sums_valid && s_sums_col != COLS - 1 |=> s_sums_valid && s_sums_col == $past(
       s_sums_col
@@ -54,6 +57,10 @@ module bcp_jet_sva (
   a_no_stray_decision :
   assert property (!s_sums_valid |-> ##DEC_DELAY !s_dec_valid);
 
+  // reset clears the column delay, so no column follows it
+  a_reset_clears_delay :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> delay_valid == '0);
+
   // at most one local maximum in each group
   logic [WINDOWS-1:0] even_local_max;
 
@@ -70,7 +77,8 @@ module bcp_jet_sva (
 
   // the pending rows must be complete when the token crossing reaches the compare stage
   a_commit_loaded :
-  assert property (s_sums_valid && s_sums_col == 0 && s_sums_token && commit_pending |=> load_done);
+  assert property (s_sums_valid && s_sums_col == 0 && s_sums_token && commit_pending |->
+      ##(SUMS_DELAY + 1) load_done);
 
   // local maxima of the crossing, kept for the output check
   logic [COLS*WINDOWS-1:0] local_max_columns;
@@ -186,6 +194,7 @@ bind bcp_jet bcp_jet_sva u_jet_sva (
     .s_local_max   (s_local_max),
     .commit_pending(commit_pending),
     .load_done     (load_done),
+    .delay_valid   (delay_valid_reg),
     .m_valid       (m_valid),
     .m_jets        (m_jets),
     .m_overflow    (m_overflow),

@@ -13,8 +13,8 @@ module tb;
   localparam int JET_BASE = 'h0C000;
   localparam int SIZE_ADDR = 'h0C400;
   localparam int COL_BIN_BASE = 'h09010;
-  // image in the cycle of R + 14, sorted jets in R + 33
-  localparam int LATENCY = 19;
+  // image in the cycle of R + 14, sorted jets in R + 35
+  localparam int LATENCY = 21;
   // register bus targets
   localparam int DEC_TARGET = 0;
   localparam int JET_TARGET = 1;
@@ -55,7 +55,7 @@ module tb;
   wire  [               `BCP_BUNCH_W-1:0] dec_bunch;
   wire  [                 `BCP_SEQ_W-1:0] dec_seq;
   wire                                    dec_token;
-  wire  [             `BCP_NUM_LINKS-1:0] dec_zeroed;
+  wire  [          `BCP_ZEROED_ALL_W-1:0] dec_zeroed;
   wire  [            `BCP_COL_BINS_W-1:0] col_bin_shadow;
   wire                                    obj_valid;
   wire  [             `BCP_OBJECTS_W-1:0] obj_words;
@@ -64,7 +64,7 @@ module tb;
   wire  [               `BCP_BUNCH_W-1:0] obj_bunch;
   wire  [                 `BCP_SEQ_W-1:0] obj_seq;
   wire                                    obj_token;
-  wire  [             `BCP_NUM_LINKS-1:0] obj_zeroed;
+  wire  [           `BCP_ZEROED_ALL_W-1:0] obj_zeroed;
   wire                                    m_valid;
   wire  [                `BCP_JETS_W-1:0] m_jets;
   wire  [           `BCP_JET_MULTS_W-1:0] m_mults;
@@ -126,6 +126,12 @@ module tb;
       .s_token         (se_token),
       .s_zeroed        (se_zeroed),
       .commit_pending  (commit_pending),
+      .s_concentration ('0),
+      .s_width         ('0),
+      .s_had_fraction  ('0),
+      .s_strip_sat     ('0),
+      .s_strip_link_err('0),
+      .s_strip_zeroed  ('0),
       .m_valid         (dec_valid),
       .m_col           (dec_col),
       .m_hits          (dec_hits),
@@ -150,6 +156,8 @@ module tb;
       .m_reg_ack       (m_reg_ack[DEC_TARGET]),
       .m_reg_err       (m_reg_err[DEC_TARGET])
   );
+
+
 
   bcp_object_sel u_object_sel (
       .clk        (clk),
