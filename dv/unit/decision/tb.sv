@@ -1253,10 +1253,13 @@ module tb;
         directed_crossings(16, 0);
       end
       "enables": begin
-        for (int k = 0; k < SETS; k++) enable[k] = k % 8;
-        directed_config(enable, 0, 1, 1);
-        directed_commit();
-        directed_crossings(16, 1);
+        // every set takes every enable value once
+        for (int turn = 0; turn < 8; turn++) begin
+          for (int k = 0; k < SETS; k++) enable[k] = (k + turn) % 8;
+          directed_config(enable, 0, 1, 1);
+          directed_commit();
+          directed_crossings(2, 1);
+        end
       end
       "strip_sat": begin
         for (int k = 0; k < SETS; k++) enable[k] = 7;
