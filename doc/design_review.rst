@@ -525,8 +525,9 @@ Fine em strips and shower shapes review
 
 The plan for the fine em strips and the shower-shape tests was reviewed in
 the same way before its specification was written. The runs in the last
-column are the ones that the specification requires for each fix. They are
-not written yet, so none of them has run.
+column are the ones that the specification requires for each fix. Every one
+of them passes in ``make test``, except ``ro_strip_crc`` of row 48, which
+waits for the strip readout (strip rows and strip slices), not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -600,7 +601,10 @@ The specification written from that plan (interface specification and the
 unit documents of the strip mapper, the shape unit and the units it moves)
 was then reviewed by working concrete cases through its text. The fixes below
 were applied to the specification before any of its RTL was written. The
-runs in the last column are the ones each fix requires.
+runs in the last column are the ones each fix requires. Every one of them
+passes in ``make test``, except the readout runs of row 59
+(``ro_strip_arm_margin`` and the derandomizer bench's armed busy with
+FINE_SLICES), which wait for the strip readout.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +722,8 @@ runs in the last column are the ones each fix requires.
        the free entries and ``readout_busy``. The reference model moves all
        of them.
      - top-level ``rt_strip_disabled`` (compared with the model at the
-       moved schedule), ``ro_result_row_shift``
+       moved schedule), and every top-level readout run, whose model writes
+       the result row in R + 45
    * - 59
      - The readout interfaces do not carry the strip counts. With
        FINE_SLICES 0 active and 5 in the shadow and Nt = 3, an armed commit
