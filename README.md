@@ -6,18 +6,22 @@ collider calorimeter trigger. Every bunch crossing it evaluates 128 sliding
 objects in a 640-bit result frame at a fixed latency, finds jets and forms
 energy sums on the same towers for a second frame in the same cycles, and
 keeps a 256-crossing readout pipeline that trigger accepts drain over
-AXI4-Stream. The RTL is
-Verilog-2005 for one 400.8 MHz clock on ASAP7 with its SRAM macros.
+AXI4-Stream. Ten strip links carry the em layer of the window cores at four
+times finer eta granularity, and em-mode threshold sets can require a compact
+shower shape. The RTL is Verilog-2005 for one 400.8 MHz clock on ASAP7 with
+its SRAM macros.
 
 ```
- 12 links ─> playback ─> link_rx x12 ─> link_align ─┬─> tower_map ─┬─> sum_engine ─┬─> decision
- (64-bit,    mux   ^                       ^        │        │     │               │       │
-  10 words/        │ patterns              │        ├─> spy  │     └─> energy      └─> jet <┤
-  crossing)        │                       │        │        v           │              │   v
-                   │                       │        └─> readout_pipe <─ out_format <────┴─ object_sel
- timing ─────> control ────────────────────┘                 │              │
- AXI4-Lite ──> control ─ register bus ─> all units           v              └─> result and jet frames
-                                                          derand ─> AXI4-Stream readout, busy
+ 12 links ─> playback ─> link_rx x12 ─┐
+ 10 strip links ───────> link_rx x10 ─┴> link_align ─┬─> tower_map ─┬─> sum_engine ─┬─> decision
+ (64-bit,    mux   ^                       ^         │        │     ├─> energy      │    ^   │
+  10 words/        │ patterns              │         ├─> strip_map ─┴─> shape ──────┼────┘   │
+  crossing)        │                       │         ├─> spy  │                     └─> jet <┤
+                   │                       │         │        v                          │   v
+                   │                       │         └─> readout_pipe <─ out_format <────┴─ object_sel
+ timing ─────> control ────────────────────┘                  │              │
+ AXI4-Lite ──> control ─ register bus ─> all units            v              └─> result and jet frames
+                                                           derand ─> AXI4-Stream readout, busy
 ```
 
 ## Features
@@ -38,6 +42,15 @@ Verilog-2005 for one 400.8 MHz clock on ASAP7 with its SRAM macros.
   and Ex and Ey from run-time signed cos and sin weights per phi row. Both
   leave in a CRC-protected jet frame on a port of their own, in the cycles
   of the result frame.
+- Fine em strips: ten strip links with the tower links' framing, lock, CRC,
+  tagging, error counters and resync, each enabled by STRIP_ENABLE (a
+  disabled strip link changes nothing). A strip map from 160 link groups to
+  the 153 core positions with masks, zeroing and probation, and a shape unit
+  that forms, for every window, the concentration, width and hadronic
+  fraction codes by restoring division. Each em-mode set can require, per
+  eta bin, a minimum concentration, a maximum width and a maximum hadronic
+  fraction. The shape codes move the decision stage and everything after it
+  two cycles later for every setting.
 - Readout pipeline addressed by crossing, derandomizer with truncation and
   busy, packed tower slices, and 0 to 5 six-word jet slices per accept.
 - AXI4-Lite register file with shadowed tables that commit on a chosen
@@ -60,9 +73,11 @@ make ci
 ```
 
 It runs `lint` (Verilator -Wall and slang on the shipped build), `test`
-(every unit and top-level bench under the simulator and under Verilator) and
+(every unit and top-level bench under the simulator and under Verilator),
 `elab` (the synthesis tool's elaboration check: no latch, loop, undriven or
-multiply driven net). Other targets:
+multiply driven net), `coverage`, `formal` and `mutants`, one make job per
+run line, proof task and mutant row, with the longest started first.
+`.ci/run` prints the wall time and the core count of the run. Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -72,33 +87,35 @@ multiply driven net). Other targets:
 | `make mutants` | the mutant table run against its tests |
 | `make synth` | synthesis of the full design on ASAP7 |
 | `make pnr` | layout of every unit, whole except the mapper, which is laid out at 76 of its 418 positions, from one config and constraint file; equivalence of each synthesized and routed netlist and of the whole mapper's synthesized netlist; and two simulations of the full synthesized netlist |
+| `make header-check` | compiles the register header and checks its addresses and reset values |
 
 The commands of the simulator, synthesis, the router and the equivalence
 check are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
-Release 1.1, which adds the jet finder, the energy sums and the jet frame
-(interface version 0x00010100). The figures below come from one run of the
-CI script on a clean clone of this release and from the steps of `make pnr`
-that this release changed, run unit by unit rather than in one call. Where
-that CI run had not finished a step when these figures were taken, the row
-says so.
+Interface 1.2 in progress: release 1.1 with the fine em strips in the
+real-time path, the bunch-counter recovery that follows the latency of
+crossing n - 2, and the port hold budget. The figures below come from one
+run of the CI script on a clean clone of this tree, and from the steps of
+`make synth` and `make pnr` run one target at a time.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 29 cycles for every crossing of 10 skew patterns, and of played patterns with skews up to 64 cycles | `make test` (`rt_latency`, `rt_latency_2`, `pb_delay`) |
-| release to result word 0 | fixed | 34 cycles on every checked frame; proved for the path from the mapper input | `make test`, `make formal` |
-| jet frame against result frame | same cycles, so the same latency | jet word 0 in the cycle of result word 0 and both ports valid in the same cycles, on every crossing of every top-level run; proved for the path from the mapper input | `make test`, `make formal` |
-| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% of cycles with an event waiting carry a word, 0 truncated, 0 lost; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
-| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 74% of cycles with an event waiting carry a word (79% under Verilator), 0 truncated, 0 lost, busy not raised | `make test` (`ro_acceptance_jets`) |
-| unit and top-level runs, under the simulator and Verilator | all pass | 260 runs under each simulator, no known issue; all 260 pass under the simulator, and under Verilator 212 had passed and none failed when the figures were taken | `make test` |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | not yet measured on this release (its run waits for the Verilator runs); 99.0% of line and 99.9% of branch points in release 1.0 | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 19 of 20 tasks pass, the fixed-latency proofs now with the jet frame and the derandomizer order proof with jet slices; the derandomizer order cover ran past the former 15-minute limit beside the other CI steps and passed when rerun alone under the 30-minute limit (11 minutes on a loaded machine) | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 56 rows: M48 proved equivalent, M49 killed by the energy checker, M56 and M19 waived, M11 gone; the full table run had not finished | `make mutants` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 646,790 cells, +48 ps by the synthesis estimate | `make synth` |
-| tower mapper | (design review) | 285,599 cells, +727 ps before buffering | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all twelve units, the mapper at 76 of its 418 positions; the jet finder (41,303 cells) is laid out whole | `make pnr` |
+| latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 31 cycles for every crossing of 10 skew patterns, and of played patterns with skews up to 64 cycles; a late enabled strip link counts | `make test` (`rt_latency`, `rt_latency_2`, `pb_delay`, `rt_strip_latency`) |
+| release to result word 0 | fixed | 36 cycles on every checked frame, with strip links disabled and enabled; proved for the path from the mapper input through the strip mapper and shape unit | `make test`, `make formal` |
+| jet frame against result frame | same cycles, so the same latency | jet word 0 in the cycle of result word 0 and both ports valid in the same cycles, on every crossing of every top-level run; proved | `make test`, `make formal` |
+| shape codes and tests | as specified, every window of every crossing | every result frame of every top-level run checked against the model with its shape codes; the shape unit's codes checked window by window in its own bench | `make test` (`rt_shape_*`, `rt_strip_*`, `dv/unit/shape`) |
+| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 73% of cycles with an event waiting carry a word, 0 of 74 events truncated, busy not raised; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
+| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 74% of cycles with an event waiting carry a word, 0 truncated, busy not raised | `make test` (`ro_acceptance_jets`) |
+| unit and top-level runs, under the simulator and Verilator | all pass | 670 runs, 335 under each simulator, all pass, no known issue | `make test` |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 98.8% (576 of 583) of line and 100% (970 of 970) of branch points, 843 of 843 cover bins, no exclusions | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 24 of 24 tasks pass: the fixed-latency proofs on the new schedule through the strip mapper and the shape unit, new proofs of the shape unit's column schedule and the strip mapper's timing, and the aligner's order proof with a strip lane | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 130 rows: 112 killed, 10 proved equivalent, M19 and M56 waived, 6 no longer apply because their lines changed | `make mutants` |
+| CI time (`.ci/run` on a clean clone) | about 30 minutes | 1,936 s (32 minutes) on 8 cores, over the aim by about two minutes | `make ci` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 906,856 cells, +28 ps by the synthesis estimate | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 14 units laid out, the strip mapper (105,729 cells) and the shape unit (81,823) whole, the mapper at 76 of its 418 positions | `make pnr` |
+| minimum input delay 100 to 145 ps: hold buffers in the control unit, derandomizer and readout pipeline | (hold cells of the port budget) | 8,335 to 6,602, 55,004 to 51,409, 48,312 to 43,544; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
@@ -106,25 +123,44 @@ says so.
 
 ## Known issues
 
-- The whole mapper (282,853 cells) has no layout. Its detailed routing still
+- Fine em strips are built in the real-time path only. The strip readout is
+  not built: FINE_SLICES, the strip rows of the readout pipeline and the
+  strip slices of events (the readout answers 0x0A018 with SLVERR, and the
+  strip mapper's row record is left unused). Playback and spy of the strip
+  links are not built either: the region at 0x20000 answers SLVERR and
+  PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE bits 21:12 are ignored. VERSION
+  still reads 0x00010100, where the interface specification gives 0x00010200
+  for the whole feature. The runs that wait for these parts (`ro_strip_crc`,
+  `ro_strip_arm_margin`, strip slices across the pipeline wrap, the
+  acceptance load with one strip slice), the derandomizer's order proof with
+  strip slices and the layouts of the readout pipeline and the derandomizer
+  with their strip memories are not there yet.
+- The minimum input delay of 145 ps was set from the earliest clock arrival
+  in the layouts of the control unit, the derandomizer and the readout
+  pipeline (143.1 ps at BC, less 30 ps, plus 32.2 ps clock to output). It cut
+  their hold buffers by only 7% to 21%, because the same value serves both
+  corners. The layouts made afterwards show earlier arrivals in other units
+  (down to 47.6 ps at BC in the output formatter, 118.9 ps in the aligner),
+  so the inputs that those units drive are covered optimistically, by up to
+  about 95 ps. A minimum delay per driving unit is the next step. The
+  derandomizer, the readout pipeline and the control unit still meet hold at
+  their inputs only with the PDK's hold buffers, which the layout hooks take
+  off the don't-use list.
+- Hold at BC is met by 4.3 ps in the aligner and 6.3 ps in the decision
+  engine, below the 10 ps that hold repair aims at.
+- The whole mapper (283,154 cells) has no layout. Its detailed routing still
   had 155,759 violations when the run was stopped after 40 minutes. It is
   laid out at 76 of its 418 positions, which holds every RTL line but not the
   full fan-out of its shared nets.
-- The derandomizer, the readout pipeline and the control unit meet hold at
-  their inputs only with the PDK's hold buffers, which the layout hooks take
-  off the don't-use list for hold repair. The thinnest margin is 14 ps of
-  setup at WC in the derandomizer, on a counter path through hold buffers.
-- The link receivers, the sum engine and the reduced mapper were not laid
-  out again for this release, because their RTL has not changed since
-  release 1.0.
-- The bunch-counter recovery takes the release latency active in P0(n) + 4.
-  A bcr in the crossing whose P0 + 4 is the token crossing's release cycle,
-  after a commit that raises the latency, is recovered with the old latency
-  while crossing n - 2 is already released with the new one, so its frames
-  can reach the fresh hunt and the links stay zeroed until their buffers
-  overflow (nine crossings in a probe with 44 to 64 cycles). The recovery
-  bound excludes a commit pending from crossing n - 2, so the specification
-  holds, but the rule could take the latency that releases crossing n - 2.
+- The link receivers, the sum engine, the derandomizer and the readout
+  pipeline were not laid out again for this release, because their RTL has
+  not changed since their last layouts.
+- The full-design synthesis estimates the shape unit at -342 ps before
+  buffering, on a carry chain behind two registers that each drive 25 pins.
+  The unit's own layout meets that path with +630 ps.
+- No top-level run makes a bcr recovery while strip links are enabled, and
+  the case table of `rt_bcr_commit` was not worked out again for the commit
+  completion two cycles later.
 - With five jet slices an event at the acceptance load is 307 words, 96% of
   what the readout port carries at 80% ready, so busy rises more often and
   an accept source that keeps accepting after busy can see truncated
@@ -141,14 +177,17 @@ says so.
   disagreed, so their tests are not independent checks: when an emptying
   takes effect relative to a release, BCN_OK on a CRC-bad frame, masked
   positions raising no link error, and a resync of a receiver that is not
-  locked giving no RESTART.
+  locked giving no RESTART. For the strip map, the masked position's link
+  error was settled the same way, before its RTL was written.
 - The order proofs hold at small sizes only. The derandomizer's cuts the
   store contents to zero, so tower packing and the data words are checked
-  only in simulation, and its progress proof is bounded.
+  only in simulation, and its progress proof is bounded. The aligner's keeps
+  one of the ten strip lanes and does not prove MISSING and RESTART at the
+  release that opens a strip lane.
 - The netlist simulation runs no playback or spy traffic.
 - Mutants M19 and M56 are waived as equivalent in the block, each with its
-  reason in the table. M08, waived in release 1.0, is now killed by the
-  readout pipeline's own bench. M45 is proved equivalent only from reset,
-  because it changes the reset value of a register that is loaded before it
-  is read. Mutant M11 no longer applies, because a size parameter of the
-  mapper changed its line.
+  reason in the table. M45 and M62 are proved equivalent only from reset,
+  because each changes the reset value of a register that is loaded before
+  it is read. Rows M10, M11, M27, M44, M65 and M70 no longer apply, because
+  their lines changed. M116 is proved equivalent over about 6,000 partitions
+  of the strip mapper's tables, which takes about 25 minutes of one core.
