@@ -291,6 +291,8 @@
 `define BCP_ZEROED_ALL_W 22
 `define BCP_RES_STRIP_ZEROED_LSB 45
 `define BCP_STRIP_SLICE_MARKER 8'hF5
+`define BCP_STRIP_SLICE_BITS 6400
+`define BCP_ALL_LINKS_DATA_W 1408
 `define BCP_HDR_FINE_SLICES_LSB 48
 
 // schedule with the shape codes: the decision test stage and all after it
