@@ -116,10 +116,10 @@ module bcp_top (
   wire [                                   7:0] align_latency;
 
   // playback in place of the port words, without a register on the port path
-  wire [                    `BCP_NUM_LINKS-1:0] play_select;
-  wire [                    `BCP_NUM_LINKS-1:0] play_valid;
-  wire [                    `BCP_NUM_LINKS-1:0] play_sof;
-  wire [                 `BCP_LINKS_DATA_W-1:0] play_data;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] play_select;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] play_valid;
+  wire [                `BCP_NUM_ALL_LINKS-1:0] play_sof;
+  wire [             `BCP_ALL_LINKS_DATA_W-1:0] play_data;
 
   // mapper outputs
   wire                                          row_valid;
@@ -135,7 +135,7 @@ module bcp_top (
   wire [                    `BCP_NUM_LINKS-1:0] image_zeroed;
   wire [                `BCP_NUM_STRIP_POS-1:0] core_em_mask;
 
-  // strip mapper outputs; the row record is for the strip readout, which is not built yet
+  // strip mapper outputs
   wire                                          strip_row_valid;
   wire [              `BCP_NUM_STRIP_LINKS-1:0] strip_row_zeroed;
   wire [             `BCP_NUM_STRIP_GROUPS-1:0] strip_row_enable;
@@ -220,6 +220,7 @@ module bcp_top (
   wire [                  `BCP_SLICE_CNT_W-1:0] acc_ntower;
   wire [                  `BCP_SLICE_CNT_W-1:0] acc_nresult;
   wire [                  `BCP_SLICE_CNT_W-1:0] acc_njet;
+  wire [                  `BCP_SLICE_CNT_W-1:0] acc_nstrip;
   wire                                          acc_resp_valid;
   wire [                        `BCP_EVQ_W-1:0] acc_resp_slot;
   wire                                          acc_resp_keep;
@@ -238,84 +239,95 @@ module bcp_top (
   wire [                  `BCP_SLICE_CNT_W-1:0] jcopy_index;
   wire                                          jcopy_empty;
   wire [               `BCP_JET_SLICE_BITS-1:0] jcopy_data;
+  wire                                          scopy_valid;
+  wire [                        `BCP_EVQ_W-1:0] scopy_slot;
+  wire [                  `BCP_SLICE_CNT_W-1:0] scopy_index;
+  wire                                          scopy_empty;
+  wire [             `BCP_STRIP_SLICE_BITS-1:0] scopy_data;
   wire [                  `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
   wire [                  `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
   wire [                  `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
   wire [                  `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
   wire [                  `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
   wire [                  `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_nstrip_active;
+  wire [                  `BCP_SLICE_CNT_W-1:0] cfg_nstrip_shadow;
   wire [                                   1:0] readout_error;
 
   // control
   bcp_control u_control (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .s_axil_awaddr         (s_axil_awaddr),
-      .s_axil_awvalid        (s_axil_awvalid),
-      .s_axil_awready        (s_axil_awready),
-      .s_axil_wdata          (s_axil_wdata),
-      .s_axil_wstrb          (s_axil_wstrb),
-      .s_axil_wvalid         (s_axil_wvalid),
-      .s_axil_wready         (s_axil_wready),
-      .s_axil_bresp          (s_axil_bresp),
-      .s_axil_bvalid         (s_axil_bvalid),
-      .s_axil_bready         (s_axil_bready),
-      .s_axil_araddr         (s_axil_araddr),
-      .s_axil_arvalid        (s_axil_arvalid),
-      .s_axil_arready        (s_axil_arready),
-      .s_axil_rdata          (s_axil_rdata),
-      .s_axil_rresp          (s_axil_rresp),
-      .s_axil_rvalid         (s_axil_rvalid),
-      .s_axil_rready         (s_axil_rready),
-      .s_timing_valid        (s_timing_valid),
-      .s_timing_bcr          (s_timing_bcr),
-      .s_timing_ecr          (s_timing_ecr),
-      .s_timing_accept       (s_timing_accept),
-      .m_reg_addr            (reg_addr),
-      .m_reg_wdata           (reg_wdata),
-      .m_reg_write           (reg_write),
-      .m_reg_read            (reg_read),
-      .m_reg_sel             (reg_sel),
-      .s_reg_rdata           (reg_rdata),
-      .s_reg_ack             (reg_ack),
-      .s_reg_err             (reg_err),
-      .m_xing_valid          (xing_valid),
-      .m_xing_bunch          (xing_bunch),
-      .m_xing_seq            (xing_seq),
-      .m_xing_accept         (xing_accept),
-      .m_xing_event          (xing_event),
-      .m_xing_commit         (xing_commit),
-      .m_timing_resync       (timing_resync),
-      .m_link_resync         (link_resync),
-      .m_play_select         (play_select),
-      .m_play_valid          (play_valid),
-      .m_play_sof            (play_sof),
-      .m_play_data           (play_data),
-      .s_release             (release_start),
-      .s_release_seq         (release_seq),
-      .s_aligned_valid       (aligned_valid),
-      .s_aligned_index       (aligned_index),
-      .s_aligned_data        (aligned_data),
-      .s_aligned_bunch       (aligned_bunch),
-      .s_aligned_status      (aligned_status[`BCP_LSTS_W-1:0]),
-      .s_row_valid           (row_valid),
-      .s_row_zeroed          (row_zeroed),
-      .s_row_map_version     (row_map_version),
-      .m_commit_armed        (commit_armed),
-      .m_commit_pending      (commit_pending),
-      .s_commit_done         (commit_done),
-      .s_rx_locked           (rx_locked[`BCP_NUM_LINKS-1:0]),
-      .s_rx_error            (rx_error),
-      .s_align_error         (align_error),
-      .s_align_latency       (align_latency),
-      .s_strip_enable        (strip_enable),
-      .s_readout_error       (readout_error),
-      .s_readout_busy        (readout_busy),
-      .s_readout_margin_short(readout_margin_short),
-      .irq                   (irq)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_axil_awaddr          (s_axil_awaddr),
+      .s_axil_awvalid         (s_axil_awvalid),
+      .s_axil_awready         (s_axil_awready),
+      .s_axil_wdata           (s_axil_wdata),
+      .s_axil_wstrb           (s_axil_wstrb),
+      .s_axil_wvalid          (s_axil_wvalid),
+      .s_axil_wready          (s_axil_wready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_araddr          (s_axil_araddr),
+      .s_axil_arvalid         (s_axil_arvalid),
+      .s_axil_arready         (s_axil_arready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .s_timing_valid         (s_timing_valid),
+      .s_timing_bcr           (s_timing_bcr),
+      .s_timing_ecr           (s_timing_ecr),
+      .s_timing_accept        (s_timing_accept),
+      .m_reg_addr             (reg_addr),
+      .m_reg_wdata            (reg_wdata),
+      .m_reg_write            (reg_write),
+      .m_reg_read             (reg_read),
+      .m_reg_sel              (reg_sel),
+      .s_reg_rdata            (reg_rdata),
+      .s_reg_ack              (reg_ack),
+      .s_reg_err              (reg_err),
+      .m_xing_valid           (xing_valid),
+      .m_xing_bunch           (xing_bunch),
+      .m_xing_seq             (xing_seq),
+      .m_xing_accept          (xing_accept),
+      .m_xing_event           (xing_event),
+      .m_xing_commit          (xing_commit),
+      .m_timing_resync        (timing_resync),
+      .m_link_resync          (link_resync),
+      .m_play_select          (play_select),
+      .m_play_valid           (play_valid),
+      .m_play_sof             (play_sof),
+      .m_play_data            (play_data),
+      .s_release              (release_start),
+      .s_release_seq          (release_seq),
+      .s_aligned_valid        (aligned_valid),
+      .s_aligned_index        (aligned_index),
+      .s_aligned_data         (aligned_data),
+      .s_aligned_bunch        (aligned_bunch),
+      .s_aligned_status       (aligned_status),
+      .s_aligned_strip_data   (aligned_strip_data),
+      .s_row_valid            (row_valid),
+      .s_row_zeroed           (row_zeroed),
+      .s_row_map_version      (row_map_version),
+      .s_strip_row_valid      (strip_row_valid),
+      .s_strip_row_zeroed     (strip_row_zeroed),
+      .s_strip_row_map_version(strip_row_map_version),
+      .m_commit_armed         (commit_armed),
+      .m_commit_pending       (commit_pending),
+      .s_commit_done          (commit_done),
+      .s_rx_locked            (rx_locked[`BCP_NUM_LINKS-1:0]),
+      .s_rx_error             (rx_error),
+      .s_align_error          (align_error),
+      .s_align_latency        (align_latency),
+      .s_strip_enable         (strip_enable),
+      .s_readout_error        (readout_error),
+      .s_readout_busy         (readout_busy),
+      .s_readout_margin_short (readout_margin_short),
+      .irq                    (irq)
   );
 
-  // link receivers; strip links take their ports directly, because they have no playback yet
+  // link receivers, each behind its playback select
   genvar link;
   generate
     for (link = 0; link < `BCP_NUM_ALL_LINKS; link = link + 1) begin : g_rx
@@ -329,9 +341,11 @@ module bcp_top (
         assign rx_in_valid = play_select[link] ? play_valid[link] : s_link_valid[link];
         assign rx_in_sof = play_select[link] ? play_sof[link] : s_link_sof[link];
       end else begin : g_strip
-        assign rx_in_data  = s_strip_data[(link-`BCP_NUM_LINKS)*`BCP_WORD_W+:`BCP_WORD_W];
-        assign rx_in_valid = s_strip_valid[link-`BCP_NUM_LINKS];
-        assign rx_in_sof   = s_strip_sof[link-`BCP_NUM_LINKS];
+        assign rx_in_data  = play_select[link] ? play_data[link*`BCP_WORD_W+:`BCP_WORD_W] :
+            s_strip_data[(link-`BCP_NUM_LINKS)*`BCP_WORD_W+:`BCP_WORD_W];
+        assign rx_in_valid = play_select[link] ? play_valid[link] :
+            s_strip_valid[link-`BCP_NUM_LINKS];
+        assign rx_in_sof = play_select[link] ? play_sof[link] : s_strip_sof[link-`BCP_NUM_LINKS];
       end
 
       bcp_link_rx #(
@@ -696,69 +710,83 @@ module bcp_top (
 
   // readout pipeline
   bcp_readout_pipe u_readout_pipe (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_xing_valid        (xing_valid),
-      .s_xing_bunch        (xing_bunch),
-      .s_xing_seq          (xing_seq),
-      .s_xing_accept       (xing_accept),
-      .s_xing_event        (xing_event),
-      .s_xing_commit       (xing_commit),
-      .s_aligned_valid     (aligned_valid),
-      .s_aligned_index     (aligned_index),
-      .s_aligned_data      (aligned_data),
-      .s_aligned_bunch     (aligned_bunch),
-      .s_aligned_seq       (aligned_seq),
-      .s_aligned_status    (aligned_status[`BCP_LSTS_W-1:0]),
-      .s_row_valid         (row_valid),
-      .s_row_zeroed        (row_zeroed),
-      .s_row_enable        (row_enable),
-      .s_row_map_version   (row_map_version),
-      .s_result_data       (m_result_data),
-      .s_result_valid      (m_result_valid),
-      .s_result_sof        (m_result_sof),
-      .s_result_seq        (result_seq),
-      .s_jet_data          (m_jet_data),
-      .s_jet_valid         (m_jet_valid),
-      .s_jet_sof           (m_jet_sof),
-      .m_acc_valid         (acc_valid),
-      .m_acc_event         (acc_event),
-      .m_acc_bunch         (acc_bunch),
-      .m_acc_ntower        (acc_ntower),
-      .m_acc_nresult       (acc_nresult),
-      .m_acc_njet          (acc_njet),
-      .s_acc_resp_valid    (acc_resp_valid),
-      .s_acc_resp_slot     (acc_resp_slot),
-      .s_acc_resp_keep     (acc_resp_keep),
-      .m_tcopy_valid       (tcopy_valid),
-      .m_tcopy_slot        (tcopy_slot),
-      .m_tcopy_index       (tcopy_index),
-      .m_tcopy_empty       (tcopy_empty),
-      .m_tcopy_data        (tcopy_data),
-      .m_rcopy_valid       (rcopy_valid),
-      .m_rcopy_slot        (rcopy_slot),
-      .m_rcopy_index       (rcopy_index),
-      .m_rcopy_empty       (rcopy_empty),
-      .m_rcopy_data        (rcopy_data),
-      .m_jcopy_valid       (jcopy_valid),
-      .m_jcopy_slot        (jcopy_slot),
-      .m_jcopy_index       (jcopy_index),
-      .m_jcopy_empty       (jcopy_empty),
-      .m_jcopy_data        (jcopy_data),
-      .m_cfg_ntower_active (cfg_ntower_active),
-      .m_cfg_nresult_active(cfg_nresult_active),
-      .m_cfg_ntower_shadow (cfg_ntower_shadow),
-      .m_cfg_nresult_shadow(cfg_nresult_shadow),
-      .m_cfg_njet_active   (cfg_njet_active),
-      .m_cfg_njet_shadow   (cfg_njet_shadow),
-      .s_reg_addr          (reg_addr),
-      .s_reg_wdata         (reg_wdata),
-      .s_reg_write         (reg_write),
-      .s_reg_read          (reg_read),
-      .s_reg_sel           (reg_sel[`BCP_RB_PIPE]),
-      .m_reg_rdata         (reg_rdata[`BCP_RB_PIPE*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
-      .m_reg_ack           (reg_ack[`BCP_RB_PIPE]),
-      .m_reg_err           (reg_err[`BCP_RB_PIPE])
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_xing_valid           (xing_valid),
+      .s_xing_bunch           (xing_bunch),
+      .s_xing_seq             (xing_seq),
+      .s_xing_accept          (xing_accept),
+      .s_xing_event           (xing_event),
+      .s_xing_commit          (xing_commit),
+      .s_aligned_valid        (aligned_valid),
+      .s_aligned_index        (aligned_index),
+      .s_aligned_data         (aligned_data),
+      .s_aligned_bunch        (aligned_bunch),
+      .s_aligned_seq          (aligned_seq),
+      .s_aligned_status       (aligned_status[`BCP_LSTS_W-1:0]),
+      .s_aligned_strip_data   (aligned_strip_data),
+      .s_aligned_strip_status (aligned_status[`BCP_ALL_LSTS_W-1:`BCP_LSTS_W]),
+      .s_row_valid            (row_valid),
+      .s_row_zeroed           (row_zeroed),
+      .s_row_enable           (row_enable),
+      .s_row_map_version      (row_map_version),
+      .s_strip_row_valid      (strip_row_valid),
+      .s_strip_row_zeroed     (strip_row_zeroed),
+      .s_strip_row_enable     (strip_row_enable),
+      .s_strip_row_map_version(strip_row_map_version),
+      .s_result_data          (m_result_data),
+      .s_result_valid         (m_result_valid),
+      .s_result_sof           (m_result_sof),
+      .s_result_seq           (result_seq),
+      .s_jet_data             (m_jet_data),
+      .s_jet_valid            (m_jet_valid),
+      .s_jet_sof              (m_jet_sof),
+      .m_acc_valid            (acc_valid),
+      .m_acc_event            (acc_event),
+      .m_acc_bunch            (acc_bunch),
+      .m_acc_ntower           (acc_ntower),
+      .m_acc_nresult          (acc_nresult),
+      .m_acc_njet             (acc_njet),
+      .m_acc_nstrip           (acc_nstrip),
+      .s_acc_resp_valid       (acc_resp_valid),
+      .s_acc_resp_slot        (acc_resp_slot),
+      .s_acc_resp_keep        (acc_resp_keep),
+      .m_tcopy_valid          (tcopy_valid),
+      .m_tcopy_slot           (tcopy_slot),
+      .m_tcopy_index          (tcopy_index),
+      .m_tcopy_empty          (tcopy_empty),
+      .m_tcopy_data           (tcopy_data),
+      .m_rcopy_valid          (rcopy_valid),
+      .m_rcopy_slot           (rcopy_slot),
+      .m_rcopy_index          (rcopy_index),
+      .m_rcopy_empty          (rcopy_empty),
+      .m_rcopy_data           (rcopy_data),
+      .m_jcopy_valid          (jcopy_valid),
+      .m_jcopy_slot           (jcopy_slot),
+      .m_jcopy_index          (jcopy_index),
+      .m_jcopy_empty          (jcopy_empty),
+      .m_jcopy_data           (jcopy_data),
+      .m_scopy_valid          (scopy_valid),
+      .m_scopy_slot           (scopy_slot),
+      .m_scopy_index          (scopy_index),
+      .m_scopy_empty          (scopy_empty),
+      .m_scopy_data           (scopy_data),
+      .m_cfg_ntower_active    (cfg_ntower_active),
+      .m_cfg_nresult_active   (cfg_nresult_active),
+      .m_cfg_ntower_shadow    (cfg_ntower_shadow),
+      .m_cfg_nresult_shadow   (cfg_nresult_shadow),
+      .m_cfg_njet_active      (cfg_njet_active),
+      .m_cfg_njet_shadow      (cfg_njet_shadow),
+      .m_cfg_nstrip_active    (cfg_nstrip_active),
+      .m_cfg_nstrip_shadow    (cfg_nstrip_shadow),
+      .s_reg_addr             (reg_addr),
+      .s_reg_wdata            (reg_wdata),
+      .s_reg_write            (reg_write),
+      .s_reg_read             (reg_read),
+      .s_reg_sel              (reg_sel[`BCP_RB_PIPE]),
+      .m_reg_rdata            (reg_rdata[`BCP_RB_PIPE*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack              (reg_ack[`BCP_RB_PIPE]),
+      .m_reg_err              (reg_err[`BCP_RB_PIPE])
   );
 
   // derandomizer and readout formatter
@@ -771,6 +799,7 @@ module bcp_top (
       .s_acc_ntower        (acc_ntower),
       .s_acc_nresult       (acc_nresult),
       .s_acc_njet          (acc_njet),
+      .s_acc_nstrip        (acc_nstrip),
       .m_acc_resp_valid    (acc_resp_valid),
       .m_acc_resp_slot     (acc_resp_slot),
       .m_acc_resp_keep     (acc_resp_keep),
@@ -789,12 +818,19 @@ module bcp_top (
       .s_jcopy_index       (jcopy_index),
       .s_jcopy_empty       (jcopy_empty),
       .s_jcopy_data        (jcopy_data),
+      .s_scopy_valid       (scopy_valid),
+      .s_scopy_slot        (scopy_slot),
+      .s_scopy_index       (scopy_index),
+      .s_scopy_empty       (scopy_empty),
+      .s_scopy_data        (scopy_data),
       .s_cfg_ntower_active (cfg_ntower_active),
       .s_cfg_nresult_active(cfg_nresult_active),
       .s_cfg_ntower_shadow (cfg_ntower_shadow),
       .s_cfg_nresult_shadow(cfg_nresult_shadow),
       .s_cfg_njet_active   (cfg_njet_active),
       .s_cfg_njet_shadow   (cfg_njet_shadow),
+      .s_cfg_nstrip_active (cfg_nstrip_active),
+      .s_cfg_nstrip_shadow (cfg_nstrip_shadow),
       .commit_armed        (commit_armed),
       .m_axis_tdata        (m_readout_tdata),
       .m_axis_tvalid       (m_readout_tvalid),
