@@ -34,6 +34,7 @@ rtl/bcp_out_format.v
 rtl/bcp_readout_pipe_fifo.v
 rtl/bcp_readout_pipe_copy.v
 rtl/bcp_readout_pipe.v
+rtl/bcp_derand_tower_store.v
 rtl/bcp_derand_format.v
 rtl/bcp_derand.v
 rtl/bcp_top.v

@@ -15,34 +15,42 @@ module bcp_derand #(
     input  wire [    `BCP_EVENT_W-1:0] s_acc_event,
     input  wire [    `BCP_BUNCH_W-1:0] s_acc_bunch,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_ntower,
+    input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_nstrip,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_nresult,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_njet,
     output wire                        m_acc_resp_valid,
     output wire [      `BCP_EVQ_W-1:0] m_acc_resp_slot,
     output wire                        m_acc_resp_keep,
 
-    input wire                           s_tcopy_valid,
-    input wire [         `BCP_EVQ_W-1:0] s_tcopy_slot,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_tcopy_index,
-    input wire                           s_tcopy_empty,
-    input wire [    `BCP_SLICE_BITS-1:0] s_tcopy_data,
-    input wire                           s_rcopy_valid,
-    input wire [         `BCP_EVQ_W-1:0] s_rcopy_slot,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_rcopy_index,
-    input wire                           s_rcopy_empty,
-    input wire [      `BCP_ROW_BITS-1:0] s_rcopy_data,
-    input wire                           s_jcopy_valid,
-    input wire [         `BCP_EVQ_W-1:0] s_jcopy_slot,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_jcopy_index,
-    input wire                           s_jcopy_empty,
-    input wire [`BCP_JET_SLICE_BITS-1:0] s_jcopy_data,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_active,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_active,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_shadow,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_shadow,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_njet_active,
-    input wire [   `BCP_SLICE_CNT_W-1:0] s_cfg_njet_shadow,
-    input wire                           commit_armed,
+    input wire                             s_tcopy_valid,
+    input wire [           `BCP_EVQ_W-1:0] s_tcopy_slot,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_tcopy_index,
+    input wire                             s_tcopy_empty,
+    input wire [      `BCP_SLICE_BITS-1:0] s_tcopy_data,
+    input wire                             s_rcopy_valid,
+    input wire [           `BCP_EVQ_W-1:0] s_rcopy_slot,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_rcopy_index,
+    input wire                             s_rcopy_empty,
+    input wire [        `BCP_ROW_BITS-1:0] s_rcopy_data,
+    input wire                             s_jcopy_valid,
+    input wire [           `BCP_EVQ_W-1:0] s_jcopy_slot,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_jcopy_index,
+    input wire                             s_jcopy_empty,
+    input wire [  `BCP_JET_SLICE_BITS-1:0] s_jcopy_data,
+    input wire                             s_scopy_valid,
+    input wire [           `BCP_EVQ_W-1:0] s_scopy_slot,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_scopy_index,
+    input wire                             s_scopy_empty,
+    input wire [`BCP_STRIP_SLICE_BITS-1:0] s_scopy_data,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_active,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_active,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_shadow,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_shadow,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_njet_active,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_njet_shadow,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nstrip_active,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nstrip_shadow,
+    input wire                             commit_armed,
 
     output wire [`BCP_WORD_W-1:0] m_axis_tdata,
     output wire                   m_axis_tvalid,
@@ -66,14 +74,11 @@ module bcp_derand #(
   localparam CNT = `BCP_SLICE_CNT_W;
   localparam ENTRY_W = CNT + 1;
   localparam WORD = `BCP_WORD_W;
-  localparam TOWER_BITS = `BCP_TOWERS_PER_WORD * `BCP_TOWER_W;
-  localparam TILE_BITS = 4 * TOWER_BITS;
+  localparam TILE_BITS = 4 * WORD;
   localparam TILES = 2 * `BCP_NUM_LINKS;
   localparam STATUS_BITS = 4 * WORD;
   localparam INFO_BITS = STATUS_BITS + `BCP_NUM_SLOTS;
-  localparam DESC_W = 2 + 3 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
-
-  localparam [7:0] SLICE_MARK = 8'hC5;
+  localparam DESC_W = 2 + 4 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
 
   integer                                i;
 
@@ -113,6 +118,9 @@ module bcp_derand #(
   reg                                    acc_truncated;
   reg                                    acc_alloc;
   reg     [                     CNT-1:0] acc_ntower;
+  reg     [                     CNT-1:0] acc_nstrip;
+  reg     [                 ENTRY_W-1:0] acc_groups;
+  reg     [                 ENTRY_W-1:0] acc_ngroups;
   reg     [                     CNT-1:0] acc_nresult;
   reg     [                     CNT-1:0] acc_njet;
   reg     [                 ENTRY_W-1:0] acc_entries;
@@ -126,13 +134,17 @@ module bcp_derand #(
   reg     [           TSTORE_ADDR_W-1:0] slot_tower_base_reg [0:EVQ_DEPTH-1];
   reg     [           RSTORE_ADDR_W-1:0] slot_result_base_reg[0:EVQ_DEPTH-1];
   reg     [           RSTORE_ADDR_W-1:0] slot_jet_base_reg   [0:EVQ_DEPTH-1];
+  reg     [           TSTORE_ADDR_W-1:0] slot_strip_base_reg [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_towers_due_reg [0:EVQ_DEPTH-1];
+  reg     [                     CNT-1:0] slot_strips_due_reg [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_results_due_reg[0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_jets_due_reg   [0:EVQ_DEPTH-1];
   reg     [               EVQ_DEPTH-1:0] slot_empty_reg;
 
   // busy thresholds, with the active counts and with the larger counts
-  reg     [                     CNT-1:0] margin_ntower;
+  reg     [                 ENTRY_W-1:0] active_ngroups;
+  reg     [                 ENTRY_W-1:0] shadow_ngroups;
+  reg     [                 ENTRY_W-1:0] margin_ngroups;
   reg     [                 ENTRY_W-1:0] active_nentries;
   reg     [                 ENTRY_W-1:0] shadow_nentries;
   reg     [                 ENTRY_W-1:0] margin_nentries;
@@ -149,35 +161,18 @@ module bcp_derand #(
 
   // freeing at the port
   wire                                   port_free;
-  wire    [                     CNT-1:0] port_free_ntower;
+  wire    [                 ENTRY_W-1:0] port_free_ngroups;
   wire    [                 ENTRY_W-1:0] port_free_nentries;
 
-  // tower copy
+  // tower and strip copies
   wire    [              EVQ_ADDR_W-1:0] tcopy_slot;
   wire    [           TSTORE_ADDR_W-1:0] tcopy_addr;
-  reg     [         TILES*TILE_BITS-1:0] tcopy_tiles;
-  reg     [               INFO_BITS-1:0] tcopy_info;
-  reg     [        6*`BCP_NUM_LINKS-1:0] tcopy_link_counts;
-  reg                                    tc1_valid_reg;
-  reg     [              EVQ_ADDR_W-1:0] tc1_slot_reg;
-  reg     [           TSTORE_ADDR_W-1:0] tc1_addr_reg;
-  reg                                    tc1_empty_reg;
-  reg     [            `BCP_BUNCH_W-1:0] tc1_bunch_reg;
-  reg     [      `BCP_MAP_VERSION_W-1:0] tc1_version_reg;
-  reg     [        6*`BCP_NUM_LINKS-1:0] tc1_counts_reg;
-  reg                                    tc2_valid_reg;
-  reg     [              EVQ_ADDR_W-1:0] tc2_slot_reg;
-  reg     [           TSTORE_ADDR_W-1:0] tc2_addr_reg;
-  reg                                    tc2_empty_reg;
-  reg     [            `BCP_BUNCH_W-1:0] tc2_bunch_reg;
-  reg     [      `BCP_MAP_VERSION_W-1:0] tc2_version_reg;
-  reg     [                         9:0] tc2_towers_reg;
-  reg     [                         9:0] tc1_towers;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [                        19:0] tc2_scaled;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg     [                         6:0] tc2_words;
-  reg     [                    WORD-1:0] tc2_header;
+  wire    [              EVQ_ADDR_W-1:0] scopy_slot;
+  wire    [           TSTORE_ADDR_W-1:0] scopy_addr;
+  wire                                   header_valid;
+  wire    [              EVQ_ADDR_W-1:0] header_slot;
+  wire                                   header_empty;
+  wire                                   header_strip;
 
   // result copy
   wire    [              EVQ_ADDR_W-1:0] rcopy_slot;
@@ -219,6 +214,7 @@ module bcp_derand #(
   wire                                   out_push;
   wire                                   out_full;
   wire    [                         4:0] acc_count_reg;
+  wire    [                         1:0] group_count_reg;
   wire    [                         3:0] state_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -308,30 +304,34 @@ module bcp_derand #(
   always @(*) begin
     acc_lost = (queued_reg == EVQ_DEPTH);
     acc_entries = {1'b0, s_acc_nresult} + {1'b0, s_acc_njet};
+    acc_groups = {1'b0, s_acc_ntower} + {1'b0, s_acc_nstrip};
     acc_truncated = !acc_lost &&
-                    ((tower_free_reg < {{(TSTORE_ADDR_W + 1 - CNT) {1'b0}}, s_acc_ntower}) ||
+                    ((tower_free_reg < {{(TSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_groups}) ||
                      (result_free_reg < {{(RSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_entries}));
     acc_alloc = s_acc_valid && !acc_lost;
     acc_ntower = (acc_alloc && !acc_truncated) ? s_acc_ntower : {CNT{1'b0}};
+    acc_nstrip = (acc_alloc && !acc_truncated) ? s_acc_nstrip : {CNT{1'b0}};
+    acc_ngroups = (acc_alloc && !acc_truncated) ? acc_groups : {ENTRY_W{1'b0}};
     acc_nresult = (acc_alloc && !acc_truncated) ? s_acc_nresult : {CNT{1'b0}};
     acc_njet = (acc_alloc && !acc_truncated) ? s_acc_njet : {CNT{1'b0}};
     acc_nentries = (acc_alloc && !acc_truncated) ? acc_entries : {ENTRY_W{1'b0}};
 
     queued_next = queued_reg + {{EVQ_ADDR_W{1'b0}}, acc_alloc} - {{EVQ_ADDR_W{1'b0}}, port_free};
-    tower_free_next  = tower_free_reg - {{(TSTORE_ADDR_W + 1 - CNT) {1'b0}}, acc_ntower} +
-                       {{(TSTORE_ADDR_W + 1 - CNT) {1'b0}}, port_free_ntower};
+    tower_free_next  = tower_free_reg - {{(TSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_ngroups} +
+                       {{(TSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, port_free_ngroups};
     result_free_next = result_free_reg - {{(RSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_nentries} +
                        {{(RSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, port_free_nentries};
 
     // an armed commit may raise the counts, so the larger ones hold until it lands
-    margin_ntower = (s_cfg_ntower_shadow > s_cfg_ntower_active) ? s_cfg_ntower_shadow :
-        s_cfg_ntower_active;
+    active_ngroups = {1'b0, s_cfg_ntower_active} + {1'b0, s_cfg_nstrip_active};
+    shadow_ngroups = {1'b0, s_cfg_ntower_shadow} + {1'b0, s_cfg_nstrip_shadow};
+    margin_ngroups = (shadow_ngroups > active_ngroups) ? shadow_ngroups : active_ngroups;
     active_nentries = {1'b0, s_cfg_nresult_active} + {1'b0, s_cfg_njet_active};
     shadow_nentries = {1'b0, s_cfg_nresult_shadow} + {1'b0, s_cfg_njet_shadow};
     margin_nentries = (shadow_nentries > active_nentries) ? shadow_nentries : active_nentries;
-    busy_tower_need = busy_events_plus * s_cfg_ntower_active;
+    busy_tower_need = busy_events_plus * active_ngroups;
     busy_result_need = busy_events_plus * active_nentries;
-    margin_tower_need = busy_events_plus * margin_ntower;
+    margin_tower_need = busy_events_plus * margin_ngroups;
     margin_result_need = busy_events_plus * margin_nentries;
     tower_free_wide = {{(10 - TSTORE_ADDR_W - 1) {1'b0}}, tower_free_next};
     result_free_wide = {{(10 - RSTORE_ADDR_W - 1) {1'b0}}, result_free_next};
@@ -350,6 +350,7 @@ module bcp_derand #(
     acc_njet,
     acc_nresult,
     acc_ntower,
+    acc_nstrip,
     s_acc_bunch,
     s_acc_event,
     tower_alloc_reg,
@@ -385,7 +386,7 @@ module bcp_derand #(
       error_reg <= {s_acc_valid && acc_lost, s_acc_valid && acc_truncated};
       if (acc_alloc) begin
         alloc_slot_reg   <= alloc_slot_reg + 1'b1;
-        tower_alloc_reg  <= tower_alloc_reg + {{(TSTORE_ADDR_W - CNT) {1'b0}}, acc_ntower};
+        tower_alloc_reg  <= tower_alloc_reg + {{(TSTORE_ADDR_W - ENTRY_W) {1'b0}}, acc_ngroups};
         result_alloc_reg <= result_alloc_reg + {{(RSTORE_ADDR_W - ENTRY_W) {1'b0}}, acc_nentries};
         lost_pending_reg <= 1'b0;
       end else if (s_acc_valid) begin
@@ -413,16 +414,20 @@ module bcp_derand #(
     if (!rst_n) begin
       for (i = 0; i < EVQ_DEPTH; i = i + 1) begin
         slot_towers_due_reg[i]  <= {CNT{1'b0}};
+        slot_strips_due_reg[i]  <= {CNT{1'b0}};
         slot_results_due_reg[i] <= {CNT{1'b0}};
         slot_jets_due_reg[i]    <= {CNT{1'b0}};
       end
       slot_empty_reg <= {EVQ_DEPTH{1'b0}};
     end else begin
-      if (tc2_valid_reg) begin
-        slot_towers_due_reg[tc2_slot_reg] <= slot_towers_due_reg[tc2_slot_reg] - 1'b1;
-        if (tc2_empty_reg) begin
-          slot_empty_reg[tc2_slot_reg] <= 1'b1;
-        end
+      if (header_valid && !header_strip) begin
+        slot_towers_due_reg[header_slot] <= slot_towers_due_reg[header_slot] - 1'b1;
+      end
+      if (header_valid && header_strip) begin
+        slot_strips_due_reg[header_slot] <= slot_strips_due_reg[header_slot] - 1'b1;
+      end
+      if (header_valid && header_empty) begin
+        slot_empty_reg[header_slot] <= 1'b1;
       end
       if (s_rcopy_valid) begin
         slot_results_due_reg[rcopy_slot] <= slot_results_due_reg[rcopy_slot] - 1'b1;
@@ -438,6 +443,7 @@ module bcp_derand #(
       end
       if (acc_alloc) begin
         slot_towers_due_reg[alloc_slot_reg]  <= acc_ntower;
+        slot_strips_due_reg[alloc_slot_reg]  <= acc_nstrip;
         slot_results_due_reg[alloc_slot_reg] <= acc_nresult;
         slot_jets_due_reg[alloc_slot_reg]    <= acc_njet;
         slot_empty_reg[alloc_slot_reg]       <= 1'b0;
@@ -448,6 +454,8 @@ module bcp_derand #(
   always @(posedge clk) begin
     if (acc_alloc) begin
       slot_tower_base_reg[alloc_slot_reg] <= tower_alloc_reg;
+      slot_strip_base_reg[alloc_slot_reg] <= tower_alloc_reg +
+                                              {{(TSTORE_ADDR_W - CNT) {1'b0}}, s_acc_ntower};
       slot_result_base_reg[alloc_slot_reg] <= result_alloc_reg;
       slot_jet_base_reg[alloc_slot_reg]    <= result_alloc_reg +
                                               {{(RSTORE_ADDR_W - CNT) {1'b0}}, s_acc_nresult};
@@ -468,131 +476,40 @@ module bcp_derand #(
       .rd_data(desc_rdata)
   );
 
-  // tower copy: towers go straight to the store, the slice header follows
-  // two cycles later once the enabled slots are counted
+  // tower store; a strip slice takes the entries after the event's tower slices
   assign tcopy_slot = s_tcopy_slot[EVQ_ADDR_W-1:0];
   assign tcopy_addr = slot_tower_base_reg[tcopy_slot] + {{(TSTORE_ADDR_W - CNT) {1'b0}}, s_tcopy_index};
+  assign scopy_slot = s_scopy_slot[EVQ_ADDR_W-1:0];
+  assign scopy_addr = slot_strip_base_reg[scopy_slot] + {{(TSTORE_ADDR_W - CNT) {1'b0}}, s_scopy_index};
 
-  always @(*) begin
-    tcopy_tiles       = {(TILES * TILE_BITS) {1'b0}};
-    tcopy_info        = {INFO_BITS{1'b0}};
-    tcopy_link_counts = {(6 * `BCP_NUM_LINKS) {1'b0}};
-    for (i = 0; i < 4 * TILES; i = i + 1) begin
-      tcopy_tiles[i*TOWER_BITS+:TOWER_BITS] =
-          s_tcopy_data[(i / 8) * `BCP_ROW_BITS + (1 + i % 8) * WORD+:TOWER_BITS];
-    end
-    if (!s_tcopy_empty) begin
-      for (i = 0; i < `BCP_NUM_LINKS; i = i + 1) begin
-        tcopy_info[(1+i/3)*WORD-WORD+20*(i%3)+:20] = {
-          s_tcopy_data[i*`BCP_ROW_BITS+9*WORD+32+:`BCP_LST_W],
-          s_tcopy_data[i*`BCP_ROW_BITS+:`BCP_BUNCH_W]
-        };
-        tcopy_info[STATUS_BITS+i*`BCP_SLOTS_PER_LINK+:`BCP_SLOTS_PER_LINK] =
-            s_tcopy_data[i*`BCP_ROW_BITS+16+:`BCP_SLOTS_PER_LINK];
-      end
-    end
-    for (i = 0; i < `BCP_NUM_LINKS; i = i + 1) begin
-      tcopy_link_counts[6*i+:6] =
-          count_ones48(tcopy_info[STATUS_BITS+i*`BCP_SLOTS_PER_LINK+:`BCP_SLOTS_PER_LINK]);
-    end
-  end
-
-  always @(*) begin
-    tc1_towers = 10'd5;
-    for (i = 0; i < `BCP_NUM_LINKS; i = i + 1) begin
-      tc1_towers = tc1_towers + {4'd0, tc1_counts_reg[6*i+:6]};
-    end
-    // ceil(n / 6) as (n + 5) * 683 / 4096, exact below 2048
-    tc2_scaled = {10'd0, tc2_towers_reg} * 20'd683;
-    tc2_words = tc2_scaled[18:12];
-    tc2_header = {
-      SLICE_MARK,
-      17'd0,
-      tc2_empty_reg ? 7'd0 : tc2_words,
-      11'd0,
-      tc2_empty_reg,
-      tc2_empty_reg ? {(`BCP_MAP_VERSION_W + `BCP_BUNCH_W) {1'b0}} : {tc2_version_reg, tc2_bunch_reg}
-    };
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tc1_valid_reg <= 1'b0;
-      tc2_valid_reg <= 1'b0;
-    end else begin
-      tc1_valid_reg <= s_tcopy_valid;
-      tc2_valid_reg <= tc1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    tc1_slot_reg    <= tcopy_slot;
-    tc1_addr_reg    <= tcopy_addr;
-    tc1_empty_reg   <= s_tcopy_empty;
-    tc1_bunch_reg   <= s_tcopy_data[9*WORD+40+:`BCP_BUNCH_W];
-    tc1_version_reg <= s_tcopy_data[9*WORD+52+:`BCP_MAP_VERSION_W];
-    tc1_counts_reg  <= tcopy_link_counts;
-    tc2_slot_reg    <= tc1_slot_reg;
-    tc2_addr_reg    <= tc1_addr_reg;
-    tc2_empty_reg   <= tc1_empty_reg;
-    tc2_bunch_reg   <= tc1_bunch_reg;
-    tc2_version_reg <= tc1_version_reg;
-    tc2_towers_reg  <= tc1_towers;
-  end
-
-  function [5:0] count_ones48(input [47:0] bits);
-    integer b;
-    begin
-      count_ones48 = 6'd0;
-      for (b = 0; b < 48; b = b + 1) begin
-        count_ones48 = count_ones48 + {5'd0, bits[b]};
-      end
-    end
-  endfunction
-
-  // tower store: one tile of four tower words per half link, plus slot info and slice headers
-  genvar tile;
-  generate
-    for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
-      bcp_ram_1p #(
-          .WIDTH (TILE_BITS),
-          .DEPTH (TSTORE_DEPTH),
-          .ADDR_W(TSTORE_ADDR_W)
-      ) u_tile_ram (
-          .clk  (clk),
-          .en   (s_tcopy_valid || (tile_read && issue_tile == tile)),
-          .we   (s_tcopy_valid),
-          .addr (s_tcopy_valid ? tcopy_addr : slice_tower_addr),
-          .wdata(tcopy_tiles[tile*TILE_BITS+:TILE_BITS]),
-          .rdata(tile_rdata[tile*TILE_BITS+:TILE_BITS])
-      );
-    end
-  endgenerate
-
-  bcp_ram_1p #(
-      .WIDTH (INFO_BITS),
-      .DEPTH (TSTORE_DEPTH),
-      .ADDR_W(TSTORE_ADDR_W)
-  ) u_info_ram (
-      .clk  (clk),
-      .en   (s_tcopy_valid || meta_read),
-      .we   (s_tcopy_valid),
-      .addr (s_tcopy_valid ? tcopy_addr : slice_tower_addr),
-      .wdata(tcopy_info),
-      .rdata(info_rdata)
-  );
-
-  bcp_ram_1p #(
-      .WIDTH (WORD),
-      .DEPTH (TSTORE_DEPTH),
-      .ADDR_W(TSTORE_ADDR_W)
-  ) u_header_ram (
-      .clk  (clk),
-      .en   (tc2_valid_reg || meta_read),
-      .we   (tc2_valid_reg),
-      .addr (tc2_valid_reg ? tc2_addr_reg : slice_tower_addr),
-      .wdata(tc2_header),
-      .rdata(header_rdata)
+  bcp_derand_tower_store #(
+      .TSTORE_DEPTH (TSTORE_DEPTH),
+      .TSTORE_ADDR_W(TSTORE_ADDR_W),
+      .EVQ_ADDR_W   (EVQ_ADDR_W)
+  ) u_tower_store (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_tower_valid (s_tcopy_valid),
+      .s_tower_slot  (tcopy_slot),
+      .s_tower_addr  (tcopy_addr),
+      .s_tower_empty (s_tcopy_empty),
+      .s_tower_data  (s_tcopy_data),
+      .s_strip_valid (s_scopy_valid),
+      .s_strip_slot  (scopy_slot),
+      .s_strip_addr  (scopy_addr),
+      .s_strip_empty (s_scopy_empty),
+      .s_strip_data  (s_scopy_data),
+      .m_header_valid(header_valid),
+      .m_header_slot (header_slot),
+      .m_header_empty(header_empty),
+      .m_header_strip(header_strip),
+      .meta_read     (meta_read),
+      .tile_read     (tile_read),
+      .issue_tile    (issue_tile),
+      .read_addr     (slice_tower_addr),
+      .tile_rdata    (tile_rdata),
+      .info_rdata    (info_rdata),
+      .header_rdata  (header_rdata)
   );
 
   // result store: one ram per frame word
@@ -644,6 +561,7 @@ module bcp_derand #(
   assign event_waiting = (unstarted_reg != 0);
   assign event_empty = slot_empty_reg[start_slot_reg];
   assign event_copied = (slot_towers_due_reg[start_slot_reg] == 0) &&
+      (slot_strips_due_reg[start_slot_reg] == 0) &&
       (slot_results_due_reg[start_slot_reg] == 0) && (slot_jets_due_reg[start_slot_reg] == 0);
 
   // readout formatter
@@ -659,8 +577,8 @@ module bcp_derand #(
       .desc_read         (desc_read),
       .desc_rdata        (desc_rdata),
       .event_done        (event_done),
-      .tower_write       (s_tcopy_valid),
-      .header_write      (tc2_valid_reg),
+      .tower_write       (s_tcopy_valid || s_scopy_valid),
+      .header_write      (header_valid),
       .result_write      (s_rcopy_valid),
       .jet_write         (s_jcopy_valid),
       .meta_read         (meta_read),
@@ -682,13 +600,14 @@ module bcp_derand #(
       .m_axis_tready     (m_axis_tready),
       .m_axis_tlast      (m_axis_tlast),
       .port_free         (port_free),
-      .port_free_ntower  (port_free_ntower),
+      .port_free_ngroups (port_free_ngroups),
       .port_free_nentries(port_free_nentries),
       .s1_push           (s1_push),
       .item_full         (item_full),
       .out_push          (out_push),
       .out_full          (out_full),
       .acc_count         (acc_count_reg),
+      .group_count       (group_count_reg),
       .state             (state_reg)
   );
 

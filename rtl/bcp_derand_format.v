@@ -13,7 +13,7 @@ module bcp_derand_format #(
     output reg  desc_read,
     output wire event_done,
 
-    input wire [2+3*`BCP_SLICE_CNT_W+`BCP_BUNCH_W+`BCP_EVENT_W+TSTORE_ADDR_W+RSTORE_ADDR_W-1:0] desc_rdata,
+    input wire [2+4*`BCP_SLICE_CNT_W+`BCP_BUNCH_W+`BCP_EVENT_W+TSTORE_ADDR_W+RSTORE_ADDR_W-1:0] desc_rdata,
 
     input  wire                     tower_write,
     input  wire                     header_write,
@@ -29,25 +29,26 @@ module bcp_derand_format #(
     output reg                      jet_read,
     output wire [RSTORE_ADDR_W-1:0] slice_jet_addr,
 
-    input wire [8*`BCP_NUM_LINKS*`BCP_TOWERS_PER_WORD*`BCP_TOWER_W-1:0] tile_rdata,
-    input wire [                      4*`BCP_WORD_W+`BCP_NUM_SLOTS-1:0] info_rdata,
-    input wire [                                       `BCP_WORD_W-1:0] header_rdata,
-    input wire [                   `BCP_WORDS_PER_XING*`BCP_WORD_W-1:0] result_rdata,
-    input wire [                               `BCP_JET_SLICE_BITS-1:0] jet_rdata,
+    input wire [   8*`BCP_NUM_LINKS*`BCP_WORD_W-1:0] tile_rdata,
+    input wire [   4*`BCP_WORD_W+`BCP_NUM_SLOTS-1:0] info_rdata,
+    input wire [                    `BCP_WORD_W-1:0] header_rdata,
+    input wire [`BCP_WORDS_PER_XING*`BCP_WORD_W-1:0] result_rdata,
+    input wire [            `BCP_JET_SLICE_BITS-1:0] jet_rdata,
 
-    output wire [     `BCP_WORD_W-1:0] m_axis_tdata,
-    output wire                        m_axis_tvalid,
-    input  wire                        m_axis_tready,
-    output wire                        m_axis_tlast,
-    output wire                        port_free,
-    output wire [`BCP_SLICE_CNT_W-1:0] port_free_ntower,
-    output wire [  `BCP_SLICE_CNT_W:0] port_free_nentries,
+    output wire [   `BCP_WORD_W-1:0] m_axis_tdata,
+    output wire                      m_axis_tvalid,
+    input  wire                      m_axis_tready,
+    output wire                      m_axis_tlast,
+    output wire                      port_free,
+    output wire [`BCP_SLICE_CNT_W:0] port_free_ngroups,
+    output wire [`BCP_SLICE_CNT_W:0] port_free_nentries,
 
     output reg        s1_push,
     output wire       item_full,
     output reg        out_push,
     output wire       out_full,
     output wire [4:0] acc_count,
+    output wire [1:0] group_count,
     output wire [3:0] state
 );
 
@@ -56,15 +57,18 @@ module bcp_derand_format #(
   localparam WORD = `BCP_WORD_W;
   localparam TOWER_BITS = `BCP_TOWERS_PER_WORD * `BCP_TOWER_W;
   localparam PAIR_BITS = 2 * TOWER_BITS;
-  localparam TILE_BITS = 4 * TOWER_BITS;
-  localparam TILES = 2 * `BCP_NUM_LINKS;
-  localparam PAIRS = 2 * TILES;
-  localparam PAIR_IDX_W = 6;
+  localparam TILE_BITS = 4 * WORD;
+  localparam PAIRS = 4 * `BCP_NUM_LINKS;
+  localparam STRIP_WORDS = 8 * `BCP_NUM_STRIP_LINKS;
+  localparam UNITS = (STRIP_WORDS > PAIRS) ? STRIP_WORDS : PAIRS;
+  localparam PICK_W = 7;
+  localparam GROUP_BITS = `BCP_GROUP_BITS;
+  localparam GROUP_ACC_BITS = 3 * GROUP_BITS;
   localparam STATUS_BITS = 4 * WORD;
   localparam ACC_TOWERS = 18;
   localparam ACC_BITS = ACC_TOWERS * `BCP_TOWER_W;
-  localparam DESC_W = 2 + 3 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
-  localparam FREE_W = CNT + ENTRY_W;
+  localparam DESC_W = 2 + 4 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam FREE_W = 2 * ENTRY_W;
   localparam ITEM_W = 2 + 1 + FREE_W + 4 + PAIR_BITS;
   localparam OUT_W = WORD + 1 + FREE_W;
   localparam ITEM_DEPTH = 8;
@@ -73,6 +77,7 @@ module bcp_derand_format #(
   localparam [1:0] ITEM_WORD = 2'd0;
   localparam [1:0] ITEM_PAIR = 2'd1;
   localparam [1:0] ITEM_FLUSH = 2'd2;
+  localparam [1:0] ITEM_GROUPS = 2'd3;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_DESC = 4'd1;
@@ -97,12 +102,16 @@ module bcp_derand_format #(
   reg [3:0] state_next;
   reg [CNT-1:0] slice_reg;
   reg [CNT-1:0] slice_next;
+  reg [ENTRY_W-1:0] entry_reg;
+  reg [ENTRY_W-1:0] entry_next;
+  reg strip_phase_reg;
+  reg strip_phase_next;
   reg [3:0] word_reg;
   reg [3:0] word_next;
   reg [15:0] count_reg;
   reg [15:0] count_next;
-  reg [PAIRS-1:0] pairs_left_reg;
-  reg [PAIRS-1:0] pairs_left_next;
+  reg [UNITS-1:0] pairs_left_reg;
+  reg [UNITS-1:0] pairs_left_next;
 
   // descriptor, packed as alloc_desc in bcp_derand
   reg [DESC_W-1:0] desc_reg;
@@ -111,6 +120,9 @@ module bcp_derand_format #(
   wire [CNT-1:0] desc_ntower;
   wire [CNT-1:0] desc_nresult;
   wire [CNT-1:0] desc_njet;
+  wire [CNT-1:0] desc_nstrip;
+  wire [ENTRY_W-1:0] desc_ngroups;
+  wire [CNT-1:0] phase_slices;
   wire [ENTRY_W-1:0] desc_nentries;
   wire [RSTORE_ADDR_W-1:0] desc_jet_base;
   wire desc_truncated;
@@ -123,12 +135,12 @@ module bcp_derand_format #(
   reg [`BCP_NUM_SLOTS-1:0] meta_enable_reg;
   wire [6:0] meta_words;
   wire meta_empty;
-  reg [PAIRS-1:0] meta_pairs;
+  reg [UNITS-1:0] meta_pairs;
 
   wire credit;
   wire [1:0] status_pick;
-  reg [PAIR_IDX_W-1:0] pair_pick;
-  reg [PAIRS-1:0] pair_pick_onehot;
+  reg [PICK_W-1:0] pair_pick;
+  reg [UNITS-1:0] pair_pick_onehot;
 
   // issue into s1
   reg issue;
@@ -139,7 +151,7 @@ module bcp_derand_format #(
   reg [WORD-1:0] issue_word;
   reg issue_last;
   reg [11:0] issue_mask;
-  reg issue_pair_half;
+  reg [1:0] issue_part;
 
   reg s1_valid_reg;
   reg s1_meta_reg;
@@ -150,13 +162,16 @@ module bcp_derand_format #(
   reg s1_last_reg;
   reg [FREE_W-1:0] s1_free_reg;
   reg [11:0] s1_mask_reg;
-  reg s1_pair_half_reg;
+  reg [1:0] s1_part_reg;
   reg [4:0] s1_tile_reg;
   reg [3:0] s1_result_word_reg;
   reg [PAIR_BITS-1:0] s1_towers;
   reg [PAIR_BITS-1:0] s1_packed;
   reg [3:0] s1_packed_count;
   reg [3:0] s1_rank;
+  reg [WORD-1:0] s1_strip_word;
+  reg [WORD-1:0] s1_groups;
+  reg [3:0] s1_group_count;
   reg [WORD-1:0] s1_data_word;
   reg [ITEM_W-1:0] s1_item;
 
@@ -178,6 +193,13 @@ module bcp_derand_format #(
   reg [4:0] acc_after_emit;
   reg [ACC_BITS-1:0] acc_shifted;
   reg emit_full;
+  reg [GROUP_ACC_BITS-1:0] group_acc_reg;
+  reg [GROUP_ACC_BITS-1:0] group_acc_next;
+  reg [1:0] group_count_reg;
+  reg [1:0] group_count_next;
+  reg [1:0] group_after_emit;
+  reg [GROUP_ACC_BITS-1:0] group_shifted;
+  reg emit_groups;
   reg [OUT_W-1:0] out_data;
 
   // output fifo and port
@@ -193,15 +215,18 @@ module bcp_derand_format #(
   assign desc_tower_base   = desc_reg[RSTORE_ADDR_W+:TSTORE_ADDR_W];
   assign desc_event        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+:`BCP_EVENT_W];
   assign desc_bunch        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+`BCP_EVENT_W+:`BCP_BUNCH_W];
+  assign desc_nstrip       = desc_reg[DESC_W-2-4*CNT+:CNT];
   assign desc_ntower       = desc_reg[DESC_W-2-3*CNT+:CNT];
   assign desc_nresult      = desc_reg[DESC_W-2-2*CNT+:CNT];
   assign desc_njet         = desc_reg[DESC_W-2-CNT+:CNT];
   assign desc_nentries     = {1'b0, desc_nresult} + {1'b0, desc_njet};
+  assign desc_ngroups      = {1'b0, desc_ntower} + {1'b0, desc_nstrip};
+  assign phase_slices      = strip_phase_reg ? desc_nstrip : desc_ntower;
   assign desc_jet_base     = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, desc_nresult};
   assign desc_truncated    = desc_reg[DESC_W-2];
   assign desc_lost         = desc_reg[DESC_W-1];
 
-  assign slice_tower_addr  = desc_tower_base + {{(TSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
+  assign slice_tower_addr  = desc_tower_base + {{(TSTORE_ADDR_W - ENTRY_W) {1'b0}}, entry_reg};
   assign slice_result_addr = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
   assign slice_jet_addr    = desc_jet_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
 
@@ -211,33 +236,41 @@ module bcp_derand_format #(
   assign credit            = ({1'b0, item_stored} + {4'd0, s1_valid_reg}) < ITEM_DEPTH;
 
   always @(*) begin
-    pair_pick        = {PAIR_IDX_W{1'b0}};
-    pair_pick_onehot = {PAIRS{1'b0}};
-    for (i = PAIRS - 1; i >= 0; i = i - 1) begin
+    pair_pick        = {PICK_W{1'b0}};
+    pair_pick_onehot = {UNITS{1'b0}};
+    for (i = UNITS - 1; i >= 0; i = i - 1) begin
       if (pairs_left_reg[i]) begin
-        pair_pick = i[PAIR_IDX_W-1:0];
+        pair_pick = i[PICK_W-1:0];
       end
     end
     pair_pick_onehot[pair_pick] = 1'b1;
   end
 
   always @(*) begin
-    state_next        = state_reg;
-    slice_next        = slice_reg;
-    word_next         = word_reg;
-    count_next        = count_reg;
-    pairs_left_next   = pairs_left_reg;
-    desc_read         = 1'b0;
-    issue             = 1'b0;
-    issue_meta        = 1'b0;
-    issue_result      = 1'b0;
-    issue_jet         = 1'b0;
-    issue_type        = ITEM_WORD;
-    issue_word        = {WORD{1'b0}};
-    issue_last        = 1'b0;
-    issue_mask        = meta_enable_reg[pair_pick*12+:12];
-    issue_pair_half   = pair_pick[0];
-    issue_tile        = pair_pick[PAIR_IDX_W-1:1];
+    state_next       = state_reg;
+    slice_next       = slice_reg;
+    entry_next       = entry_reg;
+    strip_phase_next = strip_phase_reg;
+    word_next        = word_reg;
+    count_next       = count_reg;
+    pairs_left_next  = pairs_left_reg;
+    desc_read        = 1'b0;
+    issue            = 1'b0;
+    issue_meta       = 1'b0;
+    issue_result     = 1'b0;
+    issue_jet        = 1'b0;
+    issue_type       = ITEM_WORD;
+    issue_word       = {WORD{1'b0}};
+    issue_last       = 1'b0;
+    if (strip_phase_reg) begin
+      issue_mask = {10'd0, meta_enable_reg[pair_pick*2+:2]};
+      issue_part = pair_pick[1:0];
+      issue_tile = pair_pick[6:2];
+    end else begin
+      issue_mask = meta_enable_reg[pair_pick*12+:12];
+      issue_part = {1'b0, pair_pick[0]};
+      issue_tile = pair_pick[5:1];
+    end
     issue_result_word = word_reg;
     meta_read         = 1'b0;
     tile_read         = 1'b0;
@@ -251,12 +284,14 @@ module bcp_derand_format #(
           state_next = ST_DESC;
         end
       end
-      ST_DESC:      state_next = ST_WAIT;
+      ST_DESC: state_next = ST_WAIT;
       ST_WAIT: begin
         if (event_copied) begin
-          slice_next = {CNT{1'b0}};
-          word_next  = 4'd0;
-          state_next = (desc_ntower != 0) ? ST_META : ST_HEADER;
+          slice_next       = {CNT{1'b0}};
+          entry_next       = {ENTRY_W{1'b0}};
+          strip_phase_next = 1'b0;
+          word_next        = 4'd0;
+          state_next       = (desc_ntower != 0) ? ST_META : ST_HEADER;
         end
       end
       ST_META: begin
@@ -267,13 +302,15 @@ module bcp_derand_format #(
           state_next = ST_META_WAIT;
         end
       end
-      ST_META_WAIT: state_next = (slice_reg == 0) ? ST_HEADER : ST_SLICE_WORDS;
+      ST_META_WAIT:
+      state_next = ((slice_reg == 0) && !strip_phase_reg) ? ST_HEADER : ST_SLICE_WORDS;
       ST_HEADER: begin
         if (credit) begin
           issue = 1'b1;
           issue_word = {
             HEADER_MARK,
-            8'd0,
+            5'd0,
+            desc_nstrip,
             desc_njet,
             event_empty,
             desc_lost,
@@ -319,7 +356,7 @@ module bcp_derand_format #(
           state_next = ST_FLUSH;
         end else if (credit && !tower_write) begin
           issue           = 1'b1;
-          issue_type      = ITEM_PAIR;
+          issue_type      = strip_phase_reg ? ITEM_GROUPS : ITEM_PAIR;
           tile_read       = 1'b1;
           pairs_left_next = pairs_left_reg & ~pair_pick_onehot;
         end
@@ -329,9 +366,14 @@ module bcp_derand_format #(
           issue      = 1'b1;
           issue_type = ITEM_FLUSH;
           word_next  = 4'd0;
-          if (slice_reg + 1'b1 != desc_ntower) begin
+          entry_next = entry_reg + 1'b1;
+          if (slice_reg + 1'b1 != phase_slices) begin
             slice_next = slice_reg + 1'b1;
             state_next = ST_META;
+          end else if (!strip_phase_reg && (desc_nstrip != 0)) begin
+            slice_next       = {CNT{1'b0}};
+            strip_phase_next = 1'b1;
+            state_next       = ST_META;
           end else begin
             slice_next = {CNT{1'b0}};
             if (desc_nresult != 0) begin
@@ -390,7 +432,7 @@ module bcp_derand_format #(
           state_next = ST_IDLE;
         end
       end
-      default:      state_next = ST_IDLE;
+      default: state_next = ST_IDLE;
     endcase
   end
 
@@ -409,6 +451,8 @@ module bcp_derand_format #(
 
   always @(posedge clk) begin
     slice_reg          <= slice_next;
+    entry_reg          <= entry_next;
+    strip_phase_reg    <= strip_phase_next;
     word_reg           <= word_next;
     count_reg          <= count_next;
     s1_meta_reg        <= issue_meta;
@@ -417,9 +461,9 @@ module bcp_derand_format #(
     s1_type_reg        <= issue_type;
     s1_word_reg        <= issue_word;
     s1_last_reg        <= issue_last;
-    s1_free_reg        <= {desc_nentries, desc_ntower};
+    s1_free_reg        <= {desc_nentries, desc_ngroups};
     s1_mask_reg        <= issue_mask;
-    s1_pair_half_reg   <= issue_pair_half;
+    s1_part_reg        <= issue_part;
     s1_tile_reg        <= issue_tile;
     s1_result_word_reg <= issue_result_word;
     if (state_reg == ST_DESC) begin
@@ -436,14 +480,19 @@ module bcp_derand_format #(
   end
 
   always @(*) begin
-    for (i = 0; i < PAIRS; i = i + 1) begin
-      meta_pairs[i] = |info_rdata[STATUS_BITS+12*i+:12];
+    meta_pairs = {UNITS{1'b0}};
+    for (i = 0; i < UNITS; i = i + 1) begin
+      if (strip_phase_reg) begin
+        meta_pairs[i] = |info_rdata[STATUS_BITS+2*i+:2];
+      end else if (i < PAIRS) begin
+        meta_pairs[i] = |info_rdata[STATUS_BITS+12*i+:12];
+      end
     end
   end
 
   // s1: read data in, enabled towers of a pair moved to the bottom
   always @(*) begin
-    s1_towers       = tile_rdata[s1_tile_reg*TILE_BITS+s1_pair_half_reg*PAIR_BITS+:PAIR_BITS];
+    s1_towers       = tile_rdata[s1_tile_reg*TILE_BITS+s1_part_reg[0]*PAIR_BITS+:PAIR_BITS];
     s1_packed       = {PAIR_BITS{1'b0}};
     s1_packed_count = 4'd0;
     s1_rank         = 4'd0;
@@ -454,6 +503,26 @@ module bcp_derand_format #(
       end
     end
     s1_packed_count = s1_rank;
+
+    // enabled groups of a strip word to the bottom
+    s1_strip_word   = tile_rdata[s1_tile_reg*TILE_BITS+s1_part_reg*WORD+:WORD];
+    s1_groups       = {WORD{1'b0}};
+    s1_group_count  = 4'd0;
+    case (s1_mask_reg[1:0])
+      2'b01: begin
+        s1_groups      = {{GROUP_BITS{1'b0}}, s1_strip_word[0+:GROUP_BITS]};
+        s1_group_count = 4'd1;
+      end
+      2'b10: begin
+        s1_groups      = {{GROUP_BITS{1'b0}}, s1_strip_word[GROUP_BITS+:GROUP_BITS]};
+        s1_group_count = 4'd1;
+      end
+      2'b11: begin
+        s1_groups      = s1_strip_word;
+        s1_group_count = 4'd2;
+      end
+      default: ;
+    endcase
     if (!s1_result_reg) begin
       s1_data_word = s1_word_reg;
     end else if (s1_jet_reg) begin
@@ -464,6 +533,10 @@ module bcp_derand_format #(
     s1_push = s1_valid_reg && !s1_meta_reg;
     if (s1_type_reg == ITEM_PAIR) begin
       s1_item = {s1_type_reg, 1'b0, s1_free_reg, s1_packed_count, s1_packed};
+    end else if (s1_type_reg == ITEM_GROUPS) begin
+      s1_item = {
+        s1_type_reg, 1'b0, s1_free_reg, s1_group_count, {(PAIR_BITS - WORD) {1'b0}}, s1_groups
+      };
     end else begin
       s1_item = {
         s1_type_reg, s1_last_reg, s1_free_reg, 4'd0, {(PAIR_BITS - WORD) {1'b0}}, s1_data_word
@@ -493,16 +566,26 @@ module bcp_derand_format #(
   assign item_count = item_head[PAIR_BITS+:4];
   assign item_data  = item_head[0+:PAIR_BITS];
 
-  // s2: six towers a word out of the accumulator, other words pass when it is empty
+  // s2: six towers or two groups a word out of the accumulators, other words
+  // pass when both are empty
   always @(*) begin
-    emit_full      = (acc_count_reg >= 5'd6) && !out_full;
-    acc_after_emit = emit_full ? acc_count_reg - 5'd6 : acc_count_reg;
-    acc_shifted    = emit_full ? (acc_reg >> TOWER_BITS) : acc_reg;
-    acc_next       = acc_shifted;
-    acc_count_next = acc_after_emit;
-    item_pop       = 1'b0;
-    out_push       = emit_full;
-    out_data       = {{(FREE_W + 1) {1'b0}}, {(WORD - TOWER_BITS) {1'b0}}, acc_reg[0+:TOWER_BITS]};
+    emit_full        = (acc_count_reg >= 5'd6) && !out_full;
+    acc_after_emit   = emit_full ? acc_count_reg - 5'd6 : acc_count_reg;
+    acc_shifted      = emit_full ? (acc_reg >> TOWER_BITS) : acc_reg;
+    acc_next         = acc_shifted;
+    acc_count_next   = acc_after_emit;
+    emit_groups      = (group_count_reg >= 2'd2) && !emit_full && !out_full;
+    group_after_emit = emit_groups ? group_count_reg - 2'd2 : group_count_reg;
+    group_shifted    = emit_groups ? (group_acc_reg >> WORD) : group_acc_reg;
+    group_acc_next   = group_shifted;
+    group_count_next = group_after_emit;
+    item_pop         = 1'b0;
+    out_push         = emit_full || emit_groups;
+    if (emit_groups) begin
+      out_data = {{(FREE_W + 1) {1'b0}}, group_acc_reg[0+:WORD]};
+    end else begin
+      out_data = {{(FREE_W + 1) {1'b0}}, {(WORD - TOWER_BITS) {1'b0}}, acc_reg[0+:TOWER_BITS]};
+    end
     if (item_valid) begin
       case (item_type)
         ITEM_PAIR: begin
@@ -512,18 +595,32 @@ module bcp_derand_format #(
             acc_count_next = acc_after_emit + {1'b0, item_count};
           end
         end
-        ITEM_FLUSH: begin
-          if (acc_count_reg == 0) begin
+        ITEM_GROUPS: begin
+          if (group_after_emit <= 2'd1) begin
             item_pop = 1'b1;
-          end else if ((acc_count_reg < 5'd6) && !out_full) begin
+            group_acc_next = group_shifted |
+                ({{(GROUP_ACC_BITS - WORD) {1'b0}}, item_data[0+:WORD]} << (group_after_emit * GROUP_BITS));
+            group_count_next = group_after_emit + item_count[1:0];
+          end
+        end
+        ITEM_FLUSH: begin
+          if ((acc_count_reg == 0) && (group_count_reg == 0)) begin
+            item_pop = 1'b1;
+          end else if ((acc_count_reg < 5'd6) && (acc_count_reg != 0) && !out_full) begin
             item_pop       = 1'b1;
             out_push       = 1'b1;
             acc_next       = {ACC_BITS{1'b0}};
             acc_count_next = 5'd0;
+          end else if ((group_count_reg == 2'd1) && (acc_count_reg == 0) && !out_full) begin
+            item_pop         = 1'b1;
+            out_push         = 1'b1;
+            out_data         = {{(FREE_W + 1) {1'b0}}, group_acc_reg[0+:WORD]};
+            group_acc_next   = {GROUP_ACC_BITS{1'b0}};
+            group_count_next = 2'd0;
           end
         end
         default: begin
-          if ((acc_count_reg == 0) && !out_full) begin
+          if ((acc_count_reg == 0) && (group_count_reg == 0) && !out_full) begin
             item_pop = 1'b1;
             out_push = 1'b1;
             out_data = {item_free, item_last, item_data[0+:WORD]};
@@ -535,15 +632,20 @@ module bcp_derand_format #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_reg       <= {ACC_BITS{1'b0}};
-      acc_count_reg <= 5'd0;
+      acc_reg         <= {ACC_BITS{1'b0}};
+      acc_count_reg   <= 5'd0;
+      group_acc_reg   <= {GROUP_ACC_BITS{1'b0}};
+      group_count_reg <= 2'd0;
     end else begin
-      acc_reg       <= acc_next;
-      acc_count_reg <= acc_count_next;
+      acc_reg         <= acc_next;
+      acc_count_reg   <= acc_count_next;
+      group_acc_reg   <= group_acc_next;
+      group_count_reg <= group_count_next;
     end
   end
 
-  assign acc_count = acc_count_reg;
+  assign acc_count   = acc_count_reg;
+  assign group_count = group_count_reg;
 
   bcp_readout_pipe_fifo #(
       .WIDTH (OUT_W),
@@ -566,7 +668,7 @@ module bcp_derand_format #(
   assign m_axis_tlast       = m_axis_tvalid && out_head[WORD];
   assign port_fire          = out_valid && m_axis_tready;
   assign port_free          = port_fire && out_head[WORD];
-  assign port_free_ntower   = port_free ? out_head[WORD+1+:CNT] : {CNT{1'b0}};
-  assign port_free_nentries = port_free ? out_head[WORD+1+CNT+:ENTRY_W] : {ENTRY_W{1'b0}};
+  assign port_free_ngroups  = port_free ? out_head[WORD+1+:ENTRY_W] : {ENTRY_W{1'b0}};
+  assign port_free_nentries = port_free ? out_head[WORD+1+ENTRY_W+:ENTRY_W] : {ENTRY_W{1'b0}};
 
 endmodule

@@ -12,6 +12,7 @@ module bcp_derand_sva #(
     input logic        s_acc_valid,
     input logic [23:0] s_acc_event,
     input logic [ 2:0] s_acc_ntower,
+    input logic [ 2:0] s_acc_nstrip,
     input logic [ 2:0] s_acc_nresult,
     input logic [ 2:0] s_acc_njet,
     input logic        m_acc_resp_valid,
@@ -23,6 +24,9 @@ module bcp_derand_sva #(
     input logic        s_jcopy_valid,
     input logic [ 5:0] s_jcopy_slot,
     input logic [ 2:0] s_jcopy_index,
+    input logic        s_scopy_valid,
+    input logic [ 5:0] s_scopy_slot,
+    input logic [ 2:0] s_scopy_index,
     input logic        acc_lost,
     input logic        acc_alloc,
     input logic [31:0] queued_reg,
@@ -32,9 +36,9 @@ module bcp_derand_sva #(
     input logic        item_full,
     input logic        out_push,
     input logic        out_full,
-    input logic        tc2_valid_reg,
     input logic        s_rcopy_valid,
     input logic [ 4:0] acc_count_reg,
+    input logic [ 1:0] group_count_reg,
     input logic        busy,
     input logic        margin_short,
     input logic        commit_armed,
@@ -44,7 +48,9 @@ module bcp_derand_sva #(
     input logic [ 2:0] s_cfg_ntower_shadow,
     input logic [ 2:0] s_cfg_nresult_shadow,
     input logic [ 2:0] s_cfg_njet_active,
-    input logic [ 2:0] s_cfg_njet_shadow
+    input logic [ 2:0] s_cfg_njet_shadow,
+    input logic [ 2:0] s_cfg_nstrip_active,
+    input logic [ 2:0] s_cfg_nstrip_shadow
 );
 
   // busy and the ARM margin from the free counts and the settings of the cycle before
@@ -68,19 +74,23 @@ module bcp_derand_sva #(
   int   result_larger_past;
   logic armed_past;
 
-  // result entries of one accept, Nr + Nj
+  // tower entries of one accept, Ng = Nt + Nf, and result entries, Ns = Nr + Nj
+  int   active_groups;
+  int   shadow_groups;
   int   active_entries;
   int   shadow_entries;
 
+  assign active_groups  = int'(s_cfg_ntower_active) + int'(s_cfg_nstrip_active);
+  assign shadow_groups  = int'(s_cfg_ntower_shadow) + int'(s_cfg_nstrip_shadow);
   assign active_entries = int'(s_cfg_nresult_active) + int'(s_cfg_njet_active);
   assign shadow_entries = int'(s_cfg_nresult_shadow) + int'(s_cfg_njet_shadow);
 
   always @(posedge clk) begin
     settings_known     <= rst_n;
     events_past        <= busy_events_reg;
-    tower_active_past  <= s_cfg_ntower_active;
+    tower_active_past  <= active_groups;
     result_active_past <= active_entries;
-    tower_larger_past  <= larger(s_cfg_ntower_active, s_cfg_ntower_shadow);
+    tower_larger_past  <= larger(active_groups, shadow_groups);
     result_larger_past <= larger(active_entries, shadow_entries);
     armed_past         <= commit_armed;
   end
@@ -120,6 +130,7 @@ module bcp_derand_sva #(
   logic [ 2:0] accepted_ntower [0:255];
   logic [ 2:0] accepted_nresult[0:255];
   logic [ 2:0] accepted_njet   [0:255];
+  logic [ 2:0] accepted_nstrip [0:255];
   logic        accepted_lost   [0:255];
   logic        accepted_kept   [0:255];
   logic        lost_pending;
@@ -138,6 +149,7 @@ module bcp_derand_sva #(
         accepted_ntower[tail%256]  <= s_acc_ntower;
         accepted_nresult[tail%256] <= s_acc_nresult;
         accepted_njet[tail%256]    <= s_acc_njet;
+        accepted_nstrip[tail%256]  <= s_acc_nstrip;
         accepted_lost[tail%256]    <= lost_pending;
         tail                       <= tail + 1;
       end
@@ -174,10 +186,11 @@ module bcp_derand_sva #(
       head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
 
   // the header carries the slice counts and flags of its accept
-  logic [10:0] header_fields;
+  logic [13:0] header_fields;
 
   always @(*) begin
     header_fields = {
+      accepted_kept[head%256] ? accepted_nstrip[head%256] : 3'd0,
       accepted_kept[head%256] ? accepted_njet[head%256] : 3'd0,
       accepted_lost[head%256],
       !accepted_kept[head%256],
@@ -188,7 +201,7 @@ module bcp_derand_sva #(
 
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tready && !in_event |->
-      {m_axis_tdata[47:45], m_axis_tdata[43:36]} == header_fields);
+      {m_axis_tdata[50:45], m_axis_tdata[43:36]} == header_fields);
 
   // the trailer closes the event that the header opened
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,7 +226,8 @@ module bcp_derand_sva #(
   // progress: once every slice of the oldest event is copied, its trailer
   // leaves within WAIT_LIMIT cycles that have tready high and no copy in
   // flight. The limit is more than twice the longest event (five tower slices
-  // of 101 words, five result and five jet slices, header and trailer).
+  // of 101 words, five strip slices of 85, five result and five jet slices,
+  // header and trailer).
   localparam WAIT_LIMIT = 2048;
 
   logic       announced    [0:63];
@@ -221,10 +235,13 @@ module bcp_derand_sva #(
   logic [2:0] results_due  [0:63];
   logic [2:0] jets_expected[0:63];
   logic [4:0] jets_copied  [0:63];
+  logic [2:0] strips_expected[0:63];
+  logic [4:0] strips_copied  [0:63];
   logic       alloc_q;
   logic [2:0] ntower_q;
   logic [2:0] nresult_q;
   logic [2:0] njet_q;
+  logic [2:0] nstrip_q;
   logic [5:0] head_slot;
   logic [1:0] copy_history;
   int         wait_cycles;
@@ -233,9 +250,10 @@ module bcp_derand_sva #(
 
   assign head_ready = head != tail && announced[head_slot] &&
                       towers_due[head_slot] == 0 && results_due[head_slot] == 0 &&
-                      jets_copied[head_slot] == 5'((1 << jets_expected[head_slot]) - 1);
+                      jets_copied[head_slot] == 5'((1 << jets_expected[head_slot]) - 1) &&
+                      strips_copied[head_slot] == 5'((1 << strips_expected[head_slot]) - 1);
   assign quiet = m_axis_tready && !s_tcopy_valid && !s_rcopy_valid && !s_jcopy_valid &&
-                 copy_history == 2'b00;
+                 !s_scopy_valid && copy_history == 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -249,18 +267,23 @@ module bcp_derand_sva #(
         results_due[slot] <= 3'd0;
         jets_expected[slot] <= 3'd0;
         jets_copied[slot] <= 5'd0;
+        strips_expected[slot] <= 3'd0;
+        strips_copied[slot] <= 5'd0;
       end
     end else begin
       alloc_q   <= acc_alloc;
       ntower_q  <= s_acc_ntower;
       nresult_q <= s_acc_nresult;
       njet_q    <= s_acc_njet;
+      nstrip_q  <= s_acc_nstrip;
       if (m_acc_resp_valid && alloc_q) begin
         announced[m_acc_resp_slot] <= 1'b1;
         towers_due[m_acc_resp_slot] <= m_acc_resp_keep ? ntower_q : 3'd0;
         results_due[m_acc_resp_slot] <= m_acc_resp_keep ? nresult_q : 3'd0;
         jets_expected[m_acc_resp_slot] <= m_acc_resp_keep ? njet_q : 3'd0;
         jets_copied[m_acc_resp_slot] <= 5'd0;
+        strips_expected[m_acc_resp_slot] <= m_acc_resp_keep ? nstrip_q : 3'd0;
+        strips_copied[m_acc_resp_slot] <= 5'd0;
       end
       if (s_tcopy_valid) begin
         towers_due[s_tcopy_slot] <= towers_due[s_tcopy_slot] - 3'd1;
@@ -271,7 +294,12 @@ module bcp_derand_sva #(
       if (s_jcopy_valid) begin
         jets_copied[s_jcopy_slot][s_jcopy_index] <= 1'b1;
       end
-      copy_history <= {copy_history[0], s_tcopy_valid || s_rcopy_valid || s_jcopy_valid};
+      if (s_scopy_valid) begin
+        strips_copied[s_scopy_slot][s_scopy_index] <= 1'b1;
+      end
+      copy_history <= {
+        copy_history[0], s_tcopy_valid || s_rcopy_valid || s_jcopy_valid || s_scopy_valid
+      };
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
         announced[head_slot] <= 1'b0;
         head_slot <= 6'((head_slot + 1) % EVQ_DEPTH);
@@ -299,6 +327,18 @@ module bcp_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     s_jcopy_valid |-> !jets_copied[s_jcopy_slot][s_jcopy_index]);
 
+  // a strip copy likewise, and never in the cycle of a tower copy
+  a_strip_copy_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_scopy_valid |-> announced[s_scopy_slot] && s_scopy_index < strips_expected[s_scopy_slot]);
+
+  a_strip_copy_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_scopy_valid |-> !strips_copied[s_scopy_slot][s_scopy_index]);
+
+  a_copies_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_tcopy_valid && s_scopy_valid));
+
   // stream stability
   property stream_holds;
     @(posedge clk) disable iff (!rst_n)
@@ -316,6 +356,8 @@ module bcp_derand_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) result_free_reg <= RSTORE_DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) head <= tail && tail - head == queued_reg);
   assert property (@(posedge clk) disable iff (!rst_n) acc_count_reg <= 18);
+  assert property (@(posedge clk) disable iff (!rst_n) group_count_reg <= 3);
+  assert property (@(posedge clk) disable iff (!rst_n) acc_count_reg == 0 || group_count_reg == 0);
 
   // internal fifos never overrun
   assert property (@(posedge clk) disable iff (!rst_n) !(s1_push && item_full));
@@ -341,6 +383,7 @@ bind bcp_derand bcp_derand_sva #(
     .s_acc_valid         (s_acc_valid),
     .s_acc_event         (s_acc_event),
     .s_acc_ntower        (s_acc_ntower),
+    .s_acc_nstrip        (s_acc_nstrip),
     .s_acc_nresult       (s_acc_nresult),
     .s_acc_njet          (s_acc_njet),
     .m_acc_resp_valid    (m_acc_resp_valid),
@@ -352,6 +395,9 @@ bind bcp_derand bcp_derand_sva #(
     .s_jcopy_valid       (s_jcopy_valid),
     .s_jcopy_slot        (s_jcopy_slot),
     .s_jcopy_index       (s_jcopy_index),
+    .s_scopy_valid       (s_scopy_valid),
+    .s_scopy_slot        (s_scopy_slot),
+    .s_scopy_index       (s_scopy_index),
     .acc_lost            (acc_lost),
     .acc_alloc           (acc_alloc),
     .queued_reg          (32'(queued_reg)),
@@ -361,9 +407,9 @@ bind bcp_derand bcp_derand_sva #(
     .item_full           (item_full),
     .out_push            (out_push),
     .out_full            (out_full),
-    .tc2_valid_reg       (tc2_valid_reg),
     .s_rcopy_valid       (s_rcopy_valid),
     .acc_count_reg       (acc_count_reg),
+    .group_count_reg     (group_count_reg),
     .busy                (busy),
     .margin_short        (margin_short),
     .commit_armed        (commit_armed),
@@ -373,5 +419,7 @@ bind bcp_derand bcp_derand_sva #(
     .s_cfg_ntower_shadow (s_cfg_ntower_shadow),
     .s_cfg_nresult_shadow(s_cfg_nresult_shadow),
     .s_cfg_njet_active   (s_cfg_njet_active),
-    .s_cfg_njet_shadow   (s_cfg_njet_shadow)
+    .s_cfg_njet_shadow   (s_cfg_njet_shadow),
+    .s_cfg_nstrip_active (s_cfg_nstrip_active),
+    .s_cfg_nstrip_shadow (s_cfg_nstrip_shadow)
 );
