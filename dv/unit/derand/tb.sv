@@ -11,10 +11,22 @@ class ro_tower_row;
   bit [7:0] version;
 endclass
 
+// strip row of one crossing; a disabled link has no group enabled and status 0
+class ro_strip_row;
+  bit [15:0] header[10];
+  bit [15:0] enable[10];
+  bit [63:0] strips[10][8];
+  bit [31:0] crc[10];
+  bit [7:0] status[10];
+  bit [11:0] bunch;
+  bit [7:0] version;
+endclass
+
 class ro_event;
   int     event_number;
   int     bunch;
   int     ntower;
+  int     nstrip;
   int     nresult;
   int     njet;
   int     crossing;
@@ -29,6 +41,7 @@ endclass
 // readout reference model written from the interface specification
 class ro_model;
   ro_tower_row        tower_rows[int];
+  ro_strip_row        strip_rows[int];
   bit          [63:0] result_rows[int]    [10];
   bit          [63:0] jet_rows[int]       [ 6];
   ro_event            queue           [$];
@@ -39,6 +52,7 @@ class ro_model;
   int                 truncated;
   int                 lost;
   int                 enable_mode;
+  bit          [ 9:0] strip_links;
 
   function void reset();
     queue.delete();
@@ -69,6 +83,75 @@ class ro_model;
       end
     end
     return row;
+  endfunction
+
+  function ro_strip_row make_strip_row(int crossing, int bunch, int version);
+    ro_strip_row row = new();
+    row.bunch   = bunch[11:0];
+    row.version = version[7:0];
+    for (int link = 0; link < 10; link++) begin
+      row.crc[link] = $urandom();
+      for (int w = 0; w < 8; w++) row.strips[link][w] = {$urandom(), $urandom()};
+      if (!strip_links[link]) begin
+        row.header[link] = 16'd0;
+        row.status[link] = 8'd0;
+        row.enable[link] = 16'd0;
+        continue;
+      end
+      row.header[link] = 16'($urandom());
+      row.status[link] = 8'($urandom()) & 8'h7f;
+      for (int group = 0; group < 16; group++) begin
+        case (enable_mode)
+          0: row.enable[link][group] = (16 * link + group < `BCP_NUM_STRIP_POS);
+          1: row.enable[link][group] = ($urandom_range(0, 3) != 0);
+          2: row.enable[link][group] = ($urandom_range(0, 9) == 0);
+          default:
+          row.enable[link][group] = (crossing % 3 == 0) ? 1'b0 : ($urandom_range(0, 1) == 1);
+        endcase
+      end
+    end
+    return row;
+  endfunction
+
+  function void strip_slice(int crossing, int epoch_start, ref bit [63:0] words[$], ref bit empty);
+    ro_strip_row        row;
+    bit          [31:0] packed_groups[$];
+    bit          [63:0] word;
+    int                 n;
+    empty = (crossing < epoch_start) || !strip_rows.exists(crossing);
+    if (empty) begin
+      words.push_back({8'hF5, 35'd0, 1'b1, 20'd0});
+      repeat (4) words.push_back(64'd0);
+      return;
+    end
+    row = strip_rows[crossing];
+    for (int link = 0; link < 10; link++) begin
+      for (int group = 0; group < 16; group++) begin
+        if (row.enable[link][group]) packed_groups.push_back(row.strips[link][group/2][32*(group%2)+:32]);
+      end
+    end
+    n = (packed_groups.size() + 1) / 2;
+    word = 64'd0;
+    word[63:56] = 8'hF5;
+    word[38:32] = 7'(n);
+    word[19:12] = row.version;
+    word[11:0] = row.bunch;
+    words.push_back(word);
+    for (int status_word = 0; status_word < 4; status_word++) begin
+      word = 64'd0;
+      for (int m = 0; m < 3; m++) begin
+        int link = 3 * status_word + m;
+        if (link < 10) word[20*m+:20] = {row.status[link], row.header[link][11:0]};
+      end
+      words.push_back(word);
+    end
+    for (int w = 0; w < n; w++) begin
+      word = 64'd0;
+      for (int m = 0; m < 2; m++) begin
+        if (2 * w + m < packed_groups.size()) word[32*m+:32] = packed_groups[2*w+m];
+      end
+      words.push_back(word);
+    end
   endfunction
 
   function void tower_slice(int crossing, int epoch_start, ref bit [63:0] words[$], ref bit empty);
@@ -123,6 +206,11 @@ class ro_model;
         tower_slice(ev.crossing - ev.tower_offset + k, ev.epoch_start, body, empty);
         any_empty |= empty;
       end
+      // strip slices use the tower offset
+      for (int k = 0; k < ev.nstrip; k++) begin
+        strip_slice(ev.crossing - ev.tower_offset + k, ev.epoch_start, body, empty);
+        any_empty |= empty;
+      end
       for (int k = 0; k < ev.nresult; k++) begin
         int crossing = ev.crossing - ev.result_offset + k;
         empty = (crossing < ev.epoch_start) || !result_rows.exists(crossing);
@@ -139,7 +227,8 @@ class ro_model;
     end
     header = {
       8'hB1,
-      8'd0,
+      5'd0,
+      3'(ev.truncated ? 0 : ev.nstrip),
       3'(ev.truncated ? 0 : ev.njet),
       any_empty,
       ev.lost_flag,
@@ -162,13 +251,13 @@ class ro_model;
       lost_pending = 1;
       return;
     end
-    ev.truncated = (tower_free < ev.ntower) || (result_free < ev.nresult + ev.njet);
+    ev.truncated = (tower_free < ev.ntower + ev.nstrip) || (result_free < ev.nresult + ev.njet);
     ev.lost_flag = lost_pending;
     lost_pending = 0;
     if (ev.truncated) begin
       truncated++;
     end else begin
-      tower_free -= ev.ntower;
+      tower_free -= ev.ntower + ev.nstrip;
       result_free -= ev.nresult + ev.njet;
     end
     queue.push_back(ev);
@@ -177,14 +266,14 @@ class ro_model;
   function void trailer_left();
     ro_event ev = queue.pop_front();
     if (!ev.truncated) begin
-      tower_free += ev.ntower;
+      tower_free += ev.ntower + ev.nstrip;
       result_free += ev.nresult + ev.njet;
     end
   endfunction
 
-  // nentries is Ns, the result entries of one accept (result and jet slices)
-  function bit busy(int busy_events, int ntower, int nentries);
-    return (tower_free < (busy_events + 1) * ntower) || (result_free < (busy_events + 1) * nentries) ||
+  // ngroups is Ng and nentries Ns, the tower and result entries of one accept
+  function bit busy(int busy_events, int ngroups, int nentries);
+    return (tower_free < (busy_events + 1) * ngroups) || (result_free < (busy_events + 1) * nentries) ||
            (`BCP_EVQ_DEPTH - queue.size() < busy_events + 1);
   endfunction
 endclass
@@ -195,6 +284,7 @@ class ro_release;
   int                 bunch;
   longint             release_cycle;
   ro_tower_row        row;
+  ro_strip_row        strip_row;
   bit          [11:0] zeroed;
   bit          [63:0] junk;
 endclass
@@ -244,6 +334,7 @@ module tb;
   wire  [                    2:0] acc_ntower;
   wire  [                    2:0] acc_nresult;
   wire  [                    2:0] acc_njet;
+  wire  [                    2:0] acc_nstrip;
   wire                            acc_resp_valid;
   wire  [                    5:0] acc_resp_slot;
   wire                            acc_resp_keep;
@@ -280,6 +371,44 @@ module tb;
   assign jcopy_index = bench_jet_copies ? bench_jcopy_index : pipe_jcopy_index;
   assign jcopy_empty = bench_jet_copies ? bench_jcopy_empty : pipe_jcopy_empty;
   assign jcopy_data  = bench_jet_copies ? bench_jcopy_data : pipe_jcopy_data;
+
+  // strip copies and FINE_SLICES made by the bench (+bench_strip_copies); a
+  // copy offered in the cycle of a tower copy is held back and offered again
+  bit                               bench_strip_copies = 0;
+  logic                             bench_scopy_valid = 0;
+  logic [                      5:0] bench_scopy_slot = 0;
+  logic [                      2:0] bench_scopy_index = 0;
+  logic                             bench_scopy_empty = 0;
+  logic [`BCP_STRIP_SLICE_BITS-1:0] bench_scopy_data = 0;
+  logic [                      2:0] bench_nstrip_active = 0;
+  logic [                      2:0] bench_nstrip_shadow = 0;
+  logic                             bench_reg_sel = 0;
+  wire                              scopy_valid;
+  wire  [                      5:0] scopy_slot;
+  wire  [                      2:0] scopy_index;
+  wire                              scopy_empty;
+  wire  [`BCP_STRIP_SLICE_BITS-1:0] scopy_data;
+  wire  [                      2:0] cfg_nstrip_active;
+  wire  [                      2:0] cfg_nstrip_shadow;
+
+  assign scopy_valid       = bench_scopy_valid && !tcopy_valid;
+  assign scopy_slot        = bench_scopy_slot;
+  assign scopy_index       = bench_scopy_index;
+  assign scopy_empty       = bench_scopy_empty;
+  assign scopy_data        = bench_scopy_data;
+  assign acc_nstrip        = bench_nstrip_active;
+  assign cfg_nstrip_active = bench_nstrip_active;
+  assign cfg_nstrip_shadow = bench_nstrip_shadow;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bench_nstrip_active <= 0;
+      bench_nstrip_shadow <= 0;
+    end else begin
+      if (bench_reg_sel && reg_write && reg_wdata <= 5) bench_nstrip_shadow <= reg_wdata[2:0];
+      if (xing_valid && xing_commit) bench_nstrip_active <= bench_nstrip_shadow;
+    end
+  end
   wire [ 2:0] cfg_ntower_active;
   wire [ 2:0] cfg_nresult_active;
   wire [ 2:0] cfg_ntower_shadow;
@@ -372,6 +501,7 @@ module tb;
       .s_acc_event         (acc_event),
       .s_acc_bunch         (acc_bunch),
       .s_acc_ntower        (acc_ntower),
+      .s_acc_nstrip        (acc_nstrip),
       .s_acc_nresult       (acc_nresult),
       .s_acc_njet          (acc_njet),
       .m_acc_resp_valid    (acc_resp_valid),
@@ -392,12 +522,19 @@ module tb;
       .s_jcopy_index       (jcopy_index),
       .s_jcopy_empty       (jcopy_empty),
       .s_jcopy_data        (jcopy_data),
+      .s_scopy_valid       (scopy_valid),
+      .s_scopy_slot        (scopy_slot),
+      .s_scopy_index       (scopy_index),
+      .s_scopy_empty       (scopy_empty),
+      .s_scopy_data        (scopy_data),
       .s_cfg_ntower_active (cfg_ntower_active),
       .s_cfg_nresult_active(cfg_nresult_active),
       .s_cfg_ntower_shadow (cfg_ntower_shadow),
       .s_cfg_nresult_shadow(cfg_nresult_shadow),
       .s_cfg_njet_active   (cfg_njet_active),
       .s_cfg_njet_shadow   (cfg_njet_shadow),
+      .s_cfg_nstrip_active (cfg_nstrip_active),
+      .s_cfg_nstrip_shadow (cfg_nstrip_shadow),
       .commit_armed        (commit_armed),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -432,6 +569,11 @@ module tb;
   int        tower_slices;
   int        result_slices;
   int        jet_slices;
+  int        strip_slices;
+  bit        strips;
+  bit        toggle_fine_slices;
+  bit        expect_armed_strip_busy;
+  bit        expect_no_lost;
   bit        expect_jet_truncation;
   bit        expect_jet_busy;
   int        busy_events;
@@ -462,8 +604,8 @@ module tb;
   int        busy_limit;
   bit        busy_at_strobe         [int];
   // settings in force, as the units hold them
-  int active_ntower, active_nresult, active_njet, active_toffset, active_roffset;
-  int shadow_ntower, shadow_nresult, shadow_njet, shadow_toffset, shadow_roffset;
+  int active_ntower, active_nresult, active_njet, active_nstrip, active_toffset, active_roffset;
+  int shadow_ntower, shadow_nresult, shadow_njet, shadow_nstrip, shadow_toffset, shadow_roffset;
   int             busy_events_now;
   int             commit_target;
   longint         armed_since;
@@ -477,6 +619,8 @@ module tb;
   longint         margin_larger_shadow_cycles;
   longint         margin_smaller_shadow_cycles;
   longint         jet_busy_cycles;
+  longint         armed_strip_busy_cycles;
+  longint         strip_copies_held;
   int             jet_truncations;
   // port
   bit      [63:0] words_seen                   [$];
@@ -498,6 +642,8 @@ module tb;
   } jet_copy_t;
   jet_copy_t jet_copies_due   [$];
   int        jet_written_upto;
+  jet_copy_t strip_copies_due [$];
+  int        strip_written_upto;
 
   function void fail(string what);
     errors++;
@@ -508,6 +654,19 @@ module tb;
   task automatic reg_access(input bit write, input bit [17:0] byte_addr, input bit [31:0] data,
                             output bit [31:0] rdata, output bit err);
     bit to_derand = (byte_addr >= 18'h0A100);
+    if (bench_strip_copies && byte_addr == `BCP_ADDR_RO_FINE_SLICES) begin
+      @(posedge clk);
+      reg_addr      <= byte_addr[17:2];
+      reg_wdata     <= data;
+      reg_write     <= write;
+      bench_reg_sel <= 1;
+      @(posedge clk);
+      reg_write     <= 0;
+      bench_reg_sel <= 0;
+      err   = write && (data > 5);
+      rdata = write ? 0 : bench_nstrip_shadow;
+      return;
+    end
     @(posedge clk);
     reg_addr  <= byte_addr[17:2];
     reg_wdata <= data;
@@ -536,6 +695,7 @@ module tb;
   int shadow_ntower_pending = -1;
   int shadow_nresult_pending = -1;
   int shadow_njet_pending = -1;
+  int shadow_nstrip_pending = -1;
 
   task automatic reg_write_check(input bit [17:0] byte_addr, input bit [31:0] data,
                                  input bit expect_err);
@@ -569,6 +729,7 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 0);
     reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, result_slices, 0);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 0);
+    if (bench_strip_copies) reg_write_check(`BCP_ADDR_RO_FINE_SLICES, strip_slices, 0);
     reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 0);
   endtask
 
@@ -590,6 +751,8 @@ module tb;
     else if (busy_events_now < busy_limit) busy_limit = busy_events_now;
     accept = ($urandom_range(0, 999) < accept_permille) && (crossing - last_accept >= min_spacing);
     if (obey_busy && busy && accepts_since_busy > busy_limit) accept = 0;
+    // the source pauses for a wanted ARM, so that the stores drain to the margin
+    if (toggle_fine_slices && arm_request) accept = 0;
     if (crossing - epoch_start < 1 || crossing - epoch_start > crossings_to_run - 40) accept = 0;
     if ($test$plusargs("trace"))
       $display(
@@ -642,6 +805,7 @@ module tb;
       rel.bunch         = bunch;
       rel.release_cycle = p0 + latency;
       rel.row           = model.make_tower_row(crossing, bunch, $urandom_range(0, 255));
+      rel.strip_row     = model.make_strip_row(crossing, bunch, $urandom_range(0, 255));
       rel.zeroed        = 12'($urandom());
       rel.junk          = {$urandom(), $urandom()};
       for (int link = 0; link < 12; link++) rel.row.status[link][7] = rel.zeroed[link];
@@ -691,6 +855,8 @@ module tb;
         row_enable      <= enable;
         row_map_version <= rel.row.version;
         model.tower_rows[rel.crossing] = rel.row;
+        model.strip_rows[rel.crossing] = rel.strip_row;
+        strip_written_upto = rel.crossing;
       end
       if (offset == 43) jet_written_upto = rel.crossing;
       if (offset >= 34 && offset <= 43) begin
@@ -816,7 +982,20 @@ module tb;
           jet_copies_due.push_back(copy);
         end
       end
+      // and strip copies
+      if (bench_strip_copies && acc_resp_valid && acc_resp_keep && responded != null) begin
+        for (int k = 0; k < responded.nstrip; k++) begin
+          jet_copy_t copy;
+          copy.slot        = acc_resp_slot;
+          copy.index       = k;
+          copy.crossing    = responded.crossing - responded.tower_offset + k;
+          copy.epoch_start = responded.epoch_start;
+          copy.not_before  = cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(1, 300) : 0);
+          strip_copies_due.push_back(copy);
+        end
+      end
       responded = null;
+      if (bench_scopy_valid && !scopy_valid) strip_copies_held++;
 
       // decision in P0 + 8 sees trailers up to the previous cycle
       if (acc_valid !== pending_accepts.exists(cycle)) fail("accept decision not in P0 + 8");
@@ -826,22 +1005,24 @@ module tb;
         ev.ntower        = active_ntower;
         ev.nresult       = active_nresult;
         ev.njet          = active_njet;
+        ev.nstrip        = active_nstrip;
         ev.tower_offset  = active_toffset;
         ev.result_offset = active_roffset;
         ev.decided       = cycle;
         if (acc_event !== ev.event_number[23:0] || acc_bunch !== ev.bunch[11:0] ||
             acc_ntower !== ev.ntower[2:0] || acc_nresult !== ev.nresult[2:0] ||
-            acc_njet !== ev.njet[2:0])
+            acc_njet !== ev.njet[2:0] || acc_nstrip !== ev.nstrip[2:0])
           fail($sformatf(
-               "accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d",
+               "accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d/%0d",
                ev.event_number,
                acc_event,
                acc_bunch,
                acc_ntower,
                acc_nresult,
-               acc_njet
+               acc_njet,
+               acc_nstrip
                ));
-        if (model.queue.size() < `BCP_EVQ_DEPTH && model.tower_free >= ev.ntower &&
+        if (model.queue.size() < `BCP_EVQ_DEPTH && model.tower_free >= ev.ntower + ev.nstrip &&
             model.result_free >= ev.nresult && model.result_free < ev.nresult + ev.njet)
           jet_truncations++;
         model.decide(ev);
@@ -876,7 +1057,9 @@ module tb;
       if (shadow_ntower_pending >= 0) shadow_ntower = shadow_ntower_pending;
       if (shadow_nresult_pending >= 0) shadow_nresult = shadow_nresult_pending;
       if (shadow_njet_pending >= 0) shadow_njet = shadow_njet_pending;
+      if (shadow_nstrip_pending >= 0) shadow_nstrip = shadow_nstrip_pending;
       if (commit_seen) begin
+        active_nstrip  = shadow_nstrip;
         active_ntower  = shadow_ntower;
         active_nresult = shadow_nresult;
         active_njet    = shadow_njet;
@@ -887,8 +1070,9 @@ module tb;
       shadow_ntower_pending = -1;
       shadow_nresult_pending = -1;
       shadow_njet_pending = -1;
+      shadow_nstrip_pending = -1;
       commit_seen = xing_valid && xing_commit;
-      if (reg_write && |reg_sel) begin
+      if (reg_write && (|reg_sel || bench_reg_sel)) begin
         case ({
           reg_addr, 2'b00
         })
@@ -899,6 +1083,7 @@ module tb;
           `BCP_ADDR_RO_RESULT_SLICES:
           if (reg_wdata >= 1 && reg_wdata <= 5) shadow_nresult_pending = reg_wdata;
           `BCP_ADDR_RO_JET_SLICES: if (reg_wdata <= 5) shadow_njet_pending = reg_wdata;
+          `BCP_ADDR_RO_FINE_SLICES: if (reg_wdata <= 5) shadow_nstrip_pending = reg_wdata;
           `BCP_ADDR_RO_TOWER_OFFSET: shadow_toffset = reg_wdata[7:0];
           `BCP_ADDR_RO_RESULT_OFFSET: shadow_roffset = reg_wdata[7:0];
           default: ;
@@ -906,20 +1091,24 @@ module tb;
       end
       margin_expected = model.busy(
         busy_events_now,
-        shadow_ntower > active_ntower ? shadow_ntower : active_ntower,
+        shadow_groups() > active_groups() ? shadow_groups() : active_groups(),
         shadow_entries() > active_entries() ? shadow_entries() : active_entries()
       );
       busy_expected = commit_armed ? margin_expected :
-          model.busy(busy_events_now, active_ntower, active_entries());
+          model.busy(busy_events_now, active_groups(), active_entries());
       if (margin_expected && !busy_expected) margin_only_cycles++;
-      if (margin_expected && (shadow_ntower > active_ntower || shadow_entries() > active_entries()))
+      if (margin_expected && (shadow_groups() > active_groups() || shadow_entries() > active_entries()))
         margin_larger_shadow_cycles++;
-      if (margin_expected && (shadow_ntower < active_ntower || shadow_entries() < active_entries()))
+      if (margin_expected && (shadow_groups() < active_groups() || shadow_entries() < active_entries()))
         margin_smaller_shadow_cycles++;
       if (busy_expected && !commit_armed && !model.busy(
-              busy_events_now, active_ntower, active_nresult
+              busy_events_now, active_groups(), active_nresult
           ))
         jet_busy_cycles++;
+      if (busy_expected && commit_armed && shadow_nstrip > active_nstrip &&
+          !model.busy(busy_events_now, shadow_ntower > active_ntower ? shadow_ntower : active_ntower,
+                      shadow_entries() > active_entries() ? shadow_entries() : active_entries()))
+        armed_strip_busy_cycles++;
     end else if (!rst_n) begin
       if (tvalid) fail("tvalid high in reset");
       if (!busy) fail("busy low in reset");
@@ -957,8 +1146,10 @@ module tb;
                       (cycle <= epoch_cycle + 10 * (commit_target - epoch_start) + 6);
       drive_releases(cycle);
       if (bench_jet_copies) drive_jet_copy();
+      if (bench_strip_copies) drive_strip_copy();
     end else begin
       bench_jcopy_valid <= 0;
+      bench_scopy_valid <= 0;
       jet_valid         <= 0;
       jet_sof           <= 0;
       xing_valid        <= 0;
@@ -1008,6 +1199,46 @@ module tb;
     end
   endfunction
 
+  // The bench copies strip slices in place of the pipeline, in the same
+  // manner as jet slices, once the crossing's strip row is written.
+  function automatic void drive_strip_copy();
+    int ready[$];
+    if (bench_scopy_valid && !scopy_valid) return;
+    bench_scopy_valid <= 0;
+    foreach (strip_copies_due[i])
+    if (strip_copies_due[i].crossing <= strip_written_upto && strip_copies_due[i].not_before <= cycle)
+      ready.push_back(i);
+    if (ready.size() > 0 && $urandom_range(0, 2) != 0) begin
+      int pick = ready[$urandom_range(0, ready.size()-1)];
+      jet_copy_t copy = strip_copies_due[pick];
+      bit empty = (copy.crossing < copy.epoch_start) || !model.strip_rows.exists(copy.crossing);
+      logic [`BCP_STRIP_SLICE_BITS-1:0] data;
+      for (int w = 0; w < 100; w++) data[64*w+:64] = {$urandom(), $urandom()};
+      if (!empty) begin
+        ro_strip_row row = model.strip_rows[copy.crossing];
+        for (int link = 0; link < 10; link++) begin
+          data[640*link+:64] = {32'd0, row.enable[link], row.header[link]};
+          for (int w = 0; w < 8; w++) data[640*link+64*(w+1)+:64] = row.strips[link][w];
+          data[640*link+576+:64] = {4'd0, row.version, row.bunch, row.status[link], row.crc[link]};
+        end
+      end
+      bench_scopy_valid <= 1;
+      bench_scopy_slot  <= copy.slot[5:0];
+      bench_scopy_index <= copy.index[2:0];
+      bench_scopy_empty <= empty;
+      bench_scopy_data  <= data;
+      strip_copies_due.delete(pick);
+    end
+  endfunction
+
+  function int active_groups();
+    return active_ntower + active_nstrip;
+  endfunction
+
+  function int shadow_groups();
+    return shadow_ntower + shadow_nstrip;
+  endfunction
+
   function int active_entries();
     return active_nresult + active_njet;
   endfunction
@@ -1038,6 +1269,11 @@ module tb;
     tower_slices           = $urandom_range(1, 5);
     result_slices          = $urandom_range(1, 5);
     jet_slices             = $urandom_range(0, 5);
+    strip_slices           = 0;
+    strips                 = $test$plusargs("strips");
+    if (strips) strip_slices = $urandom_range(1, 5);
+    model.strip_links      = 10'h3ff;
+    if ($urandom_range(0, 1) == 1) model.strip_links = 10'($urandom());
     expect_jet_truncation  = 0;
     expect_jet_busy        = 0;
     busy_events            = $urandom_range(1, 4);
@@ -1098,6 +1334,22 @@ module tb;
         crossings_to_run   = 3000;
         keep_busy_events   = 1;
       end
+      "armed": begin
+        commit_every       = 5;
+        accept_permille    = 700;
+        obey_busy          = 1;
+        ready_drop_percent = 85;
+        crossings_to_run   = 3000;
+        keep_busy_events   = 1;
+        toggle_fine_slices = 1;
+        tower_slices       = 3;
+        strip_slices       = 0;
+        result_slices      = 1;
+        jet_slices         = 0;
+        busy_events        = 2;
+        ready_drop_percent = 50;
+        model.enable_mode  = 2;
+      end
       "gaps": begin
         latency_change_percent = 4;
         accept_permille = 300;
@@ -1119,6 +1371,11 @@ module tb;
     void'($value$plusargs("tower_slices=%d", tower_slices));
     void'($value$plusargs("result_slices=%d", result_slices));
     void'($value$plusargs("jet_slices=%d", jet_slices));
+    void'($value$plusargs("strip_slices=%d", strip_slices));
+    void'($value$plusargs("strip_links=%h", model.strip_links));
+    if ($test$plusargs("bench_strip_copies")) bench_strip_copies = 1;
+    if ($test$plusargs("expect_armed_strip_busy")) expect_armed_strip_busy = 1;
+    if ($test$plusargs("expect_no_lost")) expect_no_lost = 1;
     if ($test$plusargs("expect_jet_truncation")) expect_jet_truncation = 1;
     if ($test$plusargs("expect_jet_busy")) expect_jet_busy = 1;
     if ($test$plusargs("bench_jet_copies")) bench_jet_copies = 1;
@@ -1126,9 +1383,11 @@ module tb;
     void'($value$plusargs("crossings=%d", crossings_to_run));
     void'($value$plusargs("busy_events=%d", busy_events));
     $display(
-        "test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d latency %0d busy events %0d enables %0d",
+        "test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d/%0d latency %0d busy events %0d enables %0d strip links %03h",
         test_name, seed, tower_offset, result_offset, tower_slices, result_slices, jet_slices,
-        latency, busy_events, model.enable_mode);
+        strip_slices, latency, busy_events, model.enable_mode, model.strip_links);
+    if (strip_slices != 0 && !bench_strip_copies)
+      $fatal(1, "strip slices need +bench_strip_copies with this pipeline");
 
     resetting = 1;
     repeat (5) @(posedge clk);
@@ -1149,7 +1408,7 @@ module tb;
     reg_read_check(`BCP_ADDR_RO_JET_SLICES, 0, 32'hffffffff);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, 6, 1);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, 32'h100, 1);
-    reg_write_check(18'h0A018, 0, 1);
+    reg_write_check(`BCP_ADDR_RO_FINE_SLICES, 6, 1);
     reg_write_check(18'h0A120, 0, 1);
     program_settings();
     reg_read_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 32'hffffffff);
@@ -1222,6 +1481,11 @@ module tb;
       fail("no accept was truncated for want of result entries for its jet slices");
     if (expect_jet_busy && jet_busy_cycles == 0)
       fail("busy never rose for want of result entries for the jet slices");
+    $display("busy while armed for the shadow FINE_SLICES alone %0d cycles; strip copies held back %0d",
+             armed_strip_busy_cycles, strip_copies_held);
+    if (expect_armed_strip_busy && armed_strip_busy_cycles == 0)
+      fail("busy never rose while armed for want of the shadow strip slices");
+    if (expect_no_lost && model.lost != 0) fail($sformatf("%0d accepts lost", model.lost));
     $display(
         "arms %0d taken, %0d refused; margin short cycles: %0d with busy low, %0d with a larger shadow, %0d with a smaller shadow",
         arms_taken, arms_refused, margin_only_cycles, margin_larger_shadow_cycles,
@@ -1263,6 +1527,8 @@ module tb;
     shadow_ntower = 1;
     shadow_nresult = 1;
     shadow_njet = 0;
+    active_nstrip = 0;
+    shadow_nstrip = 0;
     shadow_toffset = 0;
     shadow_roffset = 0;
     busy_events_now = 2;
@@ -1273,9 +1539,12 @@ module tb;
     shadow_ntower_pending = -1;
     shadow_nresult_pending = -1;
     shadow_njet_pending = -1;
+    shadow_nstrip_pending = -1;
     responded = null;
     jet_copies_due.delete();
     jet_written_upto = epoch_start - 1;
+    strip_copies_due.delete();
+    strip_written_upto = epoch_start - 1;
     resetting = 0;
   endfunction
 
@@ -1300,6 +1569,14 @@ module tb;
         reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, $urandom_range(1, 5), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, $urandom_range(1, 5), 0);
         reg_write_check(`BCP_ADDR_RO_JET_SLICES, $urandom_range(0, 5), 0);
+        if (toggle_fine_slices) begin
+          reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, 3, 0);
+          reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, 1, 0);
+          reg_write_check(`BCP_ADDR_RO_JET_SLICES, 0, 0);
+          reg_write_check(`BCP_ADDR_RO_FINE_SLICES, (active_nstrip == 0) ? 5 : 0, 0);
+        end else if (strips) begin
+          reg_write_check(`BCP_ADDR_RO_FINE_SLICES, $urandom_range(0, 5), 0);
+        end
         reg_write_check(`BCP_ADDR_RO_TOWER_OFFSET, $urandom_range(0, 255), 0);
         reg_write_check(`BCP_ADDR_RO_RESULT_OFFSET, $urandom_range(0, 255), 0);
         if (!keep_busy_events && $urandom_range(0, 3) == 0)
