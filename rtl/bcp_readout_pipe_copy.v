@@ -1,7 +1,8 @@
 `include "bcp_defines.vh"
 
 module bcp_readout_pipe_copy #(
-    parameter LANES = 1
+    parameter LANES  = 1,
+    parameter SERIAL = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +16,7 @@ module bcp_readout_pipe_copy #(
     input wire [            `BCP_EVQ_W-1:0] acc_slot,
     input wire [            `BCP_SEQ_W-1:0] acc_first,
     input wire [LANES*`BCP_SLICE_CNT_W-1:0] acc_count,
+    input wire [      `BCP_SLICE_CNT_W-1:0] acc_void,
 
     // one row address for the memories of every lane
     output wire [     LANES-1:0] ram_en,
@@ -29,7 +31,7 @@ module bcp_readout_pipe_copy #(
   localparam ROWS = 1 << `BCP_ROW_W;
   localparam CNT_W = `BCP_SLICE_CNT_W;
   localparam COUNTS_W = LANES * CNT_W;
-  localparam REC_W = `BCP_EVQ_W + `BCP_SEQ_W + 2 * CNT_W + COUNTS_W;
+  localparam REC_W = `BCP_EVQ_W + `BCP_SEQ_W + 3 * CNT_W + COUNTS_W;
   localparam IMM_DEPTH = 8;
   localparam IMM_ADDR_W = 3;
   localparam DEF_DEPTH = `BCP_EVQ_DEPTH;
@@ -49,6 +51,8 @@ module bcp_readout_pipe_copy #(
   // accept split into a ready prefix and a deferred rest
   reg     [`BCP_SLICE_CNT_W-1:0] acc_walk;
   reg     [      `BCP_SEQ_W-1:0] acc_lag;
+  reg     [`BCP_SLICE_CNT_W-1:0] settled_count;
+  reg     [`BCP_SLICE_CNT_W-1:0] void_count;
   reg     [`BCP_SLICE_CNT_W-1:0] ready_count;
   reg                            imm_push;
   reg                            def_push;
@@ -72,17 +76,27 @@ module bcp_readout_pipe_copy #(
   wire    [`BCP_SLICE_CNT_W-1:0] imm_first_index;
   wire    [`BCP_SLICE_CNT_W-1:0] imm_count;
   wire    [        COUNTS_W-1:0] imm_lane_counts;
+  wire    [`BCP_SLICE_CNT_W-1:0] imm_void;
   wire    [      `BCP_EVQ_W-1:0] def_slot;
   wire    [      `BCP_SEQ_W-1:0] def_first;
   wire    [`BCP_SLICE_CNT_W-1:0] def_first_index;
   wire    [`BCP_SLICE_CNT_W-1:0] def_count;
   wire    [        COUNTS_W-1:0] def_lane_counts;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [`BCP_SLICE_CNT_W-1:0] def_void;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // copy selection
   reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_reg;
   reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_next;
   reg     [`BCP_SLICE_CNT_W-1:0] def_cursor_reg;
   reg     [`BCP_SLICE_CNT_W-1:0] def_cursor_next;
+  reg                            imm_phase_reg;
+  reg                            imm_phase_next;
+  reg                            def_phase_reg;
+  reg                            def_phase_next;
+  reg                            read_phase;
+  reg                            read_last_lane;
   reg     [      `BCP_SEQ_W-1:0] imm_seq;
   reg     [      `BCP_SEQ_W-1:0] def_seq;
   reg                            def_ready;
@@ -93,12 +107,11 @@ module bcp_readout_pipe_copy #(
   reg     [      `BCP_EVQ_W-1:0] copy_slot;
   reg     [`BCP_SLICE_CNT_W-1:0] copy_index;
   reg                            copy_hit;
+  reg                            copy_void;
   reg                            imm_hit;
   reg                            def_hit;
   reg                            read_hit;
   reg     [      `BCP_ROW_W-1:0] read_row;
-  reg     [`BCP_SLICE_CNT_W-1:0] read_index;
-  reg     [        COUNTS_W-1:0] read_counts;
   reg     [           LANES-1:0] read_lanes;
   reg     [        COUNTS_W-1:0] copy_counts;
   reg     [           LANES-1:0] copy_lanes;
@@ -116,8 +129,8 @@ module bcp_readout_pipe_copy #(
   integer                        lane;
 
   // record fields
-  assign {imm_slot, imm_first, imm_first_index, imm_count, imm_lane_counts} = imm_head;
-  assign {def_slot, def_first, def_first_index, def_count, def_lane_counts} = def_head;
+  assign {imm_slot, imm_first, imm_first_index, imm_count, imm_lane_counts, imm_void} = imm_head;
+  assign {def_slot, def_first, def_first_index, def_count, def_lane_counts, def_void} = def_head;
 
   // written flags: set the new row and clear the rows of skipped crossings
   always @(*) begin
@@ -173,21 +186,24 @@ module bcp_readout_pipe_copy #(
   always @(*) begin
     acc_lag = last_seq_reg - acc_first;
     if (!any_written_reg || acc_lag[`BCP_SEQ_W-1]) begin
-      ready_count = {`BCP_SLICE_CNT_W{1'b0}};
+      settled_count = {`BCP_SLICE_CNT_W{1'b0}};
     end else if (acc_lag >= {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, acc_walk}) begin
-      ready_count = acc_walk;
+      settled_count = acc_walk;
     end else begin
-      ready_count = acc_lag[`BCP_SLICE_CNT_W-1:0] + 1'b1;
+      settled_count = acc_lag[`BCP_SLICE_CNT_W-1:0] + 1'b1;
     end
+    void_count = (acc_void > acc_walk) ? acc_walk : acc_void;
+    ready_count = (settled_count > void_count) ? settled_count : void_count;
     imm_push = acc_valid && (ready_count != 0);
     def_push = acc_valid && (ready_count != acc_walk);
-    imm_rec = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count, acc_count};
+    imm_rec = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count, acc_count, void_count};
     def_rec = {
       acc_slot,
       acc_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, ready_count},
       ready_count,
       acc_walk - ready_count,
-      acc_count
+      acc_count,
+      {`BCP_SLICE_CNT_W{1'b0}}
     };
   end
 
@@ -232,12 +248,51 @@ module bcp_readout_pipe_copy #(
     take_imm = !wr_valid && imm_valid;
     take_def = !wr_valid && !imm_valid && def_ready;
 
+    // the slice at the head of the queue in front, formed from registers alone
+    copy_seq = imm_valid ? imm_seq : def_seq;
+    copy_slot = imm_valid ? imm_slot : def_slot;
+    copy_index = imm_valid ? imm_first_index + imm_cursor_reg : def_first_index + def_cursor_reg;
+    copy_counts = imm_valid ? imm_lane_counts : def_lane_counts;
+    read_phase = imm_valid ? imm_phase_reg : def_phase_reg;
+
+    copy_void = imm_valid && (imm_cursor_reg < imm_void);
+    imm_hit = written_reg[imm_seq[`BCP_ROW_W-1:0]] && !copy_void;
+    def_hit = written_reg[def_seq[`BCP_ROW_W-1:0]];
+    copy_hit = imm_valid ? imm_hit : def_hit;
+    read_hit = imm_valid ? imm_hit : (def_ready && def_hit);
+    read_row = copy_seq[`BCP_ROW_W-1:0];
+
+    // a lane whose count the slice is past reads nothing
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      read_lanes[lane] = copy_index < copy_counts[lane*CNT_W+:CNT_W];
+    end
+
+    // serial lanes take a copy cycle each, lane 0 first, and share the cursor
+    if (SERIAL != 0) begin
+      copy_lanes = {LANES{1'b0}};
+      if (read_phase || !read_lanes[0]) begin
+        copy_lanes[LANES-1] = 1'b1;
+        read_last_lane = 1'b1;
+      end else begin
+        copy_lanes[0]  = 1'b1;
+        read_last_lane = !read_lanes[LANES-1];
+      end
+    end else begin
+      copy_lanes     = read_lanes;
+      read_last_lane = 1'b1;
+    end
+
     imm_cursor_next = imm_cursor_reg;
     def_cursor_next = def_cursor_reg;
+    imm_phase_next = imm_phase_reg;
+    def_phase_next = def_phase_reg;
     imm_pop = 1'b0;
     def_pop = 1'b0;
     if (take_imm) begin
-      if (imm_cursor_reg + 1'b1 == imm_count) begin
+      imm_phase_next = !read_last_lane;
+      if (!read_last_lane) begin
+        imm_cursor_next = imm_cursor_reg;
+      end else if (imm_cursor_reg + 1'b1 == imm_count) begin
         imm_pop         = 1'b1;
         imm_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
       end else begin
@@ -245,7 +300,10 @@ module bcp_readout_pipe_copy #(
       end
     end
     if (take_def) begin
-      if (def_cursor_reg + 1'b1 == def_count) begin
+      def_phase_next = !read_last_lane;
+      if (!read_last_lane) begin
+        def_cursor_next = def_cursor_reg;
+      end else if (def_cursor_reg + 1'b1 == def_count) begin
         def_pop         = 1'b1;
         def_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
       end else begin
@@ -253,37 +311,12 @@ module bcp_readout_pipe_copy #(
       end
     end
 
-    if (take_imm) begin
-      copy_seq    = imm_seq;
-      copy_slot   = imm_slot;
-      copy_index  = imm_first_index + imm_cursor_reg;
-      copy_counts = imm_lane_counts;
-    end else begin
-      copy_seq    = def_seq;
-      copy_slot   = def_slot;
-      copy_index  = def_first_index + def_cursor_reg;
-      copy_counts = def_lane_counts;
-    end
-
-    imm_hit = written_reg[imm_seq[`BCP_ROW_W-1:0]];
-    def_hit = written_reg[def_seq[`BCP_ROW_W-1:0]];
-    copy_hit = take_imm ? imm_hit : def_hit;
-
     // The read request is formed from registers alone and the row write only
     // overrides it, so the late row valid meets a single gate before the
     // wide fan-out to the memory enables and addresses.
-    read_hit = imm_valid ? imm_hit : (def_ready && def_hit);
-    read_row = imm_valid ? imm_seq[`BCP_ROW_W-1:0] : def_seq[`BCP_ROW_W-1:0];
-
-    // a lane whose count the slice is past reads nothing
-    read_index = imm_valid ? imm_first_index + imm_cursor_reg : def_first_index + def_cursor_reg;
-    read_counts = imm_valid ? imm_lane_counts : def_lane_counts;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      read_lanes[lane]  = read_index < read_counts[lane*CNT_W+:CNT_W];
-      copy_lanes[lane]  = copy_index < copy_counts[lane*CNT_W+:CNT_W];
-      ram_en_next[lane] = wr_valid || (read_hit && read_lanes[lane]);
+      ram_en_next[lane] = wr_valid || (read_hit && copy_lanes[lane]);
     end
-
     ram_addr_next = wr_valid ? wr_seq[`BCP_ROW_W-1:0] : read_row;
   end
 
@@ -291,11 +324,15 @@ module bcp_readout_pipe_copy #(
     if (!rst_n) begin
       imm_cursor_reg <= {`BCP_SLICE_CNT_W{1'b0}};
       def_cursor_reg <= {`BCP_SLICE_CNT_W{1'b0}};
+      imm_phase_reg  <= 1'b0;
+      def_phase_reg  <= 1'b0;
       copy_valid_reg <= 1'b0;
       copy_lanes_reg <= {LANES{1'b0}};
     end else begin
       imm_cursor_reg <= imm_cursor_next;
       def_cursor_reg <= def_cursor_next;
+      imm_phase_reg  <= imm_phase_next;
+      def_phase_reg  <= def_phase_next;
       copy_valid_reg <= take_imm || take_def;
       copy_lanes_reg <= copy_lanes;
     end

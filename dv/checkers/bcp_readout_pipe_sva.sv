@@ -4,6 +4,7 @@ module bcp_readout_pipe_sva (
     input logic       m_acc_valid,
     input logic       s_acc_resp_valid,
     input logic       s_row_valid,
+    input logic       s_strip_row_valid,
     input logic       result_last,
     input logic       s_xing_valid,
     input logic       s_xing_commit,
@@ -14,15 +15,23 @@ module bcp_readout_pipe_sva (
     input logic [2:0] m_acc_ntower,
     input logic [2:0] m_acc_nresult,
     input logic [2:0] m_acc_njet,
+    input logic [2:0] m_acc_nstrip,
     input logic [2:0] m_cfg_ntower_active,
     input logic [2:0] m_cfg_nresult_active,
     input logic [2:0] m_cfg_njet_active,
     input logic [2:0] m_cfg_njet_shadow,
+    input logic [2:0] m_cfg_nstrip_active,
+    input logic [2:0] m_cfg_nstrip_shadow,
     input logic       acc_kept,
     input logic [5:0] s_acc_resp_slot,
     input logic       m_tcopy_valid,
     input logic [5:0] m_tcopy_slot,
     input logic [2:0] m_tcopy_index,
+    input logic       m_tcopy_empty,
+    input logic       m_scopy_valid,
+    input logic [5:0] m_scopy_slot,
+    input logic [2:0] m_scopy_index,
+    input logic       m_scopy_empty,
     input logic       m_rcopy_valid,
     input logic [5:0] m_rcopy_slot,
     input logic [2:0] m_rcopy_index,
@@ -34,7 +43,8 @@ module bcp_readout_pipe_sva (
 );
 
   localparam int SLOTS = 64;
-  localparam int LANES = 3;
+  localparam int LANES = 4;
+  localparam int STRIP = 3;
 
   // the commit flag only ever rides a crossing record
   assert property (@(posedge clk) disable iff (!rst_n) s_xing_commit |-> s_xing_valid);
@@ -42,6 +52,10 @@ module bcp_readout_pipe_sva (
   // the derandomizer answers every accept in the next cycle
   assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |=> s_acc_resp_valid);
   assert property (@(posedge clk) disable iff (!rst_n) s_acc_resp_valid |-> $past(m_acc_valid));
+
+  // the strip rows are written with the tower rows
+  a_strip_row_with_tower_row :
+  assert property (@(posedge clk) disable iff (!rst_n) s_strip_row_valid == s_row_valid);
 
   // rows of one crossing are at least ten cycles apart
   assert property (@(posedge clk) disable iff (!rst_n) s_row_valid |=> !s_row_valid [* 9]);
@@ -56,11 +70,15 @@ module bcp_readout_pipe_sva (
   a_accept_counts :
   assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |->
       m_acc_ntower == m_cfg_ntower_active && m_acc_nresult == m_cfg_nresult_active
-      && m_acc_njet == m_cfg_njet_active);
+      && m_acc_njet == m_cfg_njet_active && m_acc_nstrip == m_cfg_nstrip_active);
 
   a_jet_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cfg_njet_active <= 5 && m_cfg_njet_shadow <= 5);
+
+  a_strip_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cfg_nstrip_active <= 5 && m_cfg_nstrip_shadow <= 5);
 
   // every kept accept gets each slice of each kind exactly once; a slot is
   // reused only after its event has left, so by then every copy is in
@@ -72,12 +90,19 @@ module bcp_readout_pipe_sva (
   assign kept_count[0] = m_acc_ntower;
   assign kept_count[1] = m_acc_nresult;
   assign kept_count[2] = m_acc_njet;
+  assign kept_count[3] = m_acc_nstrip;
 
   function automatic bit complete(int slot);
     for (int lane = 0; lane < LANES; lane++) begin
       if (copied[slot][lane] != (5'(1) << wanted[slot][lane]) - 5'(1)) return 0;
     end
     return 1;
+  endfunction
+
+  // the copies of a kind below a walk position
+  function automatic logic [4:0] walked(logic [3:0] position, logic [2:0] count);
+    logic [3:0] limit = position < count ? position : count;
+    return (5'(1) << limit) - 5'(1);
   endfunction
 
   task automatic take_copy(int lane, logic [5:0] slot, logic [2:0] index);
@@ -101,6 +126,18 @@ module bcp_readout_pipe_sva (
       if (m_tcopy_valid) take_copy(0, m_tcopy_slot, m_tcopy_index);
       if (m_rcopy_valid) take_copy(1, m_rcopy_slot, m_rcopy_index);
       if (m_jcopy_valid) take_copy(2, m_jcopy_slot, m_jcopy_index);
+      // the tower engine walks crossings in order, tower slice k before strip slice k
+      if (m_tcopy_valid) begin
+        a_tower_after_strip :
+        assert (copied[m_tcopy_slot][STRIP] == walked(m_tcopy_index, wanted[m_tcopy_slot][STRIP]))
+        else $error("tower copy %0d of slot %0d out of order", m_tcopy_index, m_tcopy_slot);
+      end
+      if (m_scopy_valid) begin
+        a_strip_after_tower :
+        assert (copied[m_scopy_slot][0] == walked(m_scopy_index + 4'd1, wanted[m_scopy_slot][0]))
+        else $error("strip copy %0d of slot %0d out of order", m_scopy_index, m_scopy_slot);
+        take_copy(STRIP, m_scopy_slot, m_scopy_index);
+      end
       if (acc_kept) begin
         a_slot_copies_complete :
         assert (!slot_in_use[s_acc_resp_slot] || complete(s_acc_resp_slot))
@@ -120,6 +157,10 @@ module bcp_readout_pipe_sva (
       m_rcopy_valid && m_jcopy_valid |->
       m_jcopy_slot == m_rcopy_slot && m_jcopy_index == m_rcopy_index
       && m_jcopy_empty == m_rcopy_empty);
+
+  // tower and strip copies share the derandomizer's tower store write
+  a_tower_or_strip :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_tcopy_valid && m_scopy_valid));
 
   a_result_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,7 +184,9 @@ module bcp_readout_pipe_copy_sva (
     input logic [9:0] last_seq_reg,
     input logic [9:0] copy_seq,
     input logic       copy_valid_reg,
-    input logic       copy_any_lane
+    input logic       copy_any_lane,
+    input logic       copy_void,
+    input logic       ram_read
 );
 
   logic [9:0] lag;
@@ -153,8 +196,14 @@ module bcp_readout_pipe_copy_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !(imm_push && imm_full));
   assert property (@(posedge clk) disable iff (!rst_n) !(def_push && def_full));
 
-  // a slice is read once its crossing is settled and before its row is reused
-  assert property (@(posedge clk) disable iff (!rst_n) take_imm || take_def |-> any_written_reg && lag < 256);
+  // a slice is read once its crossing is settled and before its row is reused;
+  // slices before the first local crossing go out empty without a read
+  a_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_imm || take_def) && !copy_void |-> any_written_reg && lag < 256);
+  a_ram_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read |-> (take_imm || take_def) && !copy_void && any_written_reg && lag < 256);
   assert property (@(posedge clk) disable iff (!rst_n) !(take_imm && take_def));
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !take_imm && !take_def);
 
@@ -169,6 +218,7 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .m_acc_valid         (m_acc_valid),
     .s_acc_resp_valid    (s_acc_resp_valid),
     .s_row_valid         (s_row_valid),
+    .s_strip_row_valid   (s_strip_row_valid),
     .result_last         (result_last),
     .s_xing_valid        (s_xing_valid),
     .s_xing_commit       (s_xing_commit),
@@ -179,15 +229,23 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .m_acc_ntower        (m_acc_ntower),
     .m_acc_nresult       (m_acc_nresult),
     .m_acc_njet          (m_acc_njet),
+    .m_acc_nstrip        (m_acc_nstrip),
     .m_cfg_ntower_active (m_cfg_ntower_active),
     .m_cfg_nresult_active(m_cfg_nresult_active),
     .m_cfg_njet_active   (m_cfg_njet_active),
     .m_cfg_njet_shadow   (m_cfg_njet_shadow),
+    .m_cfg_nstrip_active (m_cfg_nstrip_active),
+    .m_cfg_nstrip_shadow (m_cfg_nstrip_shadow),
     .acc_kept            (acc_kept),
     .s_acc_resp_slot     (s_acc_resp_slot),
     .m_tcopy_valid       (m_tcopy_valid),
     .m_tcopy_slot        (m_tcopy_slot),
     .m_tcopy_index       (m_tcopy_index),
+    .m_tcopy_empty       (m_tcopy_empty),
+    .m_scopy_valid       (m_scopy_valid),
+    .m_scopy_slot        (m_scopy_slot),
+    .m_scopy_index       (m_scopy_index),
+    .m_scopy_empty       (m_scopy_empty),
     .m_rcopy_valid       (m_rcopy_valid),
     .m_rcopy_slot        (m_rcopy_slot),
     .m_rcopy_index       (m_rcopy_index),
@@ -212,5 +270,7 @@ bind bcp_readout_pipe_copy bcp_readout_pipe_copy_sva u_sva (
     .last_seq_reg   (last_seq_reg),
     .copy_seq       (copy_seq),
     .copy_valid_reg (copy_valid_reg),
-    .copy_any_lane  (|m_copy_valid)
+    .copy_any_lane  (|m_copy_valid),
+    .copy_void      (copy_void),
+    .ram_read       (|ram_en && !wr_valid)
 );

@@ -5,6 +5,7 @@ class rp_rows;
   bit [`BCP_SLICE_BITS-1:0] tower;
   bit [`BCP_ROW_BITS-1:0] result;
   bit [`BCP_JET_SLICE_BITS-1:0] jet;
+  bit [`BCP_STRIP_SLICE_BITS-1:0] strip;
 endclass
 
 // what the units upstream present for one released crossing
@@ -20,6 +21,12 @@ class rp_release;
   bit [7:0] version;
   bit [63:0] result[10];
   bit [63:0] jet[10];
+  bit [63:0] strip_aligned[10][10];
+  bit [7:0] strip_status[10];
+  bit [9:0] strip_enabled;
+  bit [9:0] strip_zeroed;
+  bit [`BCP_NUM_STRIP_GROUPS-1:0] group_enable;
+  bit [7:0] strip_version;
   rp_rows rows;
 endclass
 
@@ -27,9 +34,11 @@ endclass
 class rp_accept;
   int crossing;
   int event_number;
-  int count[3];
-  int offset[3];
-  bit [4:0] seen[3];
+  int count[4];
+  int offset[4];
+  bit [4:0] seen[4];
+  int entries;
+  int words;
 endclass
 
 module tb;
@@ -37,140 +46,171 @@ module tb;
   localparam int TOWER = 0;
   localparam int RESULT = 1;
   localparam int JET = 2;
+  localparam int STRIP = 3;
+  localparam int KINDS = 4;
+  localparam int TOWER_STORE = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
   // inputs
-  logic                           xing_valid = 1'b0;
-  logic [       `BCP_BUNCH_W-1:0] xing_bunch = '0;
-  logic [         `BCP_SEQ_W-1:0] xing_seq = '0;
-  logic                           xing_accept = 1'b0;
-  logic [       `BCP_EVENT_W-1:0] xing_event = '0;
-  logic                           xing_commit = 1'b0;
-  logic                           aligned_valid = 1'b0;
-  logic [  `BCP_WORD_INDEX_W-1:0] aligned_index = '0;
-  logic [  `BCP_LINKS_DATA_W-1:0] aligned_data = '0;
-  logic [       `BCP_BUNCH_W-1:0] aligned_bunch = '0;
-  logic [         `BCP_SEQ_W-1:0] aligned_seq = '0;
-  logic [        `BCP_LSTS_W-1:0] aligned_status = '0;
-  logic                           row_valid = 1'b0;
-  logic [     `BCP_NUM_LINKS-1:0] row_zeroed = '0;
-  logic [     `BCP_NUM_SLOTS-1:0] row_enable = '0;
-  logic [ `BCP_MAP_VERSION_W-1:0] row_map_version = '0;
-  logic [        `BCP_WORD_W-1:0] result_data = '0;
-  logic                           result_valid = 1'b0;
-  logic                           result_sof = 1'b0;
-  logic [         `BCP_SEQ_W-1:0] result_seq = '0;
-  logic [        `BCP_WORD_W-1:0] jet_data = '0;
-  logic                           jet_valid = 1'b0;
-  logic                           jet_sof = 1'b0;
-  logic                           acc_resp_valid = 1'b0;
-  logic [         `BCP_EVQ_W-1:0] acc_resp_slot = '0;
-  logic                           acc_resp_keep = 1'b0;
-  logic [    `BCP_REG_ADDR_W-1:0] reg_addr = '0;
-  logic [    `BCP_REG_DATA_W-1:0] reg_wdata = '0;
-  logic                           reg_write = 1'b0;
-  logic                           reg_read = 1'b0;
-  logic                           reg_sel = 1'b0;
+  logic                               xing_valid = 1'b0;
+  logic [           `BCP_BUNCH_W-1:0] xing_bunch = '0;
+  logic [             `BCP_SEQ_W-1:0] xing_seq = '0;
+  logic                               xing_accept = 1'b0;
+  logic [           `BCP_EVENT_W-1:0] xing_event = '0;
+  logic                               xing_commit = 1'b0;
+  logic                               aligned_valid = 1'b0;
+  logic [      `BCP_WORD_INDEX_W-1:0] aligned_index = '0;
+  logic [      `BCP_LINKS_DATA_W-1:0] aligned_data = '0;
+  logic [           `BCP_BUNCH_W-1:0] aligned_bunch = '0;
+  logic [             `BCP_SEQ_W-1:0] aligned_seq = '0;
+  logic [            `BCP_LSTS_W-1:0] aligned_status = '0;
+  logic                               row_valid = 1'b0;
+  logic [         `BCP_NUM_LINKS-1:0] row_zeroed = '0;
+  logic [         `BCP_NUM_SLOTS-1:0] row_enable = '0;
+  logic [     `BCP_MAP_VERSION_W-1:0] row_map_version = '0;
+  logic [`BCP_STRIP_LINKS_DATA_W-1:0] aligned_strip_data = '0;
+  logic [      `BCP_STRIP_LSTS_W-1:0] aligned_strip_status = '0;
+  logic                               strip_row_valid = 1'b0;
+  logic [   `BCP_NUM_STRIP_LINKS-1:0] strip_row_zeroed = '0;
+  logic [  `BCP_NUM_STRIP_GROUPS-1:0] strip_row_enable = '0;
+  logic [     `BCP_MAP_VERSION_W-1:0] strip_row_map_version = '0;
+  logic [            `BCP_WORD_W-1:0] result_data = '0;
+  logic                               result_valid = 1'b0;
+  logic                               result_sof = 1'b0;
+  logic [             `BCP_SEQ_W-1:0] result_seq = '0;
+  logic [            `BCP_WORD_W-1:0] jet_data = '0;
+  logic                               jet_valid = 1'b0;
+  logic                               jet_sof = 1'b0;
+  logic                               acc_resp_valid = 1'b0;
+  logic [             `BCP_EVQ_W-1:0] acc_resp_slot = '0;
+  logic                               acc_resp_keep = 1'b0;
+  logic [        `BCP_REG_ADDR_W-1:0] reg_addr = '0;
+  logic [        `BCP_REG_DATA_W-1:0] reg_wdata = '0;
+  logic                               reg_write = 1'b0;
+  logic                               reg_read = 1'b0;
+  logic                               reg_sel = 1'b0;
 
   // outputs
-  wire                            acc_valid;
-  wire  [       `BCP_EVENT_W-1:0] acc_event;
-  wire  [       `BCP_BUNCH_W-1:0] acc_bunch;
-  wire  [   `BCP_SLICE_CNT_W-1:0] acc_ntower;
-  wire  [   `BCP_SLICE_CNT_W-1:0] acc_nresult;
-  wire  [   `BCP_SLICE_CNT_W-1:0] acc_njet;
-  wire                            tcopy_valid;
-  wire  [         `BCP_EVQ_W-1:0] tcopy_slot;
-  wire  [   `BCP_SLICE_CNT_W-1:0] tcopy_index;
-  wire                            tcopy_empty;
-  wire  [    `BCP_SLICE_BITS-1:0] tcopy_data;
-  wire                            rcopy_valid;
-  wire  [         `BCP_EVQ_W-1:0] rcopy_slot;
-  wire  [   `BCP_SLICE_CNT_W-1:0] rcopy_index;
-  wire                            rcopy_empty;
-  wire  [      `BCP_ROW_BITS-1:0] rcopy_data;
-  wire                            jcopy_valid;
-  wire  [         `BCP_EVQ_W-1:0] jcopy_slot;
-  wire  [   `BCP_SLICE_CNT_W-1:0] jcopy_index;
-  wire                            jcopy_empty;
-  wire  [`BCP_JET_SLICE_BITS-1:0] jcopy_data;
-  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
-  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
-  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
-  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
-  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
-  wire  [   `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
-  wire  [    `BCP_REG_DATA_W-1:0] reg_rdata;
-  wire                            reg_ack;
-  wire                            reg_err;
+  wire                                acc_valid;
+  wire  [           `BCP_EVENT_W-1:0] acc_event;
+  wire  [           `BCP_BUNCH_W-1:0] acc_bunch;
+  wire  [       `BCP_SLICE_CNT_W-1:0] acc_ntower;
+  wire  [       `BCP_SLICE_CNT_W-1:0] acc_nresult;
+  wire  [       `BCP_SLICE_CNT_W-1:0] acc_njet;
+  wire  [       `BCP_SLICE_CNT_W-1:0] acc_nstrip;
+  wire                                scopy_valid;
+  wire  [             `BCP_EVQ_W-1:0] scopy_slot;
+  wire  [       `BCP_SLICE_CNT_W-1:0] scopy_index;
+  wire                                scopy_empty;
+  wire  [  `BCP_STRIP_SLICE_BITS-1:0] scopy_data;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_nstrip_active;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_nstrip_shadow;
+  wire                                tcopy_valid;
+  wire  [             `BCP_EVQ_W-1:0] tcopy_slot;
+  wire  [       `BCP_SLICE_CNT_W-1:0] tcopy_index;
+  wire                                tcopy_empty;
+  wire  [        `BCP_SLICE_BITS-1:0] tcopy_data;
+  wire                                rcopy_valid;
+  wire  [             `BCP_EVQ_W-1:0] rcopy_slot;
+  wire  [       `BCP_SLICE_CNT_W-1:0] rcopy_index;
+  wire                                rcopy_empty;
+  wire  [          `BCP_ROW_BITS-1:0] rcopy_data;
+  wire                                jcopy_valid;
+  wire  [             `BCP_EVQ_W-1:0] jcopy_slot;
+  wire  [       `BCP_SLICE_CNT_W-1:0] jcopy_index;
+  wire                                jcopy_empty;
+  wire  [    `BCP_JET_SLICE_BITS-1:0] jcopy_data;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_ntower_active;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_nresult_active;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_ntower_shadow;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_nresult_shadow;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_njet_active;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_njet_shadow;
+  wire  [        `BCP_REG_DATA_W-1:0] reg_rdata;
+  wire                                reg_ack;
+  wire                                reg_err;
 
   bcp_readout_pipe dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_xing_valid        (xing_valid),
-      .s_xing_bunch        (xing_bunch),
-      .s_xing_seq          (xing_seq),
-      .s_xing_accept       (xing_accept),
-      .s_xing_event        (xing_event),
-      .s_xing_commit       (xing_commit),
-      .s_aligned_valid     (aligned_valid),
-      .s_aligned_index     (aligned_index),
-      .s_aligned_data      (aligned_data),
-      .s_aligned_bunch     (aligned_bunch),
-      .s_aligned_seq       (aligned_seq),
-      .s_aligned_status    (aligned_status),
-      .s_row_valid         (row_valid),
-      .s_row_zeroed        (row_zeroed),
-      .s_row_enable        (row_enable),
-      .s_row_map_version   (row_map_version),
-      .s_result_data       (result_data),
-      .s_result_valid      (result_valid),
-      .s_result_sof        (result_sof),
-      .s_result_seq        (result_seq),
-      .s_jet_data          (jet_data),
-      .s_jet_valid         (jet_valid),
-      .s_jet_sof           (jet_sof),
-      .m_acc_valid         (acc_valid),
-      .m_acc_event         (acc_event),
-      .m_acc_bunch         (acc_bunch),
-      .m_acc_ntower        (acc_ntower),
-      .m_acc_nresult       (acc_nresult),
-      .m_acc_njet          (acc_njet),
-      .s_acc_resp_valid    (acc_resp_valid),
-      .s_acc_resp_slot     (acc_resp_slot),
-      .s_acc_resp_keep     (acc_resp_keep),
-      .m_tcopy_valid       (tcopy_valid),
-      .m_tcopy_slot        (tcopy_slot),
-      .m_tcopy_index       (tcopy_index),
-      .m_tcopy_empty       (tcopy_empty),
-      .m_tcopy_data        (tcopy_data),
-      .m_rcopy_valid       (rcopy_valid),
-      .m_rcopy_slot        (rcopy_slot),
-      .m_rcopy_index       (rcopy_index),
-      .m_rcopy_empty       (rcopy_empty),
-      .m_rcopy_data        (rcopy_data),
-      .m_jcopy_valid       (jcopy_valid),
-      .m_jcopy_slot        (jcopy_slot),
-      .m_jcopy_index       (jcopy_index),
-      .m_jcopy_empty       (jcopy_empty),
-      .m_jcopy_data        (jcopy_data),
-      .m_cfg_ntower_active (cfg_ntower_active),
-      .m_cfg_nresult_active(cfg_nresult_active),
-      .m_cfg_ntower_shadow (cfg_ntower_shadow),
-      .m_cfg_nresult_shadow(cfg_nresult_shadow),
-      .m_cfg_njet_active   (cfg_njet_active),
-      .m_cfg_njet_shadow   (cfg_njet_shadow),
-      .s_reg_addr          (reg_addr),
-      .s_reg_wdata         (reg_wdata),
-      .s_reg_write         (reg_write),
-      .s_reg_read          (reg_read),
-      .s_reg_sel           (reg_sel),
-      .m_reg_rdata         (reg_rdata),
-      .m_reg_ack           (reg_ack),
-      .m_reg_err           (reg_err)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_xing_valid           (xing_valid),
+      .s_xing_bunch           (xing_bunch),
+      .s_xing_seq             (xing_seq),
+      .s_xing_accept          (xing_accept),
+      .s_xing_event           (xing_event),
+      .s_xing_commit          (xing_commit),
+      .s_aligned_valid        (aligned_valid),
+      .s_aligned_index        (aligned_index),
+      .s_aligned_data         (aligned_data),
+      .s_aligned_bunch        (aligned_bunch),
+      .s_aligned_seq          (aligned_seq),
+      .s_aligned_status       (aligned_status),
+      .s_aligned_strip_data   (aligned_strip_data),
+      .s_aligned_strip_status (aligned_strip_status),
+      .s_row_valid            (row_valid),
+      .s_row_zeroed           (row_zeroed),
+      .s_row_enable           (row_enable),
+      .s_row_map_version      (row_map_version),
+      .s_strip_row_valid      (strip_row_valid),
+      .s_strip_row_zeroed     (strip_row_zeroed),
+      .s_strip_row_enable     (strip_row_enable),
+      .s_strip_row_map_version(strip_row_map_version),
+      .s_result_data          (result_data),
+      .s_result_valid         (result_valid),
+      .s_result_sof           (result_sof),
+      .s_result_seq           (result_seq),
+      .s_jet_data             (jet_data),
+      .s_jet_valid            (jet_valid),
+      .s_jet_sof              (jet_sof),
+      .m_acc_valid            (acc_valid),
+      .m_acc_event            (acc_event),
+      .m_acc_bunch            (acc_bunch),
+      .m_acc_ntower           (acc_ntower),
+      .m_acc_nstrip           (acc_nstrip),
+      .m_acc_nresult          (acc_nresult),
+      .m_acc_njet             (acc_njet),
+      .s_acc_resp_valid       (acc_resp_valid),
+      .s_acc_resp_slot        (acc_resp_slot),
+      .s_acc_resp_keep        (acc_resp_keep),
+      .m_tcopy_valid          (tcopy_valid),
+      .m_tcopy_slot           (tcopy_slot),
+      .m_tcopy_index          (tcopy_index),
+      .m_tcopy_empty          (tcopy_empty),
+      .m_tcopy_data           (tcopy_data),
+      .m_scopy_valid          (scopy_valid),
+      .m_scopy_slot           (scopy_slot),
+      .m_scopy_index          (scopy_index),
+      .m_scopy_empty          (scopy_empty),
+      .m_scopy_data           (scopy_data),
+      .m_rcopy_valid          (rcopy_valid),
+      .m_rcopy_slot           (rcopy_slot),
+      .m_rcopy_index          (rcopy_index),
+      .m_rcopy_empty          (rcopy_empty),
+      .m_rcopy_data           (rcopy_data),
+      .m_jcopy_valid          (jcopy_valid),
+      .m_jcopy_slot           (jcopy_slot),
+      .m_jcopy_index          (jcopy_index),
+      .m_jcopy_empty          (jcopy_empty),
+      .m_jcopy_data           (jcopy_data),
+      .m_cfg_ntower_active    (cfg_ntower_active),
+      .m_cfg_nresult_active   (cfg_nresult_active),
+      .m_cfg_ntower_shadow    (cfg_ntower_shadow),
+      .m_cfg_nresult_shadow   (cfg_nresult_shadow),
+      .m_cfg_njet_active      (cfg_njet_active),
+      .m_cfg_njet_shadow      (cfg_njet_shadow),
+      .m_cfg_nstrip_active    (cfg_nstrip_active),
+      .m_cfg_nstrip_shadow    (cfg_nstrip_shadow),
+      .s_reg_addr             (reg_addr),
+      .s_reg_wdata            (reg_wdata),
+      .s_reg_write            (reg_write),
+      .s_reg_read             (reg_read),
+      .s_reg_sel              (reg_sel),
+      .m_reg_rdata            (reg_rdata),
+      .m_reg_ack              (reg_ack),
+      .m_reg_err              (reg_err)
   );
 
   // run settings
@@ -183,12 +223,17 @@ module tb;
   int        latency_change_percent;
   int        commit_every;
   int        reset_at;
-  int        shadow                 [3];
-  int        offset_shadow          [3];
+  int        shadow                 [KINDS];
+  int        offset_shadow          [KINDS];
+  bit        strip_commits;
+  bit        accept_on_commit;
+  bit        tower_store;
+  bit        strip_wrap_wanted;
+  int        disable_percent;
 
   // settings in force, as the pipeline holds them
-  int        active                 [3];
-  int        active_offset          [3];
+  int        active                 [KINDS];
+  int        active_offset          [KINDS];
   bit        commit_seen;
 
   // state
@@ -202,7 +247,7 @@ module tb;
   int        first_released;
   bit        resetting;
   int        errors;
-  rp_release releases               [$];
+  rp_release releases               [    $];
   rp_rows    rows                   [int];
   rp_accept  waiting                [int];
   rp_accept  slots                  [int];
@@ -212,8 +257,19 @@ module tb;
   // figures that show the run reached its cases
   int        accepts;
   int        kept;
-  int        copies                 [3];
-  int        empty_copies           [3];
+  int        copies                 [KINDS];
+  int        empty_copies           [KINDS];
+  int        strip_wraps;
+  int        expected_copies        [KINDS];
+  int        strip_commit_accepts;
+  longint    strip_changed_cycle;
+  int        store_refusals;
+  int        both_in_cycle;
+  int        tower_free;
+  rp_accept  port_queue             [    $];
+  longint    port_free_cycle;
+  longint    free_cycle             [    $];
+  int        free_entries           [    $];
   int        skipped_crossings;
   int        commits;
   int        deferred_accepts;
@@ -222,6 +278,11 @@ module tb;
   function automatic void fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  // pipeline row of a crossing
+  function automatic int row_of(int crossing_number);
+    return ((seq_base + crossing_number - epoch_start) % 256 + 256) % 256;
   endfunction
 
   function automatic bit [63:0] random_word();
@@ -245,6 +306,18 @@ module tb;
     end
     for (int link = 0; link < 12; link++) rel.status[link] = 8'($urandom());
 
+    // strip links: a disabled one releases zero words and status 0, and is never zeroed
+    rel.strip_version = 8'($urandom());
+    for (int link = 0; link < 10; link++) begin
+      rel.strip_enabled[link] = $urandom_range(0, 99) >= disable_percent;
+      rel.strip_zeroed[link]  = rel.strip_enabled[link] && $urandom_range(0, 1);
+      rel.strip_status[link]  = rel.strip_enabled[link] ? {1'b0, 7'($urandom())} : 8'd0;
+      for (int word = 0; word < 10; word++)
+      rel.strip_aligned[word][link] = rel.strip_enabled[link] ? random_word() : 64'd0;
+      for (int group = 0; group < 16; group++)
+      rel.group_enable[16*link+group] = rel.strip_enabled[link] && $urandom_range(0, 1);
+    end
+
     // expected rows, from the pipeline row formats of the interface specification
     rel.rows = new();
     for (int link = 0; link < 12; link++) begin
@@ -257,6 +330,17 @@ module tb;
       row[64*9+40+:12] = rel.bunch[11:0];
       row[64*9+52+:8] = rel.version;
       rel.rows.tower[640*link+:640] = row;
+    end
+    for (int link = 0; link < 10; link++) begin
+      bit [639:0] row = '0;
+      row[15:0]  = rel.strip_aligned[0][link][15:0];
+      row[31:16] = rel.group_enable[16*link+:16];
+      for (int word = 1; word <= 8; word++) row[64*word+:64] = rel.strip_aligned[word][link];
+      row[64*9+:32] = rel.strip_aligned[9][link][31:0];
+      row[64*9+32+:8] = {rel.strip_zeroed[link], rel.strip_status[link][6:0]};
+      row[64*9+40+:12] = rel.bunch[11:0];
+      row[64*9+52+:8] = rel.strip_version;
+      rel.rows.strip[640*link+:640] = row;
     end
     for (int word = 0; word < 10; word++) rel.rows.result[64*word+:64] = rel.result[word];
     for (int word = 0; word < 6; word++) rel.rows.jet[64*word+:64] = rel.jet[word];
@@ -310,7 +394,9 @@ module tb;
 
   function automatic bit [31:0] pipe_status();
     return {
-      5'd0,
+      1'b0,
+      3'(active[STRIP]),
+      1'b0,
       3'(active[JET]),
       1'b0,
       3'(active[RESULT]),
@@ -328,16 +414,25 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, shadow[RESULT], 0);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, shadow[JET], 0);
     reg_read_check(`BCP_ADDR_RO_JET_SLICES, shadow[JET]);
+    write_strip_shadows();
+  endtask
+
+  task automatic write_strip_shadows();
+    reg_write_check(`BCP_ADDR_RO_FINE_SLICES, shadow[STRIP], 0);
+    reg_read_check(`BCP_ADDR_RO_FINE_SLICES, shadow[STRIP]);
+    if (cfg_nstrip_shadow !== shadow[STRIP])
+      fail("m_cfg_nstrip_shadow does not follow FINE_SLICES");
   endtask
 
   // one copy port: the slot must wait for this slice, and the slice must hold its crossing
   function automatic void check_copy(int kind, bit [5:0] slot, bit [2:0] index, bit empty,
                                      bit [`BCP_SLICE_BITS-1:0] data);
+    string names[KINDS] = '{"tower", "result", "jet", "strip"};
     rp_accept acc;
     int slice;
     bit expect_empty;
     bit [`BCP_SLICE_BITS-1:0] expected;
-    string name = kind == TOWER ? "tower" : kind == RESULT ? "result" : "jet";
+    string name = names[kind];
     if (!slots.exists(slot)) begin
       fail($sformatf("%s copy for slot %0d, which waits for nothing", name, slot));
       return;
@@ -372,8 +467,12 @@ module tb;
       return;
     end
     if (expect_empty) return;
-    expected = kind == TOWER ? rows[slice].tower : kind == RESULT ? rows[slice].result :
-        rows[slice].jet;
+    case (kind)
+      TOWER:   expected = rows[slice].tower;
+      RESULT:  expected = rows[slice].result;
+      JET:     expected = rows[slice].jet;
+      default: expected = rows[slice].strip;
+    endcase
     if (data !== expected)
       fail($sformatf(
            "%s copy %0d of event %0d (crossing %0d): data differs",
@@ -384,8 +483,12 @@ module tb;
            ));
   endfunction
 
+  function automatic int acc_missing(rp_accept acc, int kind);
+    return acc.count[kind] - $countones(acc.seen[kind]);
+  endfunction
+
   function automatic bit accept_done(rp_accept acc);
-    for (int kind = 0; kind < 3; kind++)
+    for (int kind = 0; kind < KINDS; kind++)
     if (acc.seen[kind] != (5'(1) << acc.count[kind]) - 5'(1)) return 0;
     return 1;
   endfunction
@@ -396,6 +499,9 @@ module tb;
     bit        accept;
     accept = ($urandom_range(0, 99) < accept_percent) && (crossing - epoch_start >= 1) &&
         (crossing - epoch_start < crossings_to_run - 40);
+    if (accept_on_commit && (crossing - epoch_start) % commit_every == 0 &&
+        crossing - epoch_start >= 1 && crossing - epoch_start < crossings_to_run - 40)
+      accept = 1;
     xing_accept <= accept;
     xing_bunch  <= 12'((crossing - epoch_start) % 3564);
     xing_seq    <= 10'((seq_base + crossing - epoch_start) % 1024);
@@ -440,13 +546,23 @@ module tb;
         aligned_seq   <= rel.seq[9:0];
         for (int link = 0; link < 12; link++)
         aligned_status[8*link+:8] <= (word == 9) ? {1'b0, rel.status[link][6:0]} : 8'($urandom());
+        for (int link = 0; link < 10; link++) begin
+          aligned_strip_data[64*link+:64] <= rel.strip_aligned[word][link];
+          if (word == 9 || !rel.strip_enabled[link])
+            aligned_strip_status[8*link+:8] <= rel.strip_status[link];
+          else aligned_strip_status[8*link+:8] <= 8'($urandom());
+        end
       end
       if (offset == 12) begin
         any_row = 1;
-        row_valid       <= 1'b1;
-        row_zeroed      <= rel.zeroed;
-        row_enable      <= rel.enable;
-        row_map_version <= rel.version;
+        row_valid             <= 1'b1;
+        row_zeroed            <= rel.zeroed;
+        row_enable            <= rel.enable;
+        row_map_version       <= rel.version;
+        strip_row_valid       <= 1'b1;
+        strip_row_zeroed      <= rel.strip_zeroed;
+        strip_row_enable      <= rel.group_enable;
+        strip_row_map_version <= rel.strip_version;
         rows[rel.crossing] = rel.rows;
       end
       if (offset >= 34 && offset <= 43) begin
@@ -461,7 +577,16 @@ module tb;
       end
     end
     if (!any_aligned) aligned_valid <= 1'b0;
-    if (!any_row) row_valid <= 1'b0;
+    if (!any_aligned) begin
+      aligned_strip_data   <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+      aligned_strip_status <= {$urandom(), $urandom(), $urandom()};
+    end
+    if (!any_row) begin
+      row_valid <= 1'b0;
+      strip_row_valid <= 1'b0;
+      strip_row_zeroed <= 10'($urandom());
+      strip_row_enable <= {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    end
     if (!any_frame) begin
       result_valid <= 1'b0;
       result_sof   <= 1'b0;
@@ -483,33 +608,58 @@ module tb;
         rp_accept acc;
         bit       keep;
         acc = waiting[cycle];
-        for (int kind = 0; kind < 3; kind++) begin
-          acc.count[kind]  = active[kind];
-          acc.offset[kind] = kind == JET ? active_offset[RESULT] : active_offset[kind];
+        for (int kind = 0; kind < KINDS; kind++) begin
+          acc.count[kind] = active[kind];
+          acc.offset[kind] = kind == JET ? active_offset[RESULT] :
+              kind == STRIP ? active_offset[TOWER] : active_offset[kind];
         end
+        acc.entries = acc.count[TOWER] + acc.count[STRIP];
+        acc.words   = 2 + 5 * acc.entries + 10 * acc.count[RESULT] + 6 * acc.count[JET];
         if (acc_event !== acc.event_number[23:0] || acc_bunch !== 12'((acc.crossing - epoch_start) % 3564)
             || acc_ntower !== acc.count[TOWER] || acc_nresult !== acc.count[RESULT]
-            || acc_njet !== acc.count[JET])
+            || acc_njet !== acc.count[JET] || acc_nstrip !== acc.count[STRIP])
           fail($sformatf(
-               "accept of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d, expected %0d/%0d/%0d",
+               "accept of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
                acc.event_number,
                acc_event,
                acc_bunch,
                acc_ntower,
                acc_nresult,
                acc_njet,
+               acc_nstrip,
                acc.count[TOWER],
                acc.count[RESULT],
-               acc.count[JET]
+               acc.count[JET],
+               acc.count[STRIP]
                ));
         accepts++;
+        if (strip_changed_cycle == cycle - 1) strip_commit_accepts++;
         keep = ($urandom_range(0, 99) < keep_percent) && !slots.exists(next_slot);
+
+        // the derandomizer keeps an accept only with Nt + Nf free tower entries
+        while (free_cycle.size() > 0 && free_cycle[0] <= cycle - 1) begin
+          tower_free += free_entries.pop_front();
+          void'(free_cycle.pop_front());
+        end
+        if (keep && tower_store && tower_free < acc.entries) begin
+          keep = 0;
+          store_refusals++;
+        end
         acc_resp_valid <= 1'b1;
         acc_resp_slot  <= 6'(next_slot);
         acc_resp_keep  <= keep;
         if (keep) begin
           slots[next_slot] = acc;
           kept++;
+          foreach (acc.count[kind]) expected_copies[kind] += acc.count[kind];
+          if (tower_store) begin
+            tower_free -= acc.entries;
+            port_queue.push_back(acc);
+          end
+          if (acc.count[STRIP] > 0 && row_of(
+                  acc.crossing - acc.offset[STRIP]
+              ) + acc.count[STRIP] - 1 > 255)
+            strip_wraps++;
           if (acc.count[JET] > acc.count[RESULT]) walk_past_result++;
           if (!rows.exists(acc.crossing - acc.offset[RESULT] + acc.count[RESULT] - 1))
             deferred_accepts++;
@@ -521,6 +671,19 @@ module tb;
       if (tcopy_valid) check_copy(TOWER, tcopy_slot, tcopy_index, tcopy_empty, tcopy_data);
       if (rcopy_valid) check_copy(RESULT, rcopy_slot, rcopy_index, rcopy_empty, rcopy_data);
       if (jcopy_valid) check_copy(JET, jcopy_slot, jcopy_index, jcopy_empty, jcopy_data);
+      if (scopy_valid) check_copy(STRIP, scopy_slot, scopy_index, scopy_empty, scopy_data);
+      if (tcopy_valid && scopy_valid) begin
+        both_in_cycle++;
+        fail("tower and strip copy in one cycle");
+      end
+
+      // events leave the port in order, at one word a cycle, once their slices are in
+      if (port_queue.size() > 0 && cycle >= port_free_cycle && accept_done(port_queue[0])) begin
+        port_free_cycle = cycle + port_queue[0].words;
+        free_cycle.push_back(port_free_cycle - 1);
+        free_entries.push_back(port_queue[0].entries);
+        void'(port_queue.pop_front());
+      end
       begin
         int done[$];
         done.delete();
@@ -530,13 +693,14 @@ module tb;
 
       // the commit of the previous record is in force, and the outputs follow it
       if (commit_seen) begin
+        if (active[STRIP] != shadow[STRIP]) strip_changed_cycle = cycle;
         active = shadow;
         active_offset = offset_shadow;
         commits++;
       end
       commit_seen = xing_valid && xing_commit;
       if (cfg_ntower_active !== active[TOWER] || cfg_nresult_active !== active[RESULT] ||
-          cfg_njet_active !== active[JET])
+          cfg_njet_active !== active[JET] || cfg_nstrip_active !== active[STRIP])
         fail("active slice counts differ from the last commit");
     end else begin
       acc_resp_valid <= 1'b0;
@@ -578,8 +742,14 @@ module tb;
     last_release = -1000;
     first_released = -1;
     commit_seen = 0;
-    active = '{1, 1, 0};
-    active_offset = '{0, 0, 0};
+    active = '{1, 1, 0, 0};
+    active_offset = '{0, 0, 0, 0};
+    tower_free = TOWER_STORE;
+    port_queue.delete();
+    free_cycle.delete();
+    free_entries.delete();
+    port_free_cycle = 0;
+    strip_changed_cycle = -1;
     next_slot = $urandom_range(0, 63);
     resetting = 0;
   endfunction
@@ -589,6 +759,7 @@ module tb;
     shadow[TOWER] = $urandom_range(1, 5);
     shadow[RESULT] = $urandom_range(1, 5);
     shadow[JET] = $urandom_range(0, 5);
+    shadow[STRIP] = $urandom_range(0, 5);
     offset_shadow[TOWER] = $urandom_range(0, 255);
     offset_shadow[RESULT] = $urandom_range(0, 255);
   endfunction
@@ -598,12 +769,21 @@ module tb;
       @(posedge clk);
       if (!resetting && crossing - epoch_start < crossings_to_run &&
           (crossing - epoch_start) % commit_every == commit_every / 2) begin
-        pick_settings();
-        write_shadows();
+        if (strip_commits) begin
+          shadow[TOWER] = $urandom_range(1, 5);
+          shadow[STRIP] = $urandom_range(0, 5);
+          reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, shadow[TOWER], 0);
+          write_strip_shadows();
+        end else begin
+          pick_settings();
+          write_shadows();
+        end
         repeat (20) @(posedge clk);
       end
     end
   endtask
+
+  localparam bit [31:0] refused_fine[7] = '{6, 7, 8, 32'h9, 32'h13, 32'h100, 32'h80000002};
 
   task automatic register_checks();
     reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, 32'h00110000);
@@ -620,7 +800,22 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, 0, 1);
     reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, 6, 1);
     reg_write_check(`BCP_ADDR_RO_PIPE_STATUS, 0, 1);
-    reg_write_check(18'h0A018, 0, 1);
+
+    // FINE_SLICES
+    reg_read_check(`BCP_ADDR_RO_FINE_SLICES, 0);
+    if (cfg_nstrip_shadow !== 0 || cfg_nstrip_active !== 0)
+      fail("strip slice counts not 0 after reset");
+    for (int count = 0; count <= 5; count++) begin
+      reg_write_check(`BCP_ADDR_RO_FINE_SLICES, count, 0);
+      reg_read_check(`BCP_ADDR_RO_FINE_SLICES, count);
+      if (cfg_nstrip_shadow !== count) fail("m_cfg_nstrip_shadow does not follow FINE_SLICES");
+    end
+    foreach (refused_fine[i]) begin
+      reg_write_check(`BCP_ADDR_RO_FINE_SLICES, refused_fine[i], 1);
+      reg_read_check(`BCP_ADDR_RO_FINE_SLICES, 5);
+    end
+    if (cfg_nstrip_active !== 0) fail("FINE_SLICES write changed the active count before a commit");
+    reg_write_check(`BCP_ADDR_RO_FINE_SLICES, 0, 0);
     reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, 32'h00110000);
   endtask
 
@@ -631,6 +826,8 @@ module tb;
     repeat ($urandom_range(1, 5)) @(posedge clk);
     rst_n <= 1'b1;
     waiting.delete();
+    foreach (slots[slot])
+      foreach (expected_copies[kind]) expected_copies[kind] -= acc_missing(slots[slot], kind);
     slots.delete();
     releases.delete();
     rows.delete();
@@ -653,6 +850,10 @@ module tb;
     commit_every = 0;
     reset_at = -1;
     pick_settings();
+    strip_commits = 0;
+    accept_on_commit = 0;
+    tower_store = 0;
+    disable_percent = 25;
     case (test_name)
       "gaps":  latency_change_percent = 4;
       "wrap": begin
@@ -662,6 +863,7 @@ module tb;
       "every": begin
         accept_percent   = 100;
         crossings_to_run = 1500;
+        shadow[STRIP]    = 0;
       end
       "commit": begin
         commit_every = 23;
@@ -680,11 +882,17 @@ module tb;
     void'($value$plusargs("tower_slices=%d", shadow[TOWER]));
     void'($value$plusargs("result_slices=%d", shadow[RESULT]));
     void'($value$plusargs("jet_slices=%d", shadow[JET]));
+    strip_wrap_wanted = $value$plusargs("fine_slices=%d", shadow[STRIP]) && test_name == "wrap";
+    void'($value$plusargs("commit_every=%d", commit_every));
+    void'($value$plusargs("disable_percent=%d", disable_percent));
+    strip_commits = $test$plusargs("strip_commits");
+    accept_on_commit = $test$plusargs("accept_on_commit");
+    tower_store = $test$plusargs("tower_store");
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("crossings=%d", crossings_to_run));
-    $display("test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d latency %0d", test_name, seed,
-             offset_shadow[TOWER], offset_shadow[RESULT], shadow[TOWER], shadow[RESULT],
-             shadow[JET], latency);
+    $display("test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d/%0d latency %0d", test_name,
+             seed, offset_shadow[TOWER], offset_shadow[RESULT], shadow[TOWER], shadow[RESULT],
+             shadow[JET], shadow[STRIP], latency);
 
     resetting = 1;
     crossing  = 0;
@@ -726,10 +934,24 @@ module tb;
     $display("copies tower %0d result %0d jet %0d, empty %0d/%0d/%0d, skipped crossings %0d",
              copies[TOWER], copies[RESULT], copies[JET], empty_copies[TOWER], empty_copies[RESULT],
              empty_copies[JET], skipped_crossings);
+    $display("strip copies %0d, empty %0d, accepts with strip rows across the wrap %0d",
+             copies[STRIP], empty_copies[STRIP], strip_wraps);
+    $display("accepts on a commit that changed FINE_SLICES %0d, refused for the tower store %0d",
+             strip_commit_accepts, store_refusals);
+    for (int kind = 0; kind < KINDS; kind++)
+    if (copies[kind] != expected_copies[kind])
+      fail($sformatf(
+           "%0d copies of kind %0d, expected %0d", copies[kind], kind, expected_copies[kind]));
+    if (active[STRIP] > 0 && copies[STRIP] == 0) fail("no strip copy");
+    if (strip_wrap_wanted && strip_wraps == 0) fail("no strip slices across the pipeline wrap");
+    if (strip_commits && strip_commit_accepts < 10)
+      fail("too few accepts on commits that changed FINE_SLICES");
+    if (tower_store && store_refusals == 0) fail("the tower store never filled");
     if (kept == 0) fail("no accept kept");
     if (active[JET] > 0 && copies[JET] == 0) fail("no jet copy");
     if (test_name == "gaps" && skipped_crossings == 0) fail("no crossing skipped");
-    if (test_name == "commit" && (commits < 10 || walk_past_result == 0 || copies[JET] == 0))
+    if (test_name == "commit" && !strip_commits &&
+        (commits < 10 || walk_past_result == 0 || copies[JET] == 0))
       fail("commits did not reach a jet count above the result count");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
