@@ -32,9 +32,13 @@ registers are never held.
 
 The strip rows are written in the same cycle and row as the tower rows, from
 a staging register of the strip words and the strip mapper's row record,
-which supplies the group enables of word 0 bits 31:16 (already cleared for a
-disabled link), the ZEROED bits and the map version. All 64 bits of strip
-words 1 to 8 are kept. With the shape codes the result frame leaves two
+which comes in the cycle of the tower mapper's record (R + 12). The record
+supplies the group enables of word 0 bits 31:16 (already cleared for a
+disabled link), the ZEROED bits and the map version. The staging register
+keeps the header, all 64 bits of strip words 1 to 8, the CRC and bits 6:0 of
+the status byte. Word 0 bits 63:32 and word 9 bits 63:60 are written as zero.
+A disabled link needs no special case, because the aligner releases zero
+words and a status byte of 0 for it and the mapper clears its enables. With the shape codes the result frame leaves two
 cycles later than in release 1.1, so the result and jet rows are written in
 R + 45.
 
@@ -50,6 +54,13 @@ once X or a later crossing has been written, that is when
 since reset. A settled crossing whose flag is clear is empty. All flags are
 clear after reset, so crossings before the first local crossing read as
 empty.
+
+The pipeline keeps the sequence number of the first crossing record after
+reset. While the records are less than 256 crossings past it, an accept
+whose first slices lie before that crossing marks them as void. Void slices
+are ready at once and are sent empty without a read. They cannot wait for the
+first row write like other unsettled slices, because their rows are reused
+by the crossings just after reset.
 
 Accepts and copies
 ~~~~~~~~~~~~~~~~~~
@@ -84,6 +95,16 @@ and with the empty flag. The tower and result engines run independently.
 The engine drives the enable and address of its memories. Each lane has its
 own enable, formed like the shared address from the queue heads and the
 row write.
+
+*Tower and strip slices.* The tower engine walks ``max(Nt, Nf)`` crossings
+of each accept, oldest first. For each crossing it copies the tower slice
+when the index is below Nt and then the strip slice when it is below Nf, in
+two copy cycles, on ``m_tcopy_*`` and ``m_scopy_*``. Each queue keeps a phase
+bit beside its cursor for this, and only the memories of the lane being
+copied are enabled. A tower copy and a strip copy therefore never leave in
+the same cycle, which the derandomizer needs because both are written into
+the tower store. The strip copy carries the slot, index and empty flag of its
+crossing and the ten strip rows (strip link j in bits 640j+639:640j).
 
 Ready slices go first to avoid overwriting. The oldest slice at tower offset
 255 is overwritten by the release of crossing A + 1, at least 26 cycles
@@ -131,58 +152,62 @@ Every kept accept receives exactly Nt tower copies, Nf strip copies, Nr
 result copies and Nj jet copies. The derandomizer accepts a copy of each
 kind in every cycle.
 
-*Strip slices.* The accept carries ``acc_nstrip`` (the active FINE_SLICES)
-beside the other counts. The tower engine walks ``max(Nt, Nf)`` crossings of
-each accept, oldest first, and for each crossing copies the tower slice when
-its index is below Nt and then the strip slice when it is below Nf, in two
-copy cycles, on ``m_tcopy_*`` and ``m_scopy_*`` (slot, index, empty flag and
-the ten strip rows). A tower copy and a strip copy never leave in the same
-cycle, because both are written into the tower store. The engine therefore
-copies up to ten slices per accept in the nine cycles of a crossing that
-have no row write. It falls behind only while accepts with Nt + Nf above 9
+*Strip burst.* The tower engine copies up to ten slices per accept in the
+nine cycles of a crossing that have no row write. It falls behind only while accepts with Nt + Nf above 9
 come in consecutive crossings, and the tower store bounds that burst: at
 most 64 entries are reserved, so at most six such accepts are kept in a row.
 Counted by hand, the first two copies of the sixth are made about a dozen
 cycles after its record and its last two about 20 cycles after, while its
 slice k at tower offset 255 can be overwritten only 26 + 10 k cycles after
 the record. The bound checker asserts that no slice is read after its row
-was rewritten, and a top-level run with an accept on every crossing at
-Nt = Nf = 5 and tower offset 255 must show it.
-
-FINE_SLICES is a sixth shadow setting of this unit (0 to 5, reset 0), copied
-with the others at the commit record, and PIPE_STATUS shows its active copy
-in bits 30:28.
+was rewritten. The unit run ``strips_every_255`` shows it with a model of the
+tower store, and a top-level run with an accept on every crossing at
+Nt = Nf = 5 and tower offset 255 must show it as well.
 
 Registers and reset
 ~~~~~~~~~~~~~~~~~~~
 
-TOWER_OFFSET, RESULT_OFFSET, TOWER_SLICES, RESULT_SLICES and JET_SLICES are
-the shadows, PIPE_STATUS shows the active copies. A tower or result
-slice-count write whose 32-bit value is not 1 to 5 is refused, as is a
-JET_SLICES write whose value is not 0 to 5, and an offset write keeps bits
-7:0. Register
+TOWER_OFFSET, RESULT_OFFSET, TOWER_SLICES, RESULT_SLICES, JET_SLICES and
+FINE_SLICES are the six shadows, and PIPE_STATUS shows the active copies (the
+strip slice count in bits 30:28). A tower or result slice-count write whose
+32-bit value is not 1 to 5 is refused, as is a JET_SLICES or FINE_SLICES
+write whose value is not 0 to 5, and an offset write keeps bits 7:0. The
+refusal of shadow writes while a commit is pending is made by the control
+unit. Register
 answers come one cycle after the request. Reset clears the written flags,
-both queues and the settings. Memory contents are not cleared and are read
+both queues, the first crossing and the settings. Memory contents are not cleared and are read
 only for settled crossings with their flag set.
 
 Verification
 ~~~~~~~~~~~~
 
 The pipeline has a testbench of its own (``dv/unit/readout_pipe``). It plays
-the crossing records, the aligned words, the row records and the result and
-jet frames of released crossings on the internal schedule, with random
-contents in every bit, including those the rows drop. Its model holds the
-expected tower, result and jet rows by crossing, built from the row formats of
-the interface specification, and marks skipped crossings and crossings
-before the first release as empty. The bench answers every accept in the next
-cycle with a free queue slot, keeping about nine in ten. Every copy is
-checked against the model: the slot must wait for it, the index must be below
-the count of its kind and not yet copied, and the empty flag and data must
-match the slice's crossing. A run ends only when every kept accept has all
-its copies. Each accept is checked for its cycle, event number, bunch number
-and active counts, and the active counts are checked in every cycle against
-the last commit. The registers are checked at reset, for refused and accepted
-JET_SLICES values and in PIPE_STATUS at the end.
+the crossing records, the aligned tower and strip words, both row records and
+the result and jet frames of released crossings on the internal schedule,
+with random contents in every bit, including those the rows drop. About one
+strip link in four is disabled in each crossing, with zero words, a status
+byte of 0 and no group-enable bits. Its model holds the expected tower,
+strip, result and jet rows by crossing, built from the row formats of the
+interface specification, and marks skipped crossings and crossings before
+the first release as empty. The bench answers every accept in the next cycle
+with a free queue slot, keeping about nine in ten. Every copy is checked
+against the model: the slot must wait for it, the index must be below the
+count of its kind and not yet copied, and the empty flag and data must match
+the slice's crossing. A tower copy and a strip copy in one cycle fail the
+run. A run ends only when every kept accept has all its copies, and the
+copies of each kind must then add up to the counts of the kept accepts. Each
+accept is checked for its cycle, event number, bunch number and active
+counts, and the active counts are checked in every cycle against the last
+commit. The registers are checked at reset, for refused and accepted
+JET_SLICES and FINE_SLICES values (6, 7, 8 and values with high bits set are
+refused) and in PIPE_STATUS at the end.
+
+With ``+tower_store`` the bench keeps an accept only when the 64-entry tower
+store has Nt + Nf free entries. Events then leave in order once their slices
+are in, taking one cycle per word of the shortest event the format allows
+(five words per tower or strip slice), and their entries are free for
+accepts decided after the trailer. This is the fastest the derandomizer can
+free entries, so it is the hardest case for the copy engine.
 
 .. list-table::
    :header-rows: 1
@@ -197,8 +222,8 @@ JET_SLICES values and in PIPE_STATUS at the end.
      - latency 255 with offsets 2 and five slices, so every result slice is
        deferred
    * - ``every_offset_0``, ``every_offset_255``
-     - an accept on every crossing with five slices, at offsets 0 (latency
-       255) and 255 (latency 8)
+     - an accept on every crossing with five tower and result slices and no
+       strip slices, at offsets 0 (latency 255) and 255 (latency 8)
    * - ``jets_random``, ``jets_none``
      - random settings, and no jet slices
    * - ``jets_past_result``, ``jets_every``
@@ -209,16 +234,36 @@ JET_SLICES values and in PIPE_STATUS at the end.
      - new shadow settings and a commit every 23 crossings
    * - ``reset_1``, ``reset_2``
      - reset in mid-run, after which rows written before it read as empty
+   * - ``strips_random_1``, ``_2``
+     - random strip settings, the second with five strip slices, skipped
+       crossings and half the strip links disabled
+   * - ``strips_none``
+     - FINE_SLICES 0 with five tower slices, so no strip copy may appear
+   * - ``strips_every_255``, ``strips_every_0``
+     - an accept on every crossing at Nt = Nf = 5 with the tower store model,
+       at tower offset 255 (latency 8) and 0 (latency 255)
+   * - ``strips_wrap``
+     - latency 255, tower offset 2 and five strip slices, so strip slices are
+       deferred and some accepts have strip rows on both sides of row 255
+   * - ``strips_commit_1``, ``_2``
+     - new TOWER_SLICES and FINE_SLICES and a commit every five and four
+       crossings, with an accept on every commit target crossing
+   * - ``strips_reset``
+     - reset in mid-run with five strip slices
 
 The runs pass under the simulator and under Verilator
 (``make unit U=readout_pipe``). The derandomizer bench runs the pipeline
 together with the derandomizer as well.
 
 The bound checker asserts that no slice queue overruns, that a slice is read
-only when settled and less than 256 crossings old, that row writes are at
-least ten cycles apart and that the jet port runs in the cycles of the result
-frame. It also keeps the counts of every kept accept by slot and asserts that
-each copy is wanted and new, that a slot is reused only after all copies of
-its accept were sent, that a jet copy and a result copy leave together with
-the same slot, index and empty flag, and that the result engine sends a
-result or jet copy exactly when the index is below that kind's count.
+only when settled and less than 256 crossings old (void slices are never
+read), that row writes are at least ten cycles apart, that the strip row
+record comes with the tower row record and that the jet port runs in the
+cycles of the result frame. It also keeps the counts of every kept accept by
+slot and asserts that each copy is wanted and new, that a slot is reused only
+after all copies of its accept were sent, that a jet copy and a result copy
+leave together with the same slot, index and empty flag, and that the result
+engine sends a result or jet copy exactly when the index is below that kind's
+count. For the tower engine it asserts that a tower copy and a strip copy
+never leave in the same cycle and that each tower copy k comes after the
+strip copies below k, and each strip copy k after the tower copies up to k.
