@@ -27,8 +27,9 @@ result word 9, from a staging register of words 0 to 8 and the word itself,
 at ``s_result_seq mod 256``. The formatter's jet port runs in the cycles of
 the result frame, and words 0 to 5 of the jet frame are collected in a staging
 register of their own, so the jet row is written in the same cycle and row as
-the result row. A row write always wins the memory port, so the staging
-registers are never held.
+the result row. With the shape codes the result frame leaves two cycles later
+than in release 1.1, so the result and jet rows are written in R + 45. A row
+write always wins the memory port, so the staging registers are never held.
 
 The strip rows are written in the same cycle and row as the tower rows, from
 a staging register of the strip words and the strip mapper's row record,
@@ -38,9 +39,7 @@ disabled link), the ZEROED bits and the map version. The staging register
 keeps the header, all 64 bits of strip words 1 to 8, the CRC and bits 6:0 of
 the status byte. Word 0 bits 63:32 and word 9 bits 63:60 are written as zero.
 A disabled link needs no special case, because the aligner releases zero
-words and a status byte of 0 for it and the mapper clears its enables. With the shape codes the result frame leaves two
-cycles later than in release 1.1, so the result and jet rows are written in
-R + 45.
+words and a status byte of 0 for it and the mapper clears its enables.
 
 Row validity
 ~~~~~~~~~~~~
@@ -83,10 +82,11 @@ of that range. The prefix goes into a short queue of ready records and the
 rest into a deferred queue of 64 records, one record each. Every cycle
 without a row write, the engine copies one slice: the next slice of the
 oldest ready record, otherwise the next slice of the oldest deferred record
-once its crossing is settled. A copy reads the row of all memories of the
-group in one cycle (one whole tower slice of twelve links, or the result and
-jet rows of one crossing) and presents it on ``m_tcopy_*``, or on
-``m_rcopy_*`` and ``m_jcopy_*``, the next cycle. A jet copy and a result copy
+once its crossing is settled. A copy reads the row of all memories of a
+group in one cycle (one whole tower slice of twelve links, one strip slice of
+ten links, or the result and jet rows of one crossing) and presents it on
+``m_tcopy_*``, ``m_scopy_*``, or ``m_rcopy_*`` and ``m_jcopy_*``, the next
+cycle. A jet copy and a result copy
 of the same index therefore leave in the same cycle with the same slot, index
 and empty flag, and the copy rate of the result engine is that of a result
 engine alone with ``max(Nr, Nj)`` slices. Empty slices are sent without a read
@@ -111,7 +111,9 @@ Ready slices go first to avoid overwriting. The oldest slice at tower offset
 after the accept's record even after a timing resync, and its copy leaves by
 P0 + 12 when nothing is queued ahead of it. The deferred queue cannot block a
 slice near its overwrite, because a deferred slice was not settled when it
-was queued and its row is reused only 256 crossings later.
+was queued and its row is reused only 256 crossings later. Slices before the
+first local crossing are void and never deferred, as described under Row
+validity.
 
 Interface to the derandomizer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
