@@ -285,6 +285,7 @@ class ro_release;
   longint             release_cycle;
   ro_tower_row        row;
   ro_strip_row        strip_row;
+  bit          [ 9:0] strip_zeroed;
   bit          [11:0] zeroed;
   bit          [63:0] junk;
 endclass
@@ -312,6 +313,12 @@ module tb;
   logic [                   11:0] row_zeroed = 0;
   logic [     `BCP_NUM_SLOTS-1:0] row_enable = 0;
   logic [                    7:0] row_map_version = 0;
+  logic [`BCP_STRIP_LINKS_DATA_W-1:0] aligned_strip_data = 0;
+  logic [      `BCP_STRIP_LSTS_W-1:0] aligned_strip_status = 0;
+  logic                               strip_row_valid = 0;
+  logic [   `BCP_NUM_STRIP_LINKS-1:0] strip_row_zeroed = 0;
+  logic [  `BCP_NUM_STRIP_GROUPS-1:0] strip_row_enable = 0;
+  logic [     `BCP_MAP_VERSION_W-1:0] strip_row_map_version = 0;
   logic [                   63:0] result_data = 0;
   logic                           result_valid = 0;
   logic                           result_sof = 0;
@@ -372,17 +379,19 @@ module tb;
   assign jcopy_empty = bench_jet_copies ? bench_jcopy_empty : pipe_jcopy_empty;
   assign jcopy_data  = bench_jet_copies ? bench_jcopy_data : pipe_jcopy_data;
 
-  // strip copies and FINE_SLICES made by the bench (+bench_strip_copies); a
-  // copy offered in the cycle of a tower copy is held back and offered again
+  // strip copies made by the bench instead of the pipeline (+bench_strip_copies);
+  // a copy offered in the cycle of a tower copy is held back and offered again
   bit                               bench_strip_copies = 0;
   logic                             bench_scopy_valid = 0;
   logic [                      5:0] bench_scopy_slot = 0;
   logic [                      2:0] bench_scopy_index = 0;
   logic                             bench_scopy_empty = 0;
   logic [`BCP_STRIP_SLICE_BITS-1:0] bench_scopy_data = 0;
-  logic [                      2:0] bench_nstrip_active = 0;
-  logic [                      2:0] bench_nstrip_shadow = 0;
-  logic                             bench_reg_sel = 0;
+  wire                              pipe_scopy_valid;
+  wire  [                      5:0] pipe_scopy_slot;
+  wire  [                      2:0] pipe_scopy_index;
+  wire                              pipe_scopy_empty;
+  wire  [`BCP_STRIP_SLICE_BITS-1:0] pipe_scopy_data;
   wire                              scopy_valid;
   wire  [                      5:0] scopy_slot;
   wire  [                      2:0] scopy_index;
@@ -391,24 +400,11 @@ module tb;
   wire  [                      2:0] cfg_nstrip_active;
   wire  [                      2:0] cfg_nstrip_shadow;
 
-  assign scopy_valid       = bench_scopy_valid && !tcopy_valid;
-  assign scopy_slot        = bench_scopy_slot;
-  assign scopy_index       = bench_scopy_index;
-  assign scopy_empty       = bench_scopy_empty;
-  assign scopy_data        = bench_scopy_data;
-  assign acc_nstrip        = bench_nstrip_active;
-  assign cfg_nstrip_active = bench_nstrip_active;
-  assign cfg_nstrip_shadow = bench_nstrip_shadow;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bench_nstrip_active <= 0;
-      bench_nstrip_shadow <= 0;
-    end else begin
-      if (bench_reg_sel && reg_write && reg_wdata <= 5) bench_nstrip_shadow <= reg_wdata[2:0];
-      if (xing_valid && xing_commit) bench_nstrip_active <= bench_nstrip_shadow;
-    end
-  end
+  assign scopy_valid = bench_strip_copies ? bench_scopy_valid && !tcopy_valid : pipe_scopy_valid;
+  assign scopy_slot  = bench_strip_copies ? bench_scopy_slot : pipe_scopy_slot;
+  assign scopy_index = bench_strip_copies ? bench_scopy_index : pipe_scopy_index;
+  assign scopy_empty = bench_strip_copies ? bench_scopy_empty : pipe_scopy_empty;
+  assign scopy_data  = bench_strip_copies ? bench_scopy_data : pipe_scopy_data;
   wire [ 2:0] cfg_ntower_active;
   wire [ 2:0] cfg_nresult_active;
   wire [ 2:0] cfg_ntower_shadow;
@@ -447,6 +443,12 @@ module tb;
       .s_row_zeroed        (row_zeroed),
       .s_row_enable        (row_enable),
       .s_row_map_version   (row_map_version),
+      .s_aligned_strip_data   (aligned_strip_data),
+      .s_aligned_strip_status (aligned_strip_status),
+      .s_strip_row_valid      (strip_row_valid),
+      .s_strip_row_zeroed     (strip_row_zeroed),
+      .s_strip_row_enable     (strip_row_enable),
+      .s_strip_row_map_version(strip_row_map_version),
       .s_result_data       (result_data),
       .s_result_valid      (result_valid),
       .s_result_sof        (result_sof),
@@ -460,6 +462,7 @@ module tb;
       .m_acc_ntower        (acc_ntower),
       .m_acc_nresult       (acc_nresult),
       .m_acc_njet          (acc_njet),
+      .m_acc_nstrip        (acc_nstrip),
       .s_acc_resp_valid    (acc_resp_valid),
       .s_acc_resp_slot     (acc_resp_slot),
       .s_acc_resp_keep     (acc_resp_keep),
@@ -478,12 +481,19 @@ module tb;
       .m_jcopy_index       (pipe_jcopy_index),
       .m_jcopy_empty       (pipe_jcopy_empty),
       .m_jcopy_data        (pipe_jcopy_data),
+      .m_scopy_valid       (pipe_scopy_valid),
+      .m_scopy_slot        (pipe_scopy_slot),
+      .m_scopy_index       (pipe_scopy_index),
+      .m_scopy_empty       (pipe_scopy_empty),
+      .m_scopy_data        (pipe_scopy_data),
       .m_cfg_ntower_active (cfg_ntower_active),
       .m_cfg_nresult_active(cfg_nresult_active),
       .m_cfg_ntower_shadow (cfg_ntower_shadow),
       .m_cfg_nresult_shadow(cfg_nresult_shadow),
       .m_cfg_njet_active   (cfg_njet_active),
       .m_cfg_njet_shadow   (cfg_njet_shadow),
+      .m_cfg_nstrip_active (cfg_nstrip_active),
+      .m_cfg_nstrip_shadow (cfg_nstrip_shadow),
       .s_reg_addr          (reg_addr),
       .s_reg_wdata         (reg_wdata),
       .s_reg_write         (reg_write),
@@ -654,19 +664,6 @@ module tb;
   task automatic reg_access(input bit write, input bit [17:0] byte_addr, input bit [31:0] data,
                             output bit [31:0] rdata, output bit err);
     bit to_derand = (byte_addr >= 18'h0A100);
-    if (bench_strip_copies && byte_addr == `BCP_ADDR_RO_FINE_SLICES) begin
-      @(posedge clk);
-      reg_addr      <= byte_addr[17:2];
-      reg_wdata     <= data;
-      reg_write     <= write;
-      bench_reg_sel <= 1;
-      @(posedge clk);
-      reg_write     <= 0;
-      bench_reg_sel <= 0;
-      err   = write && (data > 5);
-      rdata = write ? 0 : bench_nstrip_shadow;
-      return;
-    end
     @(posedge clk);
     reg_addr  <= byte_addr[17:2];
     reg_wdata <= data;
@@ -729,7 +726,7 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 0);
     reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, result_slices, 0);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 0);
-    if (bench_strip_copies) reg_write_check(`BCP_ADDR_RO_FINE_SLICES, strip_slices, 0);
+    reg_write_check(`BCP_ADDR_RO_FINE_SLICES, strip_slices, 0);
     reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 0);
   endtask
 
@@ -809,6 +806,9 @@ module tb;
       rel.zeroed        = 12'($urandom());
       rel.junk          = {$urandom(), $urandom()};
       for (int link = 0; link < 12; link++) rel.row.status[link][7] = rel.zeroed[link];
+      // a disabled strip link is never zeroed
+      rel.strip_zeroed = 10'($urandom()) & model.strip_links;
+      for (int link = 0; link < 10; link++) rel.strip_row.status[link][7] = rel.strip_zeroed[link];
       releases.push_back(rel);
       last_release = p0 + latency;
       for (int w = 0; w < 10; w++) model.result_rows[crossing][w] = {$urandom(), $urandom()};
@@ -845,15 +845,32 @@ module tb;
         aligned_bunch  <= rel.bunch[11:0];
         aligned_seq    <= rel.seq[9:0];
         aligned_status <= (w == 9) ? status : 96'($urandom());
+        // a disabled strip link releases zero words and status 0
+        for (int link = 0; link < 10; link++) begin
+          logic [63:0] word = rel.junk ^ {8'(link + 12), 56'd0};
+          if (w == 0) word[15:0] = rel.strip_row.header[link];
+          else if (w <= 8) word = rel.strip_row.strips[link][w-1];
+          else word[31:0] = rel.strip_row.crc[link];
+          if (!model.strip_links[link]) word = 64'd0;
+          aligned_strip_data[64*link+:64] <= word;
+          aligned_strip_status[8*link+:8] <= (w == 9 || !model.strip_links[link]) ?
+              {1'b0, rel.strip_row.status[link][6:0]} : 8'($urandom());
+        end
       end
       if (offset == 12) begin
         logic [575:0] enable = 0;
+        logic [159:0] strip_enable = 0;
         for (int link = 0; link < 12; link++) enable[48*link+:48] = rel.row.enable[link];
         any_row = 1;
         row_valid       <= 1;
         row_zeroed      <= rel.zeroed;
         row_enable      <= enable;
         row_map_version <= rel.row.version;
+        for (int link = 0; link < 10; link++) strip_enable[16*link+:16] = rel.strip_row.enable[link];
+        strip_row_valid       <= 1;
+        strip_row_zeroed      <= rel.strip_zeroed;
+        strip_row_enable      <= strip_enable;
+        strip_row_map_version <= rel.strip_row.version;
         model.tower_rows[rel.crossing] = rel.row;
         model.strip_rows[rel.crossing] = rel.strip_row;
         strip_written_upto = rel.crossing;
@@ -873,7 +890,10 @@ module tb;
       end
     end
     if (!any_aligned) aligned_valid <= 0;
-    if (!any_row) row_valid <= 0;
+    if (!any_row) begin
+      row_valid       <= 0;
+      strip_row_valid <= 0;
+    end
     if (!any_result) begin
       result_valid <= 0;
       result_sof   <= 0;
@@ -1072,7 +1092,7 @@ module tb;
       shadow_njet_pending = -1;
       shadow_nstrip_pending = -1;
       commit_seen = xing_valid && xing_commit;
-      if (reg_write && (|reg_sel || bench_reg_sel)) begin
+      if (reg_write && |reg_sel) begin
         case ({
           reg_addr, 2'b00
         })
@@ -1155,6 +1175,7 @@ module tb;
       xing_valid        <= 0;
       aligned_valid     <= 0;
       row_valid         <= 0;
+      strip_row_valid   <= 0;
       result_valid      <= 0;
       result_sof        <= 0;
       commit_armed      <= 0;
@@ -1386,8 +1407,7 @@ module tb;
         "test %s seed %0d: offsets %0d/%0d slices %0d/%0d/%0d/%0d latency %0d busy events %0d enables %0d strip links %03h",
         test_name, seed, tower_offset, result_offset, tower_slices, result_slices, jet_slices,
         strip_slices, latency, busy_events, model.enable_mode, model.strip_links);
-    if (strip_slices != 0 && !bench_strip_copies)
-      $fatal(1, "strip slices need +bench_strip_copies with this pipeline");
+
 
     resetting = 1;
     repeat (5) @(posedge clk);
@@ -1413,6 +1433,7 @@ module tb;
     program_settings();
     reg_read_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 32'hffffffff);
+    reg_read_check(`BCP_ADDR_RO_FINE_SLICES, strip_slices, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_RESULT_OFFSET, result_offset, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 32'hffffffff);
     start_traffic();
@@ -1455,7 +1476,9 @@ module tb;
     reg_read_check(`BCP_ADDR_RO_LOST, model.lost, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_STATUS, 32'h01004000, 32'h7fffffff);
     reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, {
-                   5'd0,
+                   1'b0,
+                   3'(active_nstrip),
+                   1'b0,
                    3'(active_njet),
                    1'b0,
                    3'(active_nresult),
