@@ -45,21 +45,25 @@ module bcp_control (
     output wire                          m_timing_resync,
     output wire [`BCP_NUM_ALL_LINKS-1:0] m_link_resync,
 
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_sof,
-    output wire [`BCP_LINKS_DATA_W-1:0] m_play_data,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_select,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_valid,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_sof,
+    output wire [`BCP_ALL_LINKS_DATA_W-1:0] m_play_data,
 
-    input wire                          s_release,
-    input wire [        `BCP_SEQ_W-1:0] s_release_seq,
-    input wire                          s_aligned_valid,
-    input wire [ `BCP_WORD_INDEX_W-1:0] s_aligned_index,
-    input wire [ `BCP_LINKS_DATA_W-1:0] s_aligned_data,
-    input wire [      `BCP_BUNCH_W-1:0] s_aligned_bunch,
-    input wire [       `BCP_LSTS_W-1:0] s_aligned_status,
-    input wire                          s_row_valid,
-    input wire [    `BCP_NUM_LINKS-1:0] s_row_zeroed,
-    input wire [`BCP_MAP_VERSION_W-1:0] s_row_map_version,
+    input wire                               s_release,
+    input wire [             `BCP_SEQ_W-1:0] s_release_seq,
+    input wire                               s_aligned_valid,
+    input wire [      `BCP_WORD_INDEX_W-1:0] s_aligned_index,
+    input wire [      `BCP_LINKS_DATA_W-1:0] s_aligned_data,
+    input wire [           `BCP_BUNCH_W-1:0] s_aligned_bunch,
+    input wire [        `BCP_ALL_LSTS_W-1:0] s_aligned_status,
+    input wire [`BCP_STRIP_LINKS_DATA_W-1:0] s_aligned_strip_data,
+    input wire                               s_row_valid,
+    input wire [         `BCP_NUM_LINKS-1:0] s_row_zeroed,
+    input wire [     `BCP_MAP_VERSION_W-1:0] s_row_map_version,
+    input wire                               s_strip_row_valid,
+    input wire [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed,
+    input wire [     `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version,
 
     output wire m_commit_armed,
     output wire m_commit_pending,
@@ -76,7 +80,7 @@ module bcp_control (
     output wire                            irq
 );
 
-  localparam [31:0] VERSION_VALUE = `BCP_VERSION_VALUE;
+  localparam [31:0] VERSION_VALUE = `BCP_VERSION_STRIPS_VALUE;
   localparam [31:0] ERROR_MASK = 32'h0FFF001F;
   localparam [15:0] TIMING_ERRORS_MAX = 16'hFFFF;
 
@@ -156,7 +160,7 @@ module bcp_control (
   wire [     `BCP_REG_DATA_W-1:0] play_reg_rdata;
   wire                            play_reg_ack;
   wire                            play_reg_err;
-  wire [      `BCP_NUM_LINKS-1:0] play_resync;
+  wire [  `BCP_NUM_ALL_LINKS-1:0] play_resync;
 
   bcp_control_axil u_axil (
       .clk           (clk),
@@ -471,47 +475,47 @@ module bcp_control (
     if (s_release) released_seq_reg <= s_release_seq;
   end
 
-  // playback covers the tower links only
-  wire [`BCP_NUM_ALL_LINKS-1:0] play_resync_all;
-  wire                          strip_irq;
+  wire strip_irq;
 
-  assign play_resync_all = {{`BCP_NUM_STRIP_LINKS{1'b0}}, play_resync};
-  assign strip_irq       = |(strip_error_status_reg & strip_irq_enable_reg);
-
-  assign m_link_resync    = link_resync_reg | play_resync_all;
+  assign strip_irq        = |(strip_error_status_reg & strip_irq_enable_reg);
+  assign m_link_resync    = link_resync_reg | play_resync;
   assign m_commit_armed   = armed_reg;
   assign m_commit_pending = pending_reg;
   assign irq              = |(error_status_reg & irq_enable_reg) || strip_irq;
 
   bcp_control_playspy u_playspy (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_xing_valid     (m_xing_valid),
-      .s_xing_bunch     (m_xing_bunch),
-      .s_xing_seq       (m_xing_seq),
-      .s_release        (s_release),
-      .s_release_seq    (s_release_seq),
-      .s_aligned_valid  (s_aligned_valid),
-      .s_aligned_index  (s_aligned_index),
-      .s_aligned_data   (s_aligned_data),
-      .s_aligned_bunch  (s_aligned_bunch),
-      .s_aligned_status (s_aligned_status),
-      .s_row_valid      (s_row_valid),
-      .s_row_zeroed     (s_row_zeroed),
-      .s_row_map_version(s_row_map_version),
-      .s_reg_addr       (m_reg_addr),
-      .s_reg_wdata      (m_reg_wdata),
-      .s_reg_write      (reg_write_all),
-      .s_reg_read       (reg_read_all),
-      .s_reg_sel        (reg_sel_all[`BCP_RB_PLAY]),
-      .m_reg_rdata      (play_reg_rdata),
-      .m_reg_ack        (play_reg_ack),
-      .m_reg_err        (play_reg_err),
-      .m_play_select    (m_play_select),
-      .m_play_valid     (m_play_valid),
-      .m_play_sof       (m_play_sof),
-      .m_play_data      (m_play_data),
-      .m_play_resync    (play_resync)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_xing_valid           (m_xing_valid),
+      .s_xing_bunch           (m_xing_bunch),
+      .s_xing_seq             (m_xing_seq),
+      .s_release              (s_release),
+      .s_release_seq          (s_release_seq),
+      .s_aligned_valid        (s_aligned_valid),
+      .s_aligned_index        (s_aligned_index),
+      .s_aligned_data         (s_aligned_data),
+      .s_aligned_bunch        (s_aligned_bunch),
+      .s_aligned_status       (s_aligned_status),
+      .s_aligned_strip_data   (s_aligned_strip_data),
+      .s_row_valid            (s_row_valid),
+      .s_row_zeroed           (s_row_zeroed),
+      .s_row_map_version      (s_row_map_version),
+      .s_strip_row_valid      (s_strip_row_valid),
+      .s_strip_row_zeroed     (s_strip_row_zeroed),
+      .s_strip_row_map_version(s_strip_row_map_version),
+      .s_reg_addr             (m_reg_addr),
+      .s_reg_wdata            (m_reg_wdata),
+      .s_reg_write            (reg_write_all),
+      .s_reg_read             (reg_read_all),
+      .s_reg_sel              (reg_sel_all[`BCP_RB_PLAY]),
+      .m_reg_rdata            (play_reg_rdata),
+      .m_reg_ack              (play_reg_ack),
+      .m_reg_err              (play_reg_err),
+      .m_play_select          (m_play_select),
+      .m_play_valid           (m_play_valid),
+      .m_play_sof             (m_play_sof),
+      .m_play_data            (m_play_data),
+      .m_play_resync          (play_resync)
   );
 
   // byte strobes are ignored and link lock is not reported here

@@ -89,6 +89,7 @@ module bcp_control_axil (
   wire [                  5:0] region;
   wire [                  5:0] rx_link;
   wire                         is_local;
+  wire                         play_region;
   reg  [`BCP_RB_UNITS_ALL-1:0] unit_sel;
   wire [ `BCP_AXIL_ADDR_W-1:0] byte_addr;
   wire                         shadowed;
@@ -97,6 +98,9 @@ module bcp_control_axil (
   assign region   = addr_reg[`BCP_REG_ADDR_W-1:10];
   assign rx_link  = addr_reg[9:4];
   assign is_local = (region == `BCP_REGION_CTRL);
+
+  // tower links at 0x10000, strip links at 0x20000
+  assign play_region = (region[5:4] == `BCP_REGION_PLAY) || (region[5:4] == `BCP_REGION_STRIP_PLAY);
 
   always @(*) begin
     unit_sel = {`BCP_RB_UNITS_ALL{1'b0}};
@@ -114,7 +118,7 @@ module bcp_control_axil (
       end
       `BCP_REGION_JET:       unit_sel[`BCP_RB_JET] = 1'b1;
       `BCP_REGION_ENERGY:    unit_sel[`BCP_RB_ENERGY] = 1'b1;
-      default:               unit_sel[`BCP_RB_PLAY] = (region[5:4] == `BCP_REGION_PLAY);
+      default:               unit_sel[`BCP_RB_PLAY] = play_region;
     endcase
   end
 

@@ -18,14 +18,18 @@ module bcp_control_play #(
     output wire                       m_reg_ack,
     output wire                       m_reg_err,
 
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_sof,
-    output wire [`BCP_LINKS_DATA_W-1:0] m_play_data,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_resync
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_select,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_valid,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_sof,
+    output wire [`BCP_ALL_LINKS_DATA_W-1:0] m_play_data,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_resync
 );
 
-  localparam LINKS = `BCP_NUM_LINKS;
+  localparam LINKS = `BCP_NUM_ALL_LINKS;
+  localparam LANE_W = 5;
+  localparam [LANE_W-1:0] TOWER_LINKS = `BCP_NUM_LINKS;
+  localparam [LANE_W-1:0] STRIP_LINKS = `BCP_NUM_STRIP_LINKS;
+  localparam [LANE_W-1:0] FIRST_STRIP = `BCP_FIRST_STRIP_LINK;
   localparam RECORD_W = $clog2(RECORDS);
   localparam TIME_W = 10;
   localparam DATA_W = `BCP_REG_DATA_W;
@@ -64,31 +68,41 @@ module bcp_control_play #(
   reg  [            DATA_W-1:0] rdata_reg;
   reg                           buffer_read_reg;
   reg                           buffer_high_reg;
-  reg  [                   3:0] buffer_link_reg;
+  reg  [            LANE_W-1:0] buffer_link_reg;
 
   // address decode
   wire [             LINKS-1:0] active;
   wire                          request;
+  wire                          strip_region;
   wire [                  13:0] offset;
+  wire [            LANE_W-1:0] region_links;
+  wire [            LANE_W-1:0] region_first;
   wire                          in_block;
   wire [                   4:0] window;
   wire                          in_window;
-  wire [                   3:0] window_link;
-  wire [                   3:0] block_link;
-  wire [                   3:0] link_sel;
+  wire [            LANE_W-1:0] window_lane;
+  wire                          block_valid;
+  wire [            LANE_W-1:0] block_lane;
+  wire [            LANE_W-1:0] busy_lane;
+  wire [                  31:0] busy_bits;
   wire                          link_busy;
   wire                          buffer_high;
 
-  assign request     = s_reg_sel && (s_reg_write || s_reg_read);
-  assign offset      = s_reg_addr[13:0];
-  assign in_block    = (offset[13:6] == 8'd0);
-  assign window      = offset[13:9];
-  assign in_window   = (window >= WINDOW_FIRST) && (window < WINDOW_FIRST + LINKS);
-  assign window_link = window[3:0] - WINDOW_FIRST[3:0];
-  assign block_link  = offset[3:0];
-  assign link_sel    = in_window ? window_link : block_link;
-  assign link_busy   = (link_sel < LINKS) && (enable_reg[link_sel] || active[link_sel]);
-  assign buffer_high = offset[0];
+  assign request      = s_reg_sel && (s_reg_write || s_reg_read);
+  assign strip_region = s_reg_addr[15];
+  assign offset       = s_reg_addr[13:0];
+  assign region_links = strip_region ? STRIP_LINKS : TOWER_LINKS;
+  assign region_first = strip_region ? FIRST_STRIP : {LANE_W{1'b0}};
+  assign in_block     = (offset[13:6] == 8'd0);
+  assign window       = offset[13:9];
+  assign in_window    = (window >= WINDOW_FIRST) && (window < WINDOW_FIRST + region_links);
+  assign window_lane  = window - WINDOW_FIRST + region_first;
+  assign block_valid  = ({1'b0, offset[3:0]} < region_links);
+  assign block_lane   = {1'b0, offset[3:0]} + region_first;
+  assign busy_bits    = {{(32 - LINKS) {1'b0}}, enable_reg | active};
+  assign busy_lane    = in_window ? window_lane : block_lane;
+  assign link_busy    = busy_bits[busy_lane];
+  assign buffer_high  = offset[0];
 
   // per-link lanes
   wire    [LINKS*`BCP_WORD_W-1:0] lane_rdata;
@@ -120,19 +134,22 @@ module bcp_control_play #(
             end
             default:     err_now = 1'b1;
           endcase
+
+          // the strip region has no common registers
+          if (strip_region) err_now = 1'b1;
         end
         GROUP_LENGTH: begin
-          err_now = (block_link >= LINKS) || link_busy
+          err_now = !block_valid || link_busy
               || (s_reg_write && (s_reg_wdata == 0 || s_reg_wdata > LENGTH_MAX));
           for (index = 0; index < LINKS; index = index + 1) begin
-            if (block_link == index[3:0])
+            if (block_lane == index[LANE_W-1:0])
               rdata_now = {{(DATA_W - `BCP_PLAY_FRAMES_W) {1'b0}}, length_reg[index]};
           end
         end
         GROUP_DELAY: begin
-          err_now = (block_link >= LINKS) || link_busy || (s_reg_write && s_reg_wdata > DELAY_MAX);
+          err_now = !block_valid || link_busy || (s_reg_write && s_reg_wdata > DELAY_MAX);
           for (index = 0; index < LINKS; index = index + 1) begin
-            if (block_link == index[3:0])
+            if (block_lane == index[LANE_W-1:0])
               rdata_now = {{(DATA_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[index]};
           end
         end
@@ -150,12 +167,12 @@ module bcp_control_play #(
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_write
-      assign lane_reg_en[link] = request && buffer_access && (window_link == link)
+      assign lane_reg_en[link] = request && buffer_access && (window_lane == link)
           && (s_reg_read || buffer_high);
       assign length_write[link] = request && s_reg_write && !err_now && in_block
-          && (offset[5:4] == GROUP_LENGTH) && (block_link == link);
+          && (offset[5:4] == GROUP_LENGTH) && (block_lane == link);
       assign delay_write[link] = request && s_reg_write && !err_now && in_block
-          && (offset[5:4] == GROUP_DELAY) && (block_link == link);
+          && (offset[5:4] == GROUP_DELAY) && (block_lane == link);
     end
   endgenerate
 
@@ -202,7 +219,7 @@ module bcp_control_play #(
       err_reg         <= err_now;
       rdata_reg       <= rdata_now;
       buffer_high_reg <= buffer_high;
-      buffer_link_reg <= window_link;
+      buffer_link_reg <= window_lane;
     end
   end
 
@@ -212,7 +229,8 @@ module bcp_control_play #(
   always @(*) begin
     buffer_word = {`BCP_WORD_W{1'b0}};
     for (index = 0; index < LINKS; index = index + 1) begin
-      if (buffer_link_reg == index[3:0]) buffer_word = lane_rdata[index*`BCP_WORD_W+:`BCP_WORD_W];
+      if (buffer_link_reg == index[LANE_W-1:0])
+        buffer_word = lane_rdata[index*`BCP_WORD_W+:`BCP_WORD_W];
     end
   end
 
@@ -325,6 +343,6 @@ module bcp_control_play #(
   // the region bits were decoded by the slave
   wire unused_region;
 
-  assign unused_region = &{1'b0, s_reg_addr[`BCP_REG_ADDR_W-1:14]};
+  assign unused_region = &{1'b0, s_reg_addr[14], busy_bits[31:LINKS]};
 
 endmodule

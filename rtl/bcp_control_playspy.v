@@ -11,15 +11,19 @@ module bcp_control_playspy (
     input wire                  s_release,
     input wire [`BCP_SEQ_W-1:0] s_release_seq,
 
-    input wire                         s_aligned_valid,
-    input wire [`BCP_WORD_INDEX_W-1:0] s_aligned_index,
-    input wire [`BCP_LINKS_DATA_W-1:0] s_aligned_data,
-    input wire [     `BCP_BUNCH_W-1:0] s_aligned_bunch,
-    input wire [      `BCP_LSTS_W-1:0] s_aligned_status,
+    input wire                               s_aligned_valid,
+    input wire [      `BCP_WORD_INDEX_W-1:0] s_aligned_index,
+    input wire [      `BCP_LINKS_DATA_W-1:0] s_aligned_data,
+    input wire [           `BCP_BUNCH_W-1:0] s_aligned_bunch,
+    input wire [        `BCP_ALL_LSTS_W-1:0] s_aligned_status,
+    input wire [`BCP_STRIP_LINKS_DATA_W-1:0] s_aligned_strip_data,
 
-    input wire                          s_row_valid,
-    input wire [    `BCP_NUM_LINKS-1:0] s_row_zeroed,
-    input wire [`BCP_MAP_VERSION_W-1:0] s_row_map_version,
+    input wire                            s_row_valid,
+    input wire [      `BCP_NUM_LINKS-1:0] s_row_zeroed,
+    input wire [  `BCP_MAP_VERSION_W-1:0] s_row_map_version,
+    input wire                            s_strip_row_valid,
+    input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed,
+    input wire [  `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -30,14 +34,15 @@ module bcp_control_playspy (
     output wire                       m_reg_ack,
     output wire                       m_reg_err,
 
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_select,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_valid,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_sof,
-    output wire [`BCP_LINKS_DATA_W-1:0] m_play_data,
-    output wire [   `BCP_NUM_LINKS-1:0] m_play_resync
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_select,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_valid,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_sof,
+    output wire [`BCP_ALL_LINKS_DATA_W-1:0] m_play_data,
+    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_resync
 );
 
-  // spy registers at 0x100 to 0x1FF and spy buffers from 0xA000, the rest is playback
+  // spy registers at 0x100 to 0x1FF and spy buffers from 0xA000, the rest is playback, in
+  // both regions
   wire                       spy_space;
   wire [`BCP_REG_DATA_W-1:0] play_rdata;
   wire                       play_ack;
@@ -69,29 +74,33 @@ module bcp_control_playspy (
   );
 
   bcp_control_spy u_spy (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_xing_valid     (s_xing_valid),
-      .s_xing_bunch     (s_xing_bunch),
-      .s_xing_seq       (s_xing_seq),
-      .s_release        (s_release),
-      .s_release_seq    (s_release_seq),
-      .s_aligned_valid  (s_aligned_valid),
-      .s_aligned_index  (s_aligned_index),
-      .s_aligned_data   (s_aligned_data),
-      .s_aligned_bunch  (s_aligned_bunch),
-      .s_aligned_status (s_aligned_status),
-      .s_row_valid      (s_row_valid),
-      .s_row_zeroed     (s_row_zeroed),
-      .s_row_map_version(s_row_map_version),
-      .s_reg_addr       (s_reg_addr),
-      .s_reg_wdata      (s_reg_wdata),
-      .s_reg_write      (s_reg_write),
-      .s_reg_read       (s_reg_read),
-      .s_reg_sel        (s_reg_sel && spy_space),
-      .m_reg_rdata      (spy_rdata),
-      .m_reg_ack        (spy_ack),
-      .m_reg_err        (spy_err)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_xing_valid           (s_xing_valid),
+      .s_xing_bunch           (s_xing_bunch),
+      .s_xing_seq             (s_xing_seq),
+      .s_release              (s_release),
+      .s_release_seq          (s_release_seq),
+      .s_aligned_valid        (s_aligned_valid),
+      .s_aligned_index        (s_aligned_index),
+      .s_aligned_data         (s_aligned_data),
+      .s_aligned_bunch        (s_aligned_bunch),
+      .s_aligned_status       (s_aligned_status),
+      .s_aligned_strip_data   (s_aligned_strip_data),
+      .s_row_valid            (s_row_valid),
+      .s_row_zeroed           (s_row_zeroed),
+      .s_row_map_version      (s_row_map_version),
+      .s_strip_row_valid      (s_strip_row_valid),
+      .s_strip_row_zeroed     (s_strip_row_zeroed),
+      .s_strip_row_map_version(s_strip_row_map_version),
+      .s_reg_addr             (s_reg_addr),
+      .s_reg_wdata            (s_reg_wdata),
+      .s_reg_write            (s_reg_write),
+      .s_reg_read             (s_reg_read),
+      .s_reg_sel              (s_reg_sel && spy_space),
+      .m_reg_rdata            (spy_rdata),
+      .m_reg_ack              (spy_ack),
+      .m_reg_err              (spy_err)
   );
 
   bcp_reg_merge #(

@@ -11,15 +11,19 @@ module bcp_control_spy (
     input wire                  s_release,
     input wire [`BCP_SEQ_W-1:0] s_release_seq,
 
-    input wire                         s_aligned_valid,
-    input wire [`BCP_WORD_INDEX_W-1:0] s_aligned_index,
-    input wire [`BCP_LINKS_DATA_W-1:0] s_aligned_data,
-    input wire [     `BCP_BUNCH_W-1:0] s_aligned_bunch,
-    input wire [      `BCP_LSTS_W-1:0] s_aligned_status,
+    input wire                               s_aligned_valid,
+    input wire [      `BCP_WORD_INDEX_W-1:0] s_aligned_index,
+    input wire [      `BCP_LINKS_DATA_W-1:0] s_aligned_data,
+    input wire [           `BCP_BUNCH_W-1:0] s_aligned_bunch,
+    input wire [        `BCP_ALL_LSTS_W-1:0] s_aligned_status,
+    input wire [`BCP_STRIP_LINKS_DATA_W-1:0] s_aligned_strip_data,
 
-    input wire                          s_row_valid,
-    input wire [    `BCP_NUM_LINKS-1:0] s_row_zeroed,
-    input wire [`BCP_MAP_VERSION_W-1:0] s_row_map_version,
+    input wire                            s_row_valid,
+    input wire [      `BCP_NUM_LINKS-1:0] s_row_zeroed,
+    input wire [  `BCP_MAP_VERSION_W-1:0] s_row_map_version,
+    input wire                            s_strip_row_valid,
+    input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed,
+    input wire [  `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -31,7 +35,10 @@ module bcp_control_spy (
     output wire                       m_reg_err
 );
 
-  localparam LINKS = `BCP_NUM_LINKS;
+  localparam LINKS = `BCP_NUM_ALL_LINKS;
+  localparam TOWER_LINKS = `BCP_NUM_LINKS;
+  localparam LANE_W = 5;
+  localparam [LANE_W-1:0] FIRST_STRIP = `BCP_FIRST_STRIP_LINK;
   localparam DATA_W = `BCP_REG_DATA_W;
   localparam ADDR_W = `BCP_PLAY_ADDR_W;
   localparam COUNT_W = `BCP_SPY_XINGS_W;
@@ -44,67 +51,75 @@ module bcp_control_spy (
   localparam [5:0] WORD_CTRL = 6'h02;
   localparam [5:0] WORD_STATUS = 6'h03;
   localparam [4:0] WINDOW_FIRST = 5'd20;
+  localparam [4:0] WINDOW_LAST = 5'd31;
+  localparam [4:0] STRIP_WINDOW_LAST = WINDOW_FIRST + `BCP_NUM_STRIP_LINKS - 1;
 
   localparam [1:0] CMD_ARM = 2'b01;
   localparam [1:0] CMD_STOP = 2'b10;
   localparam [1:0] CMD_BOTH = 2'b11;
 
   // registers and capture state
-  reg  [     `BCP_BUNCH_W-1:0] start_reg;
-  reg  [          COUNT_W-1:0] crossings_reg;
-  reg                          armed_reg;
-  reg                          found_reg;
-  reg  [       `BCP_SEQ_W-1:0] start_seq_reg;
-  reg                          running_reg;
-  reg                          stop_reg;
-  reg                          done_reg;
-  reg  [          COUNT_W-1:0] claimed_reg;
-  reg  [          COUNT_W-1:0] stored_reg;
-  reg  [     `BCP_BUNCH_W-1:0] first_bunch_reg;
-  reg  [             ADDR_W:0] high_water_reg;
+  reg  [         `BCP_BUNCH_W-1:0] start_reg;
+  reg  [              COUNT_W-1:0] crossings_reg;
+  reg                              armed_reg;
+  reg                              found_reg;
+  reg  [           `BCP_SEQ_W-1:0] start_seq_reg;
+  reg                              running_reg;
+  reg                              stop_reg;
+  reg                              done_reg;
+  reg  [              COUNT_W-1:0] claimed_reg;
+  reg  [              COUNT_W-1:0] stored_reg;
+  reg  [         `BCP_BUNCH_W-1:0] first_bunch_reg;
+  reg  [                 ADDR_W:0] high_water_reg;
 
   // capture path
-  reg                          claim_d1_reg;
-  reg                          claim_d2_reg;
-  reg                          frame_claimed_reg;
-  reg                          word_valid_reg;
-  reg  [`BCP_WORD_INDEX_W-1:0] word_index_reg;
-  reg  [`BCP_LINKS_DATA_W-1:0] word_data_reg;
-  reg  [      `BCP_LSTS_W-1:0] word_status_reg;
-  reg  [     `BCP_BUNCH_W-1:0] word_bunch_reg;
-  reg  [           ADDR_W-1:0] write_ptr_reg;
-  reg                          stored_d1_reg;
-  reg                          stored_d2_reg;
-  reg  [     `BCP_BUNCH_W-1:0] stored_bunch_d1_reg;
-  reg  [     `BCP_BUNCH_W-1:0] stored_bunch_d2_reg;
+  reg                              claim_d1_reg;
+  reg                              claim_d2_reg;
+  reg                              frame_claimed_reg;
+  reg                              word_valid_reg;
+  reg  [    `BCP_WORD_INDEX_W-1:0] word_index_reg;
+  reg  [`BCP_ALL_LINKS_DATA_W-1:0] word_data_reg;
+  reg  [      `BCP_ALL_LSTS_W-1:0] word_status_reg;
+  reg  [         `BCP_BUNCH_W-1:0] word_bunch_reg;
+  reg  [               ADDR_W-1:0] write_ptr_reg;
+  reg                              stored_d1_reg;
+  reg                              stored_d2_reg;
+  reg  [         `BCP_BUNCH_W-1:0] stored_bunch_d1_reg;
+  reg  [         `BCP_BUNCH_W-1:0] stored_bunch_d2_reg;
 
   // register bus
-  reg                          ack_reg;
-  reg                          err_reg;
-  reg  [           DATA_W-1:0] rdata_reg;
-  reg                          buffer_read_reg;
-  reg                          buffer_high_reg;
-  reg                          buffer_written_reg;
-  reg  [                  3:0] buffer_link_reg;
+  reg                              ack_reg;
+  reg                              err_reg;
+  reg  [               DATA_W-1:0] rdata_reg;
+  reg                              buffer_read_reg;
+  reg                              buffer_high_reg;
+  reg                              buffer_written_reg;
+  reg  [               LANE_W-1:0] buffer_link_reg;
 
   // address decode
-  wire                         request;
-  wire [                 13:0] offset;
-  wire                         in_block;
-  wire [                  4:0] window;
-  wire                         in_window;
-  wire [                  3:0] window_link;
-  wire [           ADDR_W-1:0] buffer_addr;
-  wire [                  1:0] command;
+  wire                             request;
+  wire                             strip_region;
+  wire [                     13:0] offset;
+  wire                             in_block;
+  wire [                      4:0] window;
+  wire                             in_window;
+  wire [               LANE_W-1:0] region_first;
+  wire [               LANE_W-1:0] region_end;
+  wire [               LANE_W-1:0] window_lane;
+  wire [               ADDR_W-1:0] buffer_addr;
+  wire [                      1:0] command;
 
-  assign request     = s_reg_sel && (s_reg_write || s_reg_read);
-  assign offset      = s_reg_addr[13:0];
-  assign in_block    = (offset[13:6] == 8'd1);
-  assign window      = offset[13:9];
-  assign in_window   = (window >= WINDOW_FIRST);
-  assign window_link = window[3:0] - WINDOW_FIRST[3:0];
-  assign buffer_addr = offset[8:1];
-  assign command     = s_reg_wdata[1:0];
+  assign request      = s_reg_sel && (s_reg_write || s_reg_read);
+  assign strip_region = s_reg_addr[15];
+  assign offset       = s_reg_addr[13:0];
+  assign in_block     = (offset[13:6] == 8'd1) && !strip_region;
+  assign window       = offset[13:9];
+  assign region_first = strip_region ? FIRST_STRIP : {LANE_W{1'b0}};
+  assign region_end   = strip_region ? STRIP_WINDOW_LAST : WINDOW_LAST;
+  assign in_window    = (window >= WINDOW_FIRST) && (window <= region_end);
+  assign window_lane  = window - WINDOW_FIRST + region_first;
+  assign buffer_addr  = offset[8:1];
+  assign command      = s_reg_wdata[1:0];
 
   // releases of crossings before the start crossing are not captured
   wire [`BCP_SEQ_W-1:0] seq_distance;
@@ -243,7 +258,7 @@ module bcp_control_spy (
     if (armed_reg && !found_reg && s_xing_valid) start_seq_reg <= s_xing_seq;
   end
 
-  // the aligned words one cycle late, so that word 9 meets the mapper's row status
+  // the aligned words one cycle late, so that word 9 meets the mappers' row records
   always @(posedge clk) begin
     if (!rst_n) begin
       claim_d1_reg      <= 1'b0;
@@ -264,7 +279,7 @@ module bcp_control_spy (
 
   always @(posedge clk) begin
     word_index_reg      <= s_aligned_index;
-    word_data_reg       <= s_aligned_data;
+    word_data_reg       <= {s_aligned_strip_data, s_aligned_data};
     word_status_reg     <= s_aligned_status;
     word_bunch_reg      <= s_aligned_bunch;
     stored_bunch_d1_reg <= word_bunch_reg;
@@ -275,28 +290,34 @@ module bcp_control_spy (
 
   // spy buffers
   wire [LINKS*`BCP_WORD_W-1:0] ram_rdata;
+  wire [            LINKS-1:0] row_zeroed;
+
+  assign row_zeroed = {s_strip_row_zeroed, s_row_zeroed};
 
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_buffer
-      reg  [`BCP_WORD_W-1:0] write_word;
-      wire                   read_en;
+      reg  [       `BCP_WORD_W-1:0] write_word;
+      wire [`BCP_MAP_VERSION_W-1:0] map_version;
+      wire                          read_en;
+
+      assign map_version = (link < TOWER_LINKS) ? s_row_map_version : s_strip_row_map_version;
 
       always @(*) begin
         write_word = word_data_reg[link*`BCP_WORD_W+:`BCP_WORD_W];
         if (word_index_reg == LAST_WORD) begin
           write_word = {
             4'd0,
-            s_row_map_version,
+            map_version,
             word_bunch_reg,
-            s_row_zeroed[link],
+            row_zeroed[link],
             word_status_reg[link*`BCP_LST_W+:`BCP_LST_W-1],
             word_data_reg[link*`BCP_WORD_W+:`BCP_CRC_W]
           };
         end
       end
 
-      assign read_en = request && buffer_access && (window_link == link);
+      assign read_en = request && buffer_access && (window_lane == link);
 
       bcp_ram_1p #(
           .WIDTH (`BCP_WORD_W),
@@ -329,7 +350,7 @@ module bcp_control_spy (
       err_reg            <= err_now;
       rdata_reg          <= rdata_now;
       buffer_high_reg    <= offset[0];
-      buffer_link_reg    <= window_link;
+      buffer_link_reg    <= window_lane;
       buffer_written_reg <= ({1'b0, buffer_addr} < high_water_reg);
     end
   end
@@ -340,7 +361,8 @@ module bcp_control_spy (
   always @(*) begin
     buffer_word = {`BCP_WORD_W{1'b0}};
     for (index = 0; index < LINKS; index = index + 1) begin
-      if (buffer_link_reg == index[3:0]) buffer_word = ram_rdata[index*`BCP_WORD_W+:`BCP_WORD_W];
+      if (buffer_link_reg == index[LANE_W-1:0])
+        buffer_word = ram_rdata[index*`BCP_WORD_W+:`BCP_WORD_W];
     end
     if (!buffer_written_reg) buffer_word = {`BCP_WORD_W{1'b0}};
   end
@@ -351,7 +373,7 @@ module bcp_control_spy (
       buffer_read_reg ? (buffer_high_reg ? buffer_word[`BCP_WORD_W-1:DATA_W] : buffer_word[DATA_W-1:0]) :
       rdata_reg;
 
-  // the row's other fields are not captured, and the aligner's ZEROED bit is always clear
+  // the rows' other fields are not captured, and the aligner's ZEROED bit is always clear
   wire             unused_row;
   reg  [LINKS-1:0] word_status_zeroed;
 
@@ -361,11 +383,13 @@ module bcp_control_spy (
     end
   end
 
-  assign unused_row = &{1'b0, s_row_valid, seq_distance[`BCP_SEQ_W-2:0], word_status_zeroed};
+  assign unused_row = &{
+    1'b0, s_row_valid, s_strip_row_valid, seq_distance[`BCP_SEQ_W-2:0], word_status_zeroed
+  };
 
   // the region bits were decoded by the slave
   wire unused_region;
 
-  assign unused_region = &{1'b0, s_reg_addr[`BCP_REG_ADDR_W-1:14]};
+  assign unused_region = &{1'b0, s_reg_addr[14]};
 
 endmodule
