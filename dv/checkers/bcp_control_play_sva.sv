@@ -47,8 +47,9 @@ module bcp_control_play_lane_sva (
   a_sof_first :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && word_run == 0 |-> m_sof);
 
+  // checked on the word count, because a reset may cut a frame and the count restarts with it
   a_ten_words :
-  assert property (@(posedge clk) disable iff (!rst_n) m_sof |-> m_valid [* 10]);
+  assert property (@(posedge clk) disable iff (!rst_n) word_run != 0 && word_run < 10 |-> m_valid);
 
   a_no_eleventh :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_sof |-> word_run < 10);
@@ -93,11 +94,18 @@ module bcp_control_play_sva #(
     input logic [  `BCP_REG_DATA_W-1:0] m_reg_rdata,
     input logic [  $clog2(RECORDS)-1:0] record_wr_reg,
     input logic                         s_xing_valid,
-    input logic [   `BCP_NUM_LINKS-1:0] slot_due,
-    input logic [  $clog2(RECORDS)-1:0] record_rd_reg[0:`BCP_NUM_LINKS-1],
-    input logic [                  9:0] record_time  [       0:RECORDS-1],
-    input logic [                  9:0] now_reg,
-    input logic [`BCP_PLAY_DELAY_W-1:0] delay_reg    [0:`BCP_NUM_LINKS-1]
+    input logic [`BCP_NUM_ALL_LINKS-1:0] slot_due,
+    input logic [   $clog2(RECORDS)-1:0] record_rd_reg[0:`BCP_NUM_ALL_LINKS-1],
+    input logic [                   9:0] record_time  [           0:RECORDS-1],
+    input logic [                   9:0] now_reg,
+    input logic [ `BCP_PLAY_DELAY_W-1:0] delay_reg    [0:`BCP_NUM_ALL_LINKS-1],
+    input logic [`BCP_NUM_ALL_LINKS-1:0] enable_reg,
+    input logic [`BCP_NUM_ALL_LINKS-1:0] raw_reg,
+    input logic [`BCP_NUM_ALL_LINKS-1:0] lane_reg_en,
+    input logic [`BCP_NUM_ALL_LINKS-1:0] length_write,
+    input logic [`BCP_NUM_ALL_LINKS-1:0] delay_write,
+    input logic                          strip_region,
+    input logic                          request
 );
 
   // the unit answers every request in the next cycle, and only then
@@ -113,10 +121,34 @@ module bcp_control_play_sva #(
   a_quiet_rdata :
   assert property (@(posedge clk) disable iff (!rst_n) !m_reg_ack |-> m_reg_rdata == 0 && !m_reg_err);
 
+  // the strip region reaches lanes 12 to 21 only and has no common registers
+  localparam logic [`BCP_NUM_ALL_LINKS-1:0] STRIP_LANES = {
+    {`BCP_NUM_STRIP_LINKS{1'b1}}, {`BCP_NUM_LINKS{1'b0}}
+  };
+
+  a_strip_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request && strip_region |-> ((lane_reg_en | length_write | delay_write) & ~STRIP_LANES) == 0);
+
+  a_tower_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request && !strip_region |-> ((lane_reg_en | length_write | delay_write) & STRIP_LANES) == 0);
+
+  a_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0(lane_reg_en) && $onehot0(length_write | delay_write));
+
+  a_strip_no_common :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request && strip_region |=> $stable(enable_reg) && $stable(raw_reg));
+
+  c_strip_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) request && strip_region && lane_reg_en != 0);
+
   // no link falls a whole queue behind, and no record is passed over
   genvar link;
   generate
-    for (link = 0; link < `BCP_NUM_LINKS; link = link + 1) begin : g_link
+    for (link = 0; link < `BCP_NUM_ALL_LINKS; link = link + 1) begin : g_link
       logic [$clog2(RECORDS)-1:0] backlog;
       logic [9:0] age;
 
@@ -147,8 +179,11 @@ module bcp_control_spy_sva (
     input logic       word_valid_reg,
     input logic [3:0] word_index_reg,
     input logic       s_row_valid,
+    input logic       s_strip_row_valid,
     input logic       request,
     input logic       buffer_access,
+    input logic [4:0] window_lane,
+    input logic       strip_region,
     input logic       s_reg_write,
     input logic       done_reg
 );
@@ -160,12 +195,22 @@ module bcp_control_spy_sva (
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(word_valid_reg && request && buffer_access));
 
+  // a strip window reads lanes 12 to 21, a tower window lanes 0 to 11
+  a_read_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request && buffer_access |-> window_lane < `BCP_NUM_ALL_LINKS
+                   && (window_lane >= `BCP_FIRST_STRIP_LINK) == strip_region);
+
   a_no_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> !s_reg_write);
 
-  // word 9 meets the mapper's row of the same crossing
+  // word 9 meets both mappers' rows of the same crossing
   a_row_with_word9 :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg && word_index_reg == 9 |-> s_row_valid);
+
+  a_strip_row_with_word9 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   word_valid_reg && word_index_reg == 9 |-> s_strip_row_valid);
 
   a_counts :
   assert property (@(posedge clk) disable iff (!rst_n) stored_reg <= claimed_reg);
