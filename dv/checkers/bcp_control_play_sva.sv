@@ -86,14 +86,14 @@ module bcp_control_play_sva #(
     input logic clk,
     input logic rst_n,
 
-    input logic                         s_reg_sel,
-    input logic                         s_reg_write,
-    input logic                         s_reg_read,
-    input logic                         m_reg_ack,
-    input logic                         m_reg_err,
-    input logic [  `BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic [  $clog2(RECORDS)-1:0] record_wr_reg,
-    input logic                         s_xing_valid,
+    input logic                          s_reg_sel,
+    input logic                          s_reg_write,
+    input logic                          s_reg_read,
+    input logic                          m_reg_ack,
+    input logic                          m_reg_err,
+    input logic [   `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic [   $clog2(RECORDS)-1:0] record_wr_reg,
+    input logic                          s_xing_valid,
     input logic [`BCP_NUM_ALL_LINKS-1:0] slot_due,
     input logic [   $clog2(RECORDS)-1:0] record_rd_reg[0:`BCP_NUM_ALL_LINKS-1],
     input logic [                   9:0] record_time  [           0:RECORDS-1],
@@ -135,12 +135,18 @@ module bcp_control_play_sva #(
                    request && !strip_region |-> ((lane_reg_en | length_write | delay_write) & STRIP_LANES) == 0);
 
   a_one_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0(lane_reg_en) && $onehot0(length_write | delay_write));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      lane_reg_en
+  ) && $onehot0(
+      length_write | delay_write
+  ));
 
   a_strip_no_common :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   request && strip_region |=> $stable(enable_reg) && $stable(raw_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) request && strip_region |=> $stable(
+      enable_reg
+  ) && $stable(
+      raw_reg
+  ));
 
   c_strip_lane :
   cover property (@(posedge clk) disable iff (!rst_n) request && strip_region && lane_reg_en != 0);
@@ -197,9 +203,9 @@ module bcp_control_spy_sva (
 
   // a strip window reads lanes 12 to 21, a tower window lanes 0 to 11
   a_read_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   request && buffer_access |-> window_lane < `BCP_NUM_ALL_LINKS
-                   && (window_lane >= `BCP_FIRST_STRIP_LINK) == strip_region);
+  assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> window_lane <
+  `BCP_NUM_ALL_LINKS
+  && (window_lane >= `BCP_FIRST_STRIP_LINK) == strip_region);
 
   a_no_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> !s_reg_write);
