@@ -167,7 +167,8 @@ class control_model;
       6'h0C: return `BCP_RB_JET;
       6'h0E: return `BCP_RB_ENERGY;
       6'h10, 6'h11, 6'h12, 6'h13, 6'h14, 6'h15, 6'h16, 6'h17, 6'h18, 6'h19, 6'h1A, 6'h1B, 6'h1C,
-          6'h1D, 6'h1E, 6'h1F:
+          6'h1D, 6'h1E, 6'h1F, 6'h20, 6'h21, 6'h22, 6'h23, 6'h24, 6'h25, 6'h26, 6'h27, 6'h28, 6'h29,
+          6'h2A, 6'h2B, 6'h2C, 6'h2D, 6'h2E, 6'h2F:
       return UNIT_PLAY;
       default: return UNIT_NONE;
     endcase
@@ -244,7 +245,7 @@ class control_model;
           err   = write;
         end
         12'h004: begin
-          rdata = 32'h00010100;
+          rdata = 32'h00010200;
           err   = write;
         end
         12'h008: if (write) resync_now = wdata[0];
@@ -596,81 +597,99 @@ module tb;
   logic                                     irq;
 
   bcp_control dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .s_axil_awaddr         (s_axil_awaddr),
-      .s_axil_awvalid        (s_axil_awvalid),
-      .s_axil_awready        (s_axil_awready),
-      .s_axil_wdata          (s_axil_wdata),
-      .s_axil_wstrb          (s_axil_wstrb),
-      .s_axil_wvalid         (s_axil_wvalid),
-      .s_axil_wready         (s_axil_wready),
-      .s_axil_bresp          (s_axil_bresp),
-      .s_axil_bvalid         (s_axil_bvalid),
-      .s_axil_bready         (s_axil_bready),
-      .s_axil_araddr         (s_axil_araddr),
-      .s_axil_arvalid        (s_axil_arvalid),
-      .s_axil_arready        (s_axil_arready),
-      .s_axil_rdata          (s_axil_rdata),
-      .s_axil_rresp          (s_axil_rresp),
-      .s_axil_rvalid         (s_axil_rvalid),
-      .s_axil_rready         (s_axil_rready),
-      .s_timing_valid        (s_timing_valid),
-      .s_timing_bcr          (s_timing_bcr),
-      .s_timing_ecr          (s_timing_ecr),
-      .s_timing_accept       (s_timing_accept),
-      .m_reg_addr            (m_reg_addr),
-      .m_reg_wdata           (m_reg_wdata),
-      .m_reg_write           (m_reg_write),
-      .m_reg_read            (m_reg_read),
-      .m_reg_sel             (m_reg_sel),
-      .s_reg_rdata           (s_reg_rdata),
-      .s_reg_ack             (s_reg_ack),
-      .s_reg_err             (s_reg_err),
-      .m_xing_valid          (m_xing_valid),
-      .m_xing_bunch          (m_xing_bunch),
-      .m_xing_seq            (m_xing_seq),
-      .m_xing_accept         (m_xing_accept),
-      .m_xing_event          (m_xing_event),
-      .m_xing_commit         (m_xing_commit),
-      .m_timing_resync       (m_timing_resync),
-      .m_link_resync         (m_link_resync),
-      .m_commit_armed        (m_commit_armed),
-      .m_commit_pending      (m_commit_pending),
-      .s_commit_done         (s_commit_done),
-      .s_rx_locked           (s_rx_locked),
-      .s_rx_error            (s_rx_error),
-      .s_align_error         (s_align_error),
-      .s_strip_enable        (s_strip_enable),
-      .s_align_latency       (s_align_latency),
-      .s_readout_error       (s_readout_error),
-      .s_readout_busy        (s_readout_busy),
-      .s_readout_margin_short(s_readout_margin_short),
-      .irq                   (irq),
-      .m_play_select         (),
-      .m_play_valid          (),
-      .m_play_sof            (),
-      .m_play_data           (),
-      .s_release             (s_release),
-      .s_release_seq         (s_release_seq),
-      .s_aligned_valid       (1'b0),
-      .s_aligned_index       ('0),
-      .s_aligned_data        ('0),
-      .s_aligned_bunch       ('0),
-      .s_aligned_status      ('0),
-      .s_row_valid           (1'b0),
-      .s_row_zeroed          ('0),
-      .s_row_map_version     ('0)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_axil_awaddr          (s_axil_awaddr),
+      .s_axil_awvalid         (s_axil_awvalid),
+      .s_axil_awready         (s_axil_awready),
+      .s_axil_wdata           (s_axil_wdata),
+      .s_axil_wstrb           (s_axil_wstrb),
+      .s_axil_wvalid          (s_axil_wvalid),
+      .s_axil_wready          (s_axil_wready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_araddr          (s_axil_araddr),
+      .s_axil_arvalid         (s_axil_arvalid),
+      .s_axil_arready         (s_axil_arready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .s_timing_valid         (s_timing_valid),
+      .s_timing_bcr           (s_timing_bcr),
+      .s_timing_ecr           (s_timing_ecr),
+      .s_timing_accept        (s_timing_accept),
+      .m_reg_addr             (m_reg_addr),
+      .m_reg_wdata            (m_reg_wdata),
+      .m_reg_write            (m_reg_write),
+      .m_reg_read             (m_reg_read),
+      .m_reg_sel              (m_reg_sel),
+      .s_reg_rdata            (s_reg_rdata),
+      .s_reg_ack              (s_reg_ack),
+      .s_reg_err              (s_reg_err),
+      .m_xing_valid           (m_xing_valid),
+      .m_xing_bunch           (m_xing_bunch),
+      .m_xing_seq             (m_xing_seq),
+      .m_xing_accept          (m_xing_accept),
+      .m_xing_event           (m_xing_event),
+      .m_xing_commit          (m_xing_commit),
+      .m_timing_resync        (m_timing_resync),
+      .m_link_resync          (m_link_resync),
+      .m_commit_armed         (m_commit_armed),
+      .m_commit_pending       (m_commit_pending),
+      .s_commit_done          (s_commit_done),
+      .s_rx_locked            (s_rx_locked),
+      .s_rx_error             (s_rx_error),
+      .s_align_error          (s_align_error),
+      .s_strip_enable         (s_strip_enable),
+      .s_align_latency        (s_align_latency),
+      .s_readout_error        (s_readout_error),
+      .s_readout_busy         (s_readout_busy),
+      .s_readout_margin_short (s_readout_margin_short),
+      .irq                    (irq),
+      .m_play_select          (),
+      .m_play_valid           (),
+      .m_play_sof             (),
+      .m_play_data            (),
+      .s_release              (s_release),
+      .s_release_seq          (s_release_seq),
+      .s_aligned_valid        (1'b0),
+      .s_aligned_index        ('0),
+      .s_aligned_data         ('0),
+      .s_aligned_bunch        ('0),
+      .s_aligned_status       ('0),
+      .s_aligned_strip_data   ('0),
+      .s_row_valid            (1'b0),
+      .s_row_zeroed           ('0),
+      .s_row_map_version      ('0),
+      .s_strip_row_valid      (1'b0),
+      .s_strip_row_zeroed     ('0),
+      .s_strip_row_map_version('0)
   );
 
-  // answers of the playback and spy region after reset, before any write to it
-  function automatic bit [1:0] play_idle_resp(bit [17:0] addr, bit write);
+  // answers of the playback and spy regions after reset, before any write to them; a read
+  // returns 0 except PLAY_LENGTH, whose reset value is 1
+  function automatic bit [1:0] play_idle_resp(bit [17:0] addr, bit write, bit [31:0] wdata);
     bit [17:0] a = {addr[17:2], 2'b00};
     if (a == 18'h10000 || a == 18'h10004 || a == 18'h10008 || a == 18'h1010C)
       return (write && a != 18'h10000 && a != 18'h10004) ? 2'b10 : 2'b00;
-    if (a >= 18'h1A000) return write ? 2'b10 : 2'b00;
+    if (a >= 18'h1A000 && a < 18'h20000) return write ? 2'b10 : 2'b00;
+    if (a[17:16] == 2'b10) begin
+      if (a >= 18'h20040 && a < 18'h20068)
+        return (write && (wdata == 0 || wdata > 25)) ? 2'b10 : 2'b00;
+      if (a >= 18'h20080 && a < 18'h200A8) return (write && wdata > 255) ? 2'b10 : 2'b00;
+      if (a >= 18'h24000 && a < 18'h29000) return 2'b00;
+      if (a >= 18'h2A000 && a < 18'h2F000) return write ? 2'b10 : 2'b00;
+      return 2'b10;
+    end
     $fatal(1, "playback and spy address %05h is not modelled in this bench", a);
     return 2'b10;
+  endfunction
+
+  function automatic bit [31:0] play_idle_data(bit [17:0] addr);
+    bit [17:0] a = {addr[17:2], 2'b00};
+    return (a >= 18'h20040 && a < 18'h20068) ? 32'd1 : 32'd0;
   endfunction
 
   // bench state
@@ -1041,8 +1060,8 @@ module tb;
           answer = '{
               write: write,
               addr: addr,
-              resp: play_idle_resp(addr, write),
-              data: 0,
+              resp: play_idle_resp(addr, write, wdata),
+              data: write ? 32'd0 : play_idle_data(addr),
               earliest: cycle + 2
           };
           answers.push_back(answer);
@@ -1367,7 +1386,7 @@ module tb;
         4: addr = 18'h0A000 + 18'(test_rng.range(0, 1023) * 4);
         5: begin
           addr = 18'(test_rng.range(0, 65535) * 4);
-          if (addr[17:16] == 2'b01) addr[17] = 1'b1;
+          if (addr[17:16] != 2'b00) addr[17:16] = 2'b11;
         end
         6: addr = test_rng.chance(500) ? 18'h02000 : 18'h0A00C;
         7: addr = 18'h048FC + 18'(test_rng.range(0, 2) * 4);
@@ -1384,7 +1403,7 @@ module tb;
   task automatic test_reset_values();
     reg_t regs[] = '{
         '{18'h000, "ID", "RO", 32'h42435031, 0},
-        '{18'h004, "VERSION", "RO", 32'h00010100, 0},
+        '{18'h004, "VERSION", "RO", 32'h00010200, 0},
         '{18'h008, "CONTROL", "WO", 0, 0},
         '{18'h00C, "STATUS", "RO", 0, 0},
         '{18'h010, "BUNCH", "RO", 0, 0},
@@ -1468,6 +1487,35 @@ module tb;
     expect_word("ERROR_STATUS after W1C", data, 0);
   endtask
 
+  // one access of a region check; playback and spy answer inside the unit with no request
+  task automatic check_route(route_t route, bit write);
+    bit [31:0] data;
+    bit [31:0] wdata;
+    bit [ 1:0] resp;
+    last_unit = UNIT_NONE;
+    last_sel  = 0;
+    if (write) begin
+      wdata = 32'(test_rng.next());
+      axi_write(route.addr, wdata, resp);
+    end else begin
+      axi_read(route.addr, data, resp);
+    end
+    if (route.unit == UNIT_PLAY) begin
+      if (last_unit != UNIT_NONE || resp != play_idle_resp(route.addr, write, wdata)) begin
+        $error("%s of %05h went to unit %0d with response %0d, expected no request and %0d",
+               write ? "write" : "read", route.addr, last_unit, resp, play_idle_resp(
+               route.addr, write, wdata));
+        mismatches++;
+      end
+      if (route.addr[17:16] == 2'b10)
+        model.hit(resp == 2'b00 ? "strip_play_okay" : "strip_play_refused");
+    end else if (last_unit != route.unit || (resp == 2'b00) != (route.unit >= 0)) begin
+      $error("%s of %05h went to unit %0d with response %0d, expected unit %0d",
+             write ? "write" : "read", route.addr, last_unit, resp, route.unit);
+      mismatches++;
+    end
+  endtask
+
   task automatic test_regions();
     route_t routes[] = '{
         '{18'h01000, `BCP_RB_RX},
@@ -1499,7 +1547,9 @@ module tb;
         '{18'h1010C, UNIT_PLAY},
         '{18'h1A000, UNIT_PLAY},
         '{18'h1FFFC, UNIT_PLAY},
-        '{18'h20000, UNIT_NONE},
+        '{18'h20000, UNIT_PLAY},
+        '{18'h2FFFC, UNIT_PLAY},
+        '{18'h30000, UNIT_NONE},
         '{18'h3FFFC, UNIT_NONE}
     };
     bit [31:0] data;
@@ -1510,23 +1560,7 @@ module tb;
     unit_err_per_mille = 0;
     late_per_mille = 0;
     foreach (routes[i]) begin
-      for (int write = 0; write < 2; write++) begin
-        last_unit = UNIT_NONE;
-        if (write) axi_write(routes[i].addr, 32'(test_rng.next()), resp);
-        else axi_read(routes[i].addr, data, resp);
-        if (routes[i].unit == UNIT_PLAY) begin
-          if (last_unit != UNIT_NONE || resp != play_idle_resp(routes[i].addr, write)) begin
-            $error("%s of %05h went to unit %0d with response %0d, expected no request and %0d",
-                   write ? "write" : "read", routes[i].addr, last_unit, resp, play_idle_resp(
-                   routes[i].addr, write));
-            mismatches++;
-          end
-        end else if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
-          $error("%s of %05h went to unit %0d with response %0d, expected unit %0d",
-                 write ? "write" : "read", routes[i].addr, last_unit, resp, routes[i].unit);
-          mismatches++;
-        end
-      end
+      for (int write = 0; write < 2; write++) check_route(routes[i], write);
     end
 
     // unit errors, late answers and no answer at all
@@ -1535,11 +1569,12 @@ module tb;
     late_per_mille = 200;
     repeat (300) begin
       bit [17:0] addr = 18'(test_rng.range(0, 65535) * 4);
-      if (addr[17:16] == 2'b01) addr[17] = 1'b1;
+      if (addr[17:16] != 2'b00) addr[17:16] = 2'b11;
       if (test_rng.chance(500)) axi_read(addr, data, resp);
       else axi_write(addr, 32'(test_rng.next()), resp);
     end
-    require('{"timeout", "unit_error", "late_answer", "unmapped", "rx_link_refused"});
+    require('{"timeout", "unit_error", "late_answer", "unmapped", "rx_link_refused",
+            "strip_play_refused"});
   endtask
 
   task automatic arm_commit(int distance, int done_delay);
@@ -2368,10 +2403,21 @@ module tb;
     routes.push_back('{18'h0627C, `BCP_RB_STRIP_MAP});
     routes.push_back('{18'h02010, `BCP_RB_ALIGN});
     routes.push_back('{18'h0A018, `BCP_RB_PIPE});
-    routes.push_back('{18'h20000, UNIT_NONE});
-    routes.push_back('{18'h20040, UNIT_NONE});
-    routes.push_back('{18'h24000, UNIT_NONE});
-    routes.push_back('{18'h2A000, UNIT_NONE});
+    routes.push_back('{18'h20000, UNIT_PLAY});
+    routes.push_back('{18'h20040, UNIT_PLAY});
+    routes.push_back('{18'h24000, UNIT_PLAY});
+    routes.push_back('{18'h2A000, UNIT_PLAY});
+    routes.push_back('{18'h20008, UNIT_PLAY});
+    routes.push_back('{18'h20064, UNIT_PLAY});
+    routes.push_back('{18'h20068, UNIT_PLAY});
+    routes.push_back('{18'h200A4, UNIT_PLAY});
+    routes.push_back('{18'h200A8, UNIT_PLAY});
+    routes.push_back('{18'h20100, UNIT_PLAY});
+    routes.push_back('{18'h28FFC, UNIT_PLAY});
+    routes.push_back('{18'h29000, UNIT_PLAY});
+    routes.push_back('{18'h2EFFC, UNIT_PLAY});
+    routes.push_back('{18'h2F000, UNIT_PLAY});
+    routes.push_back('{18'h30000, UNIT_NONE});
 
     regular_strobes();
     silent_per_mille   = 0;
@@ -2379,15 +2425,7 @@ module tb;
     late_per_mille     = 0;
     foreach (routes[i]) begin
       for (int write = 0; write < 2; write++) begin
-        last_unit = UNIT_NONE;
-        last_sel  = 0;
-        if (write) axi_write(routes[i].addr, 32'(test_rng.next()), resp);
-        else axi_read(routes[i].addr, data, resp);
-        if (last_unit != routes[i].unit || (resp == 2'b00) != (routes[i].unit >= 0)) begin
-          $error("%s of %05h went to unit %0d with response %0d, expected unit %0d",
-                 write ? "write" : "read", routes[i].addr, last_unit, resp, routes[i].unit);
-          mismatches++;
-        end
+        check_route(routes[i], write);
         if (routes[i].unit == `BCP_RB_STRIP_MAP && last_sel != `BCP_RB_UNITS'(9'h100)) begin
           $error("%s of %05h raised select %b, expected bit 8 only", write ? "write" : "read",
                  routes[i].addr, last_sel);
@@ -2428,7 +2466,8 @@ module tb;
       axi_write(shadows[i], 32'(test_rng.next()) & 32'h3FF, resp);
       expect_resp("shadow write after commit", resp, 2'b00);
     end
-    require('{"rx_strip_link", "rx_link_refused", "strip_map", "shadow_refused", "commit_done"});
+    require('{"rx_strip_link", "rx_link_refused", "strip_map", "shadow_refused", "commit_done",
+            "strip_play_okay", "strip_play_refused"});
   endtask
 
   task automatic test_random(int operations);
