@@ -30,135 +30,147 @@ endclass
 // model of the interface specification, sections Test-pattern playback and spy capture,
 // Register map and Collisions
 module tb;
-  localparam int LINKS = 12;
+  localparam int LINKS = 22;
+  localparam int TOWERS = 12;
+  localparam int STRIPS = 10;
   localparam int WORDS = 10;
   localparam longint NEVER = -1000;
   localparam bit [17:0] BASE = 18'h10000;
+  localparam bit [17:0] STRIP_BASE = 18'h20000;
 
   bit clk = 0;
   always #5 clk = ~clk;
 
-  logic                          rst_n;
-  logic [  `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic                          s_axil_awvalid;
-  logic                          s_axil_awready;
-  logic [   `BCP_REG_DATA_W-1:0] s_axil_wdata;
-  logic [                   3:0] s_axil_wstrb;
-  logic                          s_axil_wvalid;
-  logic                          s_axil_wready;
-  logic [                   1:0] s_axil_bresp;
-  logic                          s_axil_bvalid;
-  logic                          s_axil_bready;
-  logic [  `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic                          s_axil_arvalid;
-  logic                          s_axil_arready;
-  logic [   `BCP_REG_DATA_W-1:0] s_axil_rdata;
-  logic [                   1:0] s_axil_rresp;
-  logic                          s_axil_rvalid;
-  logic                          s_axil_rready;
-  logic                          s_timing_valid;
-  logic [   `BCP_REG_ADDR_W-1:0] m_reg_addr;
-  logic [   `BCP_REG_DATA_W-1:0] m_reg_wdata;
-  logic                          m_reg_write;
-  logic                          m_reg_read;
-  logic [     `BCP_RB_UNITS-1:0] m_reg_sel;
-  logic                          m_xing_valid;
-  logic [      `BCP_BUNCH_W-1:0] m_xing_bunch;
-  logic [        `BCP_SEQ_W-1:0] m_xing_seq;
-  logic                          m_xing_accept;
-  logic [      `BCP_EVENT_W-1:0] m_xing_event;
-  logic                          m_xing_commit;
-  logic                          m_timing_resync;
-  logic [`BCP_NUM_ALL_LINKS-1:0] m_link_resync;
-  logic                          m_commit_armed;
-  logic                          m_commit_pending;
-  logic                          irq;
-  logic [    `BCP_NUM_LINKS-1:0] m_play_select;
-  logic [    `BCP_NUM_LINKS-1:0] m_play_valid;
-  logic [    `BCP_NUM_LINKS-1:0] m_play_sof;
-  logic [ `BCP_LINKS_DATA_W-1:0] m_play_data;
-  logic                          s_release;
-  logic [        `BCP_SEQ_W-1:0] s_release_seq;
-  logic                          s_aligned_valid;
-  logic [ `BCP_WORD_INDEX_W-1:0] s_aligned_index;
-  logic [ `BCP_LINKS_DATA_W-1:0] s_aligned_data;
-  logic [      `BCP_BUNCH_W-1:0] s_aligned_bunch;
-  logic [       `BCP_LSTS_W-1:0] s_aligned_status;
-  logic                          s_row_valid;
-  logic [    `BCP_NUM_LINKS-1:0] s_row_zeroed;
-  logic [`BCP_MAP_VERSION_W-1:0] s_row_map_version;
+  logic                               rst_n;
+  logic [       `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                               s_axil_awvalid;
+  logic                               s_axil_awready;
+  logic [        `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                        3:0] s_axil_wstrb;
+  logic                               s_axil_wvalid;
+  logic                               s_axil_wready;
+  logic [                        1:0] s_axil_bresp;
+  logic                               s_axil_bvalid;
+  logic                               s_axil_bready;
+  logic [       `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                               s_axil_arvalid;
+  logic                               s_axil_arready;
+  logic [        `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                        1:0] s_axil_rresp;
+  logic                               s_axil_rvalid;
+  logic                               s_axil_rready;
+  logic                               s_timing_valid;
+  logic [        `BCP_REG_ADDR_W-1:0] m_reg_addr;
+  logic [        `BCP_REG_DATA_W-1:0] m_reg_wdata;
+  logic                               m_reg_write;
+  logic                               m_reg_read;
+  logic [          `BCP_RB_UNITS-1:0] m_reg_sel;
+  logic                               m_xing_valid;
+  logic [           `BCP_BUNCH_W-1:0] m_xing_bunch;
+  logic [             `BCP_SEQ_W-1:0] m_xing_seq;
+  logic                               m_xing_accept;
+  logic [           `BCP_EVENT_W-1:0] m_xing_event;
+  logic                               m_xing_commit;
+  logic                               m_timing_resync;
+  logic [     `BCP_NUM_ALL_LINKS-1:0] m_link_resync;
+  logic                               m_commit_armed;
+  logic                               m_commit_pending;
+  logic                               irq;
+  logic [     `BCP_NUM_ALL_LINKS-1:0] m_play_select;
+  logic [     `BCP_NUM_ALL_LINKS-1:0] m_play_valid;
+  logic [     `BCP_NUM_ALL_LINKS-1:0] m_play_sof;
+  logic [  `BCP_ALL_LINKS_DATA_W-1:0] m_play_data;
+  logic                               s_release;
+  logic [             `BCP_SEQ_W-1:0] s_release_seq;
+  logic                               s_aligned_valid;
+  logic [      `BCP_WORD_INDEX_W-1:0] s_aligned_index;
+  logic [      `BCP_LINKS_DATA_W-1:0] s_aligned_data;
+  logic [           `BCP_BUNCH_W-1:0] s_aligned_bunch;
+  logic [        `BCP_ALL_LSTS_W-1:0] s_aligned_status;
+  logic [`BCP_STRIP_LINKS_DATA_W-1:0] s_aligned_strip_data;
+  logic                               s_row_valid;
+  logic [         `BCP_NUM_LINKS-1:0] s_row_zeroed;
+  logic [     `BCP_MAP_VERSION_W-1:0] s_row_map_version;
+  logic                               s_strip_row_valid;
+  logic [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed;
+  logic [     `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version;
 
   bcp_control dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .s_timing_valid   (s_timing_valid),
-      .s_timing_bcr     (1'b0),
-      .s_timing_ecr     (1'b0),
-      .s_timing_accept  (1'b0),
-      .m_reg_addr       (m_reg_addr),
-      .m_reg_wdata      (m_reg_wdata),
-      .m_reg_write      (m_reg_write),
-      .m_reg_read       (m_reg_read),
-      .m_reg_sel        (m_reg_sel),
-      .s_reg_rdata      ('0),
-      .s_reg_ack        ('0),
-      .s_reg_err        ('0),
-      .m_xing_valid     (m_xing_valid),
-      .m_xing_bunch     (m_xing_bunch),
-      .m_xing_seq       (m_xing_seq),
-      .m_xing_accept    (m_xing_accept),
-      .m_xing_event     (m_xing_event),
-      .m_xing_commit    (m_xing_commit),
-      .m_timing_resync  (m_timing_resync),
-      .m_link_resync    (m_link_resync),
-      .m_commit_armed   (m_commit_armed),
-      .m_commit_pending (m_commit_pending),
-      .s_commit_done    (1'b0),
-      .s_rx_locked      ('0),
-      .s_rx_error       ('0),
-      .s_align_error    ('0),
-      .s_strip_enable   ('0),
-      .s_align_latency  (8'd40),
-      .s_readout_error  ('0),
-      .s_readout_busy   (1'b0),
-      .irq              (irq),
-      .m_play_select    (m_play_select),
-      .m_play_valid     (m_play_valid),
-      .m_play_sof       (m_play_sof),
-      .m_play_data      (m_play_data),
-      .s_release        (s_release),
-      .s_release_seq    (s_release_seq),
-      .s_aligned_valid  (s_aligned_valid),
-      .s_aligned_index  (s_aligned_index),
-      .s_aligned_data   (s_aligned_data),
-      .s_aligned_bunch  (s_aligned_bunch),
-      .s_aligned_status (s_aligned_status),
-      .s_row_valid      (s_row_valid),
-      .s_row_zeroed     (s_row_zeroed),
-      .s_row_map_version(s_row_map_version)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_axil_awaddr          (s_axil_awaddr),
+      .s_axil_awvalid         (s_axil_awvalid),
+      .s_axil_awready         (s_axil_awready),
+      .s_axil_wdata           (s_axil_wdata),
+      .s_axil_wstrb           (s_axil_wstrb),
+      .s_axil_wvalid          (s_axil_wvalid),
+      .s_axil_wready          (s_axil_wready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_araddr          (s_axil_araddr),
+      .s_axil_arvalid         (s_axil_arvalid),
+      .s_axil_arready         (s_axil_arready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .s_timing_valid         (s_timing_valid),
+      .s_timing_bcr           (1'b0),
+      .s_timing_ecr           (1'b0),
+      .s_timing_accept        (1'b0),
+      .m_reg_addr             (m_reg_addr),
+      .m_reg_wdata            (m_reg_wdata),
+      .m_reg_write            (m_reg_write),
+      .m_reg_read             (m_reg_read),
+      .m_reg_sel              (m_reg_sel),
+      .s_reg_rdata            ('0),
+      .s_reg_ack              ('0),
+      .s_reg_err              ('0),
+      .m_xing_valid           (m_xing_valid),
+      .m_xing_bunch           (m_xing_bunch),
+      .m_xing_seq             (m_xing_seq),
+      .m_xing_accept          (m_xing_accept),
+      .m_xing_event           (m_xing_event),
+      .m_xing_commit          (m_xing_commit),
+      .m_timing_resync        (m_timing_resync),
+      .m_link_resync          (m_link_resync),
+      .m_commit_armed         (m_commit_armed),
+      .m_commit_pending       (m_commit_pending),
+      .s_commit_done          (1'b0),
+      .s_rx_locked            ('0),
+      .s_rx_error             ('0),
+      .s_align_error          ('0),
+      .s_strip_enable         ('0),
+      .s_align_latency        (8'd40),
+      .s_readout_error        ('0),
+      .s_readout_busy         (1'b0),
+      .irq                    (irq),
+      .m_play_select          (m_play_select),
+      .m_play_valid           (m_play_valid),
+      .m_play_sof             (m_play_sof),
+      .m_play_data            (m_play_data),
+      .s_release              (s_release),
+      .s_release_seq          (s_release_seq),
+      .s_aligned_valid        (s_aligned_valid),
+      .s_aligned_index        (s_aligned_index),
+      .s_aligned_data         (s_aligned_data),
+      .s_aligned_bunch        (s_aligned_bunch),
+      .s_aligned_status       (s_aligned_status),
+      .s_aligned_strip_data   (s_aligned_strip_data),
+      .s_row_valid            (s_row_valid),
+      .s_row_zeroed           (s_row_zeroed),
+      .s_row_map_version      (s_row_map_version),
+      .s_strip_row_valid      (s_strip_row_valid),
+      .s_strip_row_zeroed     (s_strip_row_zeroed),
+      .s_strip_row_map_version(s_strip_row_map_version)
   );
 
   // bench state
   tb_rng  bus_rng;
   tb_rng  test_rng;
   tb_rng  data_rng;
+  tb_rng  strip_rng;
   int     seed;
   string  test_name;
   longint cycle;
@@ -182,22 +194,25 @@ module tb;
   typedef struct {
     int seq;
     int bunch;
-    bit [`BCP_LINKS_DATA_W-1:0] words[WORDS];
-    bit [`BCP_LSTS_W-1:0] status;
+    bit [`BCP_ALL_LINKS_DATA_W-1:0] words[WORDS];
+    bit [`BCP_ALL_LSTS_W-1:0] status;
     bit [LINKS-1:0] zeroed;
+    bit [STRIPS-1:0] disabled;
     bit [7:0] version;
   } release_t;
-  release_t             releases    [longint];
-  bit       [      7:0] map_version;
+  release_t              releases       [longint];
+  bit       [       7:0] map_version;
+  // strip links the aligner leaves out: zeros, status 0, never zeroed
+  bit       [STRIPS-1:0] strip_disabled;
 
   // playback model
-  bit       [LINKS-1:0] play_enable;
-  bit       [LINKS-1:0] play_raw;
-  int                   play_length [LINKS];
-  int                   play_delay  [LINKS];
-  bit       [     31:0] hold;
-  bit       [     63:0] buffer      [LINKS]   [256];
-  bit                   written     [LINKS]   [256];
+  bit       [ LINKS-1:0] play_enable;
+  bit       [ LINKS-1:0] play_raw;
+  int                    play_length    [LINKS];
+  int                    play_delay     [LINKS];
+  bit       [      31:0] hold;
+  bit       [      63:0] buffer         [LINKS]   [256];
+  bit                    written        [LINKS]   [256];
 
   typedef struct {
     longint sample;
@@ -235,12 +250,17 @@ module tb;
 
   // transfer acting in this cycle (handshake in the previous one)
   bit                 act_valid;
+  bit                 hold_strip;
   bit                 act_write;
   bit     [     17:0] act_addr;
   bit     [     31:0] act_data;
   bit     [      1:0] expect_resp;
   bit     [     31:0] expect_rdata;
   bit                 expect_known;
+
+  function automatic bit play_region(bit [17:0] addr);
+    return addr[17:16] == 2'b01 || addr[17:16] == 2'b10;
+  endfunction
 
   function automatic void hit(string name);
     if (cover_count.exists(name)) cover_count[name]++;
@@ -266,6 +286,7 @@ module tb;
     play_enable = 0;
     play_raw = 0;
     hold = 0;
+    hold_strip = 0;
     for (int i = 0; i < LINKS; i++) begin
       play_length[i] = 1;
       play_delay[i]  = 0;
@@ -307,6 +328,7 @@ module tb;
       words[9][31:0] = frame_crc(words);
     end
     for (int w = 0; w < WORDS; w++) expect_word[i][slot+w] = {w == 0, words[w]};
+    if (i >= TOWERS) hit(raw ? "strip_raw_frame" : "strip_frame");
   endfunction
 
   // a slot is pending from its sample until its slot cycle, or, when the ten-cycle rule drops
@@ -392,6 +414,7 @@ module tb;
             4'd0, r.version, 12'(r.bunch), r.zeroed[i], r.status[8*i+:7], r.words[9][64*i+:32]
           };
         end
+        if (r.disabled != 0) hit("spy_disabled_strip");
         if (10 * k + 10 > spy_high_water) spy_high_water = 10 * k + 10;
         if (k == 0) spy_first_bunch = r.bunch;
         spy_stored = k + 1;
@@ -408,29 +431,33 @@ module tb;
   // register access acting in this cycle
 
   function automatic void access (longint now);
+    bit strip = act_addr[17:16] == 2'b10;
     bit [15:0] offset = {act_addr[15:2], 2'b00};
+    int region_links = strip ? STRIPS : TOWERS;
+    int first = strip ? TOWERS : 0;
     bit [31:0] data = 0;
     bit err = 0;
     int link;
     int word;
 
+    if (strip) hit("strip_access");
     if (offset < 16'h0100) begin
-      link = (offset >> 2) & 15;
-      case (offset)
+      link = first + ((offset >> 2) & 15);
+      case (strip ? 16'hFFFF : offset)
         16'h000: begin
-          data = {20'd0, play_enable};
-          if (act_write) play_enable = act_data[11:0];
+          data = {10'd0, play_enable};
+          if (act_write) play_enable = act_data[21:0];
         end
         16'h004: begin
-          data = {20'd0, play_raw};
-          if (act_write) play_raw = act_data[11:0];
+          data = {10'd0, play_raw};
+          if (act_write) play_raw = act_data[21:0];
         end
         16'h008: begin
           for (int i = 0; i < LINKS; i++) data[i] = active[i];
           err = act_write;
         end
         default: begin
-          if (offset >= 16'h040 && offset < 16'h070) begin
+          if (offset >= 16'h040 && offset < 16'h040 + 4 * region_links) begin
             if (play_enable[link] || active[link]) begin
               err = 1;
               hit("busy_refused");
@@ -441,7 +468,7 @@ module tb;
               play_length[link] = act_data;
             end
             data = play_length[link];
-          end else if (offset >= 16'h080 && offset < 16'h0B0) begin
+          end else if (offset >= 16'h080 && offset < 16'h080 + 4 * region_links) begin
             if (play_enable[link] || active[link]) begin
               err = 1;
               hit("busy_refused");
@@ -469,7 +496,7 @@ module tb;
         end
       endcase
     end else if (offset < 16'h0200) begin
-      case (offset)
+      case (strip ? 16'hFFFF : offset)
         16'h100: begin
           data = spy_start;
           if (act_write) begin
@@ -543,35 +570,40 @@ module tb;
           hit("unlisted");
         end
       endcase
-    end else if (offset >= 16'h4000 && offset < 16'hA000) begin
-      link = (offset - 16'h4000) >> 11;
+    end else if (offset >= 16'h4000 && offset < 16'h4000 + 16'h800 * region_links) begin
+      link = first + ((offset - 16'h4000) >> 11);
       word = offset[10:3];
       if (play_enable[link] || active[link]) begin
         err = 1;
         hit("buffer_busy_refused");
       end else if (act_write && !offset[2]) begin
         hold = act_data;
+        hold_strip = strip;
       end else if (act_write) begin
         buffer[link][word]  = {act_data, hold};
         written[link][word] = 1;
         hit("buffer_write");
+        if (hold_strip != strip) hit(strip ? "hold_tower_to_strip" : "hold_strip_to_tower");
       end else begin
         bit [63:0] value = written[link][word] ? buffer[link][word] : 64'd0;
         data = offset[2] ? value[63:32] : value[31:0];
         if (!written[link][word]) hit("buffer_unwritten");
       end
-    end else if (offset >= 16'hA000) begin
-      link = (offset - 16'hA000) >> 11;
+    end else if (offset >= 16'hA000 && offset < 16'hA000 + 16'h800 * region_links) begin
+      link = first + ((offset - 16'hA000) >> 11);
       word = offset[10:3];
       if (act_write) begin
         err = 1;
       end else if (spy_running) begin
         err = 1;
-        hit("spy_read_refused");
+        hit(strip ? "spy_read_refused_strip" : "spy_read_refused");
       end else begin
         bit [63:0] value = (word < spy_high_water) ? spy_buffer[link][word] : 64'd0;
         data = offset[2] ? value[63:32] : value[31:0];
-        if (word < spy_high_water) hit("spy_read");
+        if (word < spy_high_water) hit(strip ? "spy_read_strip" : "spy_read");
+        if (word < spy_high_water && word % 10 == 9 && strip && value[39:32] == 0) begin
+          hit("spy_read_disabled_strip");
+        end
       end
     end else begin
       err = 1;
@@ -675,6 +707,8 @@ module tb;
           end
           expect_word[i].delete(cycle);
         end
+        if (|m_play_valid[TOWERS-1:0] && |m_play_valid[LINKS-1:TOWERS])
+          hit("tower_and_strip_words");
         begin
           automatic bit [`BCP_NUM_ALL_LINKS-1:0] e = link_resync_write;
           if (expect_resync.exists(cycle)) e = e | expect_resync[cycle];
@@ -701,12 +735,12 @@ module tb;
     // handshakes of this cycle act in the next
     act_valid <= 0;
     link_resync_write <= 0;
-    if (rst_n && s_axil_awvalid && s_axil_awready && s_axil_awaddr[17:16] == 2'b01) begin
+    if (rst_n && s_axil_awvalid && s_axil_awready && play_region(s_axil_awaddr)) begin
       act_valid <= 1;
       act_write <= 1;
       act_addr  <= s_axil_awaddr;
       act_data  <= s_axil_wdata;
-    end else if (rst_n && s_axil_arvalid && s_axil_arready && s_axil_araddr[17:16] == 2'b01) begin
+    end else if (rst_n && s_axil_arvalid && s_axil_arready && play_region(s_axil_araddr)) begin
       act_valid <= 1;
       act_write <= 0;
       act_addr  <= s_axil_araddr;
@@ -724,6 +758,7 @@ module tb;
     s_release <= 0;
     s_aligned_valid <= 0;
     s_row_valid <= 0;
+    s_strip_row_valid <= 0;
     if (!rst_n) begin
       release_plan.delete();
       last_release <= NEVER;
@@ -741,12 +776,27 @@ module tb;
           x.seq   = r.seq;
           x.bunch = r.bunch;
           for (int w = 0; w < WORDS; w++) begin
-            for (int i = 0; i < LINKS; i++) x.words[w][64*i+:64] = data_rng.next();
+            for (int i = 0; i < TOWERS; i++) x.words[w][64*i+:64] = data_rng.next();
           end
-          for (int i = 0; i < LINKS; i++) x.status[8*i+:8] = {1'b0, 7'(data_rng.next())};
-          x.zeroed = 12'(data_rng.next());
+          for (int i = 0; i < TOWERS; i++) x.status[8*i+:8] = {1'b0, 7'(data_rng.next())};
+          x.zeroed[TOWERS-1:0] = 12'(data_rng.next());
           if (data_rng.chance(100)) map_version = map_version + 1;
           x.version = map_version;
+          // strip links from their own generator, so the tower words stay as they were
+          if (strip_rng.chance(100)) strip_disabled = STRIPS'(strip_rng.next());
+          for (int w = 0; w < WORDS; w++) begin
+            for (int i = TOWERS; i < LINKS; i++) x.words[w][64*i+:64] = strip_rng.next();
+          end
+          for (int i = TOWERS; i < LINKS; i++) x.status[8*i+:8] = {1'b0, 7'(strip_rng.next())};
+          x.zeroed[LINKS-1:TOWERS] = STRIPS'(strip_rng.next());
+          x.disabled = strip_disabled;
+          for (int j = 0; j < STRIPS; j++) begin
+            if (strip_disabled[j]) begin
+              for (int w = 0; w < WORDS; w++) x.words[w][64*(TOWERS+j)+:64] = 64'd0;
+              x.status[8*(TOWERS+j)+:8] = 8'd0;
+              x.zeroed[TOWERS+j] = 1'b0;
+            end
+          end
           releases[cycle+1] = x;
           s_release <= 1;
           s_release_seq <= 10'(r.seq);
@@ -761,18 +811,22 @@ module tb;
       for (int w = 0; w < WORDS; w++) begin
         if (releases.exists(cycle + 1 - 2 - w)) begin
           automatic release_t x = releases[cycle+1-2-w];
-          s_aligned_valid  <= 1;
-          s_aligned_index  <= 4'(w);
-          s_aligned_data   <= x.words[w];
-          s_aligned_bunch  <= 12'(x.bunch);
-          s_aligned_status <= (w == 9) ? x.status : `BCP_LSTS_W'(data_rng.next());
+          s_aligned_valid <= 1;
+          s_aligned_index <= 4'(w);
+          s_aligned_data <= x.words[w][`BCP_LINKS_DATA_W-1:0];
+          s_aligned_strip_data <= x.words[w][`BCP_ALL_LINKS_DATA_W-1:`BCP_LINKS_DATA_W];
+          s_aligned_bunch <= 12'(x.bunch);
+          s_aligned_status <= (w == 9) ? x.status : `BCP_ALL_LSTS_W'(data_rng.next());
         end
       end
       if (releases.exists(cycle + 1 - 12)) begin
         automatic release_t x = releases[cycle+1-12];
         s_row_valid <= 1;
-        s_row_zeroed <= x.zeroed;
+        s_row_zeroed <= x.zeroed[TOWERS-1:0];
         s_row_map_version <= x.version;
+        s_strip_row_valid <= 1;
+        s_strip_row_zeroed <= x.zeroed[LINKS-1:TOWERS];
+        s_strip_row_map_version <= x.version;
       end
       if (releases.exists(cycle - 40)) releases.delete(cycle - 40);
     end
@@ -802,14 +856,14 @@ module tb;
   task automatic wr(bit [17:0] addr, bit [31:0] data);
     bit [1:0] resp;
     axi_write(addr, data, resp);
-    if (addr[17:16] == 2'b01) check_response("write", addr, resp, 32'd0);
+    if (play_region(addr)) check_response("write", addr, resp, 32'd0);
   endtask
 
   task automatic rd(bit [17:0] addr);
     bit [31:0] data;
     bit [ 1:0] resp;
     axi_read(addr, data, resp);
-    if (addr[17:16] == 2'b01) check_response("read", addr, resp, data);
+    if (play_region(addr)) check_response("read", addr, resp, data);
   endtask
 
   // low half into the holding register and a high half read in the same cycle
@@ -855,12 +909,31 @@ module tb;
   // ----------------------------------------------------------------------------------------
   // helpers
 
+  // link 12 + j is strip link j at base 0x20000
+  function automatic bit [17:0] link_base(int link);
+    return (link < TOWERS) ? BASE : STRIP_BASE;
+  endfunction
+
+  function automatic int region_link(int link);
+    return (link < TOWERS) ? link : link - TOWERS;
+  endfunction
+
+  function automatic bit [17:0] length_addr(int link);
+    return link_base(link) + 18'h040 + 18'(4 * region_link(link));
+  endfunction
+
+  function automatic bit [17:0] delay_addr(int link);
+    return link_base(link) + 18'h080 + 18'(4 * region_link(link));
+  endfunction
+
   function automatic bit [17:0] buffer_addr(int link, int word, bit high);
-    return BASE + 18'h4000 + 18'(link) * 18'h800 + 18'(word) * 8 + (high ? 18'd4 : 18'd0);
+    return link_base(link) + 18'h4000 + 18'(region_link(link)) * 18'h800 + 18'(word) * 8 +
+        (high ? 18'd4 : 18'd0);
   endfunction
 
   function automatic bit [17:0] spy_addr(int link, int word, bit high);
-    return BASE + 18'hA000 + 18'(link) * 18'h800 + 18'(word) * 8 + (high ? 18'd4 : 18'd0);
+    return link_base(link) + 18'hA000 + 18'(region_link(link)) * 18'h800 + 18'(word) * 8 +
+        (high ? 18'd4 : 18'd0);
   endfunction
 
   task automatic write_word(int link, int word, bit [63:0] value);
@@ -877,7 +950,7 @@ module tb;
         write_word(link, 10 * f + w, value);
       end
     end
-    wr(BASE + 18'h040 + 18'(4 * link), frames);
+    wr(length_addr(link), frames);
   endtask
 
   task automatic wait_idle(int link);
@@ -896,9 +969,9 @@ module tb;
     end
   endtask
 
-  task automatic spy_read_all(int words);
+  task automatic spy_read_all(int words, int links = TOWERS);
     for (int k = 0; k < 6; k++) begin
-      int link = test_rng.range(0, LINKS - 1);
+      int link = test_rng.range(0, links - 1);
       int word = test_rng.range(0, words);
       rd(spy_addr(link, word, test_rng.chance(500)));
     end
@@ -976,7 +1049,7 @@ module tb;
     };
 
     foreach (listed[i]) rd(BASE + listed[i]);
-    for (int link = 0; link < LINKS; link++) begin
+    for (int link = 0; link < TOWERS; link++) begin
       rd(BASE + 18'h040 + 18'(4 * link));
       rd(BASE + 18'h080 + 18'(4 * link));
     end
@@ -1003,7 +1076,7 @@ module tb;
 
     // buffer words, the holding register and unwritten words
     for (int k = 0; k < 60; k++) begin
-      int link = test_rng.range(0, LINKS - 1);
+      int link = test_rng.range(0, TOWERS - 1);
       int word = test_rng.range(0, 255);
       case (test_rng.range(
           0, 4
@@ -1015,7 +1088,7 @@ module tb;
       endcase
     end
     for (int k = 0; k < 10; k++) begin
-      int link = test_rng.range(0, LINKS - 1);
+      int link = test_rng.range(0, TOWERS - 1);
       int word = test_rng.range(0, 255);
       write_read_same_cycle(buffer_addr(link, word, 0), 32'(test_rng.next()), buffer_addr(
                             link, word, 0));
@@ -1024,9 +1097,9 @@ module tb;
     end
     // spy windows: writes refused, unwritten words zero
     for (int k = 0; k < 10; k++) begin
-      wr(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 255), test_rng.chance(500)),
+      wr(spy_addr(test_rng.range(0, TOWERS - 1), test_rng.range(0, 255), test_rng.chance(500)),
          32'(test_rng.next()));
-      rd(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 255), test_rng.chance(500)));
+      rd(spy_addr(test_rng.range(0, TOWERS - 1), test_rng.range(0, 255), test_rng.chance(500)));
     end
     require('{"unlisted", "range_refused", "buffer_write", "buffer_unwritten", "same_cycle",
             "spy_stop_nothing"});
@@ -1034,7 +1107,7 @@ module tb;
 
   // links switched on and off at their own delays, raw frames, lengths up to 25
   task automatic test_play();
-    for (int i = 0; i < LINKS; i++) begin
+    for (int i = 0; i < TOWERS; i++) begin
       int frames = (i == 0) ? 25 : test_rng.range(1, 6);
       load_pattern(i, frames);
       wr(BASE + 18'h080 + 18'(4 * i), (i == 1) ? 255 : test_rng.range(0, 40));
@@ -1047,7 +1120,7 @@ module tb;
       wr(BASE + 18'h000, enable);
       // accesses to playing links are refused
       for (int k = 0; k < 4; k++) begin
-        int link = test_rng.range(0, LINKS - 1);
+        int link = test_rng.range(0, TOWERS - 1);
         rd(buffer_addr(link, test_rng.range(0, 255), 0));
         wr(BASE + 18'h040 + 18'(4 * link), 2);
         wr(BASE + 18'h080 + 18'(4 * link), 3);
@@ -1066,9 +1139,9 @@ module tb;
       end
     end
     wr(BASE + 18'h000, 0);
-    for (int i = 0; i < LINKS; i++) wait_idle(i);
+    for (int i = 0; i < TOWERS; i++) wait_idle(i);
     rd(BASE + 18'h008);
-    for (int i = 0; i < LINKS; i++) begin
+    for (int i = 0; i < TOWERS; i++) begin
       wr(BASE + 18'h080 + 18'(4 * i), test_rng.range(0, 255));
       rd(buffer_addr(i, 3, 1));
     end
@@ -1089,7 +1162,7 @@ module tb;
 
   // timing resyncs with strobes that arrive in other phases, so that slots crowd together
   task automatic test_play_resync();
-    for (int i = 0; i < LINKS; i++) begin
+    for (int i = 0; i < TOWERS; i++) begin
       load_pattern(i, test_rng.range(1, 4));
       wr(BASE + 18'h080 + 18'(4 * i), test_rng.range(0, 30));
     end
@@ -1103,7 +1176,7 @@ module tb;
     end
     wait_cycles(100);
     wr(BASE + 18'h000, 0);
-    for (int i = 0; i < LINKS; i++) wait_idle(i);
+    for (int i = 0; i < TOWERS; i++) wait_idle(i);
     require('{"slot_dropped", "slot_dropped_playing", "resync_after_drop"});
   endtask
 
@@ -1199,7 +1272,7 @@ module tb;
           // watch the status and the refused reads around the start
           repeat (12) begin
             rd(BASE + 18'h10C);
-            rd(spy_addr(test_rng.range(0, LINKS - 1), test_rng.range(0, 20), 0));
+            rd(spy_addr(test_rng.range(0, TOWERS - 1), test_rng.range(0, 20), 0));
           end
           wr(BASE + 18'h108, 2);
         end
@@ -1218,11 +1291,12 @@ module tb;
   endtask
 
   // reset while links play and a capture runs, then a transfer in the first cycle after it
-  task automatic test_reset_mid();
+  task automatic test_reset_mid(bit strips);
+    int first = strips ? TOWERS : 0;
     latency = 20;
     for (int round = 0; round < 4; round++) begin
-      for (int i = 0; i < 4; i++) load_pattern(i, 2);
-      wr(BASE + 18'h000, 12'h00F);
+      for (int i = first; i < first + 4; i++) load_pattern(i, 2);
+      wr(BASE + 18'h000, 22'h00F << first);
       wr(BASE + 18'h104, 25);
       wr(BASE + 18'h108, 1);
       wait_cycles(test_rng.range(50, 200));
@@ -1232,17 +1306,17 @@ module tb;
       // the first cycle after reset
       #1;
       if (round % 2 == 0) begin
-        s_axil_araddr  <= buffer_addr(0, 1, 0);
+        s_axil_araddr  <= buffer_addr(first, 1, 0);
         s_axil_arvalid <= 1;
         s_axil_rready  <= 1;
         do @(posedge clk); while (!s_axil_arready);
         s_axil_arvalid <= 0;
         do @(posedge clk); while (!s_axil_rvalid);
-        check_response("read", buffer_addr(0, 1, 0), s_axil_rresp, s_axil_rdata);
+        check_response("read", buffer_addr(first, 1, 0), s_axil_rresp, s_axil_rdata);
         s_axil_rready <= 0;
       end else begin
-        s_axil_awaddr  <= BASE + 18'h10C;
-        s_axil_wdata   <= 0;
+        s_axil_awaddr  <= strips ? length_addr(first) : BASE + 18'h10C;
+        s_axil_wdata   <= strips ? 32'd7 : 32'd0;
         s_axil_awvalid <= 1;
         s_axil_wvalid  <= 1;
         s_axil_bready  <= 1;
@@ -1250,32 +1324,317 @@ module tb;
         s_axil_awvalid <= 0;
         s_axil_wvalid  <= 0;
         do @(posedge clk); while (!s_axil_bvalid);
-        check_response("write", BASE + 18'h10C, s_axil_bresp, 32'd0);
+        check_response("write", strips ? length_addr(first) : BASE + 18'h10C, s_axil_bresp, 32'd0);
         s_axil_bready <= 0;
       end
       hit("first_cycle_access");
       rd(BASE + 18'h000);
       rd(BASE + 18'h10C);
-      rd(spy_addr(0, 0, 0));
+      rd(spy_addr(first, 0, 0));
+      if (strips) begin
+        rd(length_addr(first));
+        rd(buffer_addr(first + 1, 0, 1));
+        rd(spy_addr(LINKS - 1, 9, 1));
+      end
       wait_cycles(40);
     end
     require('{"reset_mid", "first_cycle_access"});
   endtask
 
+  // strip link registers at base 0x20000: listed and unlisted offsets, ranges, buffers, spy windows
+  task automatic test_strip_registers();
+    bit [17:0] unlisted[] = '{
+        18'h000,
+        18'h004,
+        18'h008,
+        18'h00C,
+        18'h03C,
+        18'h068,
+        18'h07C,
+        18'h0A8,
+        18'h0BC,
+        18'h0FC,
+        18'h100,
+        18'h104,
+        18'h108,
+        18'h10C,
+        18'h1FC,
+        18'h200,
+        18'h3FFC,
+        18'h9000,
+        18'h9FFC,
+        18'hF000,
+        18'hFFFC
+    };
+    bit [31:0] values[] = '{0, 1, 2, 24, 25, 26, 31, 32, 255, 256, 3564, 32'hFFFFFFFF};
+
+    for (int link = TOWERS; link < LINKS; link++) begin
+      rd(length_addr(link));
+      rd(delay_addr(link));
+    end
+    // PLAY_ENABLE, PLAY_RAW and the spy registers exist only at base 0x10000
+    foreach (unlisted[i]) begin
+      rd(STRIP_BASE + unlisted[i]);
+      wr(STRIP_BASE + unlisted[i], 32'(test_rng.next()) | 32'h1);
+    end
+    rd(BASE + 18'h000);
+    rd(BASE + 18'h004);
+    rd(BASE + 18'h104);
+    foreach (values[v]) begin
+      int link = test_rng.range(TOWERS, LINKS - 1);
+      wr(length_addr(link), values[v]);
+      rd(length_addr(link));
+      wr(delay_addr(link), values[v]);
+      rd(delay_addr(link));
+    end
+    for (int link = TOWERS; link < LINKS; link++) begin
+      wr(length_addr(link), link - 9);
+      wr(delay_addr(link), 7 * link);
+    end
+    for (int link = 0; link < LINKS; link++) begin
+      rd(length_addr(link));
+      rd(delay_addr(link));
+    end
+
+    // buffer words, the holding register and unwritten words
+    for (int k = 0; k < 60; k++) begin
+      int link = test_rng.range(TOWERS, LINKS - 1);
+      int word = test_rng.range(0, 255);
+      case (test_rng.range(
+          0, 4
+      ))
+        0: wr(buffer_addr(link, word, 0), 32'(test_rng.next()));
+        1: wr(buffer_addr(link, word, 1), 32'(test_rng.next()));
+        2: write_word(link, word, test_rng.next());
+        default: rd(buffer_addr(link, word, test_rng.chance(500)));
+      endcase
+    end
+    for (int k = 0; k < 10; k++) begin
+      int link = test_rng.range(TOWERS, LINKS - 1);
+      int word = test_rng.range(0, 255);
+      write_read_same_cycle(buffer_addr(link, word, 0), 32'(test_rng.next()), buffer_addr(
+                            link, word, 0));
+      write_read_same_cycle(buffer_addr(link, word, 1), 32'(test_rng.next()), buffer_addr(
+                            link, word, 0));
+    end
+    for (int k = 0; k < 10; k++) begin
+      wr(spy_addr(test_rng.range(TOWERS, LINKS - 1), test_rng.range(0, 255), test_rng.chance(500)),
+         32'(test_rng.next()));
+      rd(spy_addr(test_rng.range(TOWERS, LINKS - 1), test_rng.range(0, 255), test_rng.chance(500)));
+    end
+
+    // every bit of PLAY_ENABLE and PLAY_RAW, and the refusals of playing strip links
+    wr(BASE + 18'h004, 32'hFFFFFFFF);
+    rd(BASE + 18'h004);
+    wr(BASE + 18'h000, 32'hFFFFFFFF);
+    rd(BASE + 18'h000);
+    for (int k = 0; k < 12; k++) begin
+      int link = test_rng.range(TOWERS, LINKS - 1);
+      rd(length_addr(link));
+      wr(delay_addr(link), 1);
+      rd(buffer_addr(link, test_rng.range(0, 255), 1));
+      wr(buffer_addr(link, test_rng.range(0, 255), 0), 32'(test_rng.next()));
+      rd(BASE + 18'h008);
+    end
+    wr(BASE + 18'h000, 0);
+    wr(BASE + 18'h004, 0);
+    for (int i = 0; i < LINKS; i++) wait_idle(i);
+    rd(BASE + 18'h008);
+    require('{"unlisted", "range_refused", "buffer_write", "buffer_unwritten", "same_cycle",
+            "strip_access", "busy_refused", "buffer_busy_refused", "strip_raw_frame"});
+  endtask
+
+  // strip links switched on and off at their own delays through the region at 0x20000
+  task automatic test_strip_play();
+    for (int i = TOWERS; i < LINKS; i++) begin
+      int frames = (i == TOWERS) ? 25 : test_rng.range(1, 6);
+      load_pattern(i, frames);
+      wr(delay_addr(i), (i == TOWERS + 1) ? 255 : test_rng.range(0, 40));
+    end
+    wait_cycles(30);
+    for (int round = 0; round < 6; round++) begin
+      bit [21:0] enable = {10'(test_rng.next()), 12'd0};
+      if (round == 0) enable = 22'h3FF000;
+      wr(BASE + 18'h004, {10'(test_rng.next()) & 10'h0F0, 12'd0});
+      wr(BASE + 18'h000, enable);
+      for (int k = 0; k < 4; k++) begin
+        int link = test_rng.range(TOWERS, LINKS - 1);
+        rd(buffer_addr(link, test_rng.range(0, 255), 0));
+        wr(buffer_addr(link, test_rng.range(0, 255), 1), 32'(test_rng.next()));
+        wr(length_addr(link), 2);
+        wr(delay_addr(link), 3);
+        rd(BASE + 18'h008);
+      end
+      wait_cycles(test_rng.range(100, 600));
+      // a per-link resync of a playing strip link leaves the pattern going
+      wr(18'h01C, {10'(test_rng.next()), 12'd0});
+      wait_cycles(test_rng.range(20, 80));
+      if (round == 2) begin
+        // set and cleared again before a sample sees it
+        wait_cycles(1);
+        while (!m_xing_valid) wait_cycles(1);
+        wr(BASE + 18'h000, 22'h3FF000);
+        wr(BASE + 18'h000, enable);
+      end
+    end
+    wr(BASE + 18'h000, 0);
+    for (int i = TOWERS; i < LINKS; i++) wait_idle(i);
+    rd(BASE + 18'h008);
+
+    // a delay lowered just before the enable: only slots of the new delay count
+    for (int round = 0; round < 6; round++) begin
+      int link = test_rng.range(TOWERS, TOWERS + 3);
+      wr(delay_addr(link), test_rng.range(150, 255));
+      wait_cycles(test_rng.range(260, 320));
+      wr(delay_addr(link), test_rng.range(0, 9));
+      wr(BASE + 18'h000, 22'(1) << link);
+      wait_cycles(100);
+      wr(BASE + 18'h000, 0);
+      wait_idle(link);
+    end
+
+    // timing resyncs while the strip links play
+    wr(BASE + 18'h000, 22'h3FF000);
+    for (int round = 0; round < 12; round++) begin
+      wr(18'h008, 1);
+      strobe_offset = test_rng.range(0, 9);
+      wait_cycles(test_rng.range(15, 60));
+    end
+    wait_cycles(100);
+    wr(BASE + 18'h000, 0);
+    for (int i = TOWERS; i < LINKS; i++) wait_idle(i);
+    require('{"switch_to_play", "switch_to_port", "pattern_wrap", "strip_frame", "strip_raw_frame",
+            "busy_refused", "delay_discard", "buffer_busy_refused", "slot_dropped_playing",
+            "resync_after_drop"});
+  endtask
+
+  // tower and strip links together, each at its own delay
+  task automatic test_mixed_play();
+    for (int i = 0; i < LINKS; i++) begin
+      load_pattern(i, test_rng.range(1, 4));
+      wr(delay_addr(i), (37 * i + test_rng.range(0, 5)) % 120);
+    end
+    for (int round = 0; round < 8; round++) begin
+      bit [21:0] enable = 22'(test_rng.next());
+      if (round == 0) enable = 22'h3FFFFF;
+      wr(BASE + 18'h004, 22'(test_rng.next()) & 22'h0F00F0);
+      wr(BASE + 18'h000, enable);
+      wait_cycles(test_rng.range(100, 400));
+      wr(18'h01C, 22'(test_rng.next()));
+      rd(BASE + 18'h008);
+      if (round % 3 == 2) begin
+        wr(18'h008, 1);
+        strobe_offset = test_rng.range(0, 9);
+      end
+      wait_cycles(test_rng.range(20, 80));
+    end
+    wr(BASE + 18'h000, 0);
+    for (int i = 0; i < LINKS; i++) wait_idle(i);
+    rd(BASE + 18'h008);
+    require('{"switch_to_play", "switch_to_port", "normal_frame", "raw_frame", "strip_frame",
+            "strip_raw_frame", "tower_and_strip_words"});
+  endtask
+
+  // low half at one base, high half at the other
+  task automatic test_hold_cross();
+    for (int k = 0; k < 40; k++) begin
+      int tower = test_rng.range(0, TOWERS - 1);
+      int strip = test_rng.range(TOWERS, LINKS - 1);
+      int word = test_rng.range(0, 255);
+      int low_link = (k % 2 == 0) ? tower : strip;
+      int high_link = (k % 2 == 0) ? strip : tower;
+      wr(buffer_addr(low_link, test_rng.range(0, 255), 0), 32'(test_rng.next()));
+      if (test_rng.chance(300)) rd(buffer_addr(low_link, word, 1));
+      wr(buffer_addr(high_link, word, 1), 32'(test_rng.next()));
+      rd(buffer_addr(high_link, word, 0));
+      rd(buffer_addr(high_link, word, 1));
+      if (test_rng.chance(300)) begin
+        write_read_same_cycle(buffer_addr(low_link, word, 0), 32'(test_rng.next()), buffer_addr(
+                              high_link, word, 0));
+      end
+    end
+
+    // a strip frame whose low halves came through the tower region, and the reverse
+    for (int w = 0; w < WORDS; w++) begin
+      wr(buffer_addr(w % TOWERS, test_rng.range(0, 255), 0), 32'(test_rng.next()));
+      wr(buffer_addr(TOWERS + 3, w, 1), 32'(test_rng.next()));
+      wr(buffer_addr(TOWERS + w, test_rng.range(0, 255), 0), 32'(test_rng.next()));
+      wr(buffer_addr(5, w, 1), 32'(test_rng.next()));
+    end
+    wr(length_addr(TOWERS + 3), 1);
+    wr(length_addr(5), 1);
+    wr(BASE + 18'h004, (22'(1) << (TOWERS + 3)) | 22'h20);
+    wr(BASE + 18'h000, (22'(1) << (TOWERS + 3)) | 22'h20);
+    wait_cycles(120);
+    wr(BASE + 18'h000, 0);
+    wait_idle(5);
+    wait_idle(TOWERS + 3);
+    require('{"hold_tower_to_strip", "hold_strip_to_tower", "same_cycle", "strip_raw_frame",
+            "raw_frame"});
+  endtask
+
+  // captures of all 22 links, with disabled strip links and strip windows read around the start
+  task automatic test_strip_spy();
+    for (int round = 0; round < 12; round++) begin
+      int count = (round == 0 || round % 4 == 2) ? 25 : test_rng.range(1, 12);
+      int ahead = test_rng.range(3, 6);
+      latency = test_rng.range(8, 60);
+      skip_per_mille = (round % 3 == 2) ? 300 : 0;
+      skip_start = (round % 5 == 3);
+      strip_disabled = (round % 4 == 0) ? 10'h3FF : 10'(test_rng.next());
+      while (!m_xing_valid) wait_cycles(1);
+      wr(BASE + 18'h104, count);
+      wr(BASE + 18'h100, (m_xing_bunch + ahead) % 3564);
+      wr(BASE + 18'h108, 1);
+      if (round % 3 == 1) begin
+        repeat (12) begin
+          rd(BASE + 18'h10C);
+          rd(spy_addr(test_rng.range(TOWERS, LINKS - 1), test_rng.range(0, 20), test_rng.chance(500)
+             ));
+        end
+        wr(BASE + 18'h108, 2);
+      end else begin
+        repeat (count * 2) begin
+          rd(BASE + 18'h10C);
+          if (test_rng.chance(400)) rd(spy_addr(test_rng.range(0, LINKS - 1), 9, 1));
+        end
+      end
+      spy_wait_done();
+      rd(BASE + 18'h10C);
+      for (int k = 0; k < 16; k++) begin
+        int link = test_rng.range(TOWERS, LINKS - 1);
+        int word = test_rng.chance(
+            500
+        ) ? 10 * test_rng.range(
+            0, count
+        ) + 9 : test_rng.range(
+            0, 10 * count + 12
+        );
+        rd(spy_addr(link, word, test_rng.chance(500)));
+      end
+      spy_read_all(10 * count + 12, LINKS);
+    end
+    require('{"spy_arm", "spy_start", "spy_full_done", "spy_stopped_done", "spy_read_strip",
+            "spy_read_refused_strip", "spy_disabled_strip", "spy_read_disabled_strip",
+            "spy_start_skipped"});
+  endtask
+
   // everything at once
-  task automatic test_random(int operations);
+  // with strips the operations cover all 22 links and both regions
+  task automatic test_random(int operations, bit strips);
+    int links = strips ? LINKS : TOWERS;
     latency = test_rng.range(8, 80);
     skip_per_mille = 50;
-    for (int i = 0; i < LINKS; i++) load_pattern(i, test_rng.range(1, 3));
+    for (int i = 0; i < links; i++) load_pattern(i, test_rng.range(1, 3));
     repeat (operations) begin
-      int link = test_rng.range(0, LINKS - 1);
+      int link = test_rng.range(0, links - 1);
       case (test_rng.range(
           0, 19
       ))
-        0, 1: wr(BASE + 18'h000, 12'(test_rng.next()));
-        2: wr(BASE + 18'h004, 12'(test_rng.next()));
-        3: wr(BASE + 18'h040 + 18'(4 * link), test_rng.range(0, 26));
-        4: wr(BASE + 18'h080 + 18'(4 * link), test_rng.range(0, 256));
+        0, 1: wr(BASE + 18'h000, strips ? 32'(22'(test_rng.next())) : 32'(12'(test_rng.next())));
+        2: wr(BASE + 18'h004, strips ? 32'(22'(test_rng.next())) : 32'(12'(test_rng.next())));
+        3: wr(length_addr(link), test_rng.range(0, 26));
+        4: wr(delay_addr(link), test_rng.range(0, 256));
         5: write_word(link, test_rng.range(0, 60), test_rng.next());
         6: rd(buffer_addr(link, test_rng.range(0, 60), test_rng.chance(500)));
         7: rd(BASE + 18'h008);
@@ -1284,7 +1643,7 @@ module tb;
         10: wr(BASE + 18'h108, test_rng.range(0, 3));
         11, 12: rd(BASE + 18'h10C);
         13: rd(spy_addr(link, test_rng.range(0, 80), test_rng.chance(500)));
-        14: wr(18'h01C, 12'(test_rng.next()));
+        14: wr(18'h01C, strips ? 32'(22'(test_rng.next())) : 32'(12'(test_rng.next())));
         15: begin
           if (test_rng.chance(200)) begin
             wr(18'h008, 1);
@@ -1292,6 +1651,24 @@ module tb;
           end
         end
         16: if (test_rng.chance(100)) apply_reset(test_rng.range(1, 3));
+        17: begin
+          // a lone low half, so a later high half of another link or region takes it
+          if (strips) begin
+            wr(buffer_addr(test_rng.range(0, links - 1), test_rng.range(0, 60), 0),
+               32'(test_rng.next()));
+          end else begin
+            wait_cycles(test_rng.range(1, 30));
+          end
+        end
+        18: begin
+          if (strips) begin
+            bit [17:0] offset = 18'(test_rng.range(0, 16383) * 4);
+            if (test_rng.chance(500)) rd(STRIP_BASE + offset);
+            else wr(STRIP_BASE + offset, 32'(test_rng.next()));
+          end else begin
+            wait_cycles(test_rng.range(1, 30));
+          end
+        end
         default: wait_cycles(test_rng.range(1, 30));
       endcase
     end
@@ -1307,6 +1684,7 @@ module tb;
     bus_rng = new(64'(seed) * 3 + 1);
     test_rng = new(64'(seed) * 3 + 2);
     data_rng = new(64'(seed) * 3 + 3);
+    strip_rng = new(64'(seed) * 3 + 3 + 64'h5EED_0000_0000);
     cycle = 0;
     mismatches = 0;
     strobe_offset = test_rng.range(0, 9);
@@ -1350,6 +1728,11 @@ module tb;
     s_row_valid = 0;
     s_row_zeroed = 0;
     s_row_map_version = 0;
+    s_aligned_strip_data = 0;
+    s_strip_row_valid = 0;
+    s_strip_row_zeroed = 0;
+    s_strip_row_map_version = 0;
+    strip_disabled = 0;
     model_reset();
     wait_cycles(4);
     rst_n <= 1;
@@ -1357,15 +1740,20 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "registers":   test_registers();
-      "play":        test_play();
-      "play_resync": test_play_resync();
-      "play_crowd":  test_play_crowd();
-      "delay_pair":  test_play_delay_pair();
-      "spy":         test_spy();
-      "reset_mid":   test_reset_mid();
-      "random":      test_random(operations);
-      default:       $fatal(1, "unknown test %s", test_name);
+      "registers":       test_registers();
+      "play":            test_play();
+      "play_resync":     test_play_resync();
+      "play_crowd":      test_play_crowd();
+      "delay_pair":      test_play_delay_pair();
+      "spy":             test_spy();
+      "reset_mid":       test_reset_mid($test$plusargs("strips"));
+      "random":          test_random(operations, $test$plusargs("strips"));
+      "strip_registers": test_strip_registers();
+      "strip_play":      test_strip_play();
+      "strip_spy":       test_strip_spy();
+      "mixed_play":      test_mixed_play();
+      "hold_cross":      test_hold_cross();
+      default:           $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(40);
 
