@@ -309,9 +309,15 @@ R) with the sequence number of the released crossing. After ARM the spy
 waits for the first record with the start bunch number and keeps its sequence
 number. The first release of that crossing or a later one starts the capture,
 and every release while running claims a crossing until SPY_CROSSINGS are
-claimed or STOP is seen. The aligned words are registered once, so that word
-9 meets the mapper's row status of the same crossing in cycle R + 12, and
-are written in order from word 0. A crossing counts as stored two cycles
+claimed or STOP is seen. The aligned words of the tower links
+(``s_aligned_data``) and of the strip links (``s_aligned_strip_data``) are
+registered once, so that word 9 meets the row records of both mappers for the
+same crossing in cycle R + 12, and are written in order from word 0. A tower
+link takes its ZEROED bit and the map version from the tower mapper's row
+(``s_row_*``), a strip link from the strip mapper's row (``s_strip_row_*``).
+A disabled strip link needs no special case, because the aligner releases it
+as zeros with a status byte of 0 and the strip mapper never reports it
+zeroed. A crossing counts as stored two cycles
 after its word 9, at the end of R + 14, and the capture ends when every
 claimed crossing is stored and no more will be claimed. Status reads and the
 refusal of buffer reads use the release decision of their own cycle, so they
@@ -405,11 +411,18 @@ reached.
    * - random
      - mixed traffic over the whole map with strays, accepts, commits and
        resets
+   * - strip_regions
+     - receiver addresses of the strip links, the strip mapper select, the
+       shadowed strip registers, and the answers of the region at 0x20000
+       after reset (PLAY_LENGTH, PLAY_DELAY, buffer and spy windows, unlisted
+       offsets) with no register-bus request
 
 The bench in ``dv/unit/control_play`` drives the whole control unit with
 regular strobes, timing resyncs and a stand-in for the aligner and the mapper
 (releases at P0 + L, some skipped, with random words, status, zeroed links and
-map versions). Its expected values come from a cycle model of the interface
+map versions). The strip words come from a generator of their own, so the
+tower words of a seed do not depend on the strip links, and a random set of
+strip links is released as disabled (zeros, status 0, not zeroed). Its expected values come from a cycle model of the interface
 specification, section Test-pattern playback and spy capture, with its own
 byte-wise CRC-32, which is checked against the check frame before every run.
 It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
@@ -420,7 +433,8 @@ sets and clears them by the rule of the specification, with a dropped slot
 pending until two cycles before its slot cycle. The bound checkers
 ``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
 ``bcp_control_spy_sva`` cover the one-port use of the buffers, frame spacing
-and form, the record queue, the register answer and the capture counts.
+and form, the record queue, the register answer, the lanes that each region
+reaches and the capture counts.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +471,28 @@ and form, the record queue, the register answer and the capture counts.
        after reset
    * - random_1, random_2
      - mixed traffic over the region with resets and timing resyncs
+   * - strip_registers
+     - reset value, access type and range of the strip link registers at
+       0x20000, its unlisted offsets (PLAY_ENABLE, PLAY_RAW and the spy
+       registers among them), strip buffer words, spy windows, and refusals
+       while strip links play
+   * - strip_play, strip_play_b
+     - the content of play for the ten strip links alone, with timing
+       resyncs while they play
+   * - strip_spy, strip_spy_b
+     - captures of all 22 links with disabled strip links, strip windows read
+       and refused around the start, STOP while armed and running
+   * - mixed_play, mixed_play_b
+     - tower and strip links playing together, each at its own delay, with
+       raw frames, LINK_RESYNC of all 22 links and timing resyncs
+   * - hold_cross
+     - a low half written at one base and the high half at the other, both
+       directions, then played
+   * - strip_reset_mid
+     - reset_mid on strip links, with the first access to the region at
+       0x20000
+   * - random_strips_1, random_strips_2
+     - random over all 22 links and both regions, lone low halves included
 
 The runs are made with ``make unit U=control``, which runs every line of
 ``dv/unit/control/runs`` under the simulator and under Verilator, and with
