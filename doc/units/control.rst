@@ -317,8 +317,8 @@ link takes its ZEROED bit and the map version from the tower mapper's row
 (``s_row_*``), a strip link from the strip mapper's row (``s_strip_row_*``).
 A disabled strip link needs no special case, because the aligner releases it
 as zeros with a status byte of 0 and the strip mapper never reports it
-zeroed. A crossing counts as stored two cycles
-after its word 9, at the end of R + 14, and the capture ends when every
+zeroed. A crossing counts as stored two cycles after its word 9, at the end
+of R + 14, and the capture ends when every
 claimed crossing is stored and no more will be claimed. Status reads and the
 refusal of buffer reads use the release decision of their own cycle, so they
 see a capture as running from R(first).
@@ -418,16 +418,18 @@ reached.
        offsets) with no register-bus request
 
 The bench in ``dv/unit/control_play`` drives the whole control unit with
-regular strobes, timing resyncs and a stand-in for the aligner and the mapper
+regular strobes, timing resyncs and a stand-in for the aligner and the mappers
 (releases at P0 + L, some skipped, with random words, status, zeroed links and
 map versions). The strip words come from a generator of their own, so the
 tower words of a seed do not depend on the strip links, and a random set of
-strip links is released as disabled (zeros, status 0, not zeroed). Its expected values come from a cycle model of the interface
-specification, section Test-pattern playback and spy capture, with its own
-byte-wise CRC-32, which is checked against the check frame before every run.
-It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
+strip links is released as disabled (zeros, status 0, not zeroed). Both rows
+carry the same map version, so the bench cannot tell which row a link's
+version was taken from. Its expected values come from a cycle model of the
+interface specification, section Test-pattern playback and spy capture, with
+its own byte-wise CRC-32, which is checked against the check frame before
+every run. It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
 ``m_play_data``, ``m_link_resync`` and the PLAY_ACTIVE bits in every cycle,
-and every response of the region. The PLAY_ACTIVE bits are taken from the
+and every response of both regions. The PLAY_ACTIVE bits are taken from the
 playback block, where a read in the same cycle would take them, and the model
 sets and clears them by the rule of the specification, with a dropped slot
 pending until two cycles before its slot cycle. The bound checkers
