@@ -290,24 +290,24 @@ module bcp_readout_pipe_copy #(
     def_pop = 1'b0;
     if (take_imm) begin
       imm_phase_next = !read_last_lane;
-      if (!read_last_lane) begin
-        imm_cursor_next = imm_cursor_reg;
-      end else if (imm_cursor_reg + 1'b1 == imm_count) begin
-        imm_pop         = 1'b1;
-        imm_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
-      end else begin
-        imm_cursor_next = imm_cursor_reg + 1'b1;
+      if (read_last_lane) begin
+        if (imm_cursor_reg + 1'b1 == imm_count) begin
+          imm_pop         = 1'b1;
+          imm_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
+        end else begin
+          imm_cursor_next = imm_cursor_reg + 1'b1;
+        end
       end
     end
     if (take_def) begin
       def_phase_next = !read_last_lane;
-      if (!read_last_lane) begin
-        def_cursor_next = def_cursor_reg;
-      end else if (def_cursor_reg + 1'b1 == def_count) begin
-        def_pop         = 1'b1;
-        def_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
-      end else begin
-        def_cursor_next = def_cursor_reg + 1'b1;
+      if (read_last_lane) begin
+        if (def_cursor_reg + 1'b1 == def_count) begin
+          def_pop         = 1'b1;
+          def_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
+        end else begin
+          def_cursor_next = def_cursor_reg + 1'b1;
+        end
       end
     end
 
