@@ -7,5 +7,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_ram_1p.v" -match "*rdata_pad*"
 // the decision engine takes the shape codes on its own fixed schedule; the shape unit's column tag is checked by the bound latency checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_col'*"
-// the strip mapper's row record is for the strip rows of the readout pipeline, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'strip_row_*"
