@@ -11,9 +11,9 @@ of all 22 links on ``m_status``. Each lane has a
 128-word buffer (``bcp_ram_1r1w``, 64 bits wide), its pointers, a queue of
 16 frame descriptors in flops and its four counters.
 
-Parameters ``LINKS``, ``DEPTH``, ``DESC_DEPTH``, ``RECORDS`` and
-``LATENCY_RESET`` exist for the formal build. Their defaults (12, 128, 16,
-32 and 40) are the production values.
+Parameters ``LINKS``, ``STRIP_LINKS``, ``DEPTH``, ``DESC_DEPTH``,
+``RECORDS`` and ``LATENCY_RESET`` exist for the formal build. Their defaults
+(12 tower and 10 strip links, 128, 16, 32 and 40) are the production values.
 
 Schedule
 ~~~~~~~~
@@ -183,9 +183,8 @@ accepted ranges of LATENCY (8 to 255) and SKEW_LIMIT (0 to 64), writes to
 read-only registers and any address not listed answer with ``m_reg_err``.
 Reads of ALIGN_CLEAR return 0. ALIGN_STATUS is built as its fields describe
 (bits 7:0 latency, 14:8 skew limit, bit 16 set once a crossing has been
-released since reset), which gives 0x00004028 after reset. The reset value
-0x00402800 in the register map of the interface specification does not
-match that layout.
+released since reset), which gives 0x00004028 after reset, the value in the
+register map of the interface specification.
 
 Reset empties every lane, clears the ring, the counters, the token and the
 pending flush, and loads 40 and 64 into both copies of LATENCY and
