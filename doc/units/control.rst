@@ -280,6 +280,13 @@ each receiver's input register, so the port path keeps its timing.
 There are 22 lanes, lanes 12 to 21 for the strip links. The play block maps
 offsets of the region at 0x20000 onto lanes 12 to 21 with the layout of the
 region at 0x10000, and PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE keep bits 21:0.
+Only the per-link registers and windows of strip links 0 to 9 exist in that
+region. Its offsets 0x000 to 0x03F and 0x100 to 0x1FF (where the other region
+has PLAY_ENABLE, PLAY_RAW, PLAY_ACTIVE and the spy registers), the
+PLAY_LENGTH and PLAY_DELAY offsets of j = 10 to 15, the buffer windows of
+j = 10 and 11, and every other unlisted offset answer SLVERR and change
+nothing. In the region at 0x10000 the PLAY_LENGTH offsets of i = 12 to 15
+answer SLVERR in the same way.
 The record queue and its samples serve all 22 lanes, and the holding
 register is shared by all of them. The spy writes the 22 buffers together
 and refuses reads of all of them while a capture runs.
