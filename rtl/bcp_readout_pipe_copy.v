@@ -32,8 +32,7 @@ module bcp_readout_pipe_copy #(
   localparam CNT_W = `BCP_SLICE_CNT_W;
   localparam COUNTS_W = LANES * CNT_W;
   localparam REC_W = `BCP_EVQ_W + `BCP_SEQ_W + 3 * CNT_W + COUNTS_W;
-  localparam IMM_DEPTH = 8;
-  localparam IMM_ADDR_W = 3;
+  localparam READY_DEPTH = 8;
   localparam DEF_DEPTH = `BCP_EVQ_DEPTH;
   localparam DEF_ADDR_W = `BCP_EVQ_W;
 
@@ -56,27 +55,65 @@ module bcp_readout_pipe_copy #(
   reg     [`BCP_SLICE_CNT_W-1:0] ready_count;
   reg                            imm_push;
   reg                            def_push;
-  reg     [           REC_W-1:0] imm_rec;
   reg     [           REC_W-1:0] def_rec;
 
-  wire    [           REC_W-1:0] imm_head;
-  wire                           imm_valid;
+  // ready records, oldest at entry 0
+  reg     [     READY_DEPTH-1:0] ready_valid_reg;
+  reg     [     READY_DEPTH-1:0] ready_valid_next;
+  reg     [      `BCP_EVQ_W-1:0] ready_slot_reg     [0:READY_DEPTH-1];
+  reg     [      `BCP_EVQ_W-1:0] ready_slot_next    [0:READY_DEPTH-1];
+  reg     [      `BCP_SEQ_W-1:0] ready_seq_reg      [0:READY_DEPTH-1];
+  reg     [      `BCP_SEQ_W-1:0] ready_seq_next     [0:READY_DEPTH-1];
+  reg     [      `BCP_SEQ_W-1:0] ready_seq_plus_reg [0:READY_DEPTH-1];
+  reg     [      `BCP_SEQ_W-1:0] ready_seq_plus_next[0:READY_DEPTH-1];
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_index_reg    [0:READY_DEPTH-1];
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_index_next   [0:READY_DEPTH-1];
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_end_reg      [0:READY_DEPTH-1];
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_end_next     [0:READY_DEPTH-1];
+  reg     [        COUNTS_W-1:0] ready_counts_reg   [0:READY_DEPTH-1];
+  reg     [        COUNTS_W-1:0] ready_counts_next  [0:READY_DEPTH-1];
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_void_reg     [0:READY_DEPTH-1];
+  reg     [`BCP_SLICE_CNT_W-1:0] ready_void_next    [0:READY_DEPTH-1];
+  reg     [     READY_DEPTH-1:0] ready_phase_reg;
+  reg     [     READY_DEPTH-1:0] ready_phase_next;
+  reg                            ready_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg                            imm_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [     READY_DEPTH-1:0] pick_reg;
+  reg     [     READY_DEPTH-1:0] pick_next;
+
+  // next copy of each ready record
+  reg     [           LANES-1:0] entry_lanes        [0:READY_DEPTH-1];
+  reg     [     READY_DEPTH-1:0] entry_last_lane;
+  reg     [     READY_DEPTH-1:0] entry_done;
+  reg     [     READY_DEPTH-1:0] entry_void;
+  reg     [             LANES:0] plan;
+
+  // pick for the next cycle
+  reg     [     READY_DEPTH-1:0] moves;
+  reg     [     READY_DEPTH-1:0] leaves;
+  reg     [     READY_DEPTH-1:0] after_valid;
+  reg     [      `BCP_SEQ_W-1:0] after_seq          [0:READY_DEPTH-1];
+  reg     [     READY_DEPTH-1:0] hold_wins;
+  reg     [     READY_DEPTH-1:0] after_wins;
+  reg     [     READY_DEPTH-1:0] after_pick;
+  reg                            closing;
+  reg                            hold_later;
+  reg                            after_later;
+
+  // queue update
+  reg                            shifted;
+  reg                            placed;
+
   wire    [           REC_W-1:0] def_head;
   wire                           def_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                           imm_full;
   wire                           def_full;
-  wire    [        IMM_ADDR_W:0] imm_stored;
   wire    [        DEF_ADDR_W:0] def_stored;
   reg     [      `BCP_SEQ_W-1:0] def_lag;
   reg     [      `BCP_SEQ_W-1:0] copy_seq;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [      `BCP_EVQ_W-1:0] imm_slot;
-  wire    [      `BCP_SEQ_W-1:0] imm_first;
-  wire    [`BCP_SLICE_CNT_W-1:0] imm_first_index;
-  wire    [`BCP_SLICE_CNT_W-1:0] imm_count;
-  wire    [        COUNTS_W-1:0] imm_lane_counts;
-  wire    [`BCP_SLICE_CNT_W-1:0] imm_void;
   wire    [      `BCP_EVQ_W-1:0] def_slot;
   wire    [      `BCP_SEQ_W-1:0] def_first;
   wire    [`BCP_SLICE_CNT_W-1:0] def_first_index;
@@ -87,33 +124,34 @@ module bcp_readout_pipe_copy #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // copy selection
-  reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_reg;
-  reg     [`BCP_SLICE_CNT_W-1:0] imm_cursor_next;
   reg     [`BCP_SLICE_CNT_W-1:0] def_cursor_reg;
   reg     [`BCP_SLICE_CNT_W-1:0] def_cursor_next;
-  reg                            imm_phase_reg;
-  reg                            imm_phase_next;
   reg                            def_phase_reg;
   reg                            def_phase_next;
-  reg                            read_phase;
-  reg                            read_last_lane;
-  reg     [      `BCP_SEQ_W-1:0] imm_seq;
+  reg     [             LANES:0] def_plan;
+  reg                            def_last_lane;
+  reg     [           LANES-1:0] def_lanes;
   reg     [      `BCP_SEQ_W-1:0] def_seq;
   reg                            def_ready;
   reg                            take_imm;
   reg                            take_def;
-  reg                            imm_pop;
   reg                            def_pop;
+  reg                            pick_any;
+  reg     [      `BCP_SEQ_W-1:0] pick_seq;
+  reg     [      `BCP_EVQ_W-1:0] pick_slot;
+  reg     [`BCP_SLICE_CNT_W-1:0] pick_index;
+  reg     [           LANES-1:0] pick_lanes;
+  reg                            pick_void;
   reg     [      `BCP_EVQ_W-1:0] copy_slot;
   reg     [`BCP_SLICE_CNT_W-1:0] copy_index;
   reg                            copy_hit;
+  /* verilator lint_off UNUSEDSIGNAL */
   reg                            copy_void;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                            imm_hit;
   reg                            def_hit;
   reg                            read_hit;
   reg     [      `BCP_ROW_W-1:0] read_row;
-  reg     [           LANES-1:0] read_lanes;
-  reg     [        COUNTS_W-1:0] copy_counts;
   reg     [           LANES-1:0] copy_lanes;
 
   reg                            copy_valid_reg;
@@ -127,9 +165,50 @@ module bcp_readout_pipe_copy #(
 
   integer                        row;
   integer                        lane;
+  integer                        entry;
+  integer                        other;
 
-  // record fields
-  assign {imm_slot, imm_first, imm_first_index, imm_count, imm_lane_counts, imm_void} = imm_head;
+  // lanes read by a copy, and on top whether it ends its crossing (serial
+  // lanes take a copy cycle each, lane 0 first)
+  function [LANES:0] copy_plan;
+    input [`BCP_SLICE_CNT_W-1:0] index;
+    input [COUNTS_W-1:0] counts;
+    input phase;
+    reg [LANES-1:0] wanted;
+    integer k;
+    begin
+      for (k = 0; k < LANES; k = k + 1) begin
+        wanted[k] = index < counts[k*CNT_W+:CNT_W];
+      end
+      copy_plan = {(LANES + 1) {1'b0}};
+      if (SERIAL == 0) begin
+        copy_plan[LANES-1:0] = wanted;
+        copy_plan[LANES] = 1'b1;
+      end else if (phase || !wanted[0]) begin
+        copy_plan[LANES-1] = 1'b1;
+        copy_plan[LANES]   = 1'b1;
+      end else begin
+        copy_plan[0] = 1'b1;
+        copy_plan[LANES] = !wanted[LANES-1];
+      end
+    end
+  endfunction
+
+  // Crossing a is older than crossing b. Queued crossings lie within 512 of
+  // each other, so the sign of the difference orders them across the wrap.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function older;
+    input [`BCP_SEQ_W-1:0] a;
+    input [`BCP_SEQ_W-1:0] b;
+    reg [`BCP_SEQ_W-1:0] difference;
+    begin
+      difference = a - b;
+      older = difference[`BCP_SEQ_W-1];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // deferred record fields
   assign {def_slot, def_first, def_first_index, def_count, def_lane_counts, def_void} = def_head;
 
   // written flags: set the new row and clear the rows of skipped crossings
@@ -196,7 +275,6 @@ module bcp_readout_pipe_copy #(
     ready_count = (settled_count > void_count) ? settled_count : void_count;
     imm_push = acc_valid && (ready_count != 0);
     def_push = acc_valid && (ready_count != acc_walk);
-    imm_rec = {acc_slot, acc_first, {`BCP_SLICE_CNT_W{1'b0}}, ready_count, acc_count, void_count};
     def_rec = {
       acc_slot,
       acc_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, ready_count},
@@ -206,22 +284,6 @@ module bcp_readout_pipe_copy #(
       {`BCP_SLICE_CNT_W{1'b0}}
     };
   end
-
-  bcp_readout_pipe_fifo #(
-      .WIDTH (REC_W),
-      .DEPTH (IMM_DEPTH),
-      .ADDR_W(IMM_ADDR_W)
-  ) u_imm_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (imm_push),
-      .push_data (imm_rec),
-      .pop       (imm_pop),
-      .head      (imm_head),
-      .head_valid(imm_valid),
-      .stored    (imm_stored),
-      .full      (imm_full)
-  );
 
   bcp_readout_pipe_fifo #(
       .WIDTH (REC_W),
@@ -239,69 +301,103 @@ module bcp_readout_pipe_copy #(
       .full      (def_full)
   );
 
-  // pick one slice a cycle, ready slices of new accepts first
+  // next copy of each ready record
   always @(*) begin
-    imm_seq = imm_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, imm_cursor_reg};
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      plan = copy_plan(ready_index_reg[entry], ready_counts_reg[entry], ready_phase_reg[entry]);
+      entry_lanes[entry] = plan[LANES-1:0];
+      entry_last_lane[entry] = plan[LANES];
+      entry_done[entry] = plan[LANES] && (ready_index_reg[entry] + 1'b1 == ready_end_reg[entry]);
+      entry_void[entry] = ready_index_reg[entry] < ready_void_reg[entry];
+    end
+  end
+
+  // The pick for the next cycle is made on the queue as this cycle's copy
+  // leaves it, or as it stands when a row write takes the port, and only the
+  // late row valid chooses between the two. A record pushed in this cycle is
+  // picked from the cycle after next on.
+  always @(*) begin
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      moves[entry] = pick_reg[entry] && entry_last_lane[entry];
+      leaves[entry] = pick_reg[entry] && entry_done[entry];
+      after_valid[entry] = ready_valid_reg[entry] && !leaves[entry];
+      after_seq[entry] = moves[entry] ? ready_seq_plus_reg[entry] : ready_seq_reg[entry];
+    end
+
+    // oldest crossing first, the older record on a tie
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      hold_wins[entry]  = ready_valid_reg[entry];
+      after_wins[entry] = after_valid[entry];
+      for (other = 0; other < READY_DEPTH; other = other + 1) begin
+        if (other < entry) begin
+          hold_later  = !older(ready_seq_reg[entry], ready_seq_reg[other]);
+          after_later = !older(after_seq[entry], after_seq[other]);
+        end else begin
+          hold_later  = older(ready_seq_reg[other], ready_seq_reg[entry]);
+          after_later = older(after_seq[other], after_seq[entry]);
+        end
+        if (other != entry && ready_valid_reg[other] && hold_later) hold_wins[entry] = 1'b0;
+        if (other != entry && after_valid[other] && after_later) after_wins[entry] = 1'b0;
+      end
+    end
+
+    // the queue closes up behind a record that leaves
+    closing = 1'b0;
+    after_pick = after_wins;
+    for (entry = 0; entry < READY_DEPTH - 1; entry = entry + 1) begin
+      closing = closing || leaves[entry];
+      if (closing) after_pick[entry] = after_wins[entry+1];
+    end
+    if (closing || leaves[READY_DEPTH-1]) after_pick[READY_DEPTH-1] = 1'b0;
+
+    pick_next = wr_valid ? hold_wins : after_pick;
+  end
+
+  // the picked record, or the oldest deferred record when no record is ready
+  always @(*) begin
+    ready_any  = |ready_valid_reg;
+    imm_full   = ready_valid_reg[READY_DEPTH-1];
+    pick_any   = |pick_reg;
+    pick_seq   = {`BCP_SEQ_W{1'b0}};
+    pick_slot  = {`BCP_EVQ_W{1'b0}};
+    pick_index = {`BCP_SLICE_CNT_W{1'b0}};
+    pick_lanes = {LANES{1'b0}};
+    pick_void  = 1'b0;
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      pick_seq   = pick_seq | ({`BCP_SEQ_W{pick_reg[entry]}} & ready_seq_reg[entry]);
+      pick_slot  = pick_slot | ({`BCP_EVQ_W{pick_reg[entry]}} & ready_slot_reg[entry]);
+      pick_index = pick_index | ({`BCP_SLICE_CNT_W{pick_reg[entry]}} & ready_index_reg[entry]);
+      pick_lanes = pick_lanes | ({LANES{pick_reg[entry]}} & entry_lanes[entry]);
+      pick_void  = pick_void | (pick_reg[entry] & entry_void[entry]);
+    end
+
     def_seq = def_first + {{(`BCP_SEQ_W - `BCP_SLICE_CNT_W) {1'b0}}, def_cursor_reg};
     def_lag = last_seq_reg - def_seq;
     def_ready = def_valid && any_written_reg && !def_lag[`BCP_SEQ_W-1];
-    take_imm = !wr_valid && imm_valid;
-    take_def = !wr_valid && !imm_valid && def_ready;
+    def_plan = copy_plan(def_first_index + def_cursor_reg, def_lane_counts, def_phase_reg);
+    def_lanes = def_plan[LANES-1:0];
+    def_last_lane = def_plan[LANES];
+    take_imm = !wr_valid && pick_any;
+    take_def = !wr_valid && !ready_any && def_ready;
 
-    // the slice at the head of the queue in front, formed from registers alone
-    copy_seq = imm_valid ? imm_seq : def_seq;
-    copy_slot = imm_valid ? imm_slot : def_slot;
-    copy_index = imm_valid ? imm_first_index + imm_cursor_reg : def_first_index + def_cursor_reg;
-    copy_counts = imm_valid ? imm_lane_counts : def_lane_counts;
-    read_phase = imm_valid ? imm_phase_reg : def_phase_reg;
-
-    copy_void = imm_valid && (imm_cursor_reg < imm_void);
-    imm_hit = written_reg[imm_seq[`BCP_ROW_W-1:0]] && !copy_void;
+    // the slice in front, formed from registers alone
+    copy_seq = pick_any ? pick_seq : def_seq;
+    copy_slot = pick_any ? pick_slot : def_slot;
+    copy_index = pick_any ? pick_index : def_first_index + def_cursor_reg;
+    copy_lanes = pick_any ? pick_lanes : def_lanes;
+    copy_void = pick_any && pick_void;
+    imm_hit = written_reg[pick_seq[`BCP_ROW_W-1:0]] && !pick_void;
     def_hit = written_reg[def_seq[`BCP_ROW_W-1:0]];
-    copy_hit = imm_valid ? imm_hit : def_hit;
-    read_hit = imm_valid ? imm_hit : (def_ready && def_hit);
+    copy_hit = pick_any ? imm_hit : def_hit;
+    read_hit = pick_any ? imm_hit : (!ready_any && def_ready && def_hit);
     read_row = copy_seq[`BCP_ROW_W-1:0];
 
-    // a lane whose count the slice is past reads nothing
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      read_lanes[lane] = copy_index < copy_counts[lane*CNT_W+:CNT_W];
-    end
-
-    // serial lanes take a copy cycle each, lane 0 first, and share the cursor
-    if (SERIAL != 0) begin
-      copy_lanes = {LANES{1'b0}};
-      if (read_phase || !read_lanes[0]) begin
-        copy_lanes[LANES-1] = 1'b1;
-        read_last_lane = 1'b1;
-      end else begin
-        copy_lanes[0]  = 1'b1;
-        read_last_lane = !read_lanes[LANES-1];
-      end
-    end else begin
-      copy_lanes     = read_lanes;
-      read_last_lane = 1'b1;
-    end
-
-    imm_cursor_next = imm_cursor_reg;
     def_cursor_next = def_cursor_reg;
-    imm_phase_next = imm_phase_reg;
     def_phase_next = def_phase_reg;
-    imm_pop = 1'b0;
     def_pop = 1'b0;
-    if (take_imm) begin
-      imm_phase_next = !read_last_lane;
-      if (read_last_lane) begin
-        if (imm_cursor_reg + 1'b1 == imm_count) begin
-          imm_pop         = 1'b1;
-          imm_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
-        end else begin
-          imm_cursor_next = imm_cursor_reg + 1'b1;
-        end
-      end
-    end
     if (take_def) begin
-      def_phase_next = !read_last_lane;
-      if (read_last_lane) begin
+      def_phase_next = !def_last_lane;
+      if (def_last_lane) begin
         if (def_cursor_reg + 1'b1 == def_count) begin
           def_pop         = 1'b1;
           def_cursor_next = {`BCP_SLICE_CNT_W{1'b0}};
@@ -320,25 +416,94 @@ module bcp_readout_pipe_copy #(
     ram_addr_next = wr_valid ? wr_seq[`BCP_ROW_W-1:0] : read_row;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      imm_cursor_reg <= {`BCP_SLICE_CNT_W{1'b0}};
-      def_cursor_reg <= {`BCP_SLICE_CNT_W{1'b0}};
-      imm_phase_reg  <= 1'b0;
-      def_phase_reg  <= 1'b0;
-      copy_valid_reg <= 1'b0;
-      copy_lanes_reg <= {LANES{1'b0}};
-    end else begin
-      imm_cursor_reg <= imm_cursor_next;
-      def_cursor_reg <= def_cursor_next;
-      imm_phase_reg  <= imm_phase_next;
-      def_phase_reg  <= def_phase_next;
-      copy_valid_reg <= take_imm || take_def;
-      copy_lanes_reg <= copy_lanes;
+  // move the picked record on, close up behind it and put a new record on top
+  always @(*) begin
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      ready_valid_next[entry]    = ready_valid_reg[entry];
+      ready_slot_next[entry]     = ready_slot_reg[entry];
+      ready_seq_next[entry]      = ready_seq_reg[entry];
+      ready_seq_plus_next[entry] = ready_seq_plus_reg[entry];
+      ready_index_next[entry]    = ready_index_reg[entry];
+      ready_end_next[entry]      = ready_end_reg[entry];
+      ready_counts_next[entry]   = ready_counts_reg[entry];
+      ready_void_next[entry]     = ready_void_reg[entry];
+      ready_phase_next[entry]    = ready_phase_reg[entry];
+      if (take_imm && pick_reg[entry]) begin
+        ready_phase_next[entry] = !entry_last_lane[entry];
+        if (entry_last_lane[entry]) begin
+          ready_seq_next[entry]      = ready_seq_plus_reg[entry];
+          ready_seq_plus_next[entry] = ready_seq_plus_reg[entry] + 1'b1;
+          ready_index_next[entry]    = ready_index_reg[entry] + 1'b1;
+        end
+      end
+    end
+
+    shifted = 1'b0;
+    for (entry = 0; entry < READY_DEPTH - 1; entry = entry + 1) begin
+      shifted = shifted || (take_imm && leaves[entry]);
+      if (shifted) begin
+        ready_valid_next[entry]    = ready_valid_reg[entry+1];
+        ready_slot_next[entry]     = ready_slot_reg[entry+1];
+        ready_seq_next[entry]      = ready_seq_reg[entry+1];
+        ready_seq_plus_next[entry] = ready_seq_plus_reg[entry+1];
+        ready_index_next[entry]    = ready_index_reg[entry+1];
+        ready_end_next[entry]      = ready_end_reg[entry+1];
+        ready_counts_next[entry]   = ready_counts_reg[entry+1];
+        ready_void_next[entry]     = ready_void_reg[entry+1];
+        ready_phase_next[entry]    = ready_phase_reg[entry+1];
+      end
+    end
+    if (shifted || (take_imm && leaves[READY_DEPTH-1])) begin
+      ready_valid_next[READY_DEPTH-1] = 1'b0;
+    end
+
+    placed = 1'b0;
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      if (imm_push && !placed && !ready_valid_next[entry]) begin
+        placed                     = 1'b1;
+        ready_valid_next[entry]    = 1'b1;
+        ready_slot_next[entry]     = acc_slot;
+        ready_seq_next[entry]      = acc_first;
+        ready_seq_plus_next[entry] = acc_first + 1'b1;
+        ready_index_next[entry]    = {`BCP_SLICE_CNT_W{1'b0}};
+        ready_end_next[entry]      = ready_count;
+        ready_counts_next[entry]   = acc_count;
+        ready_void_next[entry]     = void_count;
+        ready_phase_next[entry]    = 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_valid_reg <= {READY_DEPTH{1'b0}};
+      ready_phase_reg <= {READY_DEPTH{1'b0}};
+      pick_reg        <= {READY_DEPTH{1'b0}};
+      def_cursor_reg  <= {`BCP_SLICE_CNT_W{1'b0}};
+      def_phase_reg   <= 1'b0;
+      copy_valid_reg  <= 1'b0;
+      copy_lanes_reg  <= {LANES{1'b0}};
+    end else begin
+      ready_valid_reg <= ready_valid_next;
+      ready_phase_reg <= ready_phase_next;
+      pick_reg        <= pick_next;
+      def_cursor_reg  <= def_cursor_next;
+      def_phase_reg   <= def_phase_next;
+      copy_valid_reg  <= take_imm || take_def;
+      copy_lanes_reg  <= copy_lanes;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < READY_DEPTH; entry = entry + 1) begin
+      ready_slot_reg[entry]     <= ready_slot_next[entry];
+      ready_seq_reg[entry]      <= ready_seq_next[entry];
+      ready_seq_plus_reg[entry] <= ready_seq_plus_next[entry];
+      ready_index_reg[entry]    <= ready_index_next[entry];
+      ready_end_reg[entry]      <= ready_end_next[entry];
+      ready_counts_reg[entry]   <= ready_counts_next[entry];
+      ready_void_reg[entry]     <= ready_void_next[entry];
+    end
     copy_slot_reg  <= copy_slot;
     copy_index_reg <= copy_index;
     copy_empty_reg <= !copy_hit;

@@ -78,11 +78,13 @@ record of the engine carries the slice count of each of its lanes (result and
 jet), and a walked slice is read from the memory of every lane whose count it
 is below.
 Because rows are written in sequence order, the settled slices are a prefix
-of that range. The prefix goes into a short queue of ready records and the
+of that range. The prefix goes into a queue of eight ready records and the
 rest into a deferred queue of 64 records, one record each. Every cycle
-without a row write, the engine copies one slice: the next slice of the
-oldest ready record, otherwise the next slice of the oldest deferred record
-once its crossing is settled. A copy reads the row of all memories of a
+without a row write, the engine copies one slice. Among the ready records it
+takes the next slice of the record whose next slice has the oldest crossing,
+and of the older record when two are at the same crossing. When no record is
+ready, it takes the next slice of the oldest deferred record once its
+crossing is settled. A copy reads the row of all memories of a
 group in one cycle (one whole tower slice of twelve links, one strip slice of
 ten links, or the result and jet rows of one crossing) and presents it on
 ``m_tcopy_*``, ``m_scopy_*``, or ``m_rcopy_*`` and ``m_jcopy_*``, the next
@@ -93,25 +95,57 @@ engine alone with ``max(Nr, Nj)`` slices. Empty slices are sent without a read
 and with the empty flag. The tower and result engines run independently.
 
 The engine drives the enable and address of its memories. Each lane has its
-own enable, formed like the shared address from the queue heads and the
-row write.
+own enable, formed like the shared address from the picked record or the
+deferred queue head and the row write.
+
+The ready queue is kept in age order, with the oldest record in entry 0. A
+record leaves with its last copy and the records behind it move up, and a new
+record is placed behind the others. Each entry holds the crossing of its next
+slice and the crossing after it, so the order is found by comparing
+registered crossings without an adder. The pick is made a cycle ahead and
+registered. In each cycle the engine orders the records once as this cycle's
+copy leaves them and once as they stand, and the row valid, which arrives
+late, chooses between the two picks. A record pushed in one cycle can be
+picked for the cycle after next, so the first copy of an accept is read in
+P0 + 11 and leaves in P0 + 12.
 
 *Tower and strip slices.* The tower engine walks ``max(Nt, Nf)`` crossings
 of each accept, oldest first. For each crossing it copies the tower slice
 when the index is below Nt and then the strip slice when it is below Nf, in
-two copy cycles, on ``m_tcopy_*`` and ``m_scopy_*``. Each queue keeps a phase
-bit beside its cursor for this, and only the memories of the lane being
+two copy cycles, on ``m_tcopy_*`` and ``m_scopy_*``. Each ready record and
+the deferred queue head keep a phase bit beside the slice index for this, and
+only the memories of the lane being
 copied are enabled. A tower copy and a strip copy therefore never leave in
 the same cycle, which the derandomizer needs because both are written into
 the tower store. The strip copy carries the slot, index and empty flag of its
 crossing and the ten strip rows (strip link j in bits 640j+639:640j).
 
-Ready slices go first to avoid overwriting. The oldest slice at tower offset
-255 is overwritten by the release of crossing A + 1, at least 26 cycles
-after the accept's record even after a timing resync, and its copy leaves by
-P0 + 12 when nothing is queued ahead of it. The deferred queue cannot block a
-slice near its overwrite, because a deferred slice was not settled when it
-was queued and its row is reused only 256 crossings later. Slices before the
+*Copy order.* The row of crossing X is rewritten by the row write of
+crossing X + 256, so the slice of the oldest crossing is the one whose row is
+reused first, and the ready order is earliest deadline first. Slice k of an
+accept in crossing A at tower offset 255 is crossing A - 255 + k, and its row
+is rewritten in R(A + 1 + k) + 12. A crossing is at least ten cycles long and
+releases are at least ten cycles apart, so that write comes at least
+L + 16 + 10k cycles after the accept's record in P0(A) + 6. A crossing ended
+by a timing resync whose strobe comes in phase 7 is seven cycles long, which
+gives L + 13 + 10k (21 cycles for slice 0 at L = 8).
+
+Every copy takes one cycle, is ready from a known cycle and has a known last
+cycle, so the earliest-deadline order meets every deadline whenever any order
+does. The tower store bounds the load. For a row write in cycle w that
+rewrites crossing X, the copies due are those of crossings up to X, which
+belong to accepts in crossings up to X + 255 whose records are at least
+L + 13 cycles before w, and the kept accepts together hold at most 64 tower
+store entries. The tightest case is six accepts at Nt = Nf = 5 in
+consecutive seven-cycle crossings from cycle 0, whose releases the resyncs
+cancel, at L = 8. The next row write comes in 62 and rewrites the crossing
+of slice 0 of the sixth accept. The 40 copies of that crossing and the older
+ones are read in 11 to 50, each later crossing is done at least 14 cycles
+before its own row write, and the last of the 60 copies is read in 71.
+
+Ready slices go before deferred ones. The deferred queue cannot block a slice
+near its overwrite, because a deferred slice was not settled when it was
+queued and its row is reused only 256 crossings later. Slices before the
 first local crossing are void and never deferred, as described under Row
 validity.
 
@@ -154,16 +188,17 @@ Every kept accept receives exactly Nt tower copies, Nf strip copies, Nr
 result copies and Nj jet copies. The derandomizer accepts a copy of each
 kind in every cycle.
 
-*Strip burst.* The tower engine copies up to ten slices per accept in the
-nine cycles of a crossing that have no row write. It falls behind only while accepts with Nt + Nf above 9
-come in consecutive crossings, and the tower store bounds that burst: at
-most 64 entries are reserved, so at most six such accepts are kept in a row.
-Counted by hand, the first two copies of the sixth are made about a dozen
-cycles after its record and its last two about 20 cycles after, while its
-slice k at tower offset 255 can be overwritten only 26 + 10 k cycles after
-the record. The bound checker asserts that no slice is read after its row
-was rewritten. The unit run ``strips_every_255`` shows it with a model of the
-tower store, and a top-level run with an accept on every crossing at
+*Strip burst.* The tower engine copies up to ten slices per accept. A
+crossing of ten cycles has at least nine copy cycles, but a crossing ended by
+a timing resync has as few as seven, or six with a row write. The engine
+therefore falls behind while accepts with Nt + Nf above the copy cycles of
+their crossings come in a row, and the tower store bounds that burst: at
+most 64 entries are reserved, so at most six accepts at Nt = Nf = 5 are kept
+in a row. The copy order above keeps every slice of such a burst ahead of its
+overwrite. The bound checker asserts that no slice is read after its row was
+rewritten, and the unit runs ``strips_every_255``, ``strip_resync_255`` and
+``strip_resync_random`` show it with a model of the tower store or with
+every accept kept. A top-level run with an accept on every crossing at
 Nt = Nf = 5 and tower offset 255 must show it as well.
 
 Registers and reset
@@ -211,6 +246,15 @@ are in, taking one cycle per word of the shortest event the format allows
 accepts decided after the trailer. This is the fastest the derandomizer can
 free entries, so it is the hardest case for the copy engine.
 
+The bench can end crossings with timing resyncs whose strobes come in phase
+7, 8 or 9. Such a crossing still has its record, and every release that has
+not started by the strobe is cancelled, so its crossing reads as empty. With
+``+test=resync_burst`` six crossings in a row are ended in phase 7 every 300
+crossings, each with an accept, and no other accepts are made, so every burst
+finds the tower store empty. With ``+test=resync`` runs of four to eight
+resync-ended crossings start at random, mostly in phase 7, with an accept on
+each and few accepts between them.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
@@ -252,6 +296,13 @@ free entries, so it is the hardest case for the copy engine.
        crossings, with an accept on every commit target crossing
    * - ``strips_reset``
      - reset in mid-run with five strip slices
+   * - ``strip_resync_255``
+     - bursts of six seven-cycle crossings with cancelled releases, an
+       accept on each at Nt = Nf = 5, tower offset 255 and latency 8, all
+       kept
+   * - ``strip_resync_random``
+     - random runs of crossings shortened to seven to nine cycles by timing
+       resyncs, with the same settings and the tower store model
 
 The runs pass under the simulator and under Verilator
 (``make unit U=readout_pipe``). The derandomizer bench runs the pipeline
@@ -269,3 +320,11 @@ engine sends a result or jet copy exactly when the index is below that kind's
 count. For the tower engine it asserts that a tower copy and a strip copy
 never leave in the same cycle and that each tower copy k comes after the
 strip copies below k, and each strip copy k after the tower copies up to k.
+
+In each engine the checker asserts that no row is read after the row write of
+a crossing 256 or more crossings later, counting from the write itself rather
+than from the written flags. It asserts that at most one ready record is
+picked, that a ready copy takes the oldest crossing among the records
+present a cycle earlier (the older record on a tie), that a deferred copy is
+made only when no record is ready and that a cycle without a row write is
+never left idle while such a record waits.

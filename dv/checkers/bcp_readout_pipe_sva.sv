@@ -180,17 +180,65 @@ module bcp_readout_pipe_copy_sva (
     input logic       take_imm,
     input logic       take_def,
     input logic       wr_valid,
+    input logic [9:0] wr_seq,
     input logic       any_written_reg,
     input logic [9:0] last_seq_reg,
     input logic [9:0] copy_seq,
     input logic       copy_valid_reg,
     input logic       copy_any_lane,
     input logic       copy_void,
-    input logic       ram_read
+    input logic       ram_read,
+    input logic [7:0] ready_valid,
+    input logic [9:0] ready_seq      [8],
+    input logic [7:0] pick
 );
 
   logic [9:0] lag;
   assign lag = last_seq_reg - copy_seq;
+
+  // crossing of the last row written, counted from the write itself
+  logic       written;
+  logic [9:0] newest_seq;
+  logic [9:0] age;
+  assign age = newest_seq - copy_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) written <= 1'b0;
+    else if (wr_valid) written <= 1'b1;
+    if (wr_valid) newest_seq <= wr_seq;
+  end
+
+  // records a pick could see: the queue less a record pushed in the last cycle
+  logic       pushed;
+  logic [7:0] seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pushed <= 1'b0;
+    else pushed <= imm_push;
+  end
+
+  always_comb begin
+    seen = ready_valid;
+    if (pushed) begin
+      for (int entry = 7; entry >= 0; entry--) begin
+        if (ready_valid[entry]) begin
+          seen[entry] = 1'b0;
+          break;
+        end
+      end
+    end
+  end
+
+  function automatic bit oldest_first(logic [7:0] seen, logic [7:0] pick, logic [9:0] seq[8],
+                                      logic [9:0] copy_seq);
+    bit below = 1'b1;
+    for (int entry = 0; entry < 8; entry++) begin
+      logic [9:0] difference = seq[entry] - copy_seq;
+      if (pick[entry]) below = 1'b0;
+      else if (seen[entry] && (difference[9] || (below && difference == 0))) return 0;
+    end
+    return 1;
+  endfunction
 
   // slice queues never overrun
   assert property (@(posedge clk) disable iff (!rst_n) !(imm_push && imm_full));
@@ -204,7 +252,25 @@ module bcp_readout_pipe_copy_sva (
   a_ram_read_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_read |-> (take_imm || take_def) && !copy_void && any_written_reg && lag < 256);
+  a_read_before_rewrite :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read && written |-> age < 256);
   assert property (@(posedge clk) disable iff (!rst_n) !(take_imm && take_def));
+
+  // a ready copy takes the oldest crossing among the ready records, the older
+  // record on a tie, and ready records go before deferred ones
+  logic picked_oldest;
+  assign picked_oldest = oldest_first(seen, pick, ready_seq, copy_seq);
+
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick & ~ready_valid) == 0);
+  a_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) take_imm |-> picked_oldest);
+  a_ready_first :
+  assert property (@(posedge clk) disable iff (!rst_n) take_def |-> ready_valid == 0);
+  a_no_idle_while_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) seen != 0 && !wr_valid |-> take_imm);
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !take_imm && !take_def);
 
   // every slice walked is wanted by at least one lane
@@ -266,11 +332,15 @@ bind bcp_readout_pipe_copy bcp_readout_pipe_copy_sva u_sva (
     .take_imm       (take_imm),
     .take_def       (take_def),
     .wr_valid       (wr_valid),
+    .wr_seq         (wr_seq),
     .any_written_reg(any_written_reg),
     .last_seq_reg   (last_seq_reg),
     .copy_seq       (copy_seq),
     .copy_valid_reg (copy_valid_reg),
     .copy_any_lane  (|m_copy_valid),
     .copy_void      (copy_void),
-    .ram_read       (|ram_en && !wr_valid)
+    .ram_read       (|ram_en && !wr_valid),
+    .ready_valid    (ready_valid_reg),
+    .ready_seq      (ready_seq_reg),
+    .pick           (pick_reg)
 );

@@ -230,6 +230,10 @@ module tb;
   bit        tower_store;
   bit        strip_wrap_wanted;
   int        disable_percent;
+  int        resync_percent;
+  int        resync_every;
+  int        resync_burst;
+  int        resync_left;
 
   // settings in force, as the pipeline holds them
   int        active                 [KINDS];
@@ -239,6 +243,8 @@ module tb;
   // state
   longint    cycle;
   longint    epoch_cycle;
+  longint    next_start;
+  longint    record_cycle;
   int        crossing;
   int        epoch_start;
   int        seq_base;
@@ -274,6 +280,9 @@ module tb;
   int        commits;
   int        deferred_accepts;
   int        walk_past_result;
+  int        resyncs;
+  int        resync_accepts;
+  int        cancelled_releases;
 
   function automatic void fail(string what);
     errors++;
@@ -493,15 +502,45 @@ module tb;
     return 1;
   endfunction
 
+  // crossings ended by timing resyncs whose strobes come in phase 7 to 9, in runs
+  function automatic int crossing_length();
+    int position = crossing - epoch_start;
+    bit start = resync_percent > 0 && resync_left == 0 && position >= 2;
+    if (resync_every > 0 && position % resync_every >= resync_every - resync_burst) return 7;
+    if (start && $urandom_range(0, 99) < resync_percent) resync_left = $urandom_range(4, 8);
+    if (resync_left > 0) begin
+      resync_left--;
+      return $urandom_range(0, 4) == 0 ? $urandom_range(8, 9) : 7;
+    end
+    return 10;
+  endfunction
+
+  // the resync strobe cancels every release that has not started by then
+  function automatic void cancel_releases(longint strobe_cycle);
+    while (releases.size() > 0 && releases[$].release_cycle >= strobe_cycle) begin
+      rp_release rel = releases.pop_back();
+      skipped[rel.crossing] = 1'b1;
+      skipped_crossings++;
+      cancelled_releases++;
+    end
+    last_release = releases.size() > 0 ? releases[$].release_cycle : -1000;
+  endfunction
+
   function automatic void start_crossing();
-    longint    p0 = epoch_cycle + 10 * (crossing - epoch_start);
+    longint    p0 = cycle;
     rp_release rel;
     bit        accept;
+    int        length;
+    length = crossing_length();
+    next_start = p0 + length;
+    record_cycle = p0 + 6;
     accept = ($urandom_range(0, 99) < accept_percent) && (crossing - epoch_start >= 1) &&
         (crossing - epoch_start < crossings_to_run - 40);
     if (accept_on_commit && (crossing - epoch_start) % commit_every == 0 &&
         crossing - epoch_start >= 1 && crossing - epoch_start < crossings_to_run - 40)
       accept = 1;
+    if (length < 10 && crossing - epoch_start < crossings_to_run - 40) accept = 1;
+    if (accept && length < 10) resync_accepts++;
     xing_accept <= accept;
     xing_bunch  <= 12'((crossing - epoch_start) % 3564);
     xing_seq    <= 10'((seq_base + crossing - epoch_start) % 1024);
@@ -525,6 +564,10 @@ module tb;
     end else begin
       skipped[crossing] = 1'b1;
       skipped_crossings++;
+    end
+    if (length < 10) begin
+      resyncs++;
+      cancel_releases(next_start);
     end
   endfunction
 
@@ -708,12 +751,10 @@ module tb;
 
     cycle++;
     if (rst_n && !resetting) begin
-      longint phase;
-      phase = cycle - epoch_cycle;
-      if (phase >= 0 && phase % 10 == 0 && crossing - epoch_start < crossings_to_run) begin
+      if (cycle == next_start && crossing - epoch_start < crossings_to_run) begin
         start_crossing();
       end
-      if (phase >= 0 && phase % 10 == 6 && crossing - epoch_start < crossings_to_run) begin
+      if (cycle == record_cycle) begin
         xing_valid  <= 1'b1;
         xing_commit <= commit_every > 0 && (crossing - epoch_start) % commit_every == 0;
         crossing++;
@@ -736,6 +777,8 @@ module tb;
 
   function automatic void begin_epoch(longint start_cycle);
     epoch_cycle = start_cycle;
+    next_start = start_cycle;
+    record_cycle = -1;
     epoch_start = crossing;
     seq_base = $urandom_range(0, 1023);
     event_counter = 0;
@@ -854,6 +897,10 @@ module tb;
     accept_on_commit = 0;
     tower_store = 0;
     disable_percent = 25;
+    resync_percent = 0;
+    resync_every = 0;
+    resync_burst = 6;
+    resync_left = 0;
     case (test_name)
       "gaps":  latency_change_percent = 4;
       "wrap": begin
@@ -875,6 +922,16 @@ module tb;
         accept_percent = 40;
         latency_change_percent = 2;
       end
+      "resync_burst": begin
+        accept_percent = 0;
+        keep_percent   = 100;
+        resync_every   = 300;
+      end
+      "resync": begin
+        crossings_to_run = 6000;
+        accept_percent   = 3;
+        resync_percent   = 2;
+      end
       default: ;
     endcase
     void'($value$plusargs("tower_offset=%d", offset_shadow[TOWER]));
@@ -885,6 +942,8 @@ module tb;
     strip_wrap_wanted = $value$plusargs("fine_slices=%d", shadow[STRIP]) && test_name == "wrap";
     void'($value$plusargs("commit_every=%d", commit_every));
     void'($value$plusargs("disable_percent=%d", disable_percent));
+    void'($value$plusargs("keep_percent=%d", keep_percent));
+    void'($value$plusargs("resync_percent=%d", resync_percent));
     strip_commits = $test$plusargs("strip_commits");
     accept_on_commit = $test$plusargs("accept_on_commit");
     tower_store = $test$plusargs("tower_store");
@@ -938,6 +997,8 @@ module tb;
              copies[STRIP], empty_copies[STRIP], strip_wraps);
     $display("accepts on a commit that changed FINE_SLICES %0d, refused for the tower store %0d",
              strip_commit_accepts, store_refusals);
+    $display("timing resyncs %0d with %0d accepts, cancelled releases %0d", resyncs,
+             resync_accepts, cancelled_releases);
     for (int kind = 0; kind < KINDS; kind++)
     if (copies[kind] != expected_copies[kind])
       fail($sformatf(
@@ -950,6 +1011,8 @@ module tb;
     if (kept == 0) fail("no accept kept");
     if (active[JET] > 0 && copies[JET] == 0) fail("no jet copy");
     if (test_name == "gaps" && skipped_crossings == 0) fail("no crossing skipped");
+    if ((resync_every > 0 || resync_percent > 0) && (resync_accepts == 0 || cancelled_releases == 0))
+      fail("no accept on a crossing ended by a timing resync");
     if (test_name == "commit" && !strip_commits &&
         (commits < 10 || walk_past_result == 0 || copies[JET] == 0))
       fail("commits did not reach a jet count above the result count");
