@@ -318,7 +318,8 @@ frame, modulo 3564. A CRC-good frame whose header bunch number differs from
 the expected one is a bunch-number error. After two such frames in a row the
 count is reloaded from the second one, so the frame after it is expected to
 carry that header plus one. A CRC-bad frame never loads or reloads the count
-and is not compared.
+and is not compared, and it ends a row, so two bunch-number errors with a
+CRC-bad frame between them do not reload the count.
 
 *Tag.* Every frame is tagged with its expected bunch number, or with its own
 header bunch number while no expected number exists. The aligner uses only
