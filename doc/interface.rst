@@ -1273,15 +1273,13 @@ armed, and accepts take the new counts only from the target crossing on. A
 BUSY_EVENTS write changes the number of accepts that the promise allows from
 its effect cycle below.
 
-The second promise needs the strobes of two accepts to be at least two
-cycles further apart than the decision of the first, which crossings of
-normal length always give. A timing resync can end a crossing after seven
-cycles. The strobe of the next accept then comes in cycle ``P0(A) + 7`` of
-the previous accepted crossing A, before A is decided, and ``readout_busy``
-in that cycle does not count A's entries. Such a source can therefore send
-one accept more than BUSY_EVENTS after the cycle in which busy would have
-risen, and that accept can be truncated. Busy still rises before any
-truncation.
+The second promise holds for accepts in crossings of normal length. A timing
+resync can end an accepted crossing A after seven cycles. The strobe of the
+next accept then comes before A is decided in ``P0(A) + 8``, and
+``readout_busy`` in that strobe cycle does not count A's entries. Such a
+source can therefore send one accept more than BUSY_EVENTS after the cycle in
+which busy would have risen, and that accept can be truncated. Busy still
+rises before any truncation.
 
 The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
 whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
