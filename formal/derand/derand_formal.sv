@@ -8,6 +8,7 @@ module derand_formal (
     input wire [2:0] acc_ntower,
     input wire [2:0] acc_nresult,
     input wire [2:0] acc_njet,
+    input wire [2:0] acc_nstrip,
     input wire       tcopy_go,
     input wire [1:0] tcopy_pick,
     input wire       tcopy_empty,
@@ -17,11 +18,14 @@ module derand_formal (
     input wire       jcopy_go,
     input wire [1:0] jcopy_pick,
     input wire       jcopy_empty,
+    input wire       scopy_go,
+    input wire [1:0] scopy_pick,
+    input wire       scopy_empty,
     input wire       tready
 );
 
   localparam DEPTH = 4;
-  localparam TSTORE = 8;
+  localparam TSTORE = 16;
   localparam RSTORE = 16;
 `ifdef SHORT_EVENTS
   localparam MAX_SLICES = 1;
@@ -29,9 +33,9 @@ module derand_formal (
   localparam MAX_SLICES = 5;
 `endif
 
-  // an event of one slice of each kind is 23 words and takes 30 sequencer
+  // an event of one slice of each kind is 28 words and takes 38 sequencer
   // cycles and a pipeline of about six, so the limit leaves a margin of four
-  localparam WAIT_LIMIT = 40;
+  localparam WAIT_LIMIT = 48;
 
   // One accept, chosen freely, carries 1 in bit 0 of its event number, and
   // every other event number is 0. When that accept is kept, the harness
@@ -48,6 +52,7 @@ module derand_formal (
   reg  [ 2:0] ahead_reg;
   reg         entry_truncated      [0:DEPTH-1];
   reg         entry_jets           [0:DEPTH-1];
+  reg         entry_strips         [0:DEPTH-1];
 
   // header fields of the marked event, with truncation as responded
   reg         lost_pending_reg;
@@ -57,8 +62,9 @@ module derand_formal (
   reg  [ 2:0] marked_ntower_reg;
   reg  [ 2:0] marked_nresult_reg;
   reg  [ 2:0] marked_njet_reg;
+  reg  [ 2:0] marked_nstrip_reg;
   wire        marked_truncated;
-  wire [10:0] marked_fields;
+  wire [13:0] marked_fields;
 
   // copy source
   reg         announced            [0:DEPTH-1];
@@ -68,6 +74,8 @@ module derand_formal (
   reg  [ 2:0] result_index         [0:DEPTH-1];
   reg  [ 2:0] jet_due              [0:DEPTH-1];
   reg  [ 2:0] jet_index            [0:DEPTH-1];
+  reg  [ 2:0] strip_due            [0:DEPTH-1];
+  reg  [ 2:0] strip_index          [0:DEPTH-1];
 
   // accept seen one cycle ago
   reg         accept_q;
@@ -76,6 +84,7 @@ module derand_formal (
   reg  [ 2:0] ntower_q;
   reg  [ 2:0] nresult_q;
   reg  [ 2:0] njet_q;
+  reg  [ 2:0] nstrip_q;
 
   // port
   reg         in_event;
@@ -91,6 +100,7 @@ module derand_formal (
   reg         marked_left;
   reg         whole_left;
   reg         jets_left;
+  reg         strips_left;
   reg         stall_seen;
 
   wire [63:0] tdata;
@@ -108,6 +118,7 @@ module derand_formal (
   wire        tcopy_valid;
   wire        rcopy_valid;
   wire        jcopy_valid;
+  wire        scopy_valid;
   wire        lost;
   wire        kept;
   wire        mark;
@@ -121,12 +132,15 @@ module derand_formal (
   assign tcopy_valid = tcopy_go && (tower_due[tcopy_pick] != 0);
   assign rcopy_valid = rcopy_go && (result_due[rcopy_pick] != 0);
   assign jcopy_valid = jcopy_go && (jet_due[jcopy_pick] != 0);
+  // the pipeline never sends a strip copy in the cycle of a tower copy
+  assign scopy_valid = scopy_go && (strip_due[scopy_pick] != 0) && !tcopy_valid;
   assign lost = (count_reg == DEPTH);
   assign kept = acc_valid && !lost;
   assign mark = pick && !chosen_reg;
   assign marked_head = marked_queued_reg && (ahead_reg == 3'd0);
   assign marked_truncated = marked_q ? !resp_keep : marked_truncated_reg;
   assign marked_fields = {
+    marked_truncated ? 3'd0 : marked_nstrip_reg,
     marked_truncated ? 3'd0 : marked_njet_reg,
     marked_lost_reg,
     marked_truncated,
@@ -140,14 +154,15 @@ module derand_formal (
   // the head has been announced and every one of its slices copied
   assign head_ready  = (count_reg != 0) && announced[head_reg] &&
                        (tower_due[head_reg] == 0) && (result_due[head_reg] == 0) &&
-                       (jet_due[head_reg] == 0);
-  assign quiet = tready && !tcopy_valid && !rcopy_valid && !jcopy_valid && (copy_history == 2'b00);
+                       (jet_due[head_reg] == 0) && (strip_due[head_reg] == 0);
+  assign quiet = tready && !tcopy_valid && !rcopy_valid && !jcopy_valid && !scopy_valid &&
+      (copy_history == 2'b00);
 
   bcp_derand #(
       .EVQ_DEPTH    (DEPTH),
       .EVQ_ADDR_W   (2),
       .TSTORE_DEPTH (TSTORE),
-      .TSTORE_ADDR_W(3),
+      .TSTORE_ADDR_W(4),
       .RSTORE_DEPTH (RSTORE),
       .RSTORE_ADDR_W(4)
   ) u_derand (
@@ -157,6 +172,7 @@ module derand_formal (
       .s_acc_event         ({23'd0, mark}),
       .s_acc_bunch         (12'd0),
       .s_acc_ntower        (acc_ntower),
+      .s_acc_nstrip        (acc_nstrip),
       .s_acc_nresult       (acc_nresult),
       .s_acc_njet          (acc_njet),
       .m_acc_resp_valid    (resp_valid),
@@ -177,12 +193,19 @@ module derand_formal (
       .s_jcopy_index       (jet_index[jcopy_pick]),
       .s_jcopy_empty       (jcopy_empty),
       .s_jcopy_data        ({`BCP_JET_SLICE_BITS{1'b0}}),
+      .s_scopy_valid       (scopy_valid),
+      .s_scopy_slot        ({4'd0, scopy_pick}),
+      .s_scopy_index       (strip_index[scopy_pick]),
+      .s_scopy_empty       (scopy_empty),
+      .s_scopy_data        ({`BCP_STRIP_SLICE_BITS{1'b0}}),
       .s_cfg_ntower_active (3'd1),
       .s_cfg_nresult_active(3'd1),
       .s_cfg_ntower_shadow (3'd1),
       .s_cfg_nresult_shadow(3'd1),
       .s_cfg_njet_active   (3'd0),
       .s_cfg_njet_shadow   (3'd0),
+      .s_cfg_nstrip_active (3'd0),
+      .s_cfg_nstrip_shadow (3'd0),
       .commit_armed        (1'b0),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -212,6 +235,7 @@ module derand_formal (
     assume (acc_ntower >= 1 && acc_ntower <= MAX_SLICES);
     assume (acc_nresult >= 1 && acc_nresult <= MAX_SLICES);
     assume (acc_njet <= MAX_SLICES);
+    assume (acc_nstrip <= MAX_SLICES);
 
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
@@ -228,7 +252,7 @@ module derand_formal (
         assert (tdata[63:56] == 8'hB1);
         assert (tdata[0] == marked_head);
         if (marked_head) begin
-          assert ({tdata[47:45], tdata[43:36]} == marked_fields);
+          assert ({tdata[50:45], tdata[43:36]} == marked_fields);
         end
       end
 
@@ -272,6 +296,7 @@ module derand_formal (
       truncated_left    <= 1'b0;
       whole_left        <= 1'b0;
       jets_left         <= 1'b0;
+      strips_left       <= 1'b0;
       marked_left       <= 1'b0;
       stall_seen        <= 1'b0;
       for (slot = 0; slot < DEPTH; slot = slot + 1) begin
@@ -279,6 +304,7 @@ module derand_formal (
         tower_due[slot]  <= 3'd0;
         result_due[slot] <= 3'd0;
         jet_due[slot]    <= 3'd0;
+        strip_due[slot]  <= 3'd0;
       end
     end else begin
       // queue, and the marked event's place in it
@@ -301,6 +327,7 @@ module derand_formal (
         marked_ntower_reg  <= acc_ntower;
         marked_nresult_reg <= acc_nresult;
         marked_njet_reg    <= acc_njet;
+        marked_nstrip_reg  <= acc_nstrip;
       end
       if (kept && mark) begin
         chosen_reg        <= 1'b1;
@@ -319,6 +346,7 @@ module derand_formal (
       ntower_q  <= acc_ntower;
       nresult_q <= acc_nresult;
       njet_q    <= acc_njet;
+      nstrip_q  <= acc_nstrip;
 
       // copies of an announced slot, slices in order, slots in any order
       // the copy source follows the response, so truncated events get no copies
@@ -326,6 +354,7 @@ module derand_formal (
         announced[slot_q]       <= 1'b1;
         entry_truncated[slot_q] <= !resp_keep;
         entry_jets[slot_q]      <= resp_keep && (njet_q != 0);
+        entry_strips[slot_q]    <= resp_keep && (nstrip_q != 0);
       end
       if (queued_q && resp_keep) begin
         tower_due[slot_q]    <= ntower_q;
@@ -334,6 +363,8 @@ module derand_formal (
         result_index[slot_q] <= 3'd0;
         jet_due[slot_q]      <= njet_q;
         jet_index[slot_q]    <= 3'd0;
+        strip_due[slot_q]    <= nstrip_q;
+        strip_index[slot_q]  <= 3'd0;
       end
       if (tcopy_valid) begin
         tower_due[tcopy_pick]   <= tower_due[tcopy_pick] - 1'b1;
@@ -347,6 +378,10 @@ module derand_formal (
         jet_due[jcopy_pick]   <= jet_due[jcopy_pick] - 1'b1;
         jet_index[jcopy_pick] <= jet_index[jcopy_pick] + 1'b1;
       end
+      if (scopy_valid) begin
+        strip_due[scopy_pick]   <= strip_due[scopy_pick] - 1'b1;
+        strip_index[scopy_pick] <= strip_index[scopy_pick] + 1'b1;
+      end
 
       // port
       if (transfer) begin
@@ -357,7 +392,7 @@ module derand_formal (
       stalled_last <= tlast;
 
       // quiet cycles spent on a ready head
-      copy_history <= {copy_history[0], tcopy_valid || rcopy_valid || jcopy_valid};
+      copy_history <= {copy_history[0], tcopy_valid || rcopy_valid || jcopy_valid || scopy_valid};
       if (trailer) begin
         wait_reg <= 8'd0;
       end else if (head_ready && quiet && wait_reg != 8'hff) begin
@@ -377,6 +412,9 @@ module derand_formal (
         end
         if (entry_jets[head_reg]) begin
           jets_left <= 1'b1;
+        end
+        if (entry_strips[head_reg]) begin
+          strips_left <= 1'b1;
         end
       end
       if (tvalid && !tready) begin
@@ -403,10 +441,10 @@ module derand_formal (
   localparam [3:0] ST_RESULT = 4'd9;
   localparam [3:0] ST_TRAILER = 4'd10;
   localparam [3:0] ST_JET = 4'd11;
-  localparam ITEM_W = 134;
-  localparam OUT_W = 72;
-  localparam DESC_W = 54;
-  localparam EVENT_BIT = 7;
+  localparam ITEM_W = 135;
+  localparam OUT_W = 73;
+  localparam DESC_W = 58;
+  localparam EVENT_BIT = 8;
 
   reg                  pipe_valid    [0:PIPE-1];
   reg     [      64:0] pipe_word     [0:PIPE-1];
@@ -429,13 +467,13 @@ module derand_formal (
     marked_at = marked_queued_reg && ({2'd0, ahead_reg} == index);
   endfunction
 
-  // jet slices, lost, truncated, result and tower slices, as the header orders them
-  function automatic [10:0] desc_fields(input [DESC_W-1:0] entry);
-    desc_fields = {entry[DESC_W-3-:3], entry[DESC_W-1-:2], entry[DESC_W-6-:6]};
+  // strip and jet slices, lost, truncated, result and tower slices, as the header orders them
+  function automatic [13:0] desc_fields(input [DESC_W-1:0] entry);
+    desc_fields = {entry[DESC_W-12-:3], entry[DESC_W-3-:3], entry[DESC_W-1-:2], entry[DESC_W-6-:6]};
   endfunction
 
-  function automatic [10:0] header_fields(input [64:0] word);
-    header_fields = {word[47:45], word[43:36]};
+  function automatic [13:0] header_fields(input [64:0] word);
+    header_fields = {word[50:45], word[43:36]};
   endfunction
 
   always @(*) begin
@@ -513,7 +551,8 @@ module derand_formal (
     in_progress = (u_derand.u_format.state_reg != ST_IDLE);
     case (u_derand.u_format.state_reg)
       ST_SLICE_WORDS, ST_PACK, ST_FLUSH, ST_RESULT, ST_JET, ST_TRAILER: header_issued = 1'b1;
-      ST_META, ST_META_WAIT: header_issued = (u_derand.u_format.slice_reg != 0);
+      ST_META, ST_META_WAIT:
+      header_issued = (u_derand.u_format.slice_reg != 0) || u_derand.u_format.strip_phase_reg;
       default: header_issued = 1'b0;
     endcase
 
@@ -553,6 +592,7 @@ module derand_formal (
               u_derand.u_format.u_out_fifo.ram_count_reg[2:0]);
       assert (!u_derand.u_format.u_out_fifo.fresh_reg || u_derand.u_format.u_out_fifo.head_valid_reg);
       assert (u_derand.u_format.acc_count_reg == 0);
+      assert (u_derand.u_format.group_count_reg == 0);
       assert (!u_derand.u_format.s1_valid_reg || !u_derand.u_format.s1_type_reg[0]);
       assert (item_ok);
       assert (u_derand.u_format.state_reg <= ST_JET);
@@ -575,12 +615,15 @@ module derand_formal (
       end
       assert (queue_ok);
 
-      // tower slices of the current event stay below its count
+      // tower and strip slices of the current event stay below their counts
       case (u_derand.u_format.state_reg)
         ST_META, ST_META_WAIT, ST_SLICE_WORDS, ST_PACK, ST_FLUSH: begin
-          assert (u_derand.u_format.slice_reg < u_derand.u_format.desc_ntower);
+          assert (u_derand.u_format.slice_reg < u_derand.u_format.phase_slices);
         end
-        ST_HEADER: assert (u_derand.u_format.slice_reg == 0);
+        ST_HEADER: begin
+          assert (u_derand.u_format.slice_reg == 0);
+          assert (!u_derand.u_format.strip_phase_reg);
+        end
         default:   ;
       endcase
     end
@@ -604,13 +647,24 @@ module derand_formal (
     end
   end
 
+  // COVER_STRIPS runs one accept of one tower, one strip and one result
+  // slice in cycle 3 with tready high, in a task of its own, because the
+  // strip event is three steps deeper than the others and each step there
+  // costs minutes.
   always @(*) begin
-    assume (tcopy_go && rcopy_go && jcopy_go);
-    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet <= 3'd1);
+    assume (tcopy_go && rcopy_go && jcopy_go && scopy_go);
     assume (!started || rst_n);
+`ifdef COVER_STRIPS
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd1);
+    assume (acc_valid == (started && cycle_reg == 6'd3));
+    assume (pick == (cycle_reg == 6'd3));
+    assume (tready);
+`else
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet <= 3'd1 && acc_nstrip == 3'd0);
     assume (acc_valid == (started && cycle_reg >= 6'd3 && cycle_reg <= 6'd7));
     assume (pick == (cycle_reg == 6'd4));
     assume (tready == (cycle_reg < 6'd10 || cycle_reg > 6'd14));
+`endif
   end
 
   // Four events leave, the marked one among them, with the port stalled at
@@ -619,10 +673,14 @@ module derand_formal (
   // separate to keep the depth short.
   always @(posedge clk) begin
     if (started && rst_n) begin
+`ifdef COVER_STRIPS
+      cover (trailer && marked_head && entry_strips[head_reg]);
+`else
       cover (trailer && trailers_seen == 3'd3 && truncated_left && stall_seen && (marked_left || marked_head));
       cover (trailer && whole_left && entry_truncated[head_reg]);
       cover (trailer && entry_jets[head_reg]);
       cover (resp_valid && !queued_q);
+`endif
     end
   end
 `endif
