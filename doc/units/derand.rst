@@ -31,23 +31,33 @@ tower store is built from one-port memories of 64 entries:
        group enables
    * - slice header
      - 64
-     - slice header word 0, with the tower word count n
+     - slice header word 0, with the word count n
 
-A tower copy writes all tower memories at ``base + index``, where base is the
-slot's allocation. The slice header is written two cycles after the rest,
-because n = ceil(enabled / 6) needs the count of enabled slots. The division
-is done as ``(count + 5) * 683 >> 12``, which is exact for counts below 2043.
-An empty slice is stored with the empty flag set and zero status words.
+The tower store is the module ``bcp_derand_tower_store``. It takes the tower
+and strip copies with their store addresses, lays them out in the memories
+and returns the slot of each slice header it writes, so that ``bcp_derand``
+counts the slice as copied only once its header is stored. A tower copy
+writes all tower memories at ``base + index``, where base is the slot's
+allocation, with the tower words in bits 239:0 of a tile at a pitch of 60
+bits. The slice header is written two cycles after the rest, because
+n = ceil(enabled / 6) needs the count of enabled slots. The division is done
+as ``(count + 5) * 683 >> 12``, which is exact for counts below 2043. An
+empty slice is stored with the empty flag set and zero status words.
 
 Strip slices share the tower store. An accept takes Ng = Nt + Nf
 consecutive entries: tower slice k is entry ``base + k`` and strip slice k is
 entry ``base + Nt + k``. A strip copy writes the same memories as a tower
 copy. The tiles are 256 bits wide, all of a ``fakeram7_64x256``, so a tile
 holds four whole strip words of one link (words 1 to 4 or 5 to 8), and the
-strip slice uses 20 of the 24 tiles. Its slice information holds the four
-strip status words and the 160 group enables, and its slice header the group
-word count n = ceil(enabled groups / 2). A tower copy and a strip copy never
-come in the same cycle.
+strip slice uses 20 of the 24 tiles (strip link j in tiles 2j and 2j + 1).
+Its slice information holds the four strip status words and the 160 group
+enables (group n of strip link j in bit 16j + n), and its slice header the
+marker 0xF5 and the group word count n = ceil(enabled groups / 2), computed as
+``(count + 1) >> 1`` in the stage that computes the tower word count. The
+bunch number and map version of the slice header come from word 9 of strip
+link 0. A tower copy and a strip copy never come in the same cycle, because
+they share the write port of every tower memory. Each slot keeps the entry of
+its first strip slice, base + Nt, so the strip copy address is one add.
 
 The result store is built from one-port memories of 256 by 64 bits, ten for
 the result frame words and six for jet frame words 0 to 5. An accept takes
@@ -116,15 +126,19 @@ output queue, so they hold while ``tready`` is low.
 The strip slices of an event follow its tower slices. Each is sent as its
 slice header, the four strip status words, and then the groups whose enable
 bit is set, two to a word: one request per link word with at least one
-enabled group, the enabled groups moved to the bottom and appended to an
-accumulator that sends a word whenever it holds two. The header carries Nf
+enabled group, the enabled groups moved to the bottom and appended to a
+three-group accumulator that sends a word whenever it holds two. The
+sequencer reads the tower store at ``base + entry``, where entry counts the
+slices of the event already sent, tower and strip slices together. The link
+words left to read are kept in the same 80-bit vector that holds the tower
+pairs left (48 bits of it for a tower slice). The header carries Nf
 in bits 50:48, 0 when truncated, and header bit 44 counts empty strip slices
 too.
 
 The formatter is the module ``bcp_derand_format``, instantiated in
 ``bcp_derand``, which keeps the queue, the stores, the accept decision, busy
 and the registers. The formatter reads the stores through their memory ports
-and returns the tower count and Ns of each transferred trailer to be freed.
+and returns Ng and Ns of each transferred trailer to be freed.
 
 For each tower slice the header and information memories are read once. The
 slice header and the four status words are then issued, followed by one
@@ -163,14 +177,67 @@ result and jet frames on the internal schedule, a release schedule that skips
 crossings after latency changes, commits of all five readout settings,
 register accesses and a consumer that withdraws ``tready`` at random and in
 long stalls. Its model, written from the interface specification, holds
-tower, result and jet rows by crossing number, decides each accept in P0 + 8
-from the trailers it has seen leave with Ns = Nr + Nj, builds every expected
-word, header bits 44 and 47:45 included, and checks ``readout_busy`` in every
-cycle. Jet copies come from the pipeline, which reads jet slice k together
-with result slice k. Runs with ``+bench_jet_copies`` ignore those
-and let the bench make the jet copies in any order, often in the cycle of a
-tower or result copy and one in four up to 300 cycles late, which the
-pipeline never does.
+tower, strip, result and jet rows by crossing number, decides each accept in
+P0 + 8 from the trailers it has seen leave with Ng = Nt + Nf and
+Ns = Nr + Nj, builds every expected word, header bits 44, 47:45 and 50:48
+included, and checks ``readout_busy`` and ``margin_short`` in every cycle.
+Jet copies come from the pipeline, which reads jet slice k together with
+result slice k. Runs with ``+bench_jet_copies`` ignore those and let the
+bench make the jet copies in any order, often in the cycle of a tower or
+result copy and one in four up to 300 cycles late, which the pipeline never
+does.
+
+The bench also drives the aligned strip words and the strip row record, and
+the pipeline makes the strip copies. A strip row has random strips, headers,
+CRCs, status bytes and ZEROED bits, and group enables drawn as the tower slot
+enables are (the first 153 groups, three in four, one in ten, or none in
+every third crossing). ``+strip_links`` sets the enabled strip links,
+otherwise half of the runs disable a random set. A disabled link releases
+zero words with a status byte of 0 and has no group enabled. ``+strips``
+draws FINE_SLICES from 1 to 5 and lets the shadow writes of the commit and
+margin runs draw it from 0 to 5. Runs with ``+bench_strip_copies`` (the runs
+named ``bench_``) let the bench make the strip copies from its own strip
+rows, in the manner of the jet copies, except that a copy offered in the
+cycle of a tower copy is held back a cycle. The strip runs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - stimulus
+   * - ``random_strips_1`` to ``_3``, ``random_strips_all``
+     - random settings with 1 to 5 strip slices, the last with every strip
+       link enabled
+   * - ``strips_0``
+     - FINE_SLICES 0, so events carry no strip slice and header bits 50:48
+       are 0
+   * - ``acceptance_strips``
+     - the acceptance load below with one strip slice and every strip link
+       enabled. It fails if an accept is lost.
+   * - ``armed_strips``
+     - Nt 3 and Nr 1, with commits that set FINE_SLICES to 5 and back to 0 in
+       turn and a source that pauses until the ARM is taken. It fails unless
+       ``readout_busy`` is high while armed in cycles in which the larger Nt
+       alone would leave it low (Ng = 8 against 3).
+   * - ``wrap_strips_255``, ``wrap_strips_l255``
+     - five tower and five strip slices at tower offset 255, and at offset 0
+       with latency 255, across the row wrap
+   * - ``every_strips``, ``burst_strips``
+     - an accept on every crossing with Ng = 10, and bursts with a source
+       that obeys busy
+   * - ``gaps_strips``
+     - one tower and five strip slices with release gaps, so that strip
+       slices read skipped crossings that no tower slice reads
+   * - ``commit_strips``, ``margin_strips_be1``, ``margin_strips_be15``
+     - commits of random counts, FINE_SLICES among them, and the ARM margin
+       with strip slices at BUSY_EVENTS 1 and 15
+   * - ``stall_strips``, ``reset_strips``, ``reset_strips_2``
+     - long stalls and reset in mid-event with strip slices
+   * - ``bench_random_strips``, ``bench_every_strips``,
+       ``bench_gaps_strips``, ``bench_commit_strips``,
+       ``bench_armed_strips``, ``bench_reset_strips``
+     - the same stimuli with bench-made strip copies
 
 The run list covers offsets 0 and 255 with 1 and 5 slices across the row
 wrap, latency 8 and 255, an accept on every crossing, bursts at a spacing of
@@ -212,72 +279,107 @@ jet runs are:
    * - ``acceptance_jets``
      - the acceptance load below with five jet slices
 
-Both simulators pass every run (``make unit U=derand``).
+Both simulators pass all 69 runs (``make unit U=derand``).
 
 The acceptance load (3 tower and 5 result slices, offsets 1 and 2, accepts
 with a mean spacing of 40 crossings and a minimum of 4, a source that does
 not look at busy, ``tready`` low in a random 20% of cycles, all 418
 positions enabled, 40,000 crossings) is the run ``acceptance`` of
-``dv/run_suite vl dv/unit/derand/runs`` (seed 11), and the run
-``acceptance_jets`` (seed 12) adds five jet slices. They print:
+``dv/run_suite vl dv/unit/derand/runs`` (seed 11). The run
+``acceptance_jets`` (seed 12) adds five jet slices, and ``acceptance_strips``
+(seed 13) one strip slice with every strip link enabled and the first 153
+groups enabled, so a strip slice is 82 words. They print:
 
 .. list-table::
    :header-rows: 1
 
-   * - quantity
-     - ``acceptance``, Verilator
+   * - run
+     - simulator
+     - accepts
+     - port transfers per cycle with an event queued
+     - the same, counting only cycles with ``tready`` high
+     - truncated accepts
+   * - ``acceptance``
+     - Verilator
+     - 982
+     - 0.761
+     - 0.952
+     - 0
+   * - ``acceptance``
      - the simulator
-     - ``acceptance_jets``, Verilator
-     - the simulator
-   * - accepts
-     - 993
-     - 1049
-     - 935
-     - 1037
-   * - port transfers per cycle with an event queued
-     - 0.768
-     - 0.777
-     - 0.778
-     - 0.795
-   * - the same, counting only cycles with ``tready`` high
+     - 987
+     - 0.766
      - 0.958
-     - 0.973
-     - 0.971
-     - 0.994
-   * - truncated accepts
      - 0
-     - 1
+   * - ``acceptance_jets``
+     - Verilator
+     - 986
+     - 0.790
+     - 0.988
      - 0
-     - 12 (1.2%)
+   * - ``acceptance_jets``
+     - the simulator
+     - 972
+     - 0.783
+     - 0.979
+     - 0
+   * - ``acceptance_strips``
+     - Verilator
+     - 989
+     - 0.798
+     - 1.000
+     - 88 (8.9%)
+   * - ``acceptance_strips``
+     - the simulator
+     - 912
+     - 0.794
+     - 0.993
+     - 31 (3.4%)
 
-The simulator columns are the same runs under ``dv/run_suite sim``. The two
+The simulator rows are the same runs under ``dv/run_suite sim``. The two
 simulators draw different random streams from one seed. Because the source
 ignores busy, truncation at this load depends on the draw: an earlier version
 of the run with a mean spacing of 37 crossings truncated 33 of 1160 accepts
-under the simulator. With five jet slices an event is 30 words longer and the
-port is busier, so truncations are more frequent. Every truncated accept in
-these runs arrived while busy was high.
+under the simulator, and with five jet slices an earlier draw truncated 12 of
+1037. With the strip slice an event is 359 words (header, three tower slices
+of 75 words, 82, 50 and the trailer), while the port moves about 320 words
+in 40 crossings at 80% ``tready``. The load then exceeds the port, so
+truncation cannot be avoided, and the port is busy in nearly every cycle with
+``tready`` high. No accept is lost in any of these runs, every truncated
+accept arrived while busy was high, and each event left once and in order.
 
 The bound checker also recomputes ``readout_busy`` and ``margin_short``
 from the free counts, queue count, BUSY_EVENTS and slice counts of the
-previous cycle, with Ns = Nr + Nj. It asserts that the stream holds while
-stalled, that events leave in accept order and once each (against its own
-list of queued event numbers), that each header carries the tower, result
-and jet counts and the flags of its accept, that a header is offered only
-once every slice of its event is copied, that a jet copy goes to a queued
-event with an index below its Nj and each index once, the queue and store
-occupancy limits, that neither internal queue overruns, and that an accept
-is lost only with the queue full and busy high.
+previous cycle, with Ng = Nt + Nf and Ns = Nr + Nj. It asserts that the
+stream holds while stalled, that events leave in accept order and once each
+(against its own list of queued event numbers), that each header carries
+the tower, strip, result and jet counts and the flags of its accept, that a
+header is offered only once every slice of its event is copied, that a jet
+or strip copy goes to a queued event with an index below its Nj or Nf and
+each index once, that a strip copy never comes in the cycle of a tower copy,
+the queue and store occupancy limits, that neither internal queue overruns
+and that at most one accumulator holds data, and that an accept is lost only
+with the queue full and busy high.
+
+Copies of the RTL with deliberate bugs were run by hand against the bench
+under the simulator, outside ``make unit``. Each of these failed its run:
+the upper group of a link word packed from the lower one, header bits 50:48
+left at 0, busy and the margin computed without the active or the shadow
+Nf (``random_strips_1``, ``armed_strips``), the tower marker in strip slice
+headers, and empty strip slices left out of header bit 44 (``gaps_strips``,
+while ``wrap_strips_255`` passed it, because there every strip slice reads
+a crossing that a tower slice also reads).
 
 Formal
 ~~~~~~
 
 ``formal/derand`` checks a derandomizer with a 4-entry queue, a tower store
-of 8 entries and a result store of 16 entries. Events leave in accept order,
-none is skipped or repeated, a lost accept never leaves, and every header
-carries the tower, result and jet slice counts and the truncated and lost
-flags of its accept (unbounded, for stores read as zero, with jet copies in
-any cycle). The port holds while stalled (unbounded), and a trailer of an
-event of one tower, one result and at most one jet slice leaves within 40
-ready cycles (bounded at 50 cycles). The formal description lists the
-assumptions and what each task leaves out.
+of 16 entries and a result store of 16 entries. Events leave in accept
+order, none is skipped or repeated, a lost accept never leaves, and every
+header carries the tower, strip, result and jet slice counts and the
+truncated and lost flags of its accept (unbounded, for stores read as zero,
+with tower, strip, result and jet copies in any cycle, a strip copy never
+beside a tower copy). The port holds while stalled (unbounded), and a
+trailer of an event of one slice of each kind at most leaves within 48 ready
+cycles (bounded at 50 cycles). The formal description lists the assumptions
+and what each task leaves out.
