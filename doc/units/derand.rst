@@ -161,10 +161,10 @@ Registers, errors and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 BUSY_EVENTS refuses any 32-bit value outside 1 to 15 and takes effect in the
-next cycle. RO_STATUS shows the queue count, the free counts and busy, and
-its free result entries count Ns entries for every stored event. The four
-counters wrap, and RO_CLEAR clears them, leaving 1 in a counter that counts in
-the cycle of the clear. Reset clears the queue, the stores' pointers and
+next cycle. RO_STATUS shows the queue count, the free counts and busy. Its
+free tower entries count Ng entries and its free result entries Ns entries
+for every stored event. The four counters wrap, and RO_CLEAR clears them,
+leaving 1 in a counter that counts in the cycle of the clear. Reset clears the queue, the stores' pointers and
 counts, the formatter and the output queue. An event on the port when reset
 begins is cut off.
 
