@@ -764,3 +764,112 @@ FINE_SLICES), which wait for the strip readout.
        restarts with the others at the release schedule change (section
        Release schedule changes) and serves probation from there."
      - top-level ``rt_strip_enable_latency``
+
+Strip readout and strip playback review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before their RTL was written, the parts of the specification for the strip
+readout and for the playback and spy of the strip links were reviewed again by
+working concrete cases through the interface specification and the unit
+documents of the readout pipeline, the derandomizer and the control unit.
+Row 68 was found by the readout pipeline's bench while the design was built.
+Every run named in this table passes in ``make test``. Row 67 has no fix in
+the design and is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 62
+     - LATENCY 8, tower offset 255, Nt = Nf = 5. Six crossings a to a + 5
+       are each ended after seven cycles by a timing resync whose strobe
+       carries the next accept, so the six records come 7 cycles apart, all
+       six accepts are kept and their releases are cancelled. Copied one
+       accept after the other, the slices of a + 4 end in P0(a) + 60, and
+       strip slice 0 of a + 5 is read in P0(a) + 63, one cycle after the
+       release of a + 6 rewrote its row. The unit document's bound of
+       26 + 10 k cycles from the record is wrong: it is L + 16 + 10 k, and
+       L + 13 + 10 k after a timing resync.
+     - medium
+     - The tower engine keeps its ready records in an age-ordered queue
+       of eight and copies the slice of the oldest crossing first (the
+       older record on a tie, the tower copy before the strip copy), which
+       is earliest-deadline-first because the row of crossing X is
+       rewritten by the write of X + 256. The bounds are corrected in the
+       readout pipeline document.
+     - unit bench ``readout_pipe`` (``strip_resync_255``,
+       ``strip_resync_random``), checker assertions that a read comes
+       before the row's rewrite and that the oldest crossing is picked
+   * - 63
+     - A write to 0x20000 or an ARM written to 0x20108. The interface lists
+       only the per-link registers and windows in the strip region, so both
+       answer SLVERR, but the control unit document maps that region "with
+       the layout of the region at 0x10000", by which 0x20000 is
+       PLAY_ENABLE and 0x20108 arms a capture. Offsets of j = 10 and 11
+       would reach lanes that do not exist.
+     - medium
+     - The control unit document lists the offsets of the strip region that
+       answer SLVERR and change nothing, and the PLAY_LENGTH offsets of
+       i = 12 to 15 in the region at 0x10000.
+     - unit bench ``control_play`` (``strip_registers``), top-level
+       ``pb_strip_access``
+   * - 64
+     - The derandomizer document freed "the tower count" of each trailer.
+       With Nt = 1 and Nf = 5 every event would leave five entries
+       reserved, and after twelve events every accept would be truncated.
+     - medium
+     - The formatter returns Ng = Nt + Nf and Ns of each transferred
+       trailer, and the free tower entries count Ng for every stored event.
+     - unit bench ``derand`` (``gaps_strips``, ``bench_gaps_strips``)
+   * - 65
+     - With Nt = 1, Nf = 5, BUSY_EVENTS 2 and 15 free tower entries busy
+       must be high (15 is below 3 x 6), but the derandomizer's verification
+       plan computed busy with Ns only and checked header counts of towers,
+       results and jets, so a design without Nf in Ng or with header bits
+       50:48 at zero would pass every planned run.
+     - medium
+     - The bench model and the checker use Ng = Nt + Nf and hold strip rows,
+       the header check covers bits 50:48, and commits cover all six
+       readout settings.
+     - unit bench ``derand`` (``random_strips_*``, ``strips_0``,
+       ``every_strips``, ``margin_strips_*``, ``commit_strips``,
+       ``reset_strips``, ``armed_strips``)
+   * - 66
+     - A write of 6 to FINE_SLICES is refused by the interface, but the
+       readout pipeline document listed five shadow settings and refusal
+       rules for the tower, result and jet counts only.
+     - low
+     - FINE_SLICES is the sixth shadow setting of the readout pipeline, and
+       a value outside 0 to 5 is refused.
+     - unit bench ``readout_pipe`` (register checks of every run,
+       ``strips_commit_*``), top-level ``ro_strip_arm_margin``
+   * - 67
+     - BUSY_EVENTS 1, Ng = 10 and 20 free entries. A timing resync ends the
+       accepted crossing A - 1 after seven cycles and the strobe of accept A
+       comes before A - 1 is decided, so busy is low for A. A - 1 and A take
+       all 20 entries, busy rises, and the one accept that the promise
+       allows after it is truncated.
+     - low
+     - No design change. The interface states that the promise holds for
+       accepts in crossings of normal length and that busy still rises
+       before any truncation. Counting an accept from its record in P0 + 6
+       would need the readout pipeline to pass the accept two cycles
+       earlier.
+     - none; listed in the known issues
+   * - 68
+     - After reset every slice of a crossing before the first local crossing
+       went to the deferred queue, because no row had been written. With an
+       accept on every crossing at tower offset 255, newer ready slices
+       overtook it, and slice 4 of the first accept (crossing -250) was read
+       after crossing 6 had rewritten its row.
+     - medium
+     - The pipeline records the first crossing after reset, and slices of
+       older crossings are sent at once as empty, without a read, by both
+       copy engines.
+     - unit bench ``readout_pipe`` (``strips_every_255``,
+       ``release_gap_2``)
