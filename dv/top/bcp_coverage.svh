@@ -127,6 +127,10 @@ class bcp_coverage;
       bins spy_stop_running = {PLAY_COVER_SPY_STOP_RUNNING};
       bins spy_complete = {PLAY_COVER_SPY_COMPLETE};
       bins spy_skipped_start = {PLAY_COVER_SPY_SKIPPED_START};
+      bins strip_played = {PLAY_COVER_STRIP_PLAYED};
+      bins strip_raw = {PLAY_COVER_STRIP_RAW};
+      bins strip_switch_off = {PLAY_COVER_STRIP_SWITCH_OFF};
+      bins spy_strips = {PLAY_COVER_SPY_STRIPS};
     }
   endgroup
 

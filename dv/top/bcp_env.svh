@@ -2,6 +2,7 @@ typedef class bcp_tests_rt;
 typedef class bcp_tests_strip;
 typedef class bcp_tests_ro;
 typedef class bcp_tests_pb;
+typedef class bcp_tests_pb_strip;
 typedef class bcp_tests_jet;
 
 class bcp_env;
@@ -225,7 +226,7 @@ class bcp_env;
       end
       while (axil.handshake_q.size() > 0) begin
         bcp_axil_txn h = axil.handshake_q.pop_front();
-        if (h.addr >= 18'h10000 && h.addr < 18'h20000) play.on_handshake(h);
+        if (in_play_regions(h.addr)) play.on_handshake(h);
       end
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);
@@ -238,13 +239,15 @@ class bcp_env;
   // playing links replace their port words before the receivers see them
   function void step_models(bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof,
                             bcp_word_t strip_data[10], bit [9:0] strip_valid, bit [9:0] strip_sof);
-    bit [11:0] resync;
+    bit [BCP_ALL_LINKS-1:0] resync;
     bcp_word_t all_data[BCP_ALL_LINKS];
-    play.drive(cycle, data, valid, sof, resync);
-    for (int link = 0; link < 12; link++) if (resync[link]) rt_model.link_resync(link, cycle);
+    bit [BCP_ALL_LINKS-1:0] all_valid = {strip_valid, valid};
+    bit [BCP_ALL_LINKS-1:0] all_sof = {strip_sof, sof};
     foreach (data[i]) all_data[i] = data[i];
     foreach (strip_data[j]) all_data[12+j] = strip_data[j];
-    rt_model.step(cycle, all_data, {strip_valid, valid}, {strip_sof, sof});
+    play.drive(cycle, all_data, all_valid, all_sof, resync);
+    for (int link = 0; link < BCP_ALL_LINKS; link++) if (resync[link]) rt_model.link_resync(link, cycle);
+    rt_model.step(cycle, all_data, all_valid, all_sof);
     while (rt_model.release_started_q.size() > 0)
     play.on_release_start(rt_model.release_started_q.pop_front(), cycle);
     while (rt_model.skipped_q.size() > 0) begin
@@ -303,6 +306,10 @@ class bcp_env;
     if (a == 18'h0C400) return 1;
     if (a >= 18'h0E000 && a < 18'h0E000 + 4 * 25) return 1;
     return a >= 18'h0E100 && a < 18'h0E180;
+  endfunction
+
+  static function bit in_play_regions(bit [17:0] a);
+    return a >= 18'h10000 && a < 18'h30000;
   endfunction
 
   static function bit in_jet_regions(bit [17:0] a);
@@ -537,7 +544,7 @@ class bcp_env;
     bit [17:0] a = {t.addr[17:2], 2'b00};
     bit ok = t.resp == 2'b00;
     if (t.resp == 2'b11) return;
-    if (a >= 18'h10000 && a < 18'h20000) begin
+    if (in_play_regions(a)) begin
       play.check(t);
       return;
     end
@@ -699,7 +706,11 @@ class bcp_env;
     bcp_tests_pb  tests_pb;
     bcp_tests_jet tests_jet;
     bcp_tests_strip tests_strip;
-    if (name.substr(0, 7) == "rt_strip" || name.substr(0, 7) == "rt_shape") begin
+    bcp_tests_pb_strip tests_pb_strip;
+    if (name.substr(0, 8) == "pb_strip_" || name == "spy_strip") begin
+      tests_pb_strip = new(this);
+      tests_pb_strip.run(name);
+    end else if (name.substr(0, 7) == "rt_strip" || name.substr(0, 7) == "rt_shape") begin
       tests_strip = new(this);
       tests_strip.run(name);
     end else if (name.substr(0, 3) == "jet_") begin

@@ -26,29 +26,51 @@ typedef enum int {
   PLAY_COVER_SPY_STOP_ARMED,
   PLAY_COVER_SPY_STOP_RUNNING,
   PLAY_COVER_SPY_COMPLETE,
-  PLAY_COVER_SPY_SKIPPED_START
+  PLAY_COVER_SPY_SKIPPED_START,
+  PLAY_COVER_STRIP_PLAYED,
+  PLAY_COVER_STRIP_RAW,
+  PLAY_COVER_STRIP_SWITCH_OFF,
+  PLAY_COVER_SPY_STRIPS
 } bcp_play_cover_e;
+
+// register of the playback and spy regions that an address reaches
+typedef enum int {
+  PLAY_REG_NONE,
+  PLAY_REG_ENABLE,
+  PLAY_REG_RAW,
+  PLAY_REG_ACTIVE,
+  PLAY_REG_LENGTH,
+  PLAY_REG_DELAY,
+  PLAY_REG_SPY_START,
+  PLAY_REG_SPY_CROSSINGS,
+  PLAY_REG_SPY_CTRL,
+  PLAY_REG_SPY_STATUS,
+  PLAY_REG_BUFFER,
+  PLAY_REG_SPY_BUFFER
+} bcp_play_reg_e;
 
 class bcp_play_model;
   localparam bit [17:0] Base = 18'h10000;
+  localparam bit [17:0] StripBase = 18'h20000;
+  localparam int Links = BCP_ALL_LINKS;
 
   // playback registers and buffers
-  bcp_word_t buffer[12][256];
-  int unsigned length[12];
-  int unsigned delay[12];
+  bcp_word_t buffer[Links][256];
+  int unsigned length[Links];
+  int unsigned delay[Links];
   bit [31:0] holding;
-  bit [11:0] enable, raw, active;
+  bit [Links-1:0] enable, raw, active;
 
   // per-link playback state
-  bit source[12];
-  bcp_play_slot slots[12][$];
-  longint unsigned last_kept[12];
-  bit have_kept[12];
-  bit resync_due[12];
-  int unsigned next_frame[12];
-  bcp_word_t frame[12][10];
-  int position[12];
-  bit [11:0] active_set, active_clear;
+  bit source[Links];
+  bcp_play_slot slots[Links][$];
+  longint unsigned last_kept[Links];
+  bit have_kept[Links];
+  bit resync_due[Links];
+  int unsigned next_frame[Links];
+  bcp_word_t frame[Links][10];
+  int position[Links];
+  bit [Links-1:0] active_set, active_clear;
   bcp_xing records[$];
 
   // transfers to the region: acting in H + 1, writing from H + 2
@@ -57,7 +79,7 @@ class bcp_play_model;
 
   // spy registers and state
   int unsigned spy_start, spy_crossings;
-  bcp_word_t spy_buffer[12][256];
+  bcp_word_t spy_buffer[Links][256];
   bit spy_armed;
   longint unsigned spy_arm_cycle;
   int unsigned spy_target;
@@ -73,12 +95,14 @@ class bcp_play_model;
 
   // what happened, for the tests and coverage
   bcp_play_switch switch_log[$];
-  int unsigned frame_index[12][int unsigned];
-  int unsigned played[12], drops[12], drop_resyncs[12], raw_frames[12], enable_samples[12];
-  int unsigned drops_playing[12], drops_switching[12], discards[12];
+  int unsigned frame_index[Links][int unsigned];
+  int unsigned played[Links], drops[Links], drop_resyncs[Links], raw_frames[Links];
+  int unsigned enable_samples[Links];
+  int unsigned drops_playing[Links], drops_switching[Links], discards[Links];
   longint unsigned active_change_cycle[$];
-  bit [11:0] active_change_value[$];
-  int unsigned raw_bunches[12][$];
+  bit [Links-1:0] active_change_value[$];
+  int unsigned raw_bunches[Links][$];
+  int unsigned spy_strip_crossings;
   int unsigned refusals, unchecked;
   longint unsigned p0_of_bunch[int unsigned];
   int unsigned cover_q[$];
@@ -138,7 +162,7 @@ class bcp_play_model;
 
   // writes accepted in H + 1 change the state from H + 2
   function void begin_cycle(longint unsigned now);
-    bit [11:0] next = (active & ~active_clear) | active_set;
+    bit [Links-1:0] next = (active & ~active_clear) | active_set;
     if (next != active) begin
       active_change_cycle.push_back(now);
       active_change_value.push_back(next);
@@ -149,21 +173,57 @@ class bcp_play_model;
     while (writing.size() > 0 && writing[0].accept_cycle + 2 <= now) apply_write(writing.pop_front());
   endfunction
 
-  function void apply_write(bcp_axil_txn t);
-    bit [17:0] a = {t.addr[17:2], 2'b00} - Base;
-    bit [31:0] d = t.data;
-    if (a == 18'h000) enable = d[11:0];
-    else if (a == 18'h004) raw = d[11:0];
-    else if (a >= 18'h040 && a < 18'h070) length[(a-18'h040)/4] = d[4:0];
-    else if (a >= 18'h080 && a < 18'h0B0) delay[(a-18'h080)/4] = d[7:0];
-    else if (a == 18'h100) spy_start = d[11:0];
-    else if (a == 18'h104) spy_crossings = d[4:0];
-    else if (a >= 18'h4000 && a < 18'hA000) begin
-      int link = (a - 18'h4000) / 18'h800;
-      int word = ((a - 18'h4000) % 18'h800) / 8;
-      if (!a[2]) holding = d;
-      else buffer[link][word] = {d, holding};
+  // strip link j has the per-link registers of a tower link at base 0x20000, as link 12 + j
+  static function bcp_play_reg_e locate(bit [17:0] addr, output int link, output int word);
+    bit strip = addr >= StripBase;
+    bit [17:0] a = {addr[17:2], 2'b00} - (strip ? StripBase : Base);
+    int count = strip ? BCP_STRIP_LINKS : BCP_TOWER_LINKS;
+    int first = strip ? BCP_TOWER_LINKS : 0;
+    link = 0;
+    word = 0;
+    if (!strip && a == 18'h000) return PLAY_REG_ENABLE;
+    if (!strip && a == 18'h004) return PLAY_REG_RAW;
+    if (!strip && a == 18'h008) return PLAY_REG_ACTIVE;
+    if (!strip && a == 18'h100) return PLAY_REG_SPY_START;
+    if (!strip && a == 18'h104) return PLAY_REG_SPY_CROSSINGS;
+    if (!strip && a == 18'h108) return PLAY_REG_SPY_CTRL;
+    if (!strip && a == 18'h10C) return PLAY_REG_SPY_STATUS;
+    if (a >= 18'h040 && a < 18'h040 + 4 * count) begin
+      link = first + (a - 18'h040) / 4;
+      return PLAY_REG_LENGTH;
     end
+    if (a >= 18'h080 && a < 18'h080 + 4 * count) begin
+      link = first + (a - 18'h080) / 4;
+      return PLAY_REG_DELAY;
+    end
+    if (a >= 18'h4000 && a < 18'h4000 + 18'h800 * count) begin
+      link = first + (a - 18'h4000) / 18'h800;
+      word = ((a - 18'h4000) % 18'h800) / 8;
+      return PLAY_REG_BUFFER;
+    end
+    if (a >= 18'hA000 && a < 18'hA000 + 18'h800 * count) begin
+      link = first + (a - 18'hA000) / 18'h800;
+      word = ((a - 18'hA000) % 18'h800) / 8;
+      return PLAY_REG_SPY_BUFFER;
+    end
+    return PLAY_REG_NONE;
+  endfunction
+
+  function void apply_write(bcp_axil_txn t);
+    int link, word;
+    bit [31:0] d = t.data;
+    case (locate(t.addr, link, word))
+      PLAY_REG_ENABLE: enable = d[Links-1:0];
+      PLAY_REG_RAW: raw = d[Links-1:0];
+      PLAY_REG_LENGTH: length[link] = d[4:0];
+      PLAY_REG_DELAY: delay[link] = d[7:0];
+      PLAY_REG_SPY_START: spy_start = d[11:0];
+      PLAY_REG_SPY_CROSSINGS: spy_crossings = d[4:0];
+      PLAY_REG_BUFFER:
+      if (!t.addr[2]) holding = d;
+      else buffer[link][word] = {d, holding};
+      default: ;
+    endcase
   endfunction
 
   // a kept slot is pending until its slot cycle, a dropped one until its drop is decided two cycles
@@ -191,7 +251,7 @@ class bcp_play_model;
     if (s.raw) begin
       raw_frames[link]++;
       raw_bunches[link].push_back(s.bunch);
-      cover_q.push_back(PLAY_COVER_RAW_FRAME);
+      cover_q.push_back(link < BCP_TOWER_LINKS ? PLAY_COVER_RAW_FRAME : PLAY_COVER_STRIP_RAW);
     end else begin
       words[0][11:0] = s.bunch;
       words[9][31:0] = bcp_crc9(words);
@@ -199,6 +259,7 @@ class bcp_play_model;
     frame[link] = words;
     position[link] = 0;
     played[link]++;
+    if (link >= BCP_TOWER_LINKS) cover_q.push_back(PLAY_COVER_STRIP_PLAYED);
     frame_index[link][s.bunch] = f;
   endfunction
 
@@ -211,6 +272,7 @@ class bcp_play_model;
     e.cycle = s.cycle;
     switch_log.push_back(e);
     cover_q.push_back(source[link] ? PLAY_COVER_SWITCH_ON : PLAY_COVER_SWITCH_OFF);
+    if (link >= BCP_TOWER_LINKS && !source[link]) cover_q.push_back(PLAY_COVER_STRIP_SWITCH_OFF);
     if (trace)
       $display("play: link %0d to %s in slot of bunch %0d, cycle %0d", link, source[link] ? "playback" : "port",
                s.bunch, s.cycle);
@@ -218,10 +280,10 @@ class bcp_play_model;
 
   // slots of this cycle, then the samples, then the words each playing link sends; resync lists the
   // links whose receiver restarts with the word of this cycle
-  function void drive(longint unsigned now, inout bcp_word_t data[12], inout bit [11:0] valid,
-                      inout bit [11:0] sof, output bit [11:0] resync);
+  function void drive(longint unsigned now, inout bcp_word_t data[Links], inout bit [Links-1:0] valid,
+                      inout bit [Links-1:0] sof, output bit [Links-1:0] resync);
     resync = 0;
-    for (int link = 0; link < 12; link++) begin
+    for (int link = 0; link < Links; link++) begin
       while (slots[link].size() > 0 && slots[link][0].cycle <= now) begin
         bcp_play_slot s = slots[link].pop_front();
         if (s.dropped) begin
@@ -255,7 +317,7 @@ class bcp_play_model;
 
     while (records.size() > 0) sample(records.pop_front());
 
-    for (int link = 0; link < 12; link++) begin
+    for (int link = 0; link < Links; link++) begin
       if (!source[link] && !pending_enable_slot(link, now)) active_clear[link] = 1;
       if (!source[link]) continue;
       if (position[link] < 10) begin
@@ -272,7 +334,7 @@ class bcp_play_model;
   endfunction
 
   function void sample(bcp_xing x);
-    for (int link = 0; link < 12; link++) begin
+    for (int link = 0; link < Links; link++) begin
       bcp_play_slot s = new();
       s.cycle = x.p0_cycle + 8 + delay[link];
       s.bunch = x.bunch;
@@ -337,13 +399,28 @@ class bcp_play_model;
     end
   endfunction
 
+  // a disabled strip link is stored as released, zero words with a status byte of 0
   function void on_released(bcp_released r);
     foreach (spy_seq[k])
-    if (spy_seq[k] == r.seq && spy_release[k] == r.release_cycle)
-      for (int link = 0; link < 12; link++) begin
+    if (spy_seq[k] == r.seq && spy_release[k] == r.release_cycle) begin
+      for (int link = 0; link < BCP_TOWER_LINKS; link++) begin
         for (int w = 0; w < 9; w++) spy_buffer[link][10*k+w] = r.frame[link][w];
         spy_buffer[link][10*k+9] = {4'h0, r.map_version, r.bunch[11:0], r.status[link], r.frame[link][9][31:0]};
       end
+      for (int j = 0; j < BCP_STRIP_LINKS; j++) begin
+        int link = BCP_TOWER_LINKS + j;
+        for (int w = 0; w < 9; w++) spy_buffer[link][10*k+w] = r.strip_frame[j][w];
+        spy_buffer[link][10*k+9] = {
+          4'h0, r.map_version, r.bunch[11:0], r.strip_status[j], r.strip_frame[j][9][31:0]
+        };
+      end
+      foreach (r.strip_status[j])
+      if (r.strip_status[j] != 0) begin
+        spy_strip_crossings++;
+        cover_q.push_back(PLAY_COVER_SPY_STRIPS);
+        break;
+      end
+    end
   endfunction
 
   // register access, decided in the cycle after the handshake
@@ -362,48 +439,53 @@ class bcp_play_model;
   endfunction
 
   function void decide(bcp_axil_txn t, longint unsigned now);
-    bit [17:0] a = {t.addr[17:2], 2'b00} - Base;
+    int link, word;
+    bit high = t.addr[2];
     bit [31:0] d = t.data;
     bit ok = 1;
     bit [31:0] value = 0;
     t.decided = 1;
     t.expect_known = 1;
-    if (a == 18'h000 || a == 18'h004) value = a == 18'h000 ? enable : raw;
-    else if (a == 18'h008) begin
-      value = active;
-      ok = !t.write;
-    end else if (a >= 18'h040 && a < 18'h070) begin
-      int link = (a - 18'h040) / 4;
-      value = length[link];
-      ok = !busy(link) && (!t.write || (d >= 1 && d <= 25));
-    end else if (a >= 18'h080 && a < 18'h0B0) begin
-      int link = (a - 18'h080) / 4;
-      value = delay[link];
-      ok = !busy(link);
-      if (t.write && d > 255) t.expect_known = 0;
-      if (t.write && ok && d <= 255) discard_slots(link);
-    end else if (a == 18'h100) begin
-      value = spy_start;
-      ok = !t.write || (!spy_armed && !spy_running(now) && d <= 3563);
-    end else if (a == 18'h104) begin
-      value = spy_crossings;
-      ok = !t.write || (!spy_armed && !spy_running(now) && d >= 1 && d <= 25);
-    end else if (a == 18'h108) begin
-      if (t.write) ok = spy_control(t, now);
-    end else if (a == 18'h10C) begin
-      value = spy_status(now);
-      ok = !t.write;
-    end else if (a >= 18'h4000 && a < 18'hA000) begin
-      int link = (a - 18'h4000) / 18'h800;
-      int word = ((a - 18'h4000) % 18'h800) / 8;
-      value = a[2] ? buffer[link][word][63:32] : buffer[link][word][31:0];
-      ok = !busy(link);
-    end else if (a >= 18'hA000) begin
-      int link = (a - 18'hA000) / 18'h800;
-      int word = ((a - 18'hA000) % 18'h800) / 8;
-      value = a[2] ? spy_buffer[link][word][63:32] : spy_buffer[link][word][31:0];
-      ok = !t.write && !spy_running(now);
-    end else ok = 0;
+    case (locate(t.addr, link, word))
+      PLAY_REG_ENABLE: value = enable;
+      PLAY_REG_RAW: value = raw;
+      PLAY_REG_ACTIVE: begin
+        value = active;
+        ok = !t.write;
+      end
+      PLAY_REG_LENGTH: begin
+        value = length[link];
+        ok = !busy(link) && (!t.write || (d >= 1 && d <= 25));
+      end
+      PLAY_REG_DELAY: begin
+        value = delay[link];
+        ok = !busy(link);
+        if (t.write && d > 255) t.expect_known = 0;
+        if (t.write && ok && d <= 255) discard_slots(link);
+      end
+      PLAY_REG_SPY_START: begin
+        value = spy_start;
+        ok = !t.write || (!spy_armed && !spy_running(now) && d <= 3563);
+      end
+      PLAY_REG_SPY_CROSSINGS: begin
+        value = spy_crossings;
+        ok = !t.write || (!spy_armed && !spy_running(now) && d >= 1 && d <= 25);
+      end
+      PLAY_REG_SPY_CTRL: if (t.write) ok = spy_control(t, now);
+      PLAY_REG_SPY_STATUS: begin
+        value = spy_status(now);
+        ok = !t.write;
+      end
+      PLAY_REG_BUFFER: begin
+        value = high ? buffer[link][word][63:32] : buffer[link][word][31:0];
+        ok = !busy(link);
+      end
+      PLAY_REG_SPY_BUFFER: begin
+        value = high ? spy_buffer[link][word][63:32] : spy_buffer[link][word][31:0];
+        ok = !t.write && !spy_running(now);
+      end
+      default: ok = 0;
+    endcase
     if (!ok) begin
       refuse(t);
       refusals++;

@@ -8,7 +8,7 @@ class bcp_tests_pb extends bcp_tests_rt;
   localparam bit [17:0] SpyStatus = 18'h1010C;
 
   bcp_play_model play;
-  bcp_word_t pattern[12][$];
+  bcp_word_t pattern[BCP_ALL_LINKS][$];
   bit [31:0] held;
   localparam int RoundCycles = 90;
   bit polling;
@@ -23,20 +23,29 @@ class bcp_tests_pb extends bcp_tests_rt;
     play = env.play;
   endfunction
 
+  // links 12 and up are the strip links, whose per-link registers lie at base 0x20000
+  static function bit [17:0] link_base(int link);
+    return link < BCP_TOWER_LINKS ? 18'h10000 : 18'h20000;
+  endfunction
+
+  static function int link_offset(int link);
+    return link < BCP_TOWER_LINKS ? link : link - BCP_TOWER_LINKS;
+  endfunction
+
   static function bit [17:0] length_addr(int link);
-    return 18'h10040 + 4 * link;
+    return link_base(link) + 18'h040 + 4 * link_offset(link);
   endfunction
 
   static function bit [17:0] delay_addr(int link);
-    return 18'h10080 + 4 * link;
+    return link_base(link) + 18'h080 + 4 * link_offset(link);
   endfunction
 
   static function bit [17:0] play_addr(int link, int word, bit high);
-    return 18'h14000 + 18'h800 * link + 8 * word + 4 * high;
+    return link_base(link) + 18'h4000 + 18'h800 * link_offset(link) + 8 * word + 4 * high;
   endfunction
 
   static function bit [17:0] spy_addr(int link, int word, bit high);
-    return 18'h1A000 + 18'h800 * link + 8 * word + 4 * high;
+    return link_base(link) + 18'hA000 + 18'h800 * link_offset(link) + 8 * word + 4 * high;
   endfunction
 
   // one transfer whose answer the test itself expects, on top of the model's own check
@@ -136,10 +145,10 @@ class bcp_tests_pb extends bcp_tests_rt;
     end
   endfunction
 
-  function int check_switches(bit to_play, int unsigned after, bit [11:0] links);
+  function int check_switches(bit to_play, int unsigned after, bit [21:0] links);
     int unsigned bunch;
     bit have = 0;
-    bit [11:0] seen = 0;
+    bit [21:0] seen = 0;
     foreach (play.switch_log[i]) begin
       bcp_play_switch e = play.switch_log[i];
       if (e.cycle < after || e.to_play != to_play) continue;
@@ -150,7 +159,7 @@ class bcp_tests_pb extends bcp_tests_rt;
       bunch = e.bunch;
       have  = 1;
     end
-    if (seen != links) bcp_error($sformatf("links %03h switched, expected %03h", seen, links));
+    if (seen != links) bcp_error($sformatf("links %06h switched, expected %06h", seen, links));
     return have ? int'(bunch) : -1;
   endfunction
 
@@ -160,24 +169,25 @@ class bcp_tests_pb extends bcp_tests_rt;
   endfunction
 
   // zeroed bits of a set of links over a range of bunches
-  function void check_clean(bit [11:0] links, int unsigned first, int unsigned count, string what);
+  // tower links in bits 44:33 of word 9 and enabled strip links in bits 54:45, link i in bit 33 + i
+  function void check_clean(bit [21:0] links, int unsigned first, int unsigned count, string what);
     for (int k = 0; k < count; k++) begin
       int unsigned bunch = bcp_bunch_add(first, k);
       bcp_result_frame f = frame_of(bunch);
       if (f == null) bcp_error($sformatf("%s: no result frame for bunch %0d", what, bunch));
-      else if ((f.words[9][44:33] & links) != 0)
-        bcp_error($sformatf("%s: bunch %0d zeroes links %03h", what, bunch, f.words[9][44:33] & links));
+      else if ((f.words[9][54:33] & links) != 0)
+        bcp_error($sformatf("%s: bunch %0d zeroes links %06h", what, bunch, f.words[9][54:33] & links));
     end
   endfunction
 
-  task wait_inactive(bit [11:0] links);
+  task wait_inactive(bit [21:0] links);
     bit [31:0] data;
     for (int n = 0; n < 100; n++) begin
       read(PlayActive, data);
       if ((data & links) == 0) return;
       env.wait_cycles(10);
     end
-    bcp_error($sformatf("PLAY_ACTIVE %03h stays set", data));
+    bcp_error($sformatf("PLAY_ACTIVE %06h stays set", data));
   endtask
 
   // the slots of the old delay pass before the link is enabled, because whether a link on its port
@@ -211,7 +221,7 @@ class bcp_tests_pb extends bcp_tests_rt;
       "pb_delay_restart": delay_restart();
       "spy_capture": spy_capture();
       "spy_control": spy_control();
-      default: bcp_error($sformatf("unknown test %s", name));
+      default: run_more(name);
     endcase
     env.timing.accept_per_mille = 0;
     env.timing.accept_requests = 0;
@@ -222,6 +232,10 @@ class bcp_tests_pb extends bcp_tests_rt;
     settle(2);
     env.ro_scoreboard.final_check();
     check_done();
+  endtask
+
+  virtual task run_more(string name);
+    bcp_error($sformatf("unknown test %s", name));
   endtask
 
   function void check_done();
@@ -325,7 +339,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     settle(40);
     void'(check_switches(1, on_cycle, playing));
     check_first_used_after(on_cycle);
-    check_clean(~playing, bcp_bunch_add(start_bunch, 1), 25, "port links beside playback");
+    check_clean(12'(~playing), bcp_bunch_add(start_bunch, 1), 25, "port links beside playback");
     check_clean(playing, bcp_bunch_add(start_bunch, 8), 20, "playing links");
     on_cycle = env.cycle;
     write(PlayEnable, 0);
@@ -553,10 +567,10 @@ class bcp_tests_pb extends bcp_tests_rt;
     expect_write(SpyCrossings, 26, 2'b10, "SPY_CROSSINGS 26");
     expect_write(SpyCrossings, 25, 2'b00, "SPY_CROSSINGS 25");
     expect_value(SpyCrossings, 25, "SPY_CROSSINGS");
-    expect_write(PlayRaw, 32'hABCDE123, 2'b00, "PLAY_RAW with high bits");
+    expect_write(PlayRaw, 32'hABC00123, 2'b00, "PLAY_RAW with high bits");
     expect_value(PlayRaw, 32'h123, "PLAY_RAW");
     expect_write(PlayRaw, 0, 2'b00, "PLAY_RAW 0");
-    expect_write(PlayEnable, 32'hFFFFF000, 2'b00, "PLAY_ENABLE with high bits only");
+    expect_write(PlayEnable, 32'hFFC00000, 2'b00, "PLAY_ENABLE with high bits only");
     expect_value(PlayEnable, 0, "PLAY_ENABLE");
 
     // read-only, write-only and unlisted addresses
