@@ -485,12 +485,13 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
     int link = 17;
     bit [9:0] enabled = 10'h3DF;
     int unsigned crc_before, bcn_before;
+    bit sealed = $test$plusargs("sealed");
     setup_strips(enabled);
-    // in raw mode the random headers and CRCs give CRC errors, and frames 1 and 3, sealed, bunch-number
-    // errors
+    // In raw mode the random headers and CRCs give CRC errors, and sealed frames bunch-number errors.
+    // With +sealed every frame is sealed and the CRC error comes from the port afterwards, so no
+    // CRC-bad frame falls between two frames on a wrong bunch.
     make_strip_patterns(6, 10'h020);
-    seal(link, 1);
-    seal(link, 3);
+    for (int f = 0; f < 6; f++) if (sealed || f == 1 || f == 3) seal(link, f);
     load_pattern(link);
     write(delay_addr(link), 17);
     settle(4);
@@ -516,6 +517,10 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
     write(PlayEnable, 0);
     settle(8);
     wait_inactive(StripLinks);
+    if (sealed) begin
+      settle(4);
+      env.strips.inject(5, FAULT_CRC, 7);
+    end
     env.timing.accept_per_mille = 0;
     settle(8);
 
