@@ -412,11 +412,11 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
     expect_value(play_addr(19, 200, 1), 0, "unwritten strip playback word");
 
     // one holding register for both regions
-    expect_write(play_addr(3, 10, 0), 32'hA5A50001, 2'b00, "tower low half");
-    expect_write(play_addr(12, 20, 1), 32'h0B0B0002, 2'b00, "strip high half");
-    expect_value(play_addr(12, 20, 0), 32'hA5A50001, "strip word with the tower low half");
-    expect_value(play_addr(12, 20, 1), 32'h0B0B0002, "strip high half");
-    expect_value(play_addr(3, 10, 0), 0, "tower low half write alone");
+    expect_write(play_addr(0, 0, 0), 32'hA5A50001, 2'b00, "tower low half at 0x14000");
+    expect_write(play_addr(12, 0, 1), 32'h0B0B0002, 2'b00, "strip high half at 0x24004");
+    expect_value(play_addr(12, 0, 0), 32'hA5A50001, "strip word with the tower low half");
+    expect_value(play_addr(12, 0, 1), 32'h0B0B0002, "strip high half");
+    expect_value(play_addr(0, 0, 0), 0, "tower low half write alone");
     expect_write(play_addr(21, 255, 0), 32'hC3C30003, 2'b00, "strip low half");
     expect_write(play_addr(11, 255, 1), 32'h0D0D0004, 2'b00, "tower high half");
     expect_value(play_addr(11, 255, 0), 32'hC3C30003, "tower word with the strip low half");
