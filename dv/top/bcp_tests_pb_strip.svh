@@ -504,6 +504,7 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
     bcn_before = env.rt_model.links[link].bcn_errors;
     env.timing.min_accept_spacing = 2;
     env.timing.accept_per_mille = 250;
+    env.timing.request_accept(12);
 
     write(PlayEnable, strip_bits(10'h020));
     settle(20);
