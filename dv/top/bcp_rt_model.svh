@@ -337,6 +337,7 @@ class bcp_rt_model;
       // not compared for the expected number, but BCN_OK still reports whether header and tag agree
       f.bcn_ok = header == f.tag;
       if (ls.expected_valid) ls.expected = bcp_bunch_add(ls.expected, 1);
+      ls.mismatch_run = 0;
     end else if (!ls.expected_valid) begin
       ls.expected_valid = 1;
       ls.expected = bcp_bunch_add(header, 1);
