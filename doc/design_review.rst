@@ -526,8 +526,7 @@ Fine em strips and shower shapes review
 The plan for the fine em strips and the shower-shape tests was reviewed in
 the same way before its specification was written. The runs in the last
 column are the ones that the specification requires for each fix. Every one
-of them passes in ``make test``, except ``ro_strip_crc`` of row 48, which
-waits for the strip readout (strip rows and strip slices), not built yet.
+of them passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -602,9 +601,7 @@ unit documents of the strip mapper, the shape unit and the units it moves)
 was then reviewed by working concrete cases through its text. The fixes below
 were applied to the specification before any of its RTL was written. The
 runs in the last column are the ones each fix requires. Every one of them
-passes in ``make test``, except the readout runs of row 59
-(``ro_strip_arm_margin`` and the derandomizer bench's armed busy with
-FINE_SLICES), which wait for the strip readout.
+passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -738,7 +735,7 @@ FINE_SLICES), which wait for the strip readout.
        ``scopy_empty``, ``scopy_data`` and the active and shadow strip slice
        counts to the interface table of the readout pipeline. Write "six
        shadow settings", and let the queue entry carry Nf.
-     - unit bench ``derand`` (armed busy with FINE_SLICES in the commit),
+     - unit bench ``derand`` (``armed_strips``, ``bench_armed_strips``),
        top-level ``ro_strip_arm_margin``
    * - 60
      - Strip position (16, 8), which window (15, 7) uses, is called "core
