@@ -153,7 +153,33 @@ class bcp_coverage;
     cp_overflow: coverpoint jet_overflow;
   endgroup
 
+  // readout events and their strip slices, sampled once per compared event and slice
+  int unsigned ro_strip_slices;
+  bit ro_truncated;
+  int unsigned ro_strip_truncation;
+  bit strip_slice_empty;
+  int unsigned strip_slice_groups;
+
+  covergroup cg_ro_strip_events;
+    cp_strip_slices: coverpoint ro_strip_slices {bins count[] = {[0 : 5]};}
+    cp_truncation: coverpoint ro_strip_truncation iff (ro_truncated) {
+      bins without_strip_slices = {0};
+      bins with_strip_slices = {1};
+      bins short_by_strip_slices = {2};
+    }
+  endgroup
+
+  // at most 153 groups are enabled, one for each strip position
+  covergroup cg_ro_strip_slices;
+    cp_empty: coverpoint strip_slice_empty {bins written = {0}; bins empty = {1};}
+    cp_groups: coverpoint strip_slice_groups iff (!strip_slice_empty) {
+      bins none = {0}; bins partial = {[1 : 152]}; bins all = {153};
+    }
+  endgroup
+
   function new();
+    cg_ro_strip_events = new();
+    cg_ro_strip_slices = new();
     cg_jet_sets = new();
     cg_jet_bins = new();
     cg_energy = new();
@@ -283,6 +309,19 @@ class bcp_coverage;
     ey_sign = info.ey_sign;
     jet_overflow = info.overflow;
     cg_energy.sample();
+  endfunction
+
+  function void sample_ro_event(int unsigned strip_slices, bit truncated, int unsigned truncation);
+    ro_strip_slices = strip_slices;
+    ro_truncated = truncated;
+    ro_strip_truncation = truncation;
+    cg_ro_strip_events.sample();
+  endfunction
+
+  function void sample_ro_strip_slice(bit empty, int unsigned groups);
+    strip_slice_empty = empty;
+    strip_slice_groups = groups;
+    cg_ro_strip_slices.sample();
   endfunction
 
   function void sample_play(int unsigned kind);

@@ -1,6 +1,7 @@
 typedef class bcp_tests_rt;
 typedef class bcp_tests_strip;
 typedef class bcp_tests_ro;
+typedef class bcp_tests_ro_strip;
 typedef class bcp_tests_pb;
 typedef class bcp_tests_jet;
 
@@ -65,6 +66,7 @@ class bcp_env;
     ro_model = new();
     ro_monitor = new(vif);
     ro_scoreboard = new(ro_model, ro_monitor);
+    ro_scoreboard.coverage = coverage;
     play = new();
   endfunction
 
@@ -255,7 +257,7 @@ class bcp_env;
     while (rt_model.released_q.size() > 0) begin
       bcp_released r = rt_model.released_q.pop_front();
       play.on_released(r);
-      ro_model.on_released(r);
+      ro_model.on_released(r, rt_model.active);
     end
     play.act(cycle);
     while (play.cover_q.size() > 0) coverage.sample_play(play.cover_q.pop_front());
@@ -271,13 +273,14 @@ class bcp_env;
     if (!vif.readout_busy) bcp_error($sformatf("cycle %0d: readout_busy low during reset", cycle));
   endfunction
 
-  function bcp_ro_settings shadow_ro_settings();
-    bcp_ro_settings s = new();
+  function bcp_ro_strip_settings shadow_ro_settings();
+    bcp_ro_strip_settings s = new();
     s.tower_offset  = rt_model.shadow.tower_offset;
     s.result_offset = rt_model.shadow.result_offset;
     s.tower_slices  = rt_model.shadow.tower_slices;
     s.result_slices = rt_model.shadow.result_slices;
     s.jet_slices    = rt_model.shadow.jet_slices;
+    s.strip_slices  = ro_model.strip_shadow;
     return s;
   endfunction
 
@@ -315,7 +318,7 @@ class bcp_env;
 
   function bit is_shadowed(bit [17:0] a);
     return jet_listed(a) || thr_c_listed(a) || (a >= 18'h09040 && a < 18'h09080) ||
-        (a >= 18'h06000 && a < 18'h06000 + 4 * 160) || a == 18'h02010 || a == 18'h0A014 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
+        (a >= 18'h06000 && a < 18'h06000 + 4 * 160) || a == 18'h02010 || a == 18'h0A014 || a == 18'h0A018 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
         (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
@@ -348,7 +351,7 @@ class bcp_env;
     if (a == 18'h02000) return d >= 8 && d <= 255;
     if (a == 18'h02004) return d <= 64;
     if (a == 18'h0A008 || a == 18'h0A00C) return d >= 1 && d <= 5;
-    if (a == 18'h0A014) return d <= 5;
+    if (a == 18'h0A014 || a == 18'h0A018) return d <= 5;
     if (a == 18'h0A100) return d >= 1 && d <= 15;
     return 1;
   endfunction
@@ -396,6 +399,7 @@ class bcp_env;
     else if (a == 18'h0A008) s.tower_slices = d[2:0];
     else if (a == 18'h0A00C) s.result_slices = d[2:0];
     else if (a == 18'h0A014) s.jet_slices = d[2:0];
+    else if (a == 18'h0A018) ro_model.strip_shadow = d[2:0];
     else if (a >= 18'h0C000 && a < 18'h0C400) s.jet_thr[a[9:7]][a[6:2]] = d[14:0];
     else if (a == 18'h0C400) s.jet_size = d[7:0];
     else if (a >= 18'h0E000 && a < 18'h0E100) begin
@@ -459,6 +463,7 @@ class bcp_env;
     if (a == 18'h0A008) return s.tower_slices;
     if (a == 18'h0A00C) return s.result_slices;
     if (a == 18'h0A014) return s.jet_slices;
+    if (a == 18'h0A018) return ro_model.strip_shadow;
     if (jet_listed(a)) begin
       if (a < 18'h0C400) return s.jet_thr[a[9:7]][a[6:2]];
       if (a == 18'h0C400) return s.jet_size;
@@ -528,6 +533,7 @@ class bcp_env;
     v[18:16] = s.tower_slices;
     v[22:20] = s.result_slices;
     v[26:24] = s.jet_slices;
+    v[30:28] = ro_model.active.strip_slices;
     if (t.resp != 2'b00 || t.data != v)
       bcp_error($sformatf(
                 "read PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
@@ -699,6 +705,7 @@ class bcp_env;
     bcp_tests_pb  tests_pb;
     bcp_tests_jet tests_jet;
     bcp_tests_strip tests_strip;
+    bcp_tests_ro_strip tests_ro_strip;
     if (name.substr(0, 7) == "rt_strip" || name.substr(0, 7) == "rt_shape") begin
       tests_strip = new(this);
       tests_strip.run(name);
@@ -708,6 +715,9 @@ class bcp_env;
     end else if (name.substr(0, 2) == "pb_" || name.substr(0, 3) == "spy_") begin
       tests_pb = new(this);
       tests_pb.run(name);
+    end else if (name.substr(0, 7) == "ro_strip" || name == "ro_acceptance_strips") begin
+      tests_ro_strip = new(this);
+      tests_ro_strip.run(name);
     end else if (name.substr(0, 2) == "ro_") begin
       tests_ro = new(this);
       tests_ro.run(name);

@@ -1,3 +1,7 @@
+class bcp_ro_strip_settings extends bcp_ro_settings;
+  int unsigned strip_slices;
+endclass
+
 class bcp_ro_event;
   int unsigned order;
   int unsigned seq;
@@ -6,8 +10,10 @@ class bcp_ro_event;
   longint unsigned p0_cycle;
   longint unsigned decision_cycle;
   int unsigned tower_offset, result_offset, tower_slices, result_slices, jet_slices;
+  int unsigned strip_slices;
   bit truncated;
   bit short_by_jets;
+  bit short_by_strips;
   bit lost_flag;
   bit busy_at_strobe;
   int unsigned tower_entries, result_entries;
@@ -22,16 +28,21 @@ class bcp_ro_model;
   localparam int unsigned NumLinks = 12;
   localparam int unsigned SlotsPerLink = 48;
   localparam int unsigned JetSliceWords = 6;
+  localparam int unsigned StripLinks = 10;
+  localparam int unsigned GroupsPerLink = 16;
 
   // pipeline rows by sequence number
   bcp_released rows[longint];
   bit skipped[longint];
   longint highest_written;
   int unsigned xing_bunch[longint];
+  // group-enable bits of the strip rows, group n of strip link j in bit 16j + n
+  bit [159:0] strip_groups[longint];
 
-  // readout settings of accepts
-  bcp_ro_settings active;
-  bcp_ro_settings next_settings;
+  // readout settings of accepts, and the FINE_SLICES shadow
+  bcp_ro_strip_settings active;
+  bcp_ro_strip_settings next_settings;
+  int unsigned strip_shadow;
 
   // the real-time model holds the commit state and the shadow settings
   bcp_rt_model rt;
@@ -56,12 +67,15 @@ class bcp_ro_model;
     rows.delete();
     skipped.delete();
     xing_bunch.delete();
+    strip_groups.delete();
     highest_written = -1;
     active.tower_offset = 0;
     active.result_offset = 0;
     active.tower_slices = 1;
     active.result_slices = 1;
     active.jet_slices = 0;
+    active.strip_slices = 0;
+    strip_shadow = 0;
     next_settings = null;
     undecided.delete();
     queued.delete();
@@ -77,17 +91,18 @@ class bcp_ro_model;
     freed = 0;
   endfunction
 
-  function bcp_ro_settings copy_settings(bcp_ro_settings s);
-    bcp_ro_settings c = new();
+  function bcp_ro_strip_settings copy_settings(bcp_ro_strip_settings s);
+    bcp_ro_strip_settings c = new();
     c.tower_offset  = s.tower_offset;
     c.result_offset = s.result_offset;
     c.tower_slices  = s.tower_slices;
     c.result_slices = s.result_slices;
     c.jet_slices    = s.jet_slices;
+    c.strip_slices  = s.strip_slices;
     return c;
   endfunction
 
-  function void set_settings(bcp_ro_settings s);
+  function void set_settings(bcp_ro_strip_settings s);
     next_settings = copy_settings(s);
   endfunction
 
@@ -113,10 +128,16 @@ class bcp_ro_model;
     e.tower_slices = active.tower_slices;
     e.result_slices = active.result_slices;
     e.jet_slices = active.jet_slices;
+    e.strip_slices = active.strip_slices;
     undecided.push_back(e);
   endfunction
 
-  function void on_released(bcp_released r);
+  // the tables are those the crossing was processed with
+  function void on_released(bcp_released r, bcp_tables tables);
+    bit [159:0] groups = 0;
+    for (int g = 0; g < StripLinks * GroupsPerLink; g++)
+    groups[g] = tables.group_enable[g] && tables.strip_enable[g/GroupsPerLink];
+    strip_groups[r.seq] = groups;
     rows[r.seq] = r;
     if (longint'(r.seq) > highest_written) highest_written = r.seq;
   endfunction
@@ -146,12 +167,16 @@ class bcp_ro_model;
       e.lost_flag = lost_since_event;
       lost_since_event = 0;
       queue_free--;
-      if (tower_free < e.tower_slices || result_free < e.result_slices + e.jet_slices) begin
+      if (tower_free < e.tower_slices + e.strip_slices ||
+          result_free < e.result_slices + e.jet_slices) begin
         e.truncated = 1;
-        e.short_by_jets = tower_free >= e.tower_slices && result_free >= e.result_slices;
+        e.short_by_jets = tower_free >= e.tower_slices + e.strip_slices &&
+            result_free >= e.result_slices;
+        e.short_by_strips = tower_free >= e.tower_slices &&
+            result_free >= e.result_slices + e.jet_slices;
         truncated++;
       end else begin
-        e.tower_entries  = e.tower_slices;
+        e.tower_entries  = e.tower_slices + e.strip_slices;
         e.result_entries = e.result_slices + e.jet_slices;
         tower_free -= e.tower_entries;
         result_free -= e.result_entries;
@@ -185,6 +210,8 @@ class bcp_ro_model;
   function bit resolved(bcp_ro_event e);
     if (e.truncated) return 1;
     for (int k = 0; k < e.tower_slices; k++)
+    if (row_state(longint'(e.seq) - e.tower_offset + k) < 0) return 0;
+    for (int k = 0; k < e.strip_slices; k++)
     if (row_state(longint'(e.seq) - e.tower_offset + k) < 0) return 0;
     for (int k = 0; k < e.result_slices; k++)
     if (row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
@@ -242,6 +269,62 @@ class bcp_ro_model;
     words.push_front(head);
   endfunction
 
+  function void pack_strip_slice(longint seq, ref bcp_word_t words[$], ref bit empty);
+    bcp_word_t head = 0;
+    bcp_word_t status_words[4];
+    bcp_word_t packed_word = 0;
+    int fill = 0;
+    int count = 0;
+    bcp_released r;
+
+    head[63:56] = 8'hF5;
+    foreach (status_words[i]) status_words[i] = 0;
+    if (row_state(seq) != 1) begin
+      empty = 1;
+      head[20] = 1;
+      words.push_back(head);
+      foreach (status_words[i]) words.push_back(status_words[i]);
+      return;
+    end
+
+    r = rows[seq];
+    head[11:0] = r.bunch[11:0];
+    head[19:12] = r.map_version;
+    for (int link = 0; link < StripLinks; link++) begin
+      bit [19:0] field = {r.strip_status[link], r.strip_frame[link][0][11:0]};
+      status_words[link/3][20*(link%3)+:20] = field;
+    end
+
+    // groups of the row's enable bits, two to a word
+    for (int g = 0; g < StripLinks * GroupsPerLink; g++)
+    if (strip_groups[seq][g]) begin
+      int link = g / GroupsPerLink;
+      int n = g % GroupsPerLink;
+      packed_word[32*fill+:32] = r.strip_frame[link][1+n/2][32*(n%2)+:32];
+      fill++;
+      if (fill == 2) begin
+        words.push_back(packed_word);
+        packed_word = 0;
+        fill = 0;
+        count++;
+      end
+    end
+    if (fill != 0) begin
+      words.push_back(packed_word);
+      count++;
+    end
+
+    head[38:32] = count;
+    for (int i = 3; i >= 0; i--) words.push_front(status_words[i]);
+    words.push_front(head);
+  endfunction
+
+  // enabled groups of a written strip row
+  function int unsigned enabled_groups(longint seq);
+    if (row_state(seq) != 1 || !strip_groups.exists(seq)) return 0;
+    return $countones(strip_groups[seq]);
+  endfunction
+
   // expected words of an event, built once every slice row is known
   function void build(bcp_ro_event e);
     bcp_word_t head = 0;
@@ -253,6 +336,11 @@ class bcp_ro_model;
       for (int k = 0; k < e.tower_slices; k++) begin
         bcp_word_t slice[$];
         pack_tower_slice(longint'(e.seq) - e.tower_offset + k, slice, empty);
+        foreach (slice[i]) e.words.push_back(slice[i]);
+      end
+      for (int k = 0; k < e.strip_slices; k++) begin
+        bcp_word_t slice[$];
+        pack_strip_slice(longint'(e.seq) - e.tower_offset + k, slice, empty);
         foreach (slice[i]) e.words.push_back(slice[i]);
       end
       for (int k = 0; k < e.result_slices; k++) begin
@@ -284,6 +372,7 @@ class bcp_ro_model;
     head[43] = e.lost_flag;
     head[44] = empty;
     head[47:45] = e.truncated ? 0 : e.jet_slices;
+    head[50:48] = e.truncated ? 0 : e.strip_slices;
     head[63:56] = 8'hB1;
     e.words.push_front(head);
 

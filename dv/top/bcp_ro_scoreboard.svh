@@ -1,3 +1,5 @@
+typedef class bcp_coverage;
+
 class bcp_ro_log;
   bcp_ro_seen_event seen;
   bcp_ro_event expected;
@@ -8,8 +10,8 @@ class bcp_busy_setting;
   longint unsigned cycle;
   int unsigned busy_events;
   bit armed;
-  int unsigned tower_slices, result_slices, jet_slices;
-  int unsigned shadow_tower, shadow_result, shadow_jet;
+  int unsigned tower_slices, result_slices, jet_slices, strip_slices;
+  int unsigned shadow_tower, shadow_result, shadow_jet, shadow_strip;
 
   function bcp_busy_setting copy(longint unsigned from_cycle);
     bcp_busy_setting c = new();
@@ -19,9 +21,11 @@ class bcp_busy_setting;
     c.tower_slices = tower_slices;
     c.result_slices = result_slices;
     c.jet_slices = jet_slices;
+    c.strip_slices = strip_slices;
     c.shadow_tower = shadow_tower;
     c.shadow_result = shadow_result;
     c.shadow_jet = shadow_jet;
+    c.shadow_strip = shadow_strip;
     return c;
   endfunction
 endclass
@@ -29,6 +33,7 @@ endclass
 class bcp_ro_scoreboard;
   bcp_ro_model   model;
   bcp_ro_monitor monitor;
+  bcp_coverage   coverage;
 
   localparam int unsigned HistoryDepth = 64;
   // busy is compared this many cycles late, so that register writes whose response is still on its
@@ -65,6 +70,7 @@ class bcp_ro_scoreboard;
   int unsigned busy_cycles, busy_cycles_since_reset, truncated_seen, unchecked_at_reset;
   int unsigned empty_events, accepts_while_busy;
   int unsigned jet_marker_slices, jet_empty_slices, truncated_with_jets, truncated_by_jets;
+  int unsigned strip_written_slices, strip_empty_slices, truncated_with_strips, truncated_by_strips;
   int unsigned earlier_accepts, earlier_decided, earlier_truncated, earlier_lost;
 
   // sampled per decided accept
@@ -118,6 +124,7 @@ class bcp_ro_scoreboard;
     first.tower_slices = 1;
     first.result_slices = 1;
     first.jet_slices = 0;
+    first.strip_slices = 0;
     settings.delete();
     settings.push_back(first);
   endfunction
@@ -160,7 +167,7 @@ class bcp_ro_scoreboard;
   endfunction
 
   function void commit_armed(longint unsigned handshake, longint unsigned response,
-                             bcp_ro_settings shadow);
+                             bcp_ro_strip_settings shadow);
     bcp_busy_setting entry = change_from(handshake + 1, "an ARM");
     arm_changes++;
     for (int i = 0; i < settings.size(); i++)
@@ -169,6 +176,7 @@ class bcp_ro_scoreboard;
       settings[i].shadow_tower = shadow.tower_slices;
       settings[i].shadow_result = shadow.result_slices;
       settings[i].shadow_jet = shadow.jet_slices;
+      settings[i].shadow_strip = shadow.strip_slices;
     end
   endfunction
 
@@ -180,7 +188,7 @@ class bcp_ro_scoreboard;
   endfunction
 
   // the target crossing ends the armed state and brings the new counts in cycle P0 + 7
-  function void target_begins(longint unsigned p0, bcp_ro_settings shadow);
+  function void target_begins(longint unsigned p0, bcp_ro_strip_settings shadow);
     bcp_busy_setting entry = change_from(p0 + 7, "a target crossing");
     target_changes++;
     for (int i = 0; i < settings.size(); i++)
@@ -189,16 +197,17 @@ class bcp_ro_scoreboard;
       settings[i].tower_slices = shadow.tower_slices;
       settings[i].result_slices = shadow.result_slices;
       settings[i].jet_slices = shadow.jet_slices;
+      settings[i].strip_slices = shadow.strip_slices;
     end
   endfunction
 
-  // entries per accept, the larger of the active and shadow counts while armed. The result count is
-  // compared as Nr + Nj, never field by field.
+  // entries per accept, the larger of the active and shadow counts while armed. The counts are
+  // compared as Nt + Nf and Nr + Nj, never field by field.
   function void busy_counts(bcp_busy_setting c, output int unsigned nt, output int unsigned ns);
-    nt = c.tower_slices;
+    nt = c.tower_slices + c.strip_slices;
     ns = c.result_slices + c.jet_slices;
     if (c.armed) begin
-      if (c.shadow_tower > nt) nt = c.shadow_tower;
+      if (c.shadow_tower + c.shadow_strip > nt) nt = c.shadow_tower + c.shadow_strip;
       if (c.shadow_result + c.shadow_jet > ns) ns = c.shadow_result + c.shadow_jet;
     end
   endfunction
@@ -219,7 +228,7 @@ class bcp_ro_scoreboard;
   endfunction
 
   // ARM with handshake H: the busy rule of cycle H with the larger of the active and shadow counts
-  function bit stores_short(longint unsigned handshake, bcp_ro_settings shadow);
+  function bit stores_short(longint unsigned handshake, bcp_ro_strip_settings shadow);
     bcp_busy_setting c;
     int unsigned nt, ns;
     bit short;
@@ -230,7 +239,9 @@ class bcp_ro_scoreboard;
       return 0;
     end
     c  = setting_at(handshake - 1);
-    nt = c.tower_slices > shadow.tower_slices ? c.tower_slices : shadow.tower_slices;
+    nt = c.tower_slices + c.strip_slices;
+    if (shadow.tower_slices + shadow.strip_slices > nt)
+      nt = shadow.tower_slices + shadow.strip_slices;
     ns = c.result_slices + c.jet_slices;
     if (shadow.result_slices + shadow.jet_slices > ns)
       ns = shadow.result_slices + shadow.jet_slices;
@@ -421,7 +432,7 @@ class bcp_ro_scoreboard;
   // structure of a seen event, independent of the model words
   function void check_structure(bcp_ro_seen_event s, bcp_ro_event e);
     int unsigned index = 1;
-    int unsigned tower_slices, result_slices, jet_slices;
+    int unsigned tower_slices, result_slices, jet_slices, strip_slices;
     bcp_word_t head = s.words[0];
     bcp_word_t tail = s.words[s.words.size()-1];
     string tag = $sformatf("event %0d (crossing %0d)", e.event_number, e.seq);
@@ -442,7 +453,11 @@ class bcp_ro_scoreboard;
     tower_slices  = head[38:36];
     result_slices = head[41:39];
     jet_slices    = head[47:45];
+    strip_slices  = head[50:48];
     if (jet_slices > 5) bcp_error($sformatf("%s: header claims %0d jet slices", tag, jet_slices));
+    if (strip_slices > 5)
+      bcp_error($sformatf("%s: header claims %0d strip slices", tag, strip_slices));
+    if (head[55:51] != 0) bcp_error($sformatf("%s: header bits 55:51 are %h", tag, head[55:51]));
     for (int k = 0; k < tower_slices; k++) begin
       longint seq = longint'(e.seq) - e.tower_offset + k;
       bcp_word_t slice_head;
@@ -464,6 +479,38 @@ class bcp_ro_scoreboard;
                   seq,
                   model.xing_bunch[seq]
                   ));
+      index += 5 + slice_head[38:32];
+    end
+
+    // a strip slice packs at most the 160 groups, two to a word
+    for (int k = 0; k < strip_slices; k++) begin
+      longint seq = longint'(e.seq) - e.tower_offset + k;
+      bcp_word_t slice_head;
+      if (index >= s.words.size()) begin
+        bcp_error($sformatf("%s: ends inside strip slice %0d", tag, k));
+        return;
+      end
+      slice_head = s.words[index];
+      if (slice_head[63:56] != 8'hF5)
+        bcp_error($sformatf("%s: strip slice %0d marker %h", tag, k, slice_head[63:56]));
+      if (slice_head[38:32] > 80)
+        bcp_error($sformatf("%s: strip slice %0d claims %0d group words", tag, k, slice_head[38:32]));
+      if (slice_head[20] && slice_head[38:32] != 0)
+        bcp_error($sformatf("%s: empty strip slice %0d claims %0d group words", tag, k,
+                            slice_head[38:32]));
+      if (!slice_head[20] && model.xing_bunch.exists(
+              seq
+          ) && slice_head[11:0] != model.xing_bunch[seq])
+        bcp_error($sformatf(
+                  "%s: strip slice %0d claims bunch %0d, crossing %0d has bunch %0d",
+                  tag,
+                  k,
+                  slice_head[11:0],
+                  seq,
+                  model.xing_bunch[seq]
+                  ));
+      if (model.row_state(seq) == 1) strip_written_slices++;
+      else strip_empty_slices++;
       index += 5 + slice_head[38:32];
     end
     for (int k = 0; k < result_slices; k++) begin
@@ -534,6 +581,11 @@ class bcp_ro_scoreboard;
       if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + TowerRowDone > earliest)
         earliest = model.rows[seq].release_cycle + TowerRowDone;
     end
+    for (int k = 0; k < e.strip_slices; k++) begin
+      longint seq = longint'(e.seq) - e.tower_offset + k;
+      if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + TowerRowDone > earliest)
+        earliest = model.rows[seq].release_cycle + TowerRowDone;
+    end
     for (int k = 0; k < e.result_slices; k++) begin
       longint seq = longint'(e.seq) - e.result_offset + k;
       if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + ResultRowDone > earliest)
@@ -563,13 +615,14 @@ class bcp_ro_scoreboard;
 
     model.build(e);
     tag = $sformatf(
-        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d/%0d%s)",
+        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d/%0d/%0d%s)",
         e.event_number,
         e.seq,
         e.bunch,
         e.tower_offset,
         e.result_offset,
         e.tower_slices,
+        e.strip_slices,
         e.result_slices,
         e.jet_slices,
         e.truncated ? ", truncated" : ""
@@ -614,6 +667,22 @@ class bcp_ro_scoreboard;
     if (e.truncated && e.jet_slices > 0) truncated_with_jets++;
     if (e.truncated && e.short_by_jets) truncated_by_jets++;
     ro_jet_cg.sample();
+
+    if (e.truncated && e.strip_slices > 0) truncated_with_strips++;
+    if (e.truncated && e.strip_slices > 0 && e.short_by_strips) truncated_by_strips++;
+    if (coverage != null) sample_strips(e);
+  endfunction
+
+  function void sample_strips(bcp_ro_event e);
+    int unsigned truncation = 0;
+    if (e.strip_slices > 0) truncation = e.short_by_strips ? 2 : 1;
+    coverage.sample_ro_event(e.strip_slices, e.truncated, truncation);
+    if (e.truncated) return;
+    for (int k = 0; k < e.strip_slices; k++) begin
+      longint seq = longint'(e.seq) - e.tower_offset + k;
+      bit empty = model.row_state(seq) != 1;
+      coverage.sample_ro_strip_slice(empty, empty ? 0 : model.enabled_groups(seq));
+    end
   endfunction
 
   function int unsigned events_checked();
@@ -669,6 +738,9 @@ class bcp_ro_scoreboard;
     $display(
         "readout: %0d jet slices with the frame marker, %0d empty; %0d truncated with jet slices, %0d of them short only by the jet entries",
         jet_marker_slices, jet_empty_slices, truncated_with_jets, truncated_by_jets);
+    $display(
+        "readout: %0d strip slices of written rows, %0d empty; %0d truncated with strip slices, %0d of them short only by the strip entries",
+        strip_written_slices, strip_empty_slices, truncated_with_strips, truncated_by_strips);
     $display(
         "readout: busy across %0d BUSY_EVENTS writes, %0d ARMs, %0d CANCELs, %0d target crossings; ARM refused short %0d, accepted near the margin %0d",
         busy_events_changes, arm_changes, cancel_changes, target_changes, arm_refused_short,

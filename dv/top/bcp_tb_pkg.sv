@@ -23,6 +23,7 @@ package bcp_tb_pkg;
   `include "bcp_tests_rt.svh"
   `include "bcp_tests_strip.svh"
   `include "bcp_tests_ro.svh"
+  `include "bcp_tests_ro_strip.svh"
   `include "bcp_tests_pb.svh"
   `include "bcp_tests_jet.svh"
 

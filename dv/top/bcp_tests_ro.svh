@@ -8,6 +8,7 @@ class bcp_tests_ro;
   int unsigned crossings;
   bit busy_follower;
   int unsigned jet_shadow;
+  int unsigned strip_shadow;
 
   localparam bit [17:0] AddrTowerOffset = 18'h0A000;
   localparam bit [17:0] AddrResultOffset = 18'h0A004;
@@ -15,6 +16,7 @@ class bcp_tests_ro;
   localparam bit [17:0] AddrResultSlices = 18'h0A00C;
   localparam bit [17:0] AddrPipeStatus = 18'h0A010;
   localparam bit [17:0] AddrJetSlices = 18'h0A014;
+  localparam bit [17:0] AddrFineSlices = 18'h0A018;
   localparam bit [17:0] AddrLatency = 18'h02000;
   localparam bit [17:0] AddrJetSize = 18'h0C400;
   localparam bit [17:0] AddrBusyEvents = 18'h0A100;
@@ -106,16 +108,17 @@ class bcp_tests_ro;
                          int unsigned jet_slices);
     bit [31:0] value;
     read(AddrPipeStatus, value);
-    if (value != {5'd0, jet_slices[2:0], 1'b0, result_slices[2:0], 1'b0, tower_slices[2:0],
-                  result_offset[7:0], tower_offset[7:0]})
+    if (value != {1'b0, strip_shadow[2:0], 1'b0, jet_slices[2:0], 1'b0, result_slices[2:0], 1'b0,
+                  tower_slices[2:0], result_offset[7:0], tower_offset[7:0]})
       bcp_error($sformatf(
-                "PIPE_STATUS %08h after committing offsets %0d/%0d, slices %0d/%0d/%0d",
+                "PIPE_STATUS %08h after committing offsets %0d/%0d, slices %0d/%0d/%0d, strip slices %0d",
                 value,
                 tower_offset,
                 result_offset,
                 tower_slices,
                 result_slices,
-                jet_slices
+                jet_slices,
+                strip_shadow
                 ));
   endtask
 
