@@ -259,6 +259,7 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
                 model.tower_free
                 ));
     if (env.vif.readout_busy !== 1'b0) bcp_error("readout_busy high before the commit is armed");
+    check_stores("with 14 events held", 14, 22, 256 - 14, 0);
     arm_expect(target, 6, 0);
     release_one_event();
 
@@ -379,6 +380,7 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
                 model.queued.size(),
                 model.tower_free
                 ));
+    check_stores("with five events held", 5, 34, 256 - 5, 0);
 
     // links 2 to 4 off and 5 to 9 on, group 3 off, group 150 moved to position 5, group 155 on
     strip_sources(10'h3E3);
@@ -578,7 +580,6 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     strip_tables.random_shape();
     env.strips.set_active(all_strips);
     for (int j = 0; j < 10; j++) env.strips.set_skew(j, env.strips.rng.range(25), 30, 20);
-    write(AddrStripEnable, all_strips);
     monitor.set_backpressure(30, 3, 10, 60);
     foreach (counts[phase]) begin
       int unsigned jets = $urandom_range(5);
@@ -687,7 +688,16 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
-    foreach (scoreboard.log[i]) if (scoreboard.log[i].seen.words[0][50:48] == 1) with_strips++;
+    foreach (scoreboard.log[i]) begin
+      bit [23:0] number = scoreboard.log[i].seen.words[0][23:0];
+      if (scoreboard.log[i].seen.words[0][50:48] == 1) with_strips++;
+      if (i > 0 && number != scoreboard.log[i-1].seen.words[0][23:0] + 24'd1)
+        bcp_error($sformatf("event %0d follows event %0d at the port", number,
+                            scoreboard.log[i-1].seen.words[0][23:0]));
+    end
+    if (scoreboard.log.size() != model.accepts)
+      bcp_error($sformatf("%0d events left the port for %0d accepts", scoreboard.log.size(),
+                          model.accepts));
     if (with_strips < min_events)
       bcp_error($sformatf("only %0d events carried a strip slice", with_strips));
     $display("acceptance: port utilization %0.4f, truncated fraction %0.6f",
