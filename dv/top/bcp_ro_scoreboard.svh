@@ -348,6 +348,11 @@ class bcp_ro_scoreboard;
     reset_settings();
     busy_checked_until = 0;
     busy_cycles_since_reset = 0;
+
+    // the environment and the monitor both report the first reset cycle, and the second report must
+    // not flush the busy history again
+    last_reset_cycle = cycle;
+    after_reset = 1;
   endfunction
 
   function void on_cycle(bcp_ro_sample s);

@@ -187,52 +187,74 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     end
   endtask
 
-  // a framing error on an enabled strip link: its frame is lost, the link relocks and serves
-  // probation, and the slices show each step
+  // a framing error on an enabled strip link in an accepted crossing A. Lock loss empties the
+  // buffer, so the frames of A - 3 to A are lost or cut, and the relock passes on the frame of A + 2
+  // first. The accept of A + 4 shows the probation that follows.
   task strip_lock();
-    int unsigned links[] = '{4, 9};
-    bcp_fault_e faults[] = '{FAULT_SOF_MISPLACED, FAULT_SOF_MISSING};
-    int values[] = '{5, 0};
-    int unsigned seqs[];
-    start(2);
+    int unsigned links[2] = '{4, 9};
+    bcp_fault_e faults[2] = '{FAULT_SOF_MISPLACED, FAULT_SOF_MISSING};
+    int values[2] = '{5, 0};
+    int unsigned seqs[2];
+    start(4);
     strip_sources(all_strips);
-    commit_strip_settings(1, 1, 1, 3, 5);
+    commit_strip_settings(4, 1, 4, 1, 5);
     env.wait_crossings(10);
-    faulty_accepts(links, faults, values, seqs);
+    env.timing.min_accept_spacing = 1;
+    foreach (links[i]) begin
+      seqs[i] = env.timing.next_seq + 12;
+      wait_seq(seqs[i] - 1);
+      env.strips.inject(links[i], faults[i], values[i]);
+      env.timing.request_accept(1);
+      accept_at_seq(seqs[i] + 4);
+      env.wait_crossings(10);
+    end
     finish();
 
     foreach (links[i]) begin
-      bcp_ro_log entry = strip_event(seqs[i], 5);
+      bcp_ro_log at_fault = strip_event(seqs[i], 5);
+      bcp_ro_log after = strip_event(seqs[i] + 4, 5);
       int unsigned j = links[i];
       bit restart = 0;
       string statuses = "";
-      if (entry == null) continue;
-      for (int k = 0; k < 5; k++) begin
-        bit [7:0] status = strip_field(entry.seen.words, k, j) >> 12;
+      if (at_fault == null || after == null) continue;
+      for (int k = 0; k < 9; k++) begin
+        bit [7:0] status = k < 5 ? strip_field(at_fault.seen.words, k, j) >> 12 :
+            strip_field(after.seen.words, k - 4, j) >> 12;
         statuses = {statuses, $sformatf(" %08b", status)};
-        if (k == 0 && status != 8'h07)
+        if (k >= 1 && k <= 6 && !status[StatusZeroed])
           bcp_error($sformatf(
-                    "crossing %0d, strip link %0d: status %08b before the fault", seqs[i], j, status
-                    ));
-        if (k >= 1 && !status[StatusZeroed])
-          bcp_error($sformatf(
-                    "crossing %0d, strip slice %0d, strip link %0d: status %08b, not zeroed",
-                    seqs[i],
-                    k,
+                    "crossing %0d, strip link %0d: status %08b, not zeroed",
+                    seqs[i] - 4 + k,
                     j,
                     status
                     ));
-        if (k == 1 && status[StatusPresent] && status[StatusCrcOk] && !status[3])
+        if (k == 4 && status[StatusPresent] && status[StatusCrcOk] && !status[3])
           bcp_error($sformatf(
                     "crossing %0d, strip link %0d: the frame cut by the framing error is released whole",
                     seqs[i],
                     j
                     ));
-        if (k >= 1 && status[StatusRestart]) restart = 1;
+        if (k >= 6 && k <= 7 && status != 8'h87)
+          bcp_error($sformatf(
+                    "crossing %0d, strip link %0d: status %08b, expected a clean frame on probation",
+                    seqs[i] - 4 + k,
+                    j,
+                    status
+                    ));
+        if (k == 8 && status != 8'h07)
+          bcp_error($sformatf(
+                    "crossing %0d, strip link %0d: status %08b, expected the link in use again",
+                    seqs[i] - 4 + k,
+                    j,
+                    status
+                    ));
+        if (k <= 4 && status[StatusRestart]) restart = 1;
       end
       if (!restart)
-        bcp_error($sformatf("crossing %0d, strip link %0d: no slice shows RESTART", seqs[i], j));
-      $display("lock loss on strip link %0d in crossing %0d: statuses%s", j, seqs[i], statuses);
+        bcp_error($sformatf("crossing %0d, strip link %0d: no slice up to it shows RESTART", seqs[i],
+                            j));
+      $display("lock loss on strip link %0d in crossing %0d: statuses from crossing %0d on%s", j,
+               seqs[i], seqs[i] - 4, statuses);
     end
   endtask
 
@@ -241,7 +263,7 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
   task strip_arm_margin();
     int unsigned target;
     bcp_ro_log entry;
-    start(17);
+    start(16);
     strip_sources(all_strips);
     commit_strip_settings(1, 3, 0, 1, 0);
     env.wait_crossings(4);
@@ -320,7 +342,9 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     start(20);
     strip_sources(all_strips);
     for (int i = 0; i < 4; i++) begin
-      int unsigned base = 256 * (i + 2);
+      int unsigned base = 512 * (i + 1);
+      // five strip slices take about fifty crossings at the port, so ARM waits for the drain
+      if (i > 0) quiesce();
       commit_strip_settings(settings[i][0], settings[i][1], settings[i][3], settings[i][4],
                             settings[i][2]);
       if (i == 0) begin
