@@ -107,30 +107,21 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     return entry;
   endfunction
 
-  // faults on a strip link in accepted crossings, planned as ro_crc_accept plans its crc errors
-  task faulty_accepts(int unsigned links[], bcp_fault_e faults[], int values[],
-                      ref int unsigned seqs[]);
-    seqs = new[links.size()];
-    foreach (links[i]) begin
-      seqs[i] = env.timing.next_seq + 12;
-      wait_seq(seqs[i] - 1);
-      env.strips.inject(links[i], faults[i], values[i]);
-      env.timing.request_accept(1);
-      env.wait_crossings(6);
-    end
-  endtask
-
   // a crc error on an enabled strip link: zeroed in its own crossing only, words kept as received
   task strip_crc();
-    int unsigned links[] = '{2, 9, 0};
-    bcp_fault_e faults[] = '{FAULT_CRC, FAULT_CRC, FAULT_CRC};
-    int values[] = '{3, 17, 30};
-    int unsigned seqs[];
+    int unsigned links[3] = '{2, 9, 0};
+    int unsigned seqs[3];
     start(3);
     strip_sources(all_strips);
     commit_strip_settings(1, 3, 1, 3, 3);
     env.wait_crossings(10);
-    faulty_accepts(links, faults, values, seqs);
+    foreach (links[i]) begin
+      seqs[i] = env.timing.next_seq + 12;
+      wait_seq(seqs[i] - 1);
+      env.strips.inject(links[i], FAULT_CRC, 3 + 13 * i);
+      env.timing.request_accept(1);
+      env.wait_crossings(6);
+    end
     finish();
 
     foreach (links[i]) begin
