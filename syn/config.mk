@@ -108,7 +108,7 @@ export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -max_ske
 endif
 
 # The data inputs of the derandomizer, the readout pipeline and the control
-# unit meet macro write data pins a whole tree after the 145 ps minimum input
+# unit meet macro write data pins a whole tree after their minimum input
 # delay. With BUFx2 cells the hold repair stopped at its buffer limit, so it
 # runs from hooks with the kit's hold buffers. The control unit closes hold
 # with BUFx2 cells too, but with half as many buffers again. Routed wires took
@@ -120,4 +120,12 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1
 export POST_CTS_TCL           = $(BCP_ROOT)/syn/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL  = $(BCP_ROOT)/syn/hold_grt.tcl
+endif
+
+# Routed wires took 82 ps of setup from the global-route estimate on the
+# readout pipeline's path from s_jet_valid, whose minimum input delay is
+# 49.6 ps, through hold buffers to jet_stage_reg. Setup repair after the tree
+# and after global routing therefore aims at 80 ps there.
+ifeq ($(UNIT),bcp_readout_pipe)
+export SETUP_SLACK_MARGIN = 80
 endif
