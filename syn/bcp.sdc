@@ -15,7 +15,7 @@ set_load 2 [all_outputs]
 # rise edge, from the route report of the unit's latest layout. The tower
 # mapper's figure comes from its reduced build, whose tree is the smaller.
 set insertion {
-  bcp_control       161.7
+  bcp_control       161.0
   bcp_link_rx        42.8
   bcp_link_align    118.9
   bcp_tower_map     128.5
@@ -27,8 +27,8 @@ set insertion {
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6
-  bcp_readout_pipe  212.5
-  bcp_derand        190.4
+  bcp_readout_pipe  236.7
+  bcp_derand        188.7
 }
 
 # Every unit input is driven by a register of another unit on the same chip
@@ -51,8 +51,9 @@ set drivers {
                       s_axil_araddr s_axil_arvalid s_axil_rready s_timing_valid s_timing_bcr s_timing_ecr
                       s_timing_accept}
     bcp_link_align   {s_release s_release_seq s_aligned_valid s_aligned_index s_aligned_data s_aligned_bunch
-                      s_aligned_status s_align_error s_strip_enable s_align_latency}
+                      s_aligned_status s_aligned_strip_data s_align_error s_strip_enable s_align_latency}
     bcp_tower_map    {s_row_valid s_row_zeroed s_row_map_version}
+    bcp_strip_map    {s_strip_row_valid s_strip_row_zeroed s_strip_row_map_version}
     bcp_out_format   {s_commit_done}
     bcp_link_rx      {s_rx_locked s_rx_error}
     bcp_derand       {s_readout_error s_readout_busy s_readout_margin_short}
@@ -127,19 +128,21 @@ set drivers {
     bcp_control      {s_xing_valid s_xing_bunch s_xing_seq s_xing_accept s_xing_event s_xing_commit
                       s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
     bcp_link_align   {s_aligned_valid s_aligned_index s_aligned_data s_aligned_bunch s_aligned_seq
-                      s_aligned_status}
+                      s_aligned_status s_aligned_strip_data s_aligned_strip_status}
     bcp_tower_map    {s_row_valid s_row_zeroed s_row_enable s_row_map_version}
+    bcp_strip_map    {s_strip_row_valid s_strip_row_zeroed s_strip_row_enable s_strip_row_map_version}
     bcp_out_format   {s_result_data s_result_valid s_result_sof s_result_seq s_jet_data s_jet_valid s_jet_sof}
     bcp_derand       {s_acc_resp_valid s_acc_resp_slot s_acc_resp_keep}
   }
   bcp_derand {
     pins             {rst_n m_axis_tready}
-    bcp_readout_pipe {s_acc_valid s_acc_event s_acc_bunch s_acc_ntower s_acc_nresult s_acc_njet
+    bcp_readout_pipe {s_acc_valid s_acc_event s_acc_bunch s_acc_ntower s_acc_nstrip s_acc_nresult s_acc_njet
                       s_tcopy_valid s_tcopy_slot s_tcopy_index s_tcopy_empty s_tcopy_data
                       s_rcopy_valid s_rcopy_slot s_rcopy_index s_rcopy_empty s_rcopy_data
                       s_jcopy_valid s_jcopy_slot s_jcopy_index s_jcopy_empty s_jcopy_data
+                      s_scopy_valid s_scopy_slot s_scopy_index s_scopy_empty s_scopy_data
                       s_cfg_ntower_active s_cfg_nresult_active s_cfg_ntower_shadow s_cfg_nresult_shadow
-                      s_cfg_njet_active s_cfg_njet_shadow}
+                      s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow}
     bcp_control      {commit_armed s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
 }
