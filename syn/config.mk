@@ -71,11 +71,12 @@ ifeq ($(UNIT),bcp_link_align)
 export MACRO_COLUMN_PAIRS = 1
 endif
 
-# The readout pipeline's 39 macros take 96% of its area. At 40% in eight
-# columns of five the core is 535 um wide, against about 670 um at 25%.
+# The readout pipeline's 71 macros of 256x256, 30 of them for the strip
+# pipeline memories, take most of its area. At 40% the core is about 710 um
+# high, which holds eight rows of 84 um, so they stand in ten columns.
 ifeq ($(UNIT),bcp_readout_pipe)
 export CORE_UTILIZATION   = 40
-export MACRO_COLUMN_PAIRS = 3
+export MACRO_COLUMN_PAIRS = 4
 endif
 
 # The derandomizer's tree reached 860 ps on a core of about 476 um at 25%.
@@ -95,14 +96,15 @@ export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
 
-# The control unit's 24 playback and spy buffers take two thirds of its area.
-# They stand in six columns of four, pins toward the core, on a die of about
-# 250 um at 40%, with the clock port and tree of the large units.
+# The control unit's 44 playback and spy buffers of the tower and strip links
+# take most of its area. Eight columns of six, pins toward the core, fit a
+# die of about 320 um at 40%, where six columns would need eight rows of
+# 42 um. It takes the clock port and tree of the large units.
 ifeq ($(UNIT),bcp_control)
 export CORE_UTILIZATION    = 40
 export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
 export MACRO_ROWS_HALO_X   = 4
-export MACRO_COLUMN_PAIRS  = 2
+export MACRO_COLUMN_PAIRS  = 3
 export IO_CONSTRAINTS      = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
