@@ -15,7 +15,7 @@ set_load 2 [all_outputs]
 # rise edge, from the route report of the unit's latest layout. The tower
 # mapper's figure comes from its reduced build, whose tree is the smaller.
 set insertion {
-  bcp_control       161.0
+  bcp_control       184.0
   bcp_link_rx        42.8
   bcp_link_align    118.9
   bcp_tower_map     128.5
