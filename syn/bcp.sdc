@@ -27,7 +27,7 @@ set insertion {
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6
-  bcp_readout_pipe  236.7
+  bcp_readout_pipe  316.1
   bcp_derand        188.7
 }
 
