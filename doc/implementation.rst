@@ -36,101 +36,225 @@ multicycle paths or other timing exceptions.
    * - clock uncertainty
      - 50 ps setup, 20 ps hold
    * - input delay
-     - 748.5 ps maximum (30% of the period), 145 ps minimum
+     - 748.5 ps maximum (30% of the period), minimum by driving unit (below)
    * - output delay
      - 748.5 ps maximum, -20 ps minimum
    * - output load
      - 2 fF
 
-The minimum input delay stands for a register of a neighbouring unit on the
-same chip clock tree, whose clock arrives after that unit's own insertion
-delay. It is taken from the earliest clock arrival at a register or macro
-clock pin in the layouts of the control unit, the derandomizer and the
-readout pipeline, which is 143.1 ps at BC in the control unit. Less a margin
-of 30 ps, the skew to which the trees of these units are balanced, for the
-difference between the units' clock pins on the chip tree, and plus 32 ps
-from ``CLK`` to ``QN`` of the PDK's ``DFFHQNx1`` register at BC (the falling
-output at the least slew and load of its table, 5 ps and 0.72 fF), this gives
-145 ps. Release 1.1 was laid out with 100 ps. The arrivals below come from the
-route report of each unit's target (``make build/impl/unit/UNIT/result.txt``)
-in the layouts made with 100 ps, and rise edges are given.
+Every unit input is driven either by a chip pin or by a register of another
+unit on the same chip clock tree. Such a register cannot change its output
+before its own clock arrives, so the minimum input delay of a port is the
+earliest clock arrival in the layout of the unit that drives it, less a
+margin of 30 ps for the skew between the units' clock pins on the chip tree,
+plus 32 ps from ``CLK`` to ``QN`` of the PDK's ``DFFHQNx1`` register at BC
+(the falling output at the least slew and load of its table, 5 ps and
+0.72 fF). A port with several drivers takes the smallest of their values.
+This holds for the register bus read data of the control unit, which every
+unit on the bus drives, and for the link inputs of a receiver, which take
+either a chip pin or a played word. Chip pins have no layout to take a figure
+from and keep 145 ps, the value that every input had before. One value
+serves both corners, so hold at WC is timed against the arrival at BC,
+although the driving tree is later at WC too.
+
+The constraint file lists the driving units of every input of every unit, as
+connected in ``bcp_top``, and the earliest arrival of each driving unit. A
+unit input that the list lacks, or a listed input that the unit lacks, stops
+the layout. The arrivals are rise edges at a register or macro clock pin,
+from the route report of the unit's latest layout target
+(``make build/impl/unit/UNIT/result.txt``).
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
+   * - driving unit
      - clock arrival, WC
      - clock arrival, BC
-   * - ``bcp_control``
-     - 240.4 to 277.8 ps
-     - 143.1 to 169.2 ps
-   * - ``bcp_derand``
-     - 307.5 to 373.2 ps
-     - 191.6 to 241.5 ps
-   * - ``bcp_readout_pipe``
-     - 372.0 to 429.2 ps
-     - 212.6 to 266.7 ps
-
-One minimum input delay serves both corners, so hold at WC is timed against
-the arrival at BC, although the neighbouring tree is later at WC too. Before
-hold repair the worst hold path of each of the three units starts at an input
-at WC, and the 45 ps more of input delay moved it by exactly that much. The
-inputs of the derandomizer and the readout pipeline still need about 270 ps
-and 370 ps of delay at WC. The value assumes that no driving unit has a tree
-earlier than 143 ps at BC, and the layouts of this release show that most
-units have one (table below). The chip inputs that reach a unit without a
-register (the AXI4-Lite and timing inputs of the control unit,
-``m_readout_tready`` and ``rst_n``) come from outside the chip tree. The link
-receiver and the sum engine were laid out with 100 ps and were not laid out
-again, nor were the derandomizer and the readout pipeline (Unit layouts,
-below). Every other unit was laid out with 145 ps.
-
-The trees of the units laid out in this release are given below, rise edges
-from the route report of each unit's target. Of these, only the shape unit,
-the strip mapper and the control unit stay at or above 143 ps at BC. The
-aligner, which drives the mapper, the strip mapper and the readout pipeline,
-starts at 119 ps, and the output formatter, which drives the readout
-pipeline, at 48 ps. A register behind such a tree can send data up to about
-95 ps before the 145 ps minimum input delay, so hold at the inputs that these
-units drive is not covered by the unit layouts. The constraint was kept
-as it is for these layouts.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - clock arrival, WC
-     - clock arrival, BC
-   * - ``bcp_control``
-     - 270.1 to 314.7 ps
-     - 161.7 to 186.5 ps
-   * - ``bcp_strip_map``
-     - 276.6 to 316.0 ps
-     - 169.6 to 197.5 ps
-   * - ``bcp_shape``
-     - 237.6 to 280.0 ps
-     - 144.0 to 175.0 ps
-   * - ``bcp_tower_map``, 76 of 418 positions
-     - 223.4 to 264.0 ps
-     - 128.5 to 158.8 ps
-   * - ``bcp_link_align``
-     - 207.3 to 237.1 ps
-     - 118.9 to 144.7 ps
-   * - ``bcp_decision``
-     - 177.0 to 342.2 ps
-     - 117.2 to 214.6 ps
-   * - ``bcp_jet``
-     - 176.3 to 204.6 ps
-     - 103.6 to 124.7 ps
-   * - ``bcp_object_sel``
-     - 136.2 to 164.3 ps
-     - 84.7 to 104.8 ps
-   * - ``bcp_energy``
-     - 124.3 to 152.5 ps
-     - 78.1 to 96.0 ps
+     - minimum input delay
+     - layout (RTL, minimum input delay)
+   * - chip pins
+     - 
+     - 
+     - 145.0 ps
+     - 
+   * - ``bcp_link_rx``
+     - 81.5 to 91.9 ps
+     - 42.8 to 48.0 ps
+     - 44.8 ps
+     - strip links, laid out again for its tree
    * - ``bcp_out_format``
      - 79.9 to 95.5 ps
      - 47.6 to 57.8 ps
+     - 49.6 ps
+     - strip links, 145 ps
+   * - ``bcp_energy``
+     - 124.3 to 152.5 ps
+     - 78.1 to 96.0 ps
+     - 80.1 ps
+     - strip links, 145 ps
+   * - ``bcp_object_sel``
+     - 136.2 to 164.3 ps
+     - 84.7 to 104.8 ps
+     - 86.7 ps
+     - strip links, 145 ps
+   * - ``bcp_jet``
+     - 176.3 to 204.6 ps
+     - 103.6 to 124.7 ps
+     - 105.6 ps
+     - strip links, 145 ps
+   * - ``bcp_sum_engine``
+     - 186.6 to 222.1 ps
+     - 112.9 to 139.0 ps
+     - 114.9 ps
+     - strip links, laid out again for its tree
+   * - ``bcp_decision``
+     - 177.0 to 342.2 ps
+     - 117.2 to 214.6 ps
+     - 119.2 ps
+     - strip links, 145 ps
+   * - ``bcp_link_align``
+     - 207.3 to 237.1 ps
+     - 118.9 to 144.7 ps
+     - 120.9 ps
+     - strip links, 145 ps
+   * - ``bcp_tower_map``, 76 of 418 positions
+     - 223.4 to 264.0 ps
+     - 128.5 to 158.8 ps
+     - 130.5 ps
+     - strip links, 145 ps
+   * - ``bcp_shape``
+     - 237.6 to 280.0 ps
+     - 144.0 to 175.0 ps
+     - 146.0 ps
+     - strip links, 145 ps
+   * - ``bcp_strip_map``
+     - 276.6 to 316.0 ps
+     - 169.6 to 197.5 ps
+     - 171.6 ps
+     - strip links, 145 ps
+   * - ``bcp_control``
+     - 323.4 to 377.6 ps
+     - 184.0 to 224.7 ps
+     - 186.0 ps
+     - strip playback, by driving unit
+   * - ``bcp_derand``
+     - 414.0 to 482.8 ps
+     - 224.3 to 287.6 ps
+     - 226.3 ps
+     - strip readout, by driving unit
+   * - ``bcp_readout_pipe``
+     - 512.6 to 612.0 ps
+     - 316.1 to 383.7 ps
+     - 318.1 ps
+     - strip readout, by driving unit
+
+The figures of the receiver, the sum engine and the units from the output
+formatter to the strip mapper come from layouts on the RTL with the strip
+links, made with 145 ps on every input. The receiver and the sum engine had
+no figure, because their layouts dated from release 1.0, so both were laid
+out again with 145 ps to measure their trees (Unit layouts, below). The
+control unit, the readout pipeline and the derandomizer were laid out in that
+order on the RTL with the strip readout and strip playback, and each figure
+went into the constraint file before the next unit was laid out. The control
+unit and the readout pipeline were therefore laid out with the
+derandomizer's figure from before the strip readout (188.7 ps), which is
+35.6 ps earlier than its new tree, so their inputs from it were timed
+earlier than the rule asks. The tower mapper's figure comes
+from its reduced build, whose tree is smaller than that of the whole mapper
+would be, so it errs early.
+
+The inputs of the three units with the most hold repair take these values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - inputs
+     - driving unit
+     - minimum input delay
+   * - ``bcp_control``
+     - ``rst_n``, register bus (AXI4-Lite), timing inputs
+     - chip pins
+     - 145.0 ps
+   * - 
+     - ``s_reg_rdata``, ``s_reg_ack``, ``s_reg_err``
+     - nine units, the receivers earliest
+     - 44.8 ps
+   * - 
+     - ``s_rx_locked``, ``s_rx_error``
+     - ``bcp_link_rx``
+     - 44.8 ps
+   * - 
+     - ``s_commit_done``
+     - ``bcp_out_format``
+     - 49.6 ps
+   * - 
+     - ``s_release*``, ``s_aligned_*``, ``s_align_*``, ``s_strip_enable``
+     - ``bcp_link_align``
+     - 120.9 ps
+   * - 
+     - ``s_row_*``
+     - ``bcp_tower_map``
+     - 130.5 ps
+   * - 
+     - ``s_strip_row_*``
+     - ``bcp_strip_map``
+     - 171.6 ps
+   * - 
+     - ``s_readout_*``
+     - ``bcp_derand``
+     - 226.3 ps
+   * - ``bcp_readout_pipe``
+     - ``rst_n``
+     - chip pin
+     - 145.0 ps
+   * - 
+     - ``s_result_*``, ``s_jet_*``
+     - ``bcp_out_format``
+     - 49.6 ps
+   * - 
+     - ``s_aligned_*``
+     - ``bcp_link_align``
+     - 120.9 ps
+   * - 
+     - ``s_row_*``
+     - ``bcp_tower_map``
+     - 130.5 ps
+   * - 
+     - ``s_strip_row_*``
+     - ``bcp_strip_map``
+     - 171.6 ps
+   * - 
+     - ``s_xing_*``, ``s_reg_*``
+     - ``bcp_control``
+     - 186.0 ps
+   * - 
+     - ``s_acc_resp_*``
+     - ``bcp_derand``
+     - 226.3 ps
+   * - ``bcp_derand``
+     - ``rst_n``, ``m_axis_tready``
+     - chip pins
+     - 145.0 ps
+   * - 
+     - ``commit_armed``, ``s_reg_*``
+     - ``bcp_control``
+     - 186.0 ps
+   * - 
+     - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_cfg_*``
+     - ``bcp_readout_pipe``
+     - 318.1 ps
+
+The rule assumes that every unit output comes from a register. An output
+that passes an input through logic alone could change as early as the unit
+in front of it allows. The units were not checked for such outputs.
+
+Earlier releases gave every input one value. Release 1.1 was laid out with
+100 ps, and the next layouts with 145 ps, from the earliest arrival in the
+control unit (143.1 ps at BC) with the same margin and clock-to-output
+delay. That value was optimistic by up to 100 ps for every input whose
+driving unit starts its tree earlier, among them the receivers, the output
+formatter and the aligner.
 
 The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). The link aligner and the decision engine are laid out at
@@ -150,10 +274,10 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline reach 309 to 376 ps and
-372 to 428 ps at WC in their current layouts, so their inputs need a few
-hundred picoseconds of delay to meet the 145 ps minimum input delay. In
-release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
+The trees of the derandomizer and the readout pipeline reach 414 to 483 ps and
+513 to 612 ps at WC in their layouts with the strip readout, so their inputs
+need a few hundred picoseconds of delay to meet a minimum input delay of 45
+to 320 ps. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
 router on the placement of an earlier derandomizer layout, where the tree as
 set reached 374 to 396 ps. Tree buffers of ``BUFx16f`` with a ``BUFx24`` root
 gave 342 to 385 ps, a slew aim of 100 ps gave 361 to 396 ps, and a skew limit
@@ -168,10 +292,11 @@ tree and after global routing runs from layout hooks (``syn/hold_cts.tcl``, ``sy
 in place of the flow's own. It may use the PDK's hold buffers (``HB1xp67``
 to ``HB4xp67``), which stay on the don't-use list for every other step, and
 aims at a hold margin of 25 ps instead of 10 ps. It keeps 60 ps of setup
-slack in hand after the tree and 80 ps after global routing. With the 145 ps
-minimum input delay the inputs of the three units still miss hold at WC by
-180 ps (control unit), 270 ps (derandomizer) and 368 ps (readout pipeline)
-after the tree, so the hooks were kept for all three. A trial layout of the
+slack in hand after the tree and 80 ps after global routing. In the layouts
+with the strip readout and strip playback the worst hold slack after the
+tree, before repair, is -344 ps in the control unit, -289 ps in the
+derandomizer and -565 ps in the readout pipeline, so the hooks were kept for
+all three. A trial layout of the
 control unit with the flow's own hold repair and ``BUFx2`` cells, run outside
 ``make pnr`` and without the equivalence checks, met setup and hold at both
 corners and routed clean, but with 9,751 hold buffers against 6,602 with the
@@ -180,9 +305,9 @@ hooks. The derandomizer and the readout pipeline were not tried without them.
 Full-design synthesis
 ---------------------
 
-Measured by ``make synth`` on the RTL with the strip links, the strip mapper
-and the shape unit. The slack is the synthesis estimate of the layout (wires,
-clock tree and port buffers).
+Measured by ``make synth`` on the RTL with the strip readout and strip
+playback. The slack is the synthesis estimate of the layout (wires, clock
+tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -192,18 +317,20 @@ clock tree and port buffers).
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 906,856
-     - 164,894
-     - 329,026
-     - +28 ps
+   * - 993,825
+     - 178,604
+     - 436,193
+     - +1 ps
      - ``written_d_reg`` to ``crc_reg`` in a playback lane (control unit)
 
-The latest path runs in the first playback lane from its written flag
-(``u_play.g_lane[0].u_lane.written_d_reg``) through the CRC insertion to
-``crc_reg``. Against release 1.1 (646,790 cells, +48 ps) the design grew by
-260,066 cells. The strip mapper and the shape unit add 188,497 of them, the
-ten strip link receivers about 17,000 and the decision engine with its wider
-threshold rows 33,339.
+The latest path runs in playback lane 12, the first strip link, from its
+written flag (``u_play.g_lane[12].u_lane.written_d_reg``) through the CRC
+insertion to ``crc_reg``, the same path as in the tower lanes, with 1 ps to
+spare. Against the RTL with the strip links alone (906,856 cells, +28 ps,
+329,026 um\ :sup:`2`) the design grew by 86,969 cells and 107,167 um\ :sup:`2`.
+The control unit adds 44,509 cells, the readout pipeline 18,351 and the
+derandomizer 14,437, and the 30 strip memories of the readout pipeline take
+most of the added area.
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -218,117 +345,97 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 285,424
-     - 40,557
-     - +876 ps
+     - 286,961
+     - 40,478
+     - +707 ps
    * - ``bcp_strip_map``
-     - 105,496
-     - 16,603
-     - +684 ps
-   * - ``bcp_decision``
-     - 88,716
-     - 21,643
-     - +713 ps
-   * - ``bcp_shape``
-     - 83,001
-     - 11,496
-     - -342 ps
+     - 106,328
+     - 16,692
+     - +768 ps
    * - ``bcp_control``
-     - 58,024
-     - 24,617
-     - -84 ps
-   * - ``bcp_derand``
-     - 46,808
-     - 60,291
-     - -469 ps
-   * - ``bcp_link_align``
-     - 45,787
-     - 12,352
-     - +116 ps
+     - 102,533
+     - 44,347
+     - -293 ps
+   * - ``bcp_decision``
+     - 93,709
+     - 21,708
+     - +229 ps
+   * - ``bcp_shape``
+     - 83,616
+     - 11,567
+     - -434 ps
    * - ``bcp_readout_pipe``
-     - 43,981
-     - 119,241
-     - -429 ps
+     - 62,332
+     - 204,571
+     - -316 ps
+   * - ``bcp_derand``
+     - 61,245
+     - 62,133
+     - -179 ps
+   * - ``bcp_link_align``
+     - 46,766
+     - 12,386
+     - +131 ps
    * - ``bcp_jet``
-     - 42,896
-     - 6,444
-     - +469 ps
+     - 43,097
+     - 6,457
+     - +608 ps
    * - ``bcp_object_sel``
-     - 27,289
-     - 3,848
-     - +540 ps
+     - 27,370
+     - 3,850
+     - +745 ps
    * - ``bcp_sum_engine``
-     - 21,712
-     - 3,514
-     - +1,091 ps
+     - 21,481
+     - 3,497
+     - +1,114 ps
    * - ``bcp_energy``
-     - 14,276
-     - 2,103
-     - +26 ps
+     - 14,385
+     - 2,111
+     - +209 ps
    * - ``bcp_out_format``
-     - 4,645
-     - 696
-     - +179 ps
+     - 4,755
+     - 705
+     - +327 ps
    * - ``bcp_link_rx`` (each of 22)
-     - 1,642 to 1,756
-     - 240 to 254
-     - -65 ps (link 16), -24 ps (link 3), +15 to +215 ps (others)
+     - 1,624 to 1,743
+     - 241 to 254
+     - -106 ps (link 2), -71 ps (link 4), -68 ps (link 16), +5 to +285 ps (others)
    * - top-level logic
-     - 1,068
-     - 127
+     - 1,726
+     - 203
      -
 
-The strip mapper's worst path runs from ``rst_n`` into its active selector
-table (``u_tables.active_sel_reg``), with 684 ps to spare before buffering.
-The tower mapper's runs between two registers of its tables
-(``u_tables.addr_reg`` to ``u_tables.old_row_reg``). The decision engine's
-starts at the register bus address of the control unit
-(``u_axil.addr_reg``) and ends at the read data of the threshold tables
-(``u_tables.rdata_reg``).
-
-The jet finder's worst unbuffered path starts at the decision engine's local
-maxima (``local_max_reg``) and ends in the ranking
-(``u_rank_sort.pair_beats_reg``), as does the object selector's from the
-hit flags (``hits_reg``). The energy unit's runs from a weight register
-(``sin_active_reg``) through a multiplier to ``sin_even_product_reg``, with
-26 ps to spare.
-
-Five units show negative slack before buffering. In the shape unit the path
-of window 3 runs from its profile register (``profile_reg``) to
-``e3_s2_reg`` through 30 cells, most of them the full adders of two carry
-chains. The register and the inverter behind it each drive 25 pins, and the
-two take 512 ps of the path at slews of 385 and 305 ps. The unit layout meets
-setup on the same path of window 12 with 630 ps to spare (below). In the
+Seven unbuffered paths show negative slack, of the same kinds as before the
+strip readout. The unit layouts meet setup on the paths that stay within
+their unit (Unit layouts, below). In the shape unit the path of window 12 runs from its
+profile register (``profile_reg``) to ``e3_s2_reg`` through the two carry
+chains behind a register and an inverter that each drive 25 pins. In the
 control unit the path runs from the input ``s_timing_valid`` to the accept
-counter (``u_timing.accept_count_reg``), which the unit layout meets with
-132 ps to spare. In the link receivers 16 and 3 the path ends at ``crc_reg``,
-in link 16 from the control unit's resync flag (``link_resync_reg``) and in
-link 3 from ``hunt_count_reg``, and the routed layout of the receiver meets
-setup with margin (below). In the readout pipeline, the tower copy's queue
-register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in`` pins of the tower
-copy memories through fan-outs of 21 and 20 and a last gate driving 36 pins.
-In the derandomizer the path starts in the readout pipeline
-(``u_tower_copy.copy_lanes_reg``) and reaches an address pin of a tile memory
-through three gates, which drive 37, 38 and 28 pins unbuffered. Neither RTL
-has changed since release 1.1, and the layouts of both units meet setup at
-their memory pins, but a path that crosses from the readout pipeline into
-the derandomizer is timed in the layouts only against the port budgets.
+counter (``u_timing.accept_count_reg``). In the readout pipeline the tower
+copy's queue register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in`` pins of
+the tower copy memories through unbuffered fan-outs. In the derandomizer the
+path starts in the readout pipeline (``u_result_copy.copy_valid_reg``) and
+reaches an address pin of a result memory, so it crosses two units and is
+timed in the layouts only against the port budgets. In the link receivers 2,
+4 and 16 the path runs from ``hunt_count_reg`` to ``crc_reg``.
 
 Unit layouts
 ------------
 
-Measured by the unit targets of ``make pnr`` (above). Each unit is
+Measured by the unit targets of ``make pnr`` (above), each by
+``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
-figure. Slack is in ps after routing. The rows of the link receiver and the
-sum engine come from the release 1.0 runs, with the minimum input delay of
-100 ps, and those of the derandomizer and the readout pipeline from their
-runs with 145 ps (below). The RTL of these four units has not changed since,
-and they were not run again. Every other row was measured on the RTL of the
-full-design synthesis above, with the minimum input delay of 145 ps, by
-``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4`` and at most
-two targets at a time. Routed nets counts signal nets with two or more pins,
-and every one of them has a wire. The equivalence columns give the check's
-exit code, where only 0 is a pass.
+figure. Slack is in ps after routing. The rows of the control unit, the
+readout pipeline and the derandomizer were measured on the RTL with the
+strip readout and strip playback, with the minimum input delays by driving
+unit, one target at a time. The receiver and the sum engine were laid out
+again on the RTL with the strip links, with 145 ps on every input, to
+measure their trees. Every other row was measured on the RTL of the strip
+links, with 145 ps on every input and at most two targets at a time, and was
+not laid out again with the delays by driving unit (Not run, below). Routed
+nets counts signal nets with two or more pins, and every one of them has a
+wire. The equivalence columns give the check's exit code, where only 0 is a
+pass.
 
 .. list-table::
    :header-rows: 1
@@ -346,27 +453,27 @@ exit code, where only 0 is a pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 58,203
-     - 24,592
-     - +42
-     - +132
-     - +57
-     - +665
-     - +8
+     - 101,779
+     - 44,188
+     - +14
+     - +317
+     - +73
+     - +690
+     - +13
      - 0
-     - 74,844
+     - 138,543
      - 0
      - 0
    * - ``bcp_link_rx``
      - 1,630
      - 240
      - +8
-     - +271
-     - +28
-     - +1,009
-     - +13
+     - +306
+     - +33
+     - +1,025
+     - +11
      - 0
-     - 2,012
+     - 1,948
      - 0
      - 0
    * - ``bcp_out_format``
@@ -385,12 +492,12 @@ exit code, where only 0 is a pass.
      - 21,566
      - 3,500
      - +1,104
-     - +1,159
-     - +31
-     - +1,453
+     - +1,111
+     - +35
+     - +1,436
      - +7
      - 0
-     - 43,439
+     - 41,704
      - 0
      - 0
    * - ``bcp_energy``
@@ -442,27 +549,27 @@ exit code, where only 0 is a pass.
      - 0
      - 0
    * - ``bcp_readout_pipe``
-     - 43,813
-     - 119,208
-     - +214
-     - +36
-     - +75
-     - +995
-     - +15
+     - 62,112
+     - 204,522
+     - +263
+     - +32
+     - +68
+     - +853
+     - +3.5
      - 0
-     - 115,460
+     - 198,876
      - 0
      - 0
    * - ``bcp_derand``
-     - 46,445
-     - 60,227
-     - +72
-     - +115
-     - +57
-     - +639
+     - 61,212
+     - 62,108
+     - +35
+     - +6.9
+     - +39
+     - +573
      - +24
      - 0
-     - 129,907
+     - 144,060
      - 0
      - 0
    * - ``bcp_decision``
@@ -517,22 +624,26 @@ exit code, where only 0 is a pass.
 The link receiver is laid out with its default parameters. Its 22
 instances in the top level differ only in parameters.
 
-The control unit, the derandomizer and the readout pipeline were laid out
-twice on the same RTL and settings, first with the minimum input delay of
-100 ps and then with 145 ps (Constraints, above). Every figure below was
-measured by ``make build/impl/unit/UNIT/result.txt``, one target per unit and
-layout, with ``BUILD_DIR`` set to a folder of its own for each set and
-``IMPL_CORES=2``, two targets at a time. The layouts with 100 ps were made
-from a copy of the tree with the earlier constraint file, and they gave the
-figures of release 1.1 to the decimal. Each set was laid out twice, and the
-second run, whose route report also counts the hold buffers, repeated every
-figure of the first. Hold buffers counts the buffers that
-hold repair inserted and that are left in the routed netlist, whatever cell
-a later repair gave them. Hold cells counts the cells of the PDK's hold
-buffer types (``HB1xp67`` to ``HB4xp67``), including buffers that hold repair
-resized to one. Both come from the route report. Every layout passes. The
-control unit has since been laid out again on the current RTL (above and
-below), and the table keeps the figures of these six layouts.
+The port hold budget was measured on the control unit, the derandomizer and
+the readout pipeline, each laid out with the minimum input delay of 100 ps,
+of 145 ps and by driving unit (Constraints, above), with the RTL and settings
+otherwise the same. Every figure below was measured by
+``make build/impl/unit/UNIT/result.txt``, one target per unit and layout,
+with ``BUILD_DIR`` set to a folder of its own for each set. The RTL is that
+of release 1.1 for the 100 ps and 145 ps rows of the derandomizer and the
+readout pipeline, whose RTL did not change until the strip readout, and for
+the first two rows of the control unit. The control unit's third and fourth
+rows are on the RTL with the strip links, before the strip playback. The
+layouts with 100 ps were made from a copy of the tree with the earlier
+constraint file, with ``IMPL_CORES=2`` and two targets at a time, and they
+gave the figures of release 1.1 to the decimal. The layouts by driving unit
+were made with ``IMPL_CORES=4``, one at a time, with the arrivals of the 145
+ps layouts for the three units themselves (161.7, 190.4 and 212.5 ps). Hold
+buffers counts the buffers that hold repair inserted and that are left in
+the routed netlist, whatever cell a later repair gave them. Hold cells counts
+the cells of the PDK's hold buffer types (``HB1xp67`` to ``HB4xp67``),
+including buffers that hold repair resized to one. Both come from the route
+report.
 
 .. list-table::
    :header-rows: 1
@@ -561,6 +672,22 @@ below), and the table keeps the figures of these six layouts.
      - +62.0
      - +713.6
      - +10.8
+   * - ``bcp_control``, strip links
+     - 145 ps
+     - 7,671
+     - 7,547
+     - +132.3
+     - +57.4
+     - +664.7
+     - +7.8
+   * - ``bcp_control``, strip links
+     - by driving unit
+     - 9,049
+     - 8,991
+     - +316.1
+     - +58.9
+     - +697.5
+     - +17.5
    * - ``bcp_readout_pipe``
      - 100 ps
      - 48,312
@@ -577,6 +704,22 @@ below), and the table keeps the figures of these six layouts.
      - +74.8
      - +995.1
      - +15.2
+   * - ``bcp_readout_pipe``, first run
+     - by driving unit
+     - 40,050
+     - 40,173
+     - -5.3
+     - +70.1
+     - +969.4
+     - +12.4
+   * - ``bcp_readout_pipe``, setup aim 80 ps
+     - by driving unit
+     - 44,833
+     - 45,294
+     - +25.3
+     - +72.6
+     - +925.8
+     - +9.8
    * - ``bcp_derand``
      - 100 ps
      - 55,004
@@ -593,18 +736,43 @@ below), and the table keeps the figures of these six layouts.
      - +57.1
      - +639.4
      - +24.2
+   * - ``bcp_derand``
+     - by driving unit
+     - 34,024
+     - 29,525
+     - +208.8
+     - +69.6
+     - +692.9
+     - +24.0
 
-The 45 ps of input delay took 21% of the hold buffers from the control
-unit, 10% from the readout pipeline and 7% from the derandomizer. The rest
-stays because hold at WC is timed against the arrival at BC (Constraints,
-above). In the derandomizer the hooks' hold repair inserted 21% fewer
-buffers after the tree and 17% fewer after global routing. The setup repair
-after global routing also inserts hold buffers, from ``BUFx2`` cells because
-the hold buffer types are excluded there. With 100 ps it was taken back
-together with its 6,262 hold buffers. With 145 ps it was kept with 7,196, and
-6,956 of the hold buffers in the routed netlist are ``BUFx2`` to ``BUFx6f``
-cells (34 with 100 ps). The hold cells therefore fell by 24% and the hold
-buffers by 7%.
+Against 145 ps, the delays by driving unit took 34% of the hold buffers and
+36% of the hold cells from the derandomizer, whose inputs from the readout
+pipeline now start at 214.5 ps. Hold repair inserted 22,065 buffers there
+after the tree and 7,237 after global routing, against 31,795 and 19,614. In
+the control unit the hold buffers rose by 18% and the hold cells by 19%,
+because its inputs from the receivers (44.8 ps), the output formatter
+(49.6 ps), the aligner (120.9 ps) and the mapper (130.5 ps) are now timed
+earlier than 145 ps. Its worst hold slack after the tree fell from -180 ps to
+-274 ps, at ``error_status_reg``, behind the receivers' error flags. Both
+layouts pass.
+
+The readout pipeline takes its result and jet frames from the output
+formatter, whose tree starts at 47.6 ps, so those inputs now start at
+49.6 ps instead of 145 ps. The first run failed setup at WC by 5.3 ps, on the
+path from ``s_jet_valid`` through the jet word select to ``jet_stage_reg``.
+It carries 16 hold buffers, because ``s_jet_valid`` and the select logic
+behind it also reach endpoints that need hold delay, and it lost 82 ps from
+the global-route estimate (+76 ps) to the routed wires. Setup repair of this
+unit now aims at 80 ps after the tree and after global routing
+(``SETUP_SLACK_MARGIN`` in ``syn/config.mk``). The second run passes with
+25 ps of setup slack at WC, on the path from ``s_reg_wdata`` to
+``tower_slices_reg``, and hold at BC is met by 9.8 ps, from
+``stage_link_reg`` to a tower copy memory data pin, just under the 10 ps of
+the flow's default margin. Its tree came out later, 403 to 467 ps at WC
+against 374 to 430 ps, and it carries 3% more hold buffers than with 145 ps.
+Registering the jet frame inputs (``s_jet_valid``, ``s_jet_sof`` and
+``s_jet_data``) before the jet word select would take the input hold delay
+off the select path. This is an RTL change and was not made.
 
 The output formatter, which now carries the 22-bit zeroed-link mask, has
 4,696 cells and passes, in a step of about a minute. Its worst setup path at
@@ -618,19 +786,22 @@ it synthesizes to 27,357 cells and passes, in a step of about two minutes,
 with its worst setup path at WC from the input ``s_hits`` into the ranking
 (``u_rank_sort.pair_beats_reg``) and 805 ps to spare.
 
-The control unit passes, on the RTL with the resync, errors and registers of
-the strip links (58,203 cells), in a step of under four minutes. Its 24
-memories of 256x64 take two thirds of its area and stand in six columns of
-four on a core of about 250 um at 40% utilization. It takes the hold repair
-of the derandomizer and the readout pipeline (above). With the 145 ps
-minimum input delay 3,251 endpoints missed hold after the tree, and the
-repairs added 5,639 hold buffers there and 2,032 after global routing. Its
-clock tree reaches 270 to 315 ps at WC, against 239 to 278 ps before the
-strip links. Setup is met with 132 ps to spare at WC, on the path from the
-input ``s_timing_valid`` through hold buffers to the accept counter
-(``u_timing.accept_count_reg``), against 333 ps in the layout of release
-1.1 with 145 ps. Hold at BC is met by 8 ps, from a spy word register
-(``u_spy.word_data_reg``) to a data pin of a spy memory.
+The control unit passes on the RTL with the strip playback and spy
+(101,779 cells, against 58,203 before), in a step of about 12 minutes. Its
+44 memories of 256x64, 24 for the tower links and 20 for the strip links,
+stand in eight columns of six on a core of about 335 um at 40% utilization
+(``MACRO_COLUMN_PAIRS = 3``), because six columns would need eight rows of
+42 um. It takes the hold repair of the derandomizer and the readout
+pipeline (above). With the minimum input delays by driving unit 8,325
+endpoints missed hold after the tree, by up to 344 ps at
+``error_status_reg``, and the repairs added 15,067 hold buffers there and
+4,382 after global routing. Detailed routing cleared the 14,315 violations
+of its first pass. Its clock tree reaches 323 to 378 ps at WC and 184 to
+225 ps at BC, against 270 to 313 ps and 161 to 186 ps before the strip
+playback. Setup is met with 317 ps to spare at WC, on the path from the
+input ``s_timing_valid`` to the event counter (``u_timing.event_reg``). Hold
+at BC is met by 12.6 ps, from a spy word register (``u_spy.word_data_reg``)
+to a data pin of a spy memory.
 
 In the release 1.0 layout the clock tree reached 200 to 329 ps at WC against
 the 100 ps minimum input delay. With the flow's own hold repair that layout
@@ -662,24 +833,29 @@ spare. Hold at BC is met by 4 ps only, from a lane's active flag
 (``active_reg``) to its register file, below the 10 ps margin that hold
 repair aims at on the wires of the global route.
 
-The readout pipeline (43,813 cells, 41 macros of 256x256 that take 96% of
-its area) is laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``
-and passes. The step took seven and a half minutes. The jet row memory of
-256x384 bits takes two of the macros. It shares the result memory's row
-address and is read in the same cycle. The column placement fills eight
-columns of six in name order, so the 41 macros stand in seven columns and the
-column at the east core edge stays empty. The core is 550 um wide at 40%
-utilization. With the 145 ps minimum input delay 18,450 endpoints missed hold
-after the tree (18,730 with 100 ps). Hold repair added 30,602 hold buffers
-after the tree and 12,942 after global routing (34,089 and 14,223 with
-100 ps), which closed hold and raised the utilization to 42%. Detailed
-routing cleared the 4,876 violations of its first pass. The worst setup path
-at WC runs from the register bus input ``s_reg_wdata`` to ``jet_slices_reg``
-through 13 hold buffers, five of them behind the input and eight on
-internal nets of the path. It has 36 ps to spare,
-where the layout with 100 ps had 240 ps on the path from ``s_reg_addr`` to
-``reg_rdata_reg``. Hold at BC is met by 15 ps, on a path from a register
-(``stage_link_reg``) to a tower copy memory data pin.
+The readout pipeline with its ten strip pipeline memories (62,112 cells, 71
+macros of 256x256, against 43,813 cells and 41 macros before) is laid out
+whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``. Each strip
+memory of 256x640 bits takes three macros, like each tower link memory, and
+the jet row memory of 256x384 bits takes two. The macros stand in nine
+columns of eight on a core of about 720 um at 40% utilization
+(``MACRO_COLUMN_PAIRS = 4``), because a core of that height holds eight rows
+of 84 um. The column at the east core edge stays empty, since the placement
+fills ten columns in name order. The larger core gives a tree of 513 to
+612 ps at WC and 316 to 384 ps at BC, against 403 to 467 ps and 237 to
+285 ps before. With the minimum input delays by driving unit 27,836
+endpoints missed hold after the tree, by up to 565 ps. Hold repair added
+64,641 hold buffers after the tree and 19,446 after global routing, which
+closed hold and raised the utilization to 42%. Detailed routing cleared the
+10,780 violations of its first pass. The worst setup path at WC runs from
+the register bus input ``s_reg_write`` to ``reg_rdata_reg``, with 32 ps to
+spare. Hold at BC is met by 3.5 ps only, from a strip row register
+(``stage_strip_reg``) to a data pin of a strip memory, below the 25 ps that
+hold repair aims at on the wires of the global route.
+
+The layout before the strip readout, on the RTL of release 1.1, passed with
+the same settings and 41 macros in seven columns of six on a core of 550 um.
+Its figures are in the table of the port hold budget (above).
 
 Before its release 1.0 layout the tower copy's memory enable went through the
 slice choice, whose select depends on the row write, so the late row valid
@@ -701,22 +877,30 @@ clock one latency for both corners, the soonest arrival (298 ps, which only
 the BC tree reaches), so at WC the inputs still missed hold by up to 219 ps
 against a tree of 491 to 534 ps.
 
-The derandomizer (46,445 cells, 44 macros) is laid out whole by
-``make build/impl/unit/bcp_derand/result.txt`` and passes. The step took 14
-minutes. Its 28 memories of 64x256, ten result memories of 256x64 and six
-jet-word memories of 256x64 stand in six columns of eight on a core of
-383 um at 42% utilization. The 64x256 memories of a column are 0.7 um apart,
-and the layout still routes clean. With the 145 ps minimum input delay
-12,025 endpoints missed hold after the tree (12,538 with 100 ps). Hold repair
-added 31,795 hold buffers after the tree and 19,614 after global routing
-(40,308 and 21,242 with 100 ps), and the core utilization rose to 46% (47%
-with 100 ps). Detailed routing cleared the 16,942 violations of its first
-pass. Setup is met with 115 ps to spare at WC, on the path from the input
-``s_reg_addr`` through hold buffers and the increment of ``lost_count_reg``,
-where a counter's low bits need hold delay and its carry to bit 31 needs
-setup. With 100 ps it had 14 ps on the same counter, from ``s_reg_sel``, and
-the setup repair after global routing ended worse than it began and was
-undone by the router. Hold at BC is met by 24 ps.
+The derandomizer with the strip slices in its tower store (61,212 cells, 44
+macros, against 46,445 cells before) is laid out whole by
+``make build/impl/unit/bcp_derand/result.txt``. The strip slices share the
+tower store's tiles, so its 28 memories of 64x256, ten result memories of
+256x64 and six jet-word memories of 256x64 are the same as before. They stand
+in six columns of eight on a core of about 388 um at 42% utilization. The
+64x256 memories of a column are 0.7 um apart, and the layout still routes
+clean. Its tree reaches 414 to 483 ps at WC and 224 to 288 ps at BC. With the
+minimum input delays by driving unit 12,077 endpoints missed hold after the
+tree, by up to 289 ps at ``tower_alloc_reg``, and hold repair added 16,332
+hold buffers there and 6,106 after global routing. The core utilization rose
+to 46%. Detailed routing cleared the 29,936 violations of its first pass.
+Setup is met with 6.9 ps to spare at WC, on the path from the input
+``s_reg_addr`` through hold buffers and the increment of
+``busy_cycles_reg``, where a counter's low bits need hold delay and its
+carry to bit 31 needs setup. Hold at BC is met by 23.9 ps, from the header
+memory's read register (``u_tower_store.u_header_ram``) to
+``u_format.meta_header_reg``.
+
+Before the strip readout, on the RTL of release 1.1, the derandomizer passed
+with 145 ps (setup +115 ps at WC on ``lost_count_reg``) and with the delays
+by driving unit (+209 ps). With 100 ps it had 14 ps on the same counter, from
+``s_reg_sel``, and the setup repair after global routing ended worse than it
+began and was undone by the router.
 
 In the release 1.0 layout (42,478 cells, 38 macros in six columns of seven
 on a core of 367 um) the clock tree reached 399 to 422 ps at WC, against
@@ -890,28 +1074,31 @@ unknown, checks the reset values of the Burnisher-CP interface specification
 (Reset section) from the second edge on, then releases reset with idle inputs
 and checks that every control output is known for 40 cycles. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
-not exercised. The test reads out no event, so the jet readout slices of the
-netlist are not checked either. Both runs were made on the full netlist
-of the synthesis above, by ``make build/impl/gate/reset.txt`` and
-``make build/impl/gate/top.txt``.
-
-A first run of the top-level test failed with 334 errors of one kind:
-result word 0 and jet word 0 of each crossing left in R + 36, where the bench
-then still expected R + 34. The bench now follows the interface
-specification's R + 36, and the same netlist passes the test, by
-``make build/impl/gate/top.txt``.
+not exercised, the strip playback and spy among them. The test reads out no
+event, so the jet and strip readout slices of the netlist are not checked
+either. Both runs were made on the full netlist of the synthesis above, with
+the strip readout and strip playback, by ``make build/impl/gate/reset.txt``
+(23 s) and ``make build/impl/gate/top.txt`` (75 s).
 
 Not run
 -------
 
 - A layout of the whole mapper (above).
 - ``make pnr`` in one call. Its steps were run one target at a time.
-- New layouts of the link receiver and the sum engine, whose RTL has not
-  changed since release 1.0, and of the derandomizer and the readout
-  pipeline, whose RTL has not changed since their layouts with the 145 ps
-  minimum input delay.
-- Hold at the inputs driven by units whose clock tree is earlier than 143 ps
-  at BC (Constraints, above).
+- Layouts with the minimum input delay by driving unit of every unit but the
+  control unit, the derandomizer and the readout pipeline. Their rows in the
+  table above were laid out with 145 ps on every input. Every one of them
+  but the receiver has inputs that now take less than 145 ps (Constraints,
+  above), so its hold at those inputs is not shown by a layout. The
+  receiver's inputs take 145 ps or more, which its layout covers.
+- New layouts of the control unit and the readout pipeline with the
+  derandomizer's latest clock arrival (224.3 ps at BC). They were laid out
+  with its earlier 188.7 ps, which times their inputs from it earlier than
+  the rule asks (Constraints, above).
+- A check that every unit output comes from a register, which the minimum
+  input delays assume (Constraints, above).
+- A minimum input delay for chip pins from a timed pad ring. They keep
+  145 ps.
 - A reduced build of the jet finder, the link aligner, the decision engine,
   the shape unit and the strip mapper, which have no size parameter (above).
 - An equivalence check of the full netlist. Only unit netlists are checked.
