@@ -12,8 +12,9 @@ set_output_delay -clock clk -min -20 [all_outputs]
 set_load 2 [all_outputs]
 
 # Earliest clock arrival at a register or macro clock pin of each unit, at BC,
-# rise edge, from the route report of the unit's latest layout. The tower
-# mapper's figure comes from its reduced build, whose tree is the smaller.
+# rise edge, from the route report of the unit's latest layout, which the
+# Implementation document names (Constraints section). The tower mapper's
+# figure comes from its reduced build, whose tree is the smaller.
 set insertion {
   bcp_control       184.0
   bcp_link_rx        42.8
