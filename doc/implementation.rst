@@ -158,8 +158,8 @@ order on the RTL with the strip readout and strip playback, and each figure
 went into the constraint file before the next unit was laid out. The control
 unit and the readout pipeline were therefore laid out with the
 derandomizer's figure from before the strip readout (188.7 ps), which is
-35.6 ps earlier than its new tree, so their inputs from it were timed
-earlier than the rule asks. The tower mapper's figure comes
+35.6 ps earlier than its new tree. Their inputs from it were therefore
+given more hold delay than the rule asks, which errs on the safe side. The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
@@ -1093,8 +1093,8 @@ Not run
   receiver's inputs take 145 ps or more, which its layout covers.
 - New layouts of the control unit and the readout pipeline with the
   derandomizer's latest clock arrival (224.3 ps at BC). They were laid out
-  with its earlier 188.7 ps, which times their inputs from it earlier than
-  the rule asks (Constraints, above).
+  with its earlier 188.7 ps, which gives their inputs from it more hold
+  delay than the rule asks (Constraints, above).
 - A check that every unit output comes from a register, which the minimum
   input delays assume (Constraints, above).
 - A minimum input delay for chip pins from a timed pad ring. They keep
