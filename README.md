@@ -50,9 +50,12 @@ its SRAM macros.
   fraction codes by restoring division. Each em-mode set can require, per
   eta bin, a minimum concentration, a maximum width and a maximum hadronic
   fraction. The shape codes move the decision stage and everything after it
-  two cycles later for every setting.
+  two cycles later for every setting. The strip links are read out in 0 to 5
+  packed strip slices per accept at the tower offset, which share the tower
+  store, and they play and are spied like the tower links.
 - Readout pipeline addressed by crossing, derandomizer with truncation and
-  busy, packed tower slices, and 0 to 5 six-word jet slices per accept.
+  busy, packed tower and strip slices, and 0 to 5 six-word jet slices per
+  accept.
 - AXI4-Lite register file with shadowed tables that commit on a chosen
   crossing.
 - Test-pattern playback of up to 25 looped frames on every link, with the
@@ -123,38 +126,36 @@ run of the CI script on a clean clone of this tree, and from the steps of
 
 ## Known issues
 
-- Fine em strips are built in the real-time path only. The strip readout is
-  not built: FINE_SLICES, the strip rows of the readout pipeline and the
-  strip slices of events (the readout answers 0x0A018 with SLVERR, and the
-  strip mapper's row record is left unused). Playback and spy of the strip
-  links are not built either: the region at 0x20000 answers SLVERR and
-  PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE bits 21:12 are ignored. VERSION
-  still reads 0x00010100, where the interface specification gives 0x00010200
-  for the whole feature. The runs that wait for these parts (`ro_strip_crc`,
-  `ro_strip_arm_margin`, strip slices across the pipeline wrap, the
-  acceptance load with one strip slice), the derandomizer's order proof with
-  strip slices and the layouts of the readout pipeline and the derandomizer
-  with their strip memories are not there yet.
-- The minimum input delay of 145 ps was set from the earliest clock arrival
-  in the layouts of the control unit, the derandomizer and the readout
-  pipeline (143.1 ps at BC, less 30 ps, plus 32.2 ps clock to output). It cut
-  their hold buffers by only 7% to 21%, because the same value serves both
-  corners. The layouts made afterwards show earlier arrivals in other units
-  (down to 47.6 ps at BC in the output formatter, 118.9 ps in the aligner),
-  so the inputs that those units drive are covered optimistically, by up to
-  about 95 ps. A minimum delay per driving unit is the next step. The
-  derandomizer, the readout pipeline and the control unit still meet hold at
-  their inputs only with the PDK's hold buffers, which the layout hooks take
-  off the don't-use list.
+- The minimum input delay of each unit port now follows the earliest clock
+  arrival of the unit that drives it (less 30 ps, plus 32 ps clock to
+  output). Only the control unit, the derandomizer and the readout pipeline
+  were laid out with it, and the inputs of the other units, which now get
+  less than the 145 ps of their layouts, have no layout that shows their hold.
+  The rule assumes that every unit output comes from a register, which was not
+  checked unit by unit. The control unit needs more hold cells than before
+  (its inputs from the receivers and the formatter were covered
+  optimistically), and the derandomizer, the readout pipeline and the control
+  unit still meet hold at their inputs only with the PDK's hold buffers, which
+  the layout hooks take off the don't-use list.
+- The readout pipeline's jet inputs reach the jet staging register through a
+  long chain of hold buffers, so its setup repair aims at 80 ps. Registering
+  the jet port at the unit's input would remove the chain, at the cost of one
+  cycle in the jet row write.
+- A timing resync that ends an accepted crossing after seven cycles lets the
+  strobe of the next accept come before the first is decided, so busy does not
+  yet count the first accept's entries. An accept source that obeys busy can
+  then send one accept more than BUSY_EVENTS and see it truncated. Busy still
+  rises before any truncation. No test covers it.
+- With one strip slice an event at the acceptance load is about 359 words,
+  more than the port carries at 80% ready, so that load truncates some
+  accepts, each with busy high at its strobe. Strip slices are for runs at
+  lower accept rates.
 - Hold at BC is met by 4.3 ps in the aligner and 6.3 ps in the decision
   engine, below the 10 ps that hold repair aims at.
 - The whole mapper (283,154 cells) has no layout. Its detailed routing still
   had 155,759 violations when the run was stopped after 40 minutes. It is
   laid out at 76 of its 418 positions, which holds every RTL line but not the
   full fan-out of its shared nets.
-- The link receivers, the sum engine, the derandomizer and the readout
-  pipeline were not laid out again for this release, because their RTL has
-  not changed since their last layouts.
 - The full-design synthesis estimates the shape unit at -342 ps before
   buffering, on a carry chain behind two registers that each drive 25 pins.
   The unit's own layout meets that path with +630 ps.
@@ -178,13 +179,16 @@ run of the CI script on a clean clone of this tree, and from the steps of
   takes effect relative to a release, BCN_OK on a CRC-bad frame, masked
   positions raising no link error, and a resync of a receiver that is not
   locked giving no RESTART. For the strip map, the masked position's link
-  error was settled the same way, before its RTL was written.
+  error was settled the same way, before its RTL was written. The rule that a
+  CRC-bad frame ends a row of bunch-number errors was settled the same way
+  later: the receivers always followed it, and the top-level model did not.
 - The order proofs hold at small sizes only. The derandomizer's cuts the
-  store contents to zero, so tower packing and the data words are checked
-  only in simulation, and its progress proof is bounded. The aligner's keeps
-  one of the ten strip lanes and does not prove MISSING and RESTART at the
-  release that opens a strip lane.
-- The netlist simulation runs no playback or spy traffic.
+  store contents to zero, so tower and strip packing and the data words are
+  checked only in simulation, and its progress proof is bounded. The
+  aligner's keeps one of the ten strip lanes and does not prove MISSING and
+  RESTART at the release that opens a strip lane.
+- The netlist simulation runs no playback, spy or readout traffic, so the
+  strip readout and the strip playback are not run on a netlist.
 - Mutants M19 and M56 are waived as equivalent in the block, each with its
   reason in the table. M45 and M62 are proved equivalent only from reset,
   because each changes the reset value of a register that is loaded before
