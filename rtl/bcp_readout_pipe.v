@@ -319,7 +319,7 @@ module bcp_readout_pipe (
     end
   end
 
-  // Slices of crossings before the first local crossing are empty and go out
+  // slices of crossings before the first local crossing are empty and go out
   // without a read. They cannot wait for the first row write like unsettled
   // slices, because their rows are reused by the crossings just after reset.
   always @(*) begin

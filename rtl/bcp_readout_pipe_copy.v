@@ -194,7 +194,7 @@ module bcp_readout_pipe_copy #(
     end
   endfunction
 
-  // Crossing a is older than crossing b. Queued crossings lie within 512 of
+  // crossing a is older than crossing b. Queued crossings lie within 512 of
   // each other, so the sign of the difference orders them across the wrap.
   /* verilator lint_off UNUSEDSIGNAL */
   function older;
@@ -312,7 +312,7 @@ module bcp_readout_pipe_copy #(
     end
   end
 
-  // The pick for the next cycle is made on the queue as this cycle's copy
+  // the pick for the next cycle is made on the queue as this cycle's copy
   // leaves it, or as it stands when a row write takes the port, and only the
   // late row valid chooses between the two. A record pushed in this cycle is
   // picked from the cycle after next on.
