@@ -423,3 +423,34 @@ bind bcp_derand bcp_derand_sva #(
     .s_cfg_nstrip_active (s_cfg_nstrip_active),
     .s_cfg_nstrip_shadow (s_cfg_nstrip_shadow)
 );
+
+module bcp_derand_tower_store_sva #(
+    parameter TILE_WIDTH = 6144
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  copy_valid,
+    input logic                  copy_strip,
+    input logic                  s_tower_empty,
+    input logic                  s_strip_empty,
+    input logic [TILE_WIDTH-1:0] copy_tiles
+);
+
+  // a copy writes known bits into every tile, those a strip slice does not use as zeros.
+  // empty slices are left out: their data from the pipe may be unknown, and are never read
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_valid && !(copy_strip ? s_strip_empty : s_tower_empty) |-> !$isunknown(copy_tiles));
+
+endmodule
+
+bind bcp_derand_tower_store bcp_derand_tower_store_sva #(
+    .TILE_WIDTH(TILES * TILE_BITS)
+) u_store_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .copy_valid   (copy_valid),
+    .copy_strip   (copy_strip),
+    .s_tower_empty(s_tower_empty),
+    .s_strip_empty(s_strip_empty),
+    .copy_tiles   (copy_tiles)
+);
