@@ -126,8 +126,12 @@ endif
 
 # Routed wires took 82 ps of setup from the global-route estimate on the
 # readout pipeline's path from s_jet_valid, whose minimum input delay is
-# 49.6 ps, through hold buffers to jet_stage_reg. Setup repair after the tree
-# and after global routing therefore aims at 80 ps there.
+# 49.6 ps, through hold buffers to jet_stage_reg, hence an aim of 80 ps. With
+# the oldest-crossing-first copy order the path from s_aligned_index through
+# hold buffers to stage_strip_reg lost 115 ps instead (+86 ps to -29 ps at
+# WC), because the routed tree reached that register 149 ps sooner than the
+# global-route estimate. Setup repair after the tree and after global routing
+# therefore aims at 150 ps there.
 ifeq ($(UNIT),bcp_readout_pipe)
-export SETUP_SLACK_MARGIN = 80
+export SETUP_SLACK_MARGIN = 150
 endif
