@@ -28,7 +28,7 @@ set insertion {
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6
-  bcp_readout_pipe  316.1
+  bcp_readout_pipe  290.7
   bcp_derand        224.3
 }
 
