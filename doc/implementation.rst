@@ -143,10 +143,10 @@ from the route report of the unit's latest layout target
      - 226.3 ps
      - strip readout, by driving unit
    * - ``bcp_readout_pipe``
-     - 512.6 to 612.0 ps
-     - 316.1 to 383.7 ps
-     - 318.1 ps
-     - strip readout, by driving unit
+     - 458.7 to 529.7 ps
+     - 290.7 to 334.7 ps
+     - 292.7 ps
+     - oldest-crossing-first copy order, by driving unit
 
 The figures of the receiver, the sum engine and the units from the output
 formatter to the strip mapper come from layouts on the RTL with the strip
@@ -156,10 +156,16 @@ out again with 145 ps to measure their trees (Unit layouts, below). The
 control unit, the readout pipeline and the derandomizer were laid out in that
 order on the RTL with the strip readout and strip playback, and each figure
 went into the constraint file before the next unit was laid out. The control
-unit and the readout pipeline were therefore laid out with the
-derandomizer's figure from before the strip readout (188.7 ps), which is
-35.6 ps earlier than its new tree. Their inputs from it were therefore
-given more hold delay than the rule asks, which errs on the safe side. The tower mapper's figure comes
+unit was therefore laid out with the derandomizer's figure from before the
+strip readout (188.7 ps), which is 35.6 ps earlier than its new tree, so its
+inputs from the derandomizer were given more hold delay than the rule asks,
+which errs on the safe side. The readout pipeline was laid out again with
+the oldest-crossing-first copy order, with the derandomizer's latest figure
+(224.3 ps). Its tree now starts at 290.7 ps at BC, 25.4 ps earlier than the
+316.1 ps with which the derandomizer was laid out. The derandomizer's inputs
+from the readout pipeline were therefore given 25.4 ps less hold delay than
+the rule now asks, which errs on the unsafe side, and the derandomizer was
+not laid out again (Not run, below). The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
@@ -243,7 +249,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_cfg_*``
      - ``bcp_readout_pipe``
-     - 318.1 ps
+     - 292.7 ps (318.1 ps in its layout)
 
 The rule assumes that every unit output comes from a register. An output
 that passes an input through logic alone could change as early as the unit
@@ -275,7 +281,7 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
 The trees of the derandomizer and the readout pipeline reach 414 to 483 ps and
-513 to 612 ps at WC in their layouts with the strip readout, so their inputs
+459 to 530 ps at WC in their latest layouts, so their inputs
 need a few hundred picoseconds of delay to meet a minimum input delay of 45
 to 320 ps. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
 router on the placement of an earlier derandomizer layout, where the tree as
@@ -295,8 +301,8 @@ aims at a hold margin of 25 ps instead of 10 ps. It keeps 60 ps of setup
 slack in hand after the tree and 80 ps after global routing. In the layouts
 with the strip readout and strip playback the worst hold slack after the
 tree, before repair, is -344 ps in the control unit, -289 ps in the
-derandomizer and -565 ps in the readout pipeline, so the hooks were kept for
-all three. A trial layout of the
+derandomizer and -499 ps in the readout pipeline (with the
+oldest-crossing-first copy order), so the hooks were kept for all three. A trial layout of the
 control unit with the flow's own hold repair and ``BUFx2`` cells, run outside
 ``make pnr`` and without the equivalence checks, met setup and hold at both
 corners and routed clean, but with 9,751 hold buffers against 6,602 with the
@@ -306,8 +312,8 @@ Full-design synthesis
 ---------------------
 
 Measured by ``make synth`` on the RTL with the strip readout and strip
-playback. The slack is the synthesis estimate of the layout (wires, clock
-tree and port buffers).
+playback, with the oldest-crossing-first copy order. The slack is the
+synthesis estimate of the layout (wires, clock tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -317,20 +323,20 @@ tree and port buffers).
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 993,825
-     - 178,604
-     - 436,193
-     - +1 ps
-     - ``written_d_reg`` to ``crc_reg`` in a playback lane (control unit)
+   * - 994,613
+     - 178,749
+     - 436,405
+     - +60 ps
+     - ``record_wr_reg`` to ``written_d_reg`` in the playback (control unit)
 
-The latest path runs in playback lane 12, the first strip link, from its
-written flag (``u_play.g_lane[12].u_lane.written_d_reg``) through the CRC
-insertion to ``crc_reg``, the same path as in the tower lanes, with 1 ps to
-spare. Against the RTL with the strip links alone (906,856 cells, +28 ps,
-329,026 um\ :sup:`2`) the design grew by 86,969 cells and 107,167 um\ :sup:`2`.
-The control unit adds 44,509 cells, the readout pipeline 18,351 and the
-derandomizer 14,437, and the 30 strip memories of the readout pipeline take
-most of the added area.
+The latest path runs in the playback of the control unit, from a record
+write register (``u_play.record_wr_reg``) to the written flag of playback
+lane 6 (``u_play.g_lane[6].u_lane.written_d_reg``), with 60 ps to spare.
+Against the run before the copy order changed (993,825 cells, 178,604
+registers, 436,193 um\ :sup:`2`, +1 ps) the design grew by 788 cells and
+212 um\ :sup:`2`. The readout pipeline grew by 3,207 cells and 401
+um\ :sup:`2`. The other units, whose RTL did not change, moved by -1,456
+cells (tower mapper) to +165 cells (decision engine) between the two runs.
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -345,79 +351,83 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 286,961
-     - 40,478
-     - +707 ps
+     - 285,505
+     - 40,405
+     - +664 ps
    * - ``bcp_strip_map``
-     - 106,328
-     - 16,692
-     - +768 ps
+     - 106,062
+     - 16,674
+     - +723 ps
    * - ``bcp_control``
-     - 102,533
-     - 44,347
-     - -293 ps
+     - 102,494
+     - 44,359
+     - +31 ps
    * - ``bcp_decision``
-     - 93,709
-     - 21,708
-     - +229 ps
+     - 93,874
+     - 21,709
+     - +291 ps
    * - ``bcp_shape``
-     - 83,616
-     - 11,567
-     - -434 ps
+     - 83,229
+     - 11,552
+     - -329 ps
    * - ``bcp_readout_pipe``
-     - 62,332
-     - 204,571
-     - -316 ps
+     - 65,539
+     - 204,972
+     - -282 ps
    * - ``bcp_derand``
-     - 61,245
-     - 62,133
-     - -179 ps
+     - 61,208
+     - 62,067
+     - -538 ps
    * - ``bcp_link_align``
-     - 46,766
-     - 12,386
-     - +131 ps
+     - 46,841
+     - 12,387
+     - +41 ps
    * - ``bcp_jet``
-     - 43,097
-     - 6,457
-     - +608 ps
+     - 42,912
+     - 6,442
+     - +436 ps
    * - ``bcp_object_sel``
-     - 27,370
-     - 3,850
-     - +745 ps
+     - 27,224
+     - 3,838
+     - +678 ps
    * - ``bcp_sum_engine``
-     - 21,481
-     - 3,497
-     - +1,114 ps
+     - 21,444
+     - 3,493
+     - +1,103 ps
    * - ``bcp_energy``
-     - 14,385
-     - 2,111
-     - +209 ps
+     - 14,375
+     - 2,110
+     - +140 ps
    * - ``bcp_out_format``
-     - 4,755
-     - 705
-     - +327 ps
+     - 4,681
+     - 702
+     - +388 ps
    * - ``bcp_link_rx`` (each of 22)
-     - 1,624 to 1,743
-     - 241 to 254
-     - -106 ps (link 2), -71 ps (link 4), -68 ps (link 16), +5 to +285 ps (others)
+     - 1,648 to 1,738
+     - 242 to 255
+     - +45 to +299 ps
    * - top-level logic
-     - 1,726
-     - 203
+     - 1,735
+     - 204
      -
 
-Seven unbuffered paths show negative slack, of the same kinds as before the
-strip readout. The unit layouts meet setup on the paths that stay within
-their unit (Unit layouts, below). In the shape unit the path of window 12 runs from its
-profile register (``profile_reg``) to ``e3_s2_reg`` through the two carry
-chains behind a register and an inverter that each drive 25 pins. In the
-control unit the path runs from the input ``s_timing_valid`` to the accept
-counter (``u_timing.accept_count_reg``). In the readout pipeline the tower
-copy's queue register (``u_imm_fifo.fresh_reg``) reaches the ``ce_in`` pins of
-the tower copy memories through unbuffered fan-outs. In the derandomizer the
-path starts in the readout pipeline (``u_result_copy.copy_valid_reg``) and
-reaches an address pin of a result memory, so it crosses two units and is
-timed in the layouts only against the port budgets. In the link receivers 2,
-4 and 16 the path runs from ``hunt_count_reg`` to ``crc_reg``.
+Three unbuffered paths show negative slack, against seven in the run before
+the copy order changed. The control unit (+31 ps, against -293 ps) and the
+link receivers 2, 4 and 16 (+79 to +120 ps, against -106 to -68 ps) came
+out positive although their RTL did not change, so this figure moves by a few
+hundred picoseconds from run to run. The unit layouts meet setup on the
+paths that stay within their unit (Unit layouts, below). In the shape unit
+the path of window 4 runs from its profile register (``profile_reg``) to
+``e3_s2_reg`` through the two carry chains behind a register and an
+inverter that drive 30 and 26 pins. In the readout pipeline the tower copy's
+deferred queue (``u_tower_copy.u_def_fifo.fresh_reg``, 29 pins) reaches the
+``ce_in`` pins of the tower copy memories through an adder and a compare,
+whose last gate drives 36 pins unbuffered. In the derandomizer the path
+starts in the readout pipeline's result copy engine
+(``u_result_copy.copy_valid_reg``), through a gate that drives 35 pins, and
+reaches an address pin of a result memory, at -538 ps against -179 ps before
+the copy order changed. It crosses two units and is timed in the layouts
+only against the port budgets.
 
 Unit layouts
 ------------
@@ -425,10 +435,11 @@ Unit layouts
 Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
-figure. Slack is in ps after routing. The rows of the control unit, the
-readout pipeline and the derandomizer were measured on the RTL with the
-strip readout and strip playback, with the minimum input delays by driving
-unit, one target at a time. The receiver and the sum engine were laid out
+figure. Slack is in ps after routing. The rows of the control unit and the
+derandomizer were measured on the RTL with the strip readout and strip
+playback, and the row of the readout pipeline on that RTL with the
+oldest-crossing-first copy order, all with the minimum input delays by
+driving unit, one target at a time. The receiver and the sum engine were laid out
 again on the RTL with the strip links, with 145 ps on every input, to
 measure their trees. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -549,15 +560,15 @@ pass.
      - 0
      - 0
    * - ``bcp_readout_pipe``
-     - 62,112
-     - 204,522
-     - +263
-     - +32
-     - +68
-     - +853
-     - +3.5
+     - 65,431
+     - 204,913
+     - +4
+     - +94
+     - +69
+     - +868
+     - +6.5
      - 0
-     - 198,876
+     - 192,407
      - 0
      - 0
    * - ``bcp_derand``
@@ -763,9 +774,10 @@ path from ``s_jet_valid`` through the jet word select to ``jet_stage_reg``.
 It carries 16 hold buffers, because ``s_jet_valid`` and the select logic
 behind it also reach endpoints that need hold delay, and it lost 82 ps from
 the global-route estimate (+76 ps) to the routed wires. Setup repair of this
-unit now aims at 80 ps after the tree and after global routing
-(``SETUP_SLACK_MARGIN`` in ``syn/config.mk``). The second run passes with
-25 ps of setup slack at WC, on the path from ``s_reg_wdata`` to
+unit was then set to aim at 80 ps after the tree and after global routing
+(``SETUP_SLACK_MARGIN`` in ``syn/config.mk``), and at 150 ps since the
+layout with the oldest-crossing-first copy order (below). The second run
+passes with 25 ps of setup slack at WC, on the path from ``s_reg_wdata`` to
 ``tower_slices_reg``, and hold at BC is met by 9.8 ps, from
 ``stage_link_reg`` to a tower copy memory data pin, just under the 10 ps of
 the flow's default margin. Its tree came out later, 403 to 467 ps at WC
@@ -833,25 +845,48 @@ spare. Hold at BC is met by 4 ps only, from a lane's active flag
 (``active_reg``) to its register file, below the 10 ps margin that hold
 repair aims at on the wires of the global route.
 
-The readout pipeline with its ten strip pipeline memories (62,112 cells, 71
-macros of 256x256, against 43,813 cells and 41 macros before) is laid out
-whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``. Each strip
-memory of 256x640 bits takes three macros, like each tower link memory, and
-the jet row memory of 256x384 bits takes two. The macros stand in nine
+The readout pipeline with its ten strip pipeline memories and the
+oldest-crossing-first copy order (65,431 cells, 71 macros of 256x256) is
+laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``. Each
+strip memory of 256x640 bits takes three macros, like each tower link memory,
+and the jet row memory of 256x384 bits takes two. The macros stand in nine
 columns of eight on a core of about 720 um at 40% utilization
 (``MACRO_COLUMN_PAIRS = 4``), because a core of that height holds eight rows
 of 84 um. The column at the east core edge stays empty, since the placement
-fills ten columns in name order. The larger core gives a tree of 513 to
-612 ps at WC and 316 to 384 ps at BC, against 403 to 467 ps and 237 to
-285 ps before. With the minimum input delays by driving unit 27,836
-endpoints missed hold after the tree, by up to 565 ps. Hold repair added
-64,641 hold buffers after the tree and 19,446 after global routing, which
-closed hold and raised the utilization to 42%. Detailed routing cleared the
-10,780 violations of its first pass. The worst setup path at WC runs from
-the register bus input ``s_reg_write`` to ``reg_rdata_reg``, with 32 ps to
-spare. Hold at BC is met by 3.5 ps only, from a strip row register
-(``stage_strip_reg``) to a data pin of a strip memory, below the 25 ps that
-hold repair aims at on the wires of the global route.
+fills ten columns in name order.
+
+The first run, with setup repair aiming at 80 ps, failed setup at WC by
+29.1 ps at one endpoint, on the path from ``s_aligned_index`` through the
+strip row select and 30 hold buffers to ``stage_strip_reg``. Every other
+figure passed: hold +71.8 ps at WC and +8.5 ps at BC, setup +860.7 ps at BC,
+no router violation, every net routed and both equivalence checks at exit
+code 0. The global-route estimate had given that path +86 ps, with the clock
+at its register 666 ps after the edge at WC. The routed tree reached the
+register at 517 ps, so the path lost 148 ps of required time, while its
+data arrived 33 ps sooner. Setup repair of this unit therefore aims at
+150 ps after the tree and after global routing (``SETUP_SLACK_MARGIN`` in
+``syn/config.mk``), while hold repair still keeps 80 ps in hand.
+
+The second run passes. Its tree reaches 459 to 530 ps at WC and 291 to
+335 ps at BC, against 513 to 612 ps and 316 to 384 ps in the layout before
+the copy order changed, and 491 to 577 ps and 300 to 356 ps in the first
+run. With the minimum input delays by driving unit 27,405 endpoints missed
+hold after the tree, by up to 499 ps. Hold repair added 57,669 hold buffers
+after the tree and 24,690 after global routing, which closed hold and raised
+the utilization to 42%. Detailed routing cleared the 10,962 violations of its
+first pass. The worst setup path at WC runs from the register bus input
+``s_reg_addr`` to ``reg_err_reg``, with 94 ps to spare, and the worst path
+between registers from ``result_index_reg`` to the result copy's ready queue
+(``u_result_copy.ready_slot_reg``), with 308 ps. Hold at BC is met by
+6.5 ps only, from a link row register (``stage_link_reg``) to a data pin of
+a tower memory, below the 25 ps that hold repair aims at on the wires of the
+global route. The routed netlist carries 71,780 buffers from hold repair and
+75,213 cells of the hold buffer types, against 86,916 and 80,357 in the
+first run. Each run took about 14 minutes.
+
+The layout on the RTL before the copy order changed (62,112 cells) passed
+with setup repair aiming at 80 ps, with 32 ps of setup slack at WC and
+3.5 ps of hold slack at BC.
 
 The layout before the strip readout, on the RTL of release 1.1, passed with
 the same settings and 41 macros in seven columns of six on a core of 550 um.
@@ -1076,9 +1111,10 @@ and checks that every control output is known for 40 cycles. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
 not exercised, the strip playback and spy among them. The test reads out no
 event, so the jet and strip readout slices of the netlist are not checked
-either. Both runs were made on the full netlist of the synthesis above, with
-the strip readout and strip playback, by ``make build/impl/gate/reset.txt``
-(23 s) and ``make build/impl/gate/top.txt`` (75 s).
+either, nor the copy order. Both runs were made on the full netlist of the
+synthesis above, with the strip readout and strip playback and the
+oldest-crossing-first copy order, by ``make build/impl/gate/reset.txt``
+(22 s) and ``make build/impl/gate/top.txt`` (53 s).
 
 Not run
 -------
@@ -1091,10 +1127,15 @@ Not run
   but the receiver has inputs that now take less than 145 ps (Constraints,
   above), so its hold at those inputs is not shown by a layout. The
   receiver's inputs take 145 ps or more, which its layout covers.
-- New layouts of the control unit and the readout pipeline with the
-  derandomizer's latest clock arrival (224.3 ps at BC). They were laid out
-  with its earlier 188.7 ps, which gives their inputs from it more hold
-  delay than the rule asks (Constraints, above).
+- A new layout of the control unit with the derandomizer's latest clock
+  arrival (224.3 ps at BC). It was laid out with the earlier 188.7 ps, which
+  gives its inputs from the derandomizer more hold delay than the rule asks
+  (Constraints, above).
+- A new layout of the derandomizer with the readout pipeline's clock arrival
+  from its layout with the oldest-crossing-first copy order (290.7 ps at BC).
+  It was laid out with 316.1 ps, which gives its inputs from the readout
+  pipeline 25.4 ps less hold delay than the rule asks, so its hold at those
+  inputs is not shown by a layout (Constraints, above).
 - A check that every unit output comes from a register, which the minimum
   input delays assume (Constraints, above).
 - A minimum input delay for chip pins from a timed pad ring. They keep
