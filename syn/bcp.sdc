@@ -29,7 +29,7 @@ set insertion {
   bcp_energy         78.1
   bcp_out_format     47.6
   bcp_readout_pipe  290.7
-  bcp_derand        224.3
+  bcp_derand        222.3
 }
 
 # Every unit input is driven by a register of another unit on the same chip
