@@ -138,10 +138,11 @@ from the route report of the unit's latest layout target
      - 186.0 ps
      - strip playback, by driving unit
    * - ``bcp_derand``
-     - 414.0 to 482.8 ps
-     - 224.3 to 287.6 ps
-     - 226.3 ps
-     - strip readout, by driving unit
+     - 410.1 to 467.9 ps
+     - 222.3 to 282.2 ps
+     - 224.3 ps
+     - strip readout, by driving unit, with the readout pipeline's latest
+       arrival
    * - ``bcp_readout_pipe``
      - 458.7 to 529.7 ps
      - 290.7 to 334.7 ps
@@ -157,15 +158,28 @@ control unit, the readout pipeline and the derandomizer were laid out in that
 order on the RTL with the strip readout and strip playback, and each figure
 went into the constraint file before the next unit was laid out. The control
 unit was therefore laid out with the derandomizer's figure from before the
-strip readout (188.7 ps), which is 35.6 ps earlier than its new tree, so its
-inputs from the derandomizer were given more hold delay than the rule asks,
-which errs on the safe side. The readout pipeline was laid out again with
-the oldest-crossing-first copy order, with the derandomizer's latest figure
-(224.3 ps). Its tree now starts at 290.7 ps at BC, 25.4 ps earlier than the
-316.1 ps with which the derandomizer was laid out. The derandomizer's inputs
-from the readout pipeline were therefore given 25.4 ps less hold delay than
-the rule now asks, which errs on the unsafe side, and the derandomizer was
-not laid out again (Not run, below). The tower mapper's figure comes
+strip readout (188.7 ps), which is 33.6 ps earlier than its latest tree, so
+its inputs from the derandomizer were given more hold delay than the rule
+asks, which errs on the safe side. The readout pipeline was laid out again
+with the oldest-crossing-first copy order, with the derandomizer's figure of
+that time (224.3 ps). Its tree then started at 290.7 ps at BC, 25.4 ps
+earlier than the 316.1 ps with which the derandomizer had been laid out, so
+the derandomizer was laid out again with 290.7 ps, on the same RTL (Unit
+layouts, below). Its tree now starts at 222.3 ps, 2.0 ps earlier than
+before.
+
+This lowers the minimum input delay of the readout pipeline's inputs from
+the derandomizer (``s_acc_resp_*``) from 226.3 ps, with which the readout
+pipeline was laid out, to 224.3 ps. Those inputs were therefore given 2.0 ps
+less hold delay than the rule now asks, which errs on the unsafe side, and
+the readout pipeline was not laid out again (Not run, below). A path's hold
+slack falls by exactly the amount by which its input delay falls, and the
+readout pipeline's layout met hold with 6.5 ps to spare at BC and 69.0 ps
+at WC over all its paths, so its paths from those inputs keep at least
+4.5 ps at BC and 67.0 ps at WC. This is worked out from the layout's
+figures and was not timed. The same change lowers the control unit's value
+for ``s_readout_*`` from 226.3 ps to 224.3 ps, which its layout with
+190.7 ps still covers. The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
@@ -209,7 +223,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_readout_*``
      - ``bcp_derand``
-     - 226.3 ps
+     - 224.3 ps (190.7 ps in its layout)
    * - ``bcp_readout_pipe``
      - ``rst_n``
      - chip pin
@@ -237,7 +251,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_acc_resp_*``
      - ``bcp_derand``
-     - 226.3 ps
+     - 224.3 ps (226.3 ps in its layout)
    * - ``bcp_derand``
      - ``rst_n``, ``m_axis_tready``
      - chip pins
@@ -249,7 +263,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_cfg_*``
      - ``bcp_readout_pipe``
-     - 292.7 ps (318.1 ps in its layout)
+     - 292.7 ps
 
 The rule assumes that every unit output comes from a register. An output
 that passes an input through logic alone could change as early as the unit
@@ -280,7 +294,7 @@ the middle of the left die edge and the clock tree is balanced to a skew of
 30 ps. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
-The trees of the derandomizer and the readout pipeline reach 414 to 483 ps and
+The trees of the derandomizer and the readout pipeline reach 410 to 468 ps and
 459 to 530 ps at WC in their latest layouts, so their inputs
 need a few hundred picoseconds of delay to meet a minimum input delay of 45
 to 320 ps. In release 1.0 they reached 399 to 549 ps. Other tree settings were tried in the
@@ -435,11 +449,11 @@ Unit layouts
 Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
-figure. Slack is in ps after routing. The rows of the control unit and the
-derandomizer were measured on the RTL with the strip readout and strip
-playback, and the row of the readout pipeline on that RTL with the
-oldest-crossing-first copy order, all with the minimum input delays by
-driving unit, one target at a time. The receiver and the sum engine were laid out
+figure. Slack is in ps after routing. The row of the control unit was
+measured on the RTL with the strip readout and strip playback, and the rows
+of the readout pipeline and the derandomizer on that RTL with the
+oldest-crossing-first copy order, which changed the readout pipeline alone,
+all with the minimum input delays by driving unit, one target at a time. The receiver and the sum engine were laid out
 again on the RTL with the strip links, with 145 ps on every input, to
 measure their trees. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -575,12 +589,12 @@ pass.
      - 61,212
      - 62,108
      - +35
-     - +6.9
-     - +39
-     - +573
+     - +43
+     - +54
+     - +528
      - +24
      - 0
-     - 144,060
+     - 145,853
      - 0
      - 0
    * - ``bcp_decision``
@@ -758,7 +772,7 @@ report.
 
 Against 145 ps, the delays by driving unit took 34% of the hold buffers and
 36% of the hold cells from the derandomizer, whose inputs from the readout
-pipeline now start at 214.5 ps. Hold repair inserted 22,065 buffers there
+pipeline then started at 214.5 ps. Hold repair inserted 22,065 buffers there
 after the tree and 7,237 after global routing, against 31,795 and 19,614. In
 the control unit the hold buffers rose by 18% and the hold cells by 19%,
 because its inputs from the receivers (44.8 ps), the output formatter
@@ -919,17 +933,59 @@ tower store's tiles, so its 28 memories of 64x256, ten result memories of
 256x64 and six jet-word memories of 256x64 are the same as before. They stand
 in six columns of eight on a core of about 388 um at 42% utilization. The
 64x256 memories of a column are 0.7 um apart, and the layout still routes
-clean. Its tree reaches 414 to 483 ps at WC and 224 to 288 ps at BC. With the
-minimum input delays by driving unit 12,077 endpoints missed hold after the
-tree, by up to 289 ps at ``tower_alloc_reg``, and hold repair added 16,332
-hold buffers there and 6,106 after global routing. The core utilization rose
-to 46%. Detailed routing cleared the 29,936 violations of its first pass.
-Setup is met with 6.9 ps to spare at WC, on the path from the input
-``s_reg_addr`` through hold buffers and the increment of
-``busy_cycles_reg``, where a counter's low bits need hold delay and its
-carry to bit 31 needs setup. Hold at BC is met by 23.9 ps, from the header
-memory's read register (``u_tower_store.u_header_ram``) to
-``u_format.meta_header_reg``.
+clean.
+
+It was laid out again, on the same RTL and settings, once the readout
+pipeline's tree had moved from 316.1 to 290.7 ps at BC, so that its inputs
+from the readout pipeline take 292.7 ps instead of 318.1 ps. This layout
+passes at the first run, and its figures replace those of the layout with
+318.1 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 61,212
+   * - setup slack, WC and BC
+     - +43.0 ps, +528.0 ps
+   * - hold slack, WC and BC
+     - +54.4 ps, +23.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 30,986, 25,408
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 145,853, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 410.1 to 467.9 ps, 222.3 to 282.2 ps
+   * - run time of the target
+     - 19 min 40 s (16 min 49 s of layout), ``IMPL_CORES=4``, with the
+       machine shared with another job
+
+With the minimum input delays by driving unit 12,876 endpoints missed hold
+after the tree, by up to 289 ps at ``tower_alloc_reg``. Hold repair added
+19,374 buffers there and 11,612 after global routing, 4,694 of them in the
+hold repair itself and 6,918 in the hold passes of the setup repair before
+it, which together are the 30,986 buffers left in the routed netlist. The
+core utilization rose to 46%. Global routing left 12% of the die asking for
+more tracks than detailed routing can fill, and detailed routing cleared the
+26,190 violations of its first pass. Setup is met with 43 ps to spare at WC,
+on the path from the input ``s_acc_valid`` through hold buffers and an adder
+chain to ``busy_reg``. The worst path between registers, from
+``u_format.s1_part_reg`` to the formatter's item queue, has 193 ps. Hold at
+BC is met by 23.7 ps, on ``u_format.meta_header_reg``, whose enable loop
+holds its own value. The final report lists 267 pins above the slew limit of
+320 ps, the worst at 931 ps. Slew is not among the pass figures and is not
+repaired beyond the flow's steps.
+
+The layout with 318.1 ps had passed with setup +6.9 ps at WC, on the path
+from ``s_reg_addr`` through hold buffers and the increment of
+``busy_cycles_reg``, hold +39.4 ps at WC and +23.9 ps at BC, 29,372 buffers
+from hold repair and a tree of 414 to 483 ps at WC and 224 to 288 ps at BC.
 
 Before the strip readout, on the RTL of release 1.1, the derandomizer passed
 with 145 ps (setup +115 ps at WC on ``lost_count_reg``) and with the delays
@@ -1128,14 +1184,15 @@ Not run
   above), so its hold at those inputs is not shown by a layout. The
   receiver's inputs take 145 ps or more, which its layout covers.
 - A new layout of the control unit with the derandomizer's latest clock
-  arrival (224.3 ps at BC). It was laid out with the earlier 188.7 ps, which
+  arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks
   (Constraints, above).
-- A new layout of the derandomizer with the readout pipeline's clock arrival
-  from its layout with the oldest-crossing-first copy order (290.7 ps at BC).
-  It was laid out with 316.1 ps, which gives its inputs from the readout
-  pipeline 25.4 ps less hold delay than the rule asks, so its hold at those
-  inputs is not shown by a layout (Constraints, above).
+- A new layout of the readout pipeline with the derandomizer's latest clock
+  arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
+  inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay
+  than the rule asks, so its hold at those inputs is not shown by a layout.
+  By the layout's own figures it is at least +4.5 ps at BC, worked out and
+  not timed (Constraints, above).
 - A check that every unit output comes from a register, which the minimum
   input delays assume (Constraints, above).
 - A minimum input delay for chip pins from a timed pad ring. They keep
