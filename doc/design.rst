@@ -1,15 +1,18 @@
 Burnisher-CP design
 ===================
 
-The block is fourteen units on one clock. The real-time path runs from the
-22 link receivers through the aligner, the tower mapper, the sum engine,
+The block is fifteen units on one clock. The real-time path runs from the
+22 link receivers through the aligner, the tower mapper, the pile-up unit,
+the sum engine,
 the decision engine and the object selector to the output formatter, on a
 fixed schedule counted from the release of each crossing. The strip mapper
-builds the strip image of the ten strip links beside the tower mapper, and
-the shape unit sweeps it in step with the sum engine, so the decision engine
+builds the strip image of the ten strip links beside the tower mapper. The
+pile-up unit subtracts the ring estimates from the processing image, keeps
+the raw image beside the corrected one and delays the strip image with them,
+and the shape unit sweeps the strip image in step with the sum engine, so the decision engine
 tests the shape codes of a window column with its sums. The jet finder
 takes the window sums and the local maxima beside the object selector, and
-the energy unit sweeps the core of the processing image, so the formatter
+the energy unit sweeps the core of the corrected image, so the formatter
 sends the jet frame in the same cycles as the result frame. The readout path
 copies the released tower and strip frames and the result frames into a
 256-crossing pipeline and moves accepted slices through the derandomizer to
@@ -22,12 +25,12 @@ document describes how it is built.
 
 .. code-block:: text
 
-   links --> link_rx x22 --> link_align --+--> tower_map --+--> sum_engine --+--> decision
-                                 ^        |        |       |                 |     ^  |
-                                 |        +--> strip_map --+--> shape -------|-----+  |
-   timing --> control -----------+        |        |       +--> energy --+   +--> jet <-+
-                |                         |        v                     v        |   v
-                |                         +--> readout_pipe <-- out_format <------+-- object_sel
+   links --> link_rx x22 --> link_align --+--> tower_map --> pileup --+--> sum_engine --+--> decision
+                                 ^        |        |          ^       |                 |     ^  |
+                                 |        +--> strip_map -----+       +--> shape -------|-----+  |
+   timing --> control -----------+        |        |                  +--> energy --+   +--> jet <-+
+                |                         |        v                                v        |   v
+                |                         +--> readout_pipe <----------- out_format <--------+-- object_sel
                 +---- register bus -------------> derand --> AXI4-Stream readout
 
 Shared pieces sit beside the units: the definitions header
@@ -69,30 +72,43 @@ units pass a valid pulse along and never count cycles on their own.
    * - processing image and strip image ready
      - R + 14
      - ``image_*``, ``strip_image_*``; held until the next image
+   * - corrected image, raw image and delayed strip image ready
+     - R + 18
+     - ``pu_image_*``, ``pu_strip_*``; held until the next image
    * - window column c sums
-     - R + 19 + c
+     - R + 23 + c
      - ``sums_*``
    * - window column c shape codes
-     - R + 23 + c
+     - R + 27 + c
      - ``shape_*``
    * - window column c decisions
-     - R + 24 + c
+     - R + 28 + c
      - ``dec_*``
-   * - energy sweep, core column e read from the image
-     - R + 14 + e
+   * - energy sweep, core column e read from the corrected image
+     - R + 18 + e
      - inside ``bcp_energy``
    * - jet decisions of window column c
-     - R + 24 + c
+     - R + 28 + c
      - inside ``bcp_jet``
    * - sorted objects, sorted jets, energy sums
-     - R + 35
+     - R + 39
      - ``obj_*``, ``jet_*``, ``energy_*``
    * - result and jet word 0
-     - R + 36
+     - R + 40
      - ``m_result_*``, ``m_jet_*``
 
 Bunch number, sequence number, token and zeroed-link mask travel with the data
 through every stage.
+
+The pile-up unit takes four stages from the processing image to the
+corrected image: the clamped ring sums with the live counts and K(n), the
+product with K(n), the product with SCALE with OFFSET and the limit, and the
+subtraction. Everything after the tower mapper's image is therefore four
+cycles later than in release 1.2, for every setting and with the tables at
+reset as well. The unit delays the strip image, the link-error flags, the
+bunch number, the sequence number, the token and the zeroed masks by the same
+four cycles, so the units downstream of it keep their schedule relative to
+their image input.
 
 The shape codes need nine stages from the image to column 0 (a column
 select, the strip sums, the peak search, E3 and W, and eight division steps
@@ -132,6 +148,10 @@ Packed buses put element 0 in the low bits.
    * - ``zeroed`` masks from the decision engine on
      - link i in bit i, 22 bits, strip link j in bit 12 + j
    * - ``image_towers``
+     - position pos in bits 10pos+9:10pos
+   * - ``image_live``
+     - position pos in bit pos
+   * - ``pu_image_towers``, ``pu_image_raw``
      - position pos in bits 10pos+9:10pos
    * - ``row_enable``
      - slot s in bit s
@@ -187,7 +207,8 @@ settings in that cycle, for the accept in the same record and later ones. The
 aligner attaches the token to the release of that crossing, or of the first
 crossing released after it, holding ``aligned_token`` for words 0 to 9. The
 mapper and the strip mapper switch their tables at word 0 of the token
-crossing, before anything of that crossing is captured, the aligner takes
+crossing, before anything of that crossing is captured, the pile-up unit
+copies PU_TABLE and its column bins as the token crossing's image enters it, the aligner takes
 STRIP_ENABLE for the release of the token crossing itself, the decision
 engine and the jet finder switch before column 0 of the token crossing, and
 the output formatter pulses
@@ -199,11 +220,11 @@ therefore travels down its pipeline, and each table is copied at the stage
 that uses it: the noise cuts and the column bins when the token crossing's
 image is swept, the weights when that crossing's row sums enter the
 multipliers. COL_BIN has one shadow, in the decision engine, which
-``col_bin_shadow`` brings to the jet finder and the energy unit. Each unit
-keeps its own active copy, because the units reach a crossing in different
-cycles. The shadow cannot change while a commit is pending, and CANCEL is
-refused once the target crossing has begun, so every copy takes the same
-values.
+``col_bin_shadow`` brings to the pile-up unit, the jet finder and the energy
+unit. Each unit keeps its own active copy, because the units reach a
+crossing in different cycles. The shadow cannot change while a commit is
+pending, and CANCEL is refused once the target crossing has begun, so every
+copy takes the same values.
 
 Units
 -----
@@ -213,6 +234,7 @@ Units
 .. include:: units/link_align.rst
 .. include:: units/tower_map.rst
 .. include:: units/strip_map.rst
+.. include:: units/pileup.rst
 .. include:: units/sum_engine.rst
 .. include:: units/shape.rst
 .. include:: units/decision.rst

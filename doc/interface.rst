@@ -5,7 +5,9 @@ Burnisher-CP is the cluster processor of one calorimeter region. It receives
 twelve tower links, releases them together once per bunch crossing, maps their
 576 tower slots onto a 19 by 11 by 2 environment, tests the 128 sliding 4x4x2
 windows of the 16 by 8 core against 16 threshold sets, and sends one ten-word
-result frame per crossing at a fixed latency. Ten strip links deliver the
+result frame per crossing at a fixed latency. A pile-up estimate of each eta
+ring, formed from the crossing's own towers, can be subtracted from the towers
+before any sum is formed. Ten strip links deliver the
 em layer of the window cores at four times finer eta granularity, from which
 shower-shape codes add optional tests to the em sets. The same windows also
 feed a jet finder, and the core towers feed energy sums, which leave in a
@@ -643,11 +645,154 @@ otherwise used as received, with no other correction.
 The strips of a crossing are mapped with the group table, the STRIP_ENABLE
 value and the masks that are active for that crossing.
 
+Pile-up subtraction
+-------------------
+
+The towers of a crossing are corrected for pile-up before any sum is formed.
+The towers after mapping, masking and zeroing form the *raw image*. For each
+eta ring the block estimates the pile-up of the crossing from the ring's own
+core towers and subtracts it from every tower of the ring, which gives the
+*corrected image*. A ring is one environment eta column ``c`` (0 to 10) of one
+layer ``l``, that is the 19 positions of that column and layer, so there are
+22 rings. Strips are never corrected.
+
+*Estimate.* Ring (l, c) uses CEIL, SCALE and OFFSET of layer l and eta bin
+
+.. code-block:: text
+
+   b = COL_BIN(min(max(c - 1, 0), 7))
+
+so environment column c = 1 to 8 takes the bin of core column c - 1, and the
+columns 0, 9 and 10 outside the core take the bin of the nearest core column
+(0, 7 and 7). With ``t(y)`` the raw tower of the ring in environment phi row
+y:
+
+.. code-block:: text
+
+   sum  = sum over y = 1..16 of min(t(y), CEIL)                   (14 bits)
+   n    = number of live positions among rows y = 1..16            (0 to 16)
+   K(n) = 0 for n = 0, otherwise round(65536 / n)                 (17 bits)
+   S    = min(1023, floor(sum * K(n) * SCALE / 2^23) + OFFSET)    (10 bits)
+
+Rows 1 to 16 are the core phi rows. A position is *live* in a crossing when
+an enabled slot feeds it, its mask bit is clear and the link of that slot is
+not zeroed in the crossing. A position that is not live reads zero in the raw
+image, so it adds nothing to the sum and is left out of n, and a zeroed link
+does not lower the estimate of the rings it feeds. No quotient 65536 / n has
+a fraction of exactly one half, so the rounding to the nearest integer is
+unambiguous. K(1) to K(16) are:
+
+.. code-block:: text
+
+   65536  32768  21845  16384  13107  10923   9362   8192
+    7282   6554   5958   5461   5041   4681   4369   4096
+
+The product is exact. Because the sum is at most n times 1023, sum * K(n) is
+below 2^27. With 16 live positions, S is floor(sum * SCALE / 2048) + OFFSET,
+that is the mean of the clamped towers times SCALE / 128. With n = 0, S is
+OFFSET.
+
+*Subtraction.* Every tower t of the ring, including the phi rows 0, 17 and 18
+outside the core, becomes
+
+.. code-block:: text
+
+   t' = 1023               when t = 1023
+   t' = max(0, t - S)      otherwise
+
+A saturated tower therefore keeps its saturation, and no tower reaches 1023
+by the subtraction.
+
+With PU_TABLE at its reset value (every field 0), S is 0 in every ring, the
+corrected image equals the raw image and every result, frame and event is the
+same as without the subtraction. Each crossing is corrected with the
+PU_TABLE and COL_BIN values active for it (section Configuration and commit).
+
+*Examples.* One ring, with the 16 core towers given and every one of them
+live unless stated:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 8 8 8 8 8
+
+   * - core towers
+     - CEIL
+     - SCALE
+     - OFFSET
+     - n
+     - sum
+     - S
+   * - 16 of 20
+     - 1023
+     - 128
+     - 0
+     - 16
+     - 320
+     - 20
+   * - 12 live of 20, 4 from a zeroed link
+     - 1023
+     - 128
+     - 0
+     - 12
+     - 240
+     - 19
+   * - one of 1023, 15 of 0
+     - 100
+     - 128
+     - 0
+     - 16
+     - 100
+     - 6
+   * - 16 of 1023
+     - 1023
+     - 255
+     - 255
+     - 16
+     - 16368
+     - 1023
+   * - 3 live of 10, 10 and 11, 13 masked
+     - 1023
+     - 128
+     - 0
+     - 3
+     - 31
+     - 10
+   * - one live of 300, 15 masked
+     - 1023
+     - 128
+     - 0
+     - 1
+     - 300
+     - 300
+   * - 16 masked
+     - 1023
+     - 255
+     - 7
+     - 0
+     - 0
+     - 7
+
+In the second row K(12) = 5461 is below 65536 / 12, so 240 * 5461 * 128 /
+2^23 is 19.999 and S is 19, not the mean of 20. In the fourth row the
+scaled mean is 2 038 and OFFSET makes it 2 293 before the limit. With S = 20,
+towers of 1023, 1022, 100 and 15 become 1023, 1002, 80 and 0.
+
+*Which image is used.* Every sum, test and reported value of section
+Algorithm is formed from the corrected image: the em pairs, the hadronic
+core, the rings, ``em_et``, ``tau_et``, the RoI core of the object word, C
+and H of the shower shape, the jet ET and the RoI core that a jet set
+compares, and the energy sums. Only the local-maximum test uses the raw image
+(section Algorithm, Declustering). A tower of 1023 is the same in both images,
+and a position reads zero in both when its link is zeroed, so the saturation
+and link-error flags do not depend on the subtraction. The readout keeps the
+link words as received, so the subtraction can be redone offline from the
+tables.
+
 Algorithm
 ---------
 
 Notation: ``em(p, e)`` and ``had(p, e)`` are the towers of core coordinates
-(p, e) after mapping, for p = -1 to 17 and e = -1 to 9 (environment p + 1,
+(p, e) in the corrected image (section Pile-up subtraction), for p = -1 to 17 and e = -1 to 9 (environment p + 1,
 e + 1). Window (p, e), p = 0 to 15, e = 0 to 7, covers phi p-1 to p+2 and eta
 e-1 to e+2, and its 2x2 core is (p..p+1, e..e+1).
 
@@ -687,12 +832,16 @@ pair plus the hadronic core, saturated at 4095. Cluster sums are saturated at
 Sets 0 to 7 use the em test. Sets 8 to 15 use the tau test when their SET_MODE
 bit is set and the em test otherwise.
 
-*Declustering.* Window (p, e) is a local maximum when
+*Declustering.* The local-maximum test compares ``rroi(p, e)``, the RoI
+core of window (p, e) formed like ``roi(p, e)`` from the raw image. A tower
+near the chip edge is also seen by the neighboring chip, which may subtract
+a different estimate from it, and the raw sums keep the two chips' decisions
+consistent. Window (p, e) is a local maximum when
 
 .. code-block:: text
 
-   roi(p,e) >  roi(p+1,e-1), roi(p+1,e), roi(p+1,e+1), roi(p,e+1)
-   roi(p,e) >= roi(p-1,e-1), roi(p-1,e), roi(p-1,e+1), roi(p,e-1)
+   rroi(p,e) >  rroi(p+1,e-1), rroi(p+1,e), rroi(p+1,e+1), rroi(p,e+1)
+   rroi(p,e) >= rroi(p-1,e-1), rroi(p-1,e), rroi(p-1,e+1), rroi(p,e-1)
 
 with exact 14-bit sums. The neighbor windows p = -1 and 16 and e = -1 and 8
 lie in the environment and are compared like the others. The corners
@@ -752,8 +901,7 @@ image in eta give the same codes. Then
    C  = em(p,e) + em(p+1,e) + em(p,e+1) + em(p+1,e+1)               (12 bits)
    H  = had(p,e) + had(p+1,e) + had(p,e+1) + had(p+1,e+1)           (12 bits)
 
-C and H are the em and hadronic 2x2 core sums of the mapped, masked and
-zeroed towers. The three 8-bit codes are:
+C and H are the em and hadronic 2x2 core sums of the corrected image. The three 8-bit codes are:
 
 .. list-table::
    :header-rows: 1
@@ -936,8 +1084,7 @@ Energy sums
 ~~~~~~~~~~~
 
 The energy sums cover the 256 towers of the core, ``em(p, e)`` and
-``had(p, e)`` for p = 0 to 15 and e = 0 to 7, after mapping, masking and
-zeroing. The environment outside the core is never counted. A core tower
+``had(p, e)`` for p = 0 to 15 and e = 0 to 7, of the corrected image. The environment outside the core is never counted. A core tower
 counts when its ET is at least the noise cut of its layer for the eta bin of
 COL_BIN e (NOISE_CUT), so a cut of 0 counts every tower. With ``c(t)`` the
 tower t if it counts and 0 otherwise:
@@ -1023,11 +1170,13 @@ Unnamed bits are zero.
 Latency
 ~~~~~~~
 
-Word 0 of the result frame of crossing B leaves in cycle ``R(B) + 36``,
+Word 0 of the result frame of crossing B leaves in cycle ``R(B) + 40``,
 identical for every crossing, every skew and every setting, including
-STRIP_ENABLE and SHAPE_ENABLE at 0. At the smallest release latency that the
-latest link allows, with that link's words back to back, this is 31 cycles
-after the cycle in which the latest link presents word 8. The latest link is
+STRIP_ENABLE, SHAPE_ENABLE and PU_TABLE at 0. At the smallest release latency
+that the latest link allows, with that link's words back to back, this is 35
+cycles after the cycle in which the latest link presents word 8. Four of
+these cycles are the pile-up subtraction, which takes them whatever
+the tables hold. The latest link is
 the latest of the tower links and the enabled strip links.
 
 Jet frame
@@ -1106,7 +1255,7 @@ Jet:
 A jet always has at least one hit bit set, and a jet whose hit bits are all
 zero is an unused one. Unnamed bits are zero.
 
-Word 0 of the jet frame of crossing B leaves in cycle ``R(B) + 36``, the
+Word 0 of the jet frame of crossing B leaves in cycle ``R(B) + 40``, the
 cycle of result word 0, so its latency is the result frame's. Its
 zeroed-link mask holds the tower links only.
 
@@ -1614,8 +1763,8 @@ Tables that shape the data are shadowed: software writes and reads the shadow,
 and the logic uses an active copy. The shadowed registers are the slot table,
 the masks, the thresholds, SET_MODE, COL_BIN, LATENCY, SKEW_LIMIT, the jet
 thresholds, JET_SIZE, NOISE_CUT, WEIGHT_COS, WEIGHT_SIN, STRIP_ENABLE, the
-strip group table, the shape thresholds (THR_C), SHAPE_ENABLE and the six
-readout settings (FINE_SLICES among them). A commit copies every shadow to
+strip group table, the shape thresholds (THR_C), SHAPE_ENABLE, the
+pile-up table (PU_TABLE) and the six readout settings (FINE_SLICES among them). A commit copies every shadow to
 its active copy; the shadow keeps its contents.
 
 1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
@@ -1641,7 +1790,7 @@ its active copy; the shadow keeps its contents.
    crossing and every later one use the new real-time tables, and LATENCY and
    SKEW_LIMIT take effect after its release. The real-time tables include
    the jet thresholds, JET_SIZE, NOISE_CUT, the weights, STRIP_ENABLE, the
-   strip group table, THR_C and SHAPE_ENABLE, and every unit that uses
+   strip group table, THR_C, SHAPE_ENABLE and PU_TABLE, and every unit that uses
    COL_BIN takes the new bins with that crossing. Every sum, test
    and frame of the crossing before it uses only the old tables, although
    the units still work on it when the token crossing reaches them.
@@ -1684,8 +1833,8 @@ Control, base 0x00000:
    * - 0x004
      - VERSION
      - RO
-     - 0x00010200
-     - interface version (1.2, with fine em strips)
+     - 0x00010300
+     - interface version (1.3, with pile-up subtraction)
    * - 0x008
      - CONTROL
      - WO
@@ -1934,6 +2083,28 @@ the refused write changes nothing. A write with any of bits 31:10 set is
 refused whether it enables the group or not. Any other write of a disabled
 entry is accepted. A write that enables a group at the position it already
 feeds is accepted and leaves the position fed by that group.
+
+Pile-up subtraction, base 0x07000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 8 12 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000 + 0x80 l + 4 b
+     - PU_TABLE (layer l 0 to 1, bin b 0 to 24)
+     - RW S
+     - 0
+     - 9:0 CEIL, 17:10 SCALE, 25:18 OFFSET
+
+Layer 0 is em and layer 1 hadronic. In this region bits outside the named
+fields are ignored on writes and read as zero, every value of a field is
+accepted, and an offset not listed (b above 24 in either layer) answers
+SLVERR.
 
 Decision engine, base 0x08000:
 
@@ -2395,6 +2566,25 @@ Collisions
        strip links included, drops lock and serves probation after reset;
        STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES return to 0 and the group
        table and THR_C to their reset values
+   * - PU_TABLE write while a commit is pending
+     - SLVERR, nothing changes
+   * - commit that changes PU_TABLE or COL_BIN
+     - the token crossing is corrected with the new tables in every use
+       (result frame, jet frame, energy sums and shape codes), and the
+       crossing before it with the old ones in all of them; no crossing
+       mixes old and new CEIL, SCALE, OFFSET or bins
+   * - commit target crossing carries an accept, with PU_TABLE in the
+       commit
+     - the tower and strip slices hold the link words as received; the
+       result and jet slices hold the frames as produced, the token
+       crossing's with the new tables
+   * - tower of 1023 in a ring whose S is above 0
+     - it stays 1023, and its windows are saturated as without the
+       subtraction
+   * - ring with no live core position
+     - S is OFFSET
+   * - reset in mid-crossing, with the subtraction on
+     - as for any reset in mid-crossing; PU_TABLE returns to 0
    * - register access in the first cycle after reset
      - accepted by the normal handshake; a read returns the reset value of
-       the register map, VERSION 0x00010200 among them
+       the register map, VERSION 0x00010300 and PU_TABLE 0 among them

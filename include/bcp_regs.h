@@ -16,7 +16,7 @@
 #define BCP_ID_RESET 0x42435031u
 
 #define BCP_VERSION 0x00004u
-#define BCP_VERSION_RESET 0x00010200u
+#define BCP_VERSION_RESET 0x00010300u
 
 #define BCP_CONTROL 0x00008u
 #define BCP_CONTROL_RESET 0x0u
@@ -255,6 +255,27 @@ static inline uint32_t bcp_strip_group_reset(unsigned group)
 
 #define BCP_STRIP_PROBATION 0x06400u
 #define BCP_STRIP_PROBATION_RESET 0x000003FFu
+
+/* pile-up subtraction; layer 0 em, layer 1 hadronic */
+#define BCP_PILEUP_BASE 0x07000u
+#define BCP_NUM_PU_LAYERS 2u
+#define BCP_PU_TABLE_RESET 0x0u
+#define BCP_PU_CEIL_MASK 0x000003FFu
+#define BCP_PU_SCALE_SHIFT 10u
+#define BCP_PU_SCALE_MASK 0x0003FC00u
+#define BCP_PU_OFFSET_SHIFT 18u
+#define BCP_PU_OFFSET_MASK 0x03FC0000u
+
+static inline uint32_t bcp_pu_table_reg(unsigned layer, unsigned bin)
+{
+    return BCP_PILEUP_BASE + 0x80u * layer + 4u * bin;
+}
+
+static inline uint32_t bcp_pu_table_value(unsigned ceil, unsigned scale, unsigned offset)
+{
+    return (ceil & BCP_PU_CEIL_MASK) | ((uint32_t)(scale & 0xFFu) << BCP_PU_SCALE_SHIFT)
+        | ((uint32_t)(offset & 0xFFu) << BCP_PU_OFFSET_SHIFT);
+}
 
 /* decision engine */
 #define BCP_DEC_BASE 0x08000u

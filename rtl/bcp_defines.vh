@@ -296,10 +296,12 @@
 `define BCP_HDR_FINE_SLICES_LSB 48
 
 // schedule with the shape codes: the decision test stage and all after it
-// move by this many cycles, result word 0 at R + 36
+// move by this many cycles
 `define BCP_SHAPE_SCHEDULE_SHIFT 2
 `define BCP_SHAPE_DEPTH 9
-`define BCP_RESULT_WORD0_CYCLE 36
+
+// the pile-up stages put result word 0 at R + 40
+`define BCP_RESULT_WORD0_CYCLE 40
 
 // new registers, byte addresses
 `define BCP_REGION_STRIP_MAP 6'h06
@@ -318,8 +320,26 @@
 `define BCP_ADDR_STRIP_SPY_BUF_BASE 18'h2A000
 `define BCP_VERSION_STRIPS_VALUE 32'h00010200
 
+// pile-up subtraction
+`define BCP_NUM_RINGS 22
+`define BCP_PU_CEIL_W 10
+`define BCP_PU_SCALE_W 8
+`define BCP_PU_OFFSET_W 8
+`define BCP_PU_ENTRY_W 26
+`define BCP_PU_SCALE_LSB 10
+`define BCP_PU_OFFSET_LSB 18
+`define BCP_PU_RING_SUM_W 14
+`define BCP_PU_COUNT_W 5
+`define BCP_PU_RECIPROCAL_W 17
+`define BCP_PU_SHIFT 23
+`define BCP_PU_STAGES 4
+`define BCP_REGION_PILEUP 6'h07
+`define BCP_ADDR_PU_TABLE_BASE 18'h07000
+`define BCP_ADDR_PU_LAYER_STRIDE 18'h00080
+`define BCP_VERSION_PILEUP_VALUE 32'h00010300
+
 // register bus unit selects
-`define BCP_RB_UNITS 9
+`define BCP_RB_UNITS 10
 `define BCP_RB_RX 0
 `define BCP_RB_ALIGN 1
 `define BCP_RB_MAP 2
@@ -329,7 +349,8 @@
 `define BCP_RB_JET 6
 `define BCP_RB_ENERGY 7
 `define BCP_RB_STRIP_MAP 8
-`define BCP_RB_UNITS_ALL 10
-`define BCP_RB_PLAY 9
+`define BCP_RB_PILEUP 9
+`define BCP_RB_UNITS_ALL 11
+`define BCP_RB_PLAY 10
 
 `endif
