@@ -113,7 +113,8 @@ their image input.
 The shape codes need nine stages from the image to column 0 (a column
 select, the strip sums, the peak search, E3 and W, and eight division steps
 at two a stage), two more than column 0 had before the decision engine's test
-stage in release 1.1. The test stage and everything after it (object
+stage in release 1.1. These two cycles come on top of the four of the pile-up
+unit, which moves the image itself. The test stage and everything after it (object
 selector, jet finder, the energy sums' hand-over, the formatter and both
 frames) are therefore two cycles later than in release 1.1, for every
 setting, with the strips disabled and the shape tests off as well. The sum
@@ -191,11 +192,12 @@ It drives ``reg_addr`` (the byte address bits 17:2), ``reg_wdata`` and a
 one-hot ``reg_sel``, and pulses ``reg_write`` or ``reg_read`` for one cycle.
 Address, data and select stay stable until the selected unit answers with a
 one-cycle ``reg_ack``, one to eight cycles after the request, together with
-``reg_rdata`` and ``reg_err``. The strip mapper takes select bit 8. A unit
+``reg_rdata`` and ``reg_err``. The strip mapper takes select bit 8 and the
+pile-up unit bit 9. A unit
 drives ``reg_rdata`` to zero when it is not acknowledging, so responses merge
 by OR. Control answers unmapped regions and refused shadow writes itself, and
 a request that gets no answer within 16 cycles ends in SLVERR. Playback and
-spy answer on a tenth select inside control and never appear on this bus.
+spy answer on an eleventh select inside control and never appear on this bus.
 
 Commit
 ~~~~~~

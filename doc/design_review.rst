@@ -870,3 +870,105 @@ the design and is listed in the known issues.
        copy engines.
      - unit bench ``readout_pipe`` (``strips_every_255``,
        ``release_gap_2``)
+
+Pile-up subtraction review
+--------------------------
+
+The plan for the pile-up subtraction was reviewed with the fine em strips,
+and rows 69 to 72 are its findings. The specification written from it was
+then reviewed before any RTL by working concrete cases through the interface
+specification and the unit documents, which gave rows 73 to 78.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 69
+     - Two chips correct a shared edge tower with different S (their own
+       phi towers, or the nearest column's bin), so with local maxima
+       decided on corrected sums chip A and chip B both claimed one cluster
+       on adjacent windows, or neither did.
+     - high
+     - Local maxima use the RoI cores of the raw image, and the sum engine
+       keeps a raw chain for them. Every test, ET, jet and energy sum uses
+       the corrected image.
+     - top-level ``pu_edge``, ``pu_random_*``
+   * - 70
+     - A CRC error on link 0 lowered S from 4 to 3 in every em ring and
+       changed unflagged windows elsewhere.
+     - low
+     - The estimate is the mean of the live towers, through a 16-entry
+       constant reciprocal table.
+     - top-level ``pu_zeroed_link``
+   * - 71
+     - Copying OFFSET one stage after CEIL and SCALE could give crossing T
+       the new CEIL and SCALE with the old OFFSET.
+     - low
+     - The unit never holds two crossings, and every table and its column
+       bins are taken when the token crossing enters it.
+     - top-level ``pu_commit``, ``pu_commit_accept``
+   * - 72
+     - The flop budget left out the delayed strip image, the raw image and
+       the pile-up shadow.
+     - low
+     - Budgets corrected in the plan before the specification.
+     - ``make synth``
+   * - 73
+     - With K(n) = round(65536 / n), K is below 65536 / n for n = 3, 5, 7,
+       12, 13, 14 and 15, so a uniform ring of x gives S = x - 1 there. With
+       the reset map and every em tower at 4, a CRC error on link 0 leaves
+       12 or 13 live towers in every em ring and S drops from 4 to 3 in all
+       eleven, which is row 70 again.
+     - medium
+     - K(n) = ceil(65536 / n), still 17 bits. A uniform ring of x gives
+       S = x at SCALE 128 for every n, and the specification claims no more
+       than that.
+     - top-level ``pu_zeroed_link``, unit bench ``pileup`` (every n)
+   * - 74
+     - The control unit's document had no decode for the region at 0x07000
+       and left PU_TABLE off its shadowed addresses, so a read after reset
+       answered SLVERR and a write during a pending commit went through.
+       The pile-up unit's select bit was the one playback and spy used.
+     - high
+     - The region decodes to select bit 9, is shadowed as a whole, and
+       playback and spy move to the eleventh select.
+     - top-level ``pu_registers``
+   * - 75
+     - The shape unit's and the energy unit's documents still read the
+       processing image, so C and H came from raw towers: em core 25, 25,
+       20, 20, hadronic core 5, 5, 0, 0 and S = 5 give a hadronic fraction
+       of 25 instead of 0. Every other unit document kept the old cycles.
+     - medium
+     - The shape unit and the energy unit read the corrected image, and
+       every unit document moves by four cycles.
+     - top-level ``pu_shape``, ``pu_energy``, ``rt_latency``
+   * - 76
+     - The first stage held a shadow-or-active select and a 25-to-1 bin
+       select in front of the clamp and a 16-input adder tree, and the third
+       stage a SCALE select in front of its multiply.
+     - medium
+     - Each ring's table entry is selected from the shadow into a register
+       every cycle, and the stages read per-ring entries with a two-input
+       select only. Four stages, checked by the unit's layout.
+     - ``make pnr`` of the pile-up unit
+   * - 77
+     - The section on disabled strip links still promised the frames of
+       interface 1.1 with only the strip settings at reset, two cycles
+       later.
+     - low
+     - PU_TABLE joins the condition, and the frames are six cycles later.
+     - top-level release runs with PU_TABLE at reset
+   * - 78
+     - Raw RoI cores of 100 and 99 on two windows, corrected em_et 40 and
+       59, cluster threshold 50: the raw local maximum fails and its
+       neighbor, which passes, is no local maximum, so no object is
+       reported.
+     - low
+     - No design change, because the raw rule is what keeps the chips
+       consistent. The Declustering paragraph states the outcome.
+     - top-level ``pu_raw_declustering``

@@ -421,15 +421,16 @@ leaves the link out:
 A status byte of 0 marks a disabled strip link, because every release of any
 other link sets exactly one of PRESENT, MISSING and DROPPED. A disabled strip
 link therefore changes no result frame, jet frame, event or latency, whatever
-arrives on its port. With STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES at their
-reset values, every result frame and jet frame holds exactly what interface
-version 1.1 gave for the same inputs, and every event holds what 1.1 gave for
-the same accept outcomes. The frames leave two cycles later than in that
-version (section Latency), and so do the result and jet rows of the readout
-pipeline and the completion of a commit. An event that waits for its result
-slice therefore leaves two cycles later, an accept that finds the stores
-nearly full can be truncated where 1.1 kept it, and an ARM in those two
-cycles can be refused where 1.1 accepted it.
+arrives on its port. With STRIP_ENABLE, SHAPE_ENABLE, FINE_SLICES and
+PU_TABLE at their reset values, every result frame and jet frame holds
+exactly what interface version 1.1 gave for the same inputs, and every event
+holds what 1.1 gave for the same accept outcomes. The frames leave six cycles
+later than in that version (section Latency), two for the shape codes and
+four for the pile-up subtraction, and so do the result and jet rows of the
+readout pipeline and the completion of a commit. An event that waits for its
+result slice therefore leaves six cycles later, an accept that finds the
+stores nearly full can be truncated where 1.1 kept it, and an ARM in those
+six cycles can be refused where 1.1 accepted it.
 
 *Enabling.* Let x be the token crossing of a commit that enables strip link
 *j*. Its release of x finds an empty buffer: zeros with MISSING and RESTART.
@@ -671,24 +672,26 @@ y:
 
    sum  = sum over y = 1..16 of min(t(y), CEIL)                   (14 bits)
    n    = number of live positions among rows y = 1..16            (0 to 16)
-   K(n) = 0 for n = 0, otherwise round(65536 / n)                 (17 bits)
+   K(n) = 0 for n = 0, otherwise ceil(65536 / n)                  (17 bits)
    S    = min(1023, floor(sum * K(n) * SCALE / 2^23) + OFFSET)    (10 bits)
 
 Rows 1 to 16 are the core phi rows. A position is *live* in a crossing when
 an enabled slot feeds it, its mask bit is clear and the link of that slot is
 not zeroed in the crossing. A position that is not live reads zero in the raw
-image, so it adds nothing to the sum and is left out of n, and a zeroed link
-does not lower the estimate of the rings it feeds. No quotient 65536 / n has
-a fraction of exactly one half, so the rounding to the nearest integer is
-unambiguous. K(1) to K(16) are:
+image, so it adds nothing to the sum and is left out of n. K(1) to K(16)
+are:
 
 .. code-block:: text
 
-   65536  32768  21845  16384  13107  10923   9362   8192
-    7282   6554   5958   5461   5041   4681   4369   4096
+   65536  32768  21846  16384  13108  10923   9363   8192
+    7282   6554   5958   5462   5042   4682   4370   4096
 
-The product is exact. Because the sum is at most n times 1023, sum * K(n) is
-below 2^27. With 16 live positions, S is floor(sum * SCALE / 2048) + OFFSET,
+K(n) is rounded up, so a ring whose live core towers all equal x, with x at
+most CEIL, gets S = x + OFFSET (before the limit) at SCALE 128 for every n
+from 1 to 16. A zeroed link therefore does not lower the estimate of a
+uniform ring that it feeds. For other rings S can exceed the exact scaled
+mean by at most one count. The product is exact. Because the sum is at most
+n times 1023, sum * K(n) is below 2^27. With 16 live positions, S is floor(sum * SCALE / 2048) + OFFSET,
 that is the mean of the clamped towers times SCALE / 128. With n = 0, S is
 OFFSET.
 
@@ -735,7 +738,7 @@ live unless stated:
      - 0
      - 12
      - 240
-     - 19
+     - 20
    * - one of 1023, 15 of 0
      - 100
      - 128
@@ -772,8 +775,8 @@ live unless stated:
      - 0
      - 7
 
-In the second row K(12) = 5461 is below 65536 / 12, so 240 * 5461 * 128 /
-2^23 is 19.999 and S is 19, not the mean of 20. In the fourth row the
+In the second row 240 * 5462 * 128 / 2^23 is 20.002, so S is the mean of 20,
+which a K(12) rounded down to 5461 would have made 19. In the fourth row the
 scaled mean is 2 038 and OFFSET makes it 2 293 before the limit. With S = 20,
 towers of 1023, 1022, 100 and 15 become 1023, 1002, 80 and 0.
 
@@ -843,7 +846,9 @@ consistent. Window (p, e) is a local maximum when
    rroi(p,e) >  rroi(p+1,e-1), rroi(p+1,e), rroi(p+1,e+1), rroi(p,e+1)
    rroi(p,e) >= rroi(p-1,e-1), rroi(p-1,e), rroi(p-1,e+1), rroi(p,e-1)
 
-with exact 14-bit sums. The neighbor windows p = -1 and 16 and e = -1 and 8
+with exact 14-bit sums. A window that passes a set on its corrected sums
+therefore gives no hit when a raw neighbor is the local maximum, even if that
+neighbor fails the set after the subtraction. The neighbor windows p = -1 and 16 and e = -1 and 8
 lie in the environment and are compared like the others. The corners
 (+1, -1) and (-1, +1) are each on one strict and one non-strict side, so of
 any two neighbors exactly one comparison is strict: two windows within each

@@ -79,10 +79,9 @@ Cycles are counted from the cycle ``I`` in which ``s_image_valid`` pulses
    * - cycle
      - action
    * - I
-     - The active PU_TABLE and column bins are taken from the shadow when
-       ``s_image_token`` is set. Each core tower of every ring is clamped to
-       its CEIL and the 22 clamped sums and live counts are formed; K(n)
-       comes from a constant table.
+     - Each core tower of every ring is clamped to the ring's CEIL, and the
+       22 clamped sums and live counts are formed. K(n) comes from a constant
+       table.
    * - I + 1
      - sum * K(n) for each ring.
    * - I + 2
@@ -103,9 +102,14 @@ copies loaded in I + 3.
 Tables
 ~~~~~~
 
-The shadow PU_TABLE is written over the register bus. The active copy and
-the unit's own copy of the column bins are taken in cycle I of the token
-crossing, before the clamp reads them, so the token crossing uses the new
-values in every stage and the crossing before it the old ones. Control
-refuses every PU_TABLE write while a commit is pending, so the shadow is
-stable from ARM until the copy.
+The shadow PU_TABLE is written over the register bus. The unit keeps the
+entry of each ring (CEIL, SCALE and OFFSET of the ring's layer and bin, 22
+times 26 bits) twice: selected from the shadow through the shadow column bins
+into a register in every cycle, and active. The stages read the active ring
+entries, except that the token crossing reads the selected shadow entries in
+every stage, and the active entries take the selected ones in cycle I of the
+token crossing. So the token crossing uses the new values in every stage and
+the crossing before it the old ones, and no stage has a bin select in its
+path. Control refuses every PU_TABLE and COL_BIN write while a commit is
+pending, so the selected shadow entries are stable from one cycle after ARM
+until the copy.
