@@ -80,7 +80,7 @@ module bcp_control (
     output wire                            irq
 );
 
-  localparam [31:0] VERSION_VALUE = `BCP_VERSION_STRIPS_VALUE;
+  localparam [31:0] VERSION_VALUE = `BCP_VERSION_PILEUP_VALUE;
   localparam [31:0] ERROR_MASK = 32'h0FFF001F;
   localparam [15:0] TIMING_ERRORS_MAX = 16'hFFFF;
 

@@ -95,8 +95,8 @@ module bcp_control_axil (
   wire                         shadowed;
   wire                         refused;
 
-  assign region   = addr_reg[`BCP_REG_ADDR_W-1:10];
-  assign rx_link  = addr_reg[9:4];
+  assign region = addr_reg[`BCP_REG_ADDR_W-1:10];
+  assign rx_link = addr_reg[9:4];
   assign is_local = (region == `BCP_REGION_CTRL);
 
   // tower links at 0x10000, strip links at 0x20000
@@ -110,6 +110,7 @@ module bcp_control_axil (
       `BCP_REGION_MAP_LO:    unit_sel[`BCP_RB_MAP] = 1'b1;
       `BCP_REGION_MAP_HI:    unit_sel[`BCP_RB_MAP] = 1'b1;
       `BCP_REGION_STRIP_MAP: unit_sel[`BCP_RB_STRIP_MAP] = 1'b1;
+      `BCP_REGION_PILEUP:    unit_sel[`BCP_RB_PILEUP] = 1'b1;
       `BCP_REGION_DEC_LO:    unit_sel[`BCP_RB_DEC] = 1'b1;
       `BCP_REGION_DEC_HI:    unit_sel[`BCP_RB_DEC] = 1'b1;
       `BCP_REGION_READOUT: begin
@@ -129,6 +130,7 @@ module bcp_control_axil (
       || ((byte_addr >= `BCP_ADDR_MAP_SLOT_BASE) && (byte_addr <= SLOT_LAST))
       || ((byte_addr >= `BCP_ADDR_MAP_MASK_BASE) && (byte_addr <= MASK_LAST))
       || ((byte_addr >= `BCP_ADDR_STRIP_GROUP_BASE) && (byte_addr <= STRIP_GROUP_LAST))
+      || (region == `BCP_REGION_PILEUP)
       || (region == `BCP_REGION_DEC_LO)
       || (region == `BCP_REGION_DEC_HI)
       || (region == `BCP_REGION_JET)
