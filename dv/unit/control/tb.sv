@@ -149,6 +149,7 @@ class control_model;
     bit [17:0] a = {addr[17:2], 2'b00};
     return a == 18'h02000 || a == 18'h02004 || a == 18'h02010 || (a >= 18'h04000 && a <= 18'h048FC)
         || (a >= 18'h05000 && a <= 18'h05034) || (a >= 18'h06000 && a <= 18'h0627C)
+        || (a >= 18'h07000 && a <= 18'h07FFC)
         || (a >= 18'h08000 && a <= 18'h09FFC) || (a >= 18'h0A000 && a <= 18'h0A00C)
         || a == 18'h0A014 || a == 18'h0A018 || (a >= 18'h0C000 && a <= 18'h0CFFC)
         || (a >= 18'h0E000 && a <= 18'h0EFFC);
@@ -162,6 +163,7 @@ class control_model;
       6'h02: return `BCP_RB_ALIGN;
       6'h04, 6'h05: return `BCP_RB_MAP;
       6'h06: return `BCP_RB_STRIP_MAP;
+      6'h07: return `BCP_RB_PILEUP;
       6'h08, 6'h09: return `BCP_RB_DEC;
       6'h0A: return (addr[11:8] == 0) ? `BCP_RB_PIPE : `BCP_RB_DERAND;
       6'h0C: return `BCP_RB_JET;
@@ -184,6 +186,7 @@ class control_model;
     if (addr[17:12] == 6'h01 && addr[11:6] >= 22) hit("rx_link_refused");
     if (addr[17:12] == 6'h01 && addr[11:6] >= 12 && addr[11:6] < 22) hit("rx_strip_link");
     if (addr[17:12] == 6'h06) hit("strip_map");
+    if (addr[17:12] == 6'h07) hit("pileup");
     return unit;
   endfunction
 
@@ -245,7 +248,7 @@ class control_model;
           err   = write;
         end
         12'h004: begin
-          rdata = 32'h00010200;
+          rdata = 32'h00010300;
           err   = write;
         end
         12'h008: if (write) resync_now = wdata[0];
@@ -1382,7 +1385,9 @@ module tb;
         0: addr = 18'h01000 + 18'(test_rng.range(0, 63) * 64) + 18'(test_rng.range(0, 15) * 4);
         1: addr = 18'h02000 + 18'(test_rng.range(0, 1023) * 4);
         2: addr = 18'h04000 + 18'(test_rng.range(0, 2047) * 4);
-        3: addr = 18'h08000 + 18'(test_rng.range(0, 2047) * 4);
+        3:
+        addr = test_rng.chance(250) ? 18'h07000 + 18'(test_rng.range(0, 1023) * 4) :
+            18'h08000 + 18'(test_rng.range(0, 2047) * 4);
         4: addr = 18'h0A000 + 18'(test_rng.range(0, 1023) * 4);
         5: begin
           addr = 18'(test_rng.range(0, 65535) * 4);
@@ -1403,7 +1408,7 @@ module tb;
   task automatic test_reset_values();
     reg_t regs[] = '{
         '{18'h000, "ID", "RO", 32'h42435031, 0},
-        '{18'h004, "VERSION", "RO", 32'h00010200, 0},
+        '{18'h004, "VERSION", "RO", 32'h00010300, 0},
         '{18'h008, "CONTROL", "WO", 0, 0},
         '{18'h00C, "STATUS", "RO", 0, 0},
         '{18'h010, "BUNCH", "RO", 0, 0},
@@ -1533,8 +1538,8 @@ module tb;
         '{18'h05FFC, `BCP_RB_MAP},
         '{18'h06000, `BCP_RB_STRIP_MAP},
         '{18'h06FFC, `BCP_RB_STRIP_MAP},
-        '{18'h07000, UNIT_NONE},
-        '{18'h07FFC, UNIT_NONE},
+        '{18'h07000, `BCP_RB_PILEUP},
+        '{18'h07FFC, `BCP_RB_PILEUP},
         '{18'h08000, `BCP_RB_DEC},
         '{18'h09FFC, `BCP_RB_DEC},
         '{18'h0A000, `BCP_RB_PIPE},
@@ -1574,7 +1579,7 @@ module tb;
       else axi_write(addr, 32'(test_rng.next()), resp);
     end
     require('{"timeout", "unit_error", "late_answer", "unmapped", "rx_link_refused",
-            "strip_play_refused"});
+            "strip_play_refused", "pileup"});
   endtask
 
   task automatic arm_commit(int distance, int done_delay);
@@ -1597,6 +1602,8 @@ module tb;
         18'h048FC,
         18'h05000,
         18'h05034,
+        18'h07000,
+        18'h070E0,
         18'h08000,
         18'h08F04,
         18'h09000,
@@ -2470,6 +2477,104 @@ module tb;
             "strip_play_okay", "strip_play_refused"});
   endtask
 
+  // pile-up region on select bit 9, shadowed as a whole, playback and spy kept off the bus
+  task automatic test_pileup_regions();
+    route_t routes[$];
+    bit [17:0] shadows[] = '{
+        18'h07000,
+        18'h07060,
+        18'h07080,
+        18'h070E0,
+        18'h070E4,
+        18'h07100,
+        18'h07FFC
+    };
+    bit [17:0] plain[] = '{18'h06FFC, 18'h06400, 18'h0A010, 18'h02008, 18'h0157C};
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    foreach (shadows[i]) routes.push_back('{shadows[i], `BCP_RB_PILEUP});
+    routes.push_back('{18'h06FFC, `BCP_RB_STRIP_MAP});
+    routes.push_back('{18'h08000, `BCP_RB_DEC});
+    routes.push_back('{18'h10008, UNIT_PLAY});
+    routes.push_back('{18'h1A000, UNIT_PLAY});
+    routes.push_back('{18'h2A000, UNIT_PLAY});
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    late_per_mille     = 0;
+    axi_read(18'h004, data, resp);
+    expect_word("VERSION", data, 32'h00010300);
+    foreach (routes[i]) begin
+      for (int write = 0; write < 2; write++) begin
+        check_route(routes[i], write);
+        if (routes[i].unit == `BCP_RB_PILEUP && last_sel != `BCP_RB_UNITS'(10'h200)) begin
+          $error("%s of %05h raised select %b, expected bit 9 only", write ? "write" : "read",
+                 routes[i].addr, last_sel);
+          mismatches++;
+        end
+      end
+    end
+
+    // the unit refuses an unlisted offset itself, and control passes the refusal on
+    unit_err_per_mille = 1000;
+    for (int write = 0; write < 2; write++) begin
+      last_unit = UNIT_NONE;
+      if (write != 0) axi_write(18'h070E4, 32'(test_rng.next()), resp);
+      else axi_read(18'h070E4, data, resp);
+      expect_resp("refused by the pile-up unit", resp, 2'b10);
+      if (last_unit != `BCP_RB_PILEUP) begin
+        $error("access to 070E4 not forwarded to the pile-up unit");
+        mismatches++;
+      end
+    end
+    unit_err_per_mille = 0;
+
+    // every write to the region refused while a commit is pending, reads and neighbours forwarded
+    wait_cycles(30);
+    arm_commit(6, 600);
+    foreach (shadows[i]) begin
+      last_unit = UNIT_NONE;
+      axi_write(shadows[i], 32'(test_rng.next()), resp);
+      expect_resp("pile-up write while pending", resp, 2'b10);
+      if (last_unit != UNIT_NONE) begin
+        $error("pile-up write to %05h forwarded while pending", shadows[i]);
+        mismatches++;
+      end
+      axi_read(shadows[i], data, resp);
+      expect_resp("pile-up read while pending", resp, 2'b00);
+      if (last_unit != `BCP_RB_PILEUP) begin
+        $error("pile-up read of %05h not forwarded while pending", shadows[i]);
+        mismatches++;
+      end
+    end
+    foreach (plain[i]) begin
+      last_unit = UNIT_NONE;
+      axi_write(plain[i], 32'(test_rng.next()), resp);
+      expect_resp("plain write while pending", resp, 2'b00);
+      if (last_unit == UNIT_NONE) begin
+        $error("write to %05h not forwarded while pending", plain[i]);
+        mismatches++;
+      end
+    end
+    if (!m_commit_pending) begin
+      $error("commit completed before the pile-up writes were tried");
+      mismatches++;
+    end
+    @(posedge clk iff !m_commit_pending);
+    foreach (shadows[i]) begin
+      last_unit = UNIT_NONE;
+      axi_write(shadows[i], 32'(test_rng.next()), resp);
+      expect_resp("pile-up write after commit", resp, 2'b00);
+      if (last_unit != `BCP_RB_PILEUP) begin
+        $error("pile-up write to %05h not forwarded after the commit", shadows[i]);
+        mismatches++;
+      end
+    end
+    require('{"pileup", "shadow_refused", "commit_done", "unit_error"});
+  endtask
+
   task automatic test_random(int operations);
     regular_strobes();
     strobe_ok_per_mille = 950;
@@ -2557,26 +2662,27 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "reset_values":  test_reset_values();
-      "regions":       test_regions();
-      "shadow":        test_shadow();
-      "arm":           test_arm();
-      "wrap":          test_wrap();
-      "strobes":       test_strobes();
-      "resync":        test_resync();
-      "same_cycle":    test_same_cycle();
-      "reset_mid":     test_reset_mid();
-      "clear_race":    test_clear_race();
-      "saturate":      test_saturate();
-      "bcr_move":      test_bcr_move();
-      "bcr_commit":    test_bcr_commit();
-      "bcr_latency":   test_bcr_latency();
-      "arm_margin":    test_arm_margin();
-      "strip_errors":  test_strip_errors();
-      "strip_resync":  test_strip_resync();
-      "strip_regions": test_strip_regions();
-      "random":        test_random(operations);
-      default:         $fatal(1, "unknown test %s", test_name);
+      "reset_values":   test_reset_values();
+      "regions":        test_regions();
+      "shadow":         test_shadow();
+      "arm":            test_arm();
+      "wrap":           test_wrap();
+      "strobes":        test_strobes();
+      "resync":         test_resync();
+      "same_cycle":     test_same_cycle();
+      "reset_mid":      test_reset_mid();
+      "clear_race":     test_clear_race();
+      "saturate":       test_saturate();
+      "bcr_move":       test_bcr_move();
+      "bcr_commit":     test_bcr_commit();
+      "bcr_latency":    test_bcr_latency();
+      "arm_margin":     test_arm_margin();
+      "strip_errors":   test_strip_errors();
+      "strip_resync":   test_strip_resync();
+      "strip_regions":  test_strip_regions();
+      "pileup_regions": test_pileup_regions();
+      "random":         test_random(operations);
+      default:          $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
 

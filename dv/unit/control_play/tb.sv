@@ -633,6 +633,13 @@ module tb;
       expect_resync.delete();
       for (int i = 0; i < LINKS; i++) expect_word[i].delete();
     end else begin
+      // playback and spy answer inside control, so nothing reaches the register bus
+      if (m_reg_write || m_reg_read || m_reg_sel != 0) begin
+        $error("cycle %0d: request on the register bus, sel %b addr %04h", cycle, m_reg_sel,
+               m_reg_addr);
+        mismatches++;
+      end
+
       // records sample the enables of this cycle
       for (int i = 0; i < LINKS; i++) sampled[i] = m_xing_valid && play_enable[i];
       if (m_xing_valid) last_record = cycle;
