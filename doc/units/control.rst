@@ -49,6 +49,9 @@ at its end. The response follows in the next cycle and is held until
    * - 0x06000 to 0x06FFF
      - strip mapper (bit 8)
      -
+   * - 0x07000 to 0x07FFF
+     - pile-up unit (bit 9)
+     - the unit answers SLVERR for its unlisted offsets
    * - 0x08000 to 0x09FFF
      - decision engine (bit 3)
      -
@@ -65,10 +68,10 @@ at its end. The response follows in the next cycle and is held until
      - energy unit (bit 7)
      -
    * - 0x10000 to 0x1FFFF
-     - playback and spy (select 9, inside control)
+     - playback and spy (select 10, inside control)
      -
    * - 0x20000 to 0x2FFFF
-     - strip link playback and spy (select 9, inside control)
+     - strip link playback and spy (select 10, inside control)
      - the offsets of 0x10000 for strip link j in place of link i
    * - anything else
      - none
@@ -77,8 +80,9 @@ at its end. The response follows in the next cycle and is held until
 While a commit is pending, a write to a shadowed address is refused with
 SLVERR and no request is made. The shadowed addresses are 0x02000,
 0x02004 and 0x02010, 0x04000 to 0x048FC, 0x05000 to 0x05034, 0x06000 to
-0x0627C, all of 0x08000 to 0x09FFF, 0x0A000 to 0x0A00C, 0x0A014 and 0x0A018,
-and all of 0x0C000 to 0x0CFFF and 0x0E000 to 0x0EFFF. Reads of these addresses are always forwarded.
+0x0627C, all of 0x07000 to 0x07FFF, all of 0x08000 to 0x09FFF, 0x0A000 to
+0x0A00C, 0x0A014 and 0x0A018, and all of 0x0C000 to 0x0CFFF and 0x0E000 to
+0x0EFFF. Reads of these addresses are always forwarded.
 
 A forwarded transfer is issued on the register bus in the cycle after the
 handshake, with ``reg_write`` or ``reg_read`` high for that one cycle. The
@@ -207,14 +211,15 @@ Playback and spy
 
 Playback and spy capture sit under ``bcp_control`` in
 ``bcp_control_playspy``, which takes the requests of register-bus select bit
-9 and hands the spy registers (0x100 to 0x1FF) and the spy windows (0xA000 and
+10 and hands the spy registers (0x100 to 0x1FF) and the spy windows (0xA000 and
 up) to ``bcp_control_spy`` and everything else in the region to
 ``bcp_control_play``. Both answer in the cycle after the request, which is
-cycle H + 2 of the handshake. Select bit 9 exists only inside the control
-unit: its requests are kept off ``m_reg_write`` and ``m_reg_read``, so the
-register bus of the other units keeps nine selects. A buffer is either played
-or captured or open to the register bus, never two at once, which is why
-those accesses are refused while a link plays or a capture runs.
+cycle H + 2 of the handshake. Select bit 10 exists only inside the control
+unit. Its requests are kept off ``m_reg_write`` and ``m_reg_read``, so the
+register bus of the other units keeps ten selects, bit 9 being the pile-up
+unit's. A buffer is either played or captured or open to the register bus,
+never two at once, which is why those accesses are refused while a link
+plays or a capture runs.
 
 .. list-table::
    :header-rows: 1
@@ -371,8 +376,9 @@ reached.
      - reset value and access type of every control register against the
        register map, unlisted offsets, error status and ``irq``
    * - regions
-     - every region boundary, the receiver link check, unit errors, late
-       answers and the 16-cycle timeout
+     - every region boundary (the pile-up region at 0x07000 among them), the
+       receiver link check, unit errors, late answers and the 16-cycle
+       timeout
    * - shadow
      - shadowed writes refused while pending, neighbours forwarded, accepted
        again after completion
@@ -423,6 +429,12 @@ reached.
        shadowed strip registers, and the answers of the region at 0x20000
        after reset (PLAY_LENGTH, PLAY_DELAY, buffer and spy windows, unlisted
        offsets) with no register-bus request
+   * - pileup_regions
+     - VERSION 0x00010300, the pile-up region on select bit 9 alone with its
+       neighbours, an SLVERR of the unit passed on, every write of the
+       region (unlisted offsets included) refused without a request while a
+       commit is pending and its reads forwarded, writes accepted again after
+       completion, and playback and spy addresses answered without a request
 
 The bench in ``dv/unit/control_play`` drives the whole control unit with
 regular strobes, timing resyncs and a stand-in for the aligner and the mappers
@@ -436,8 +448,9 @@ interface specification, section Test-pattern playback and spy capture, with
 its own byte-wise CRC-32, which is checked against the check frame before
 every run. It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
 ``m_play_data``, ``m_link_resync`` and the PLAY_ACTIVE bits in every cycle,
-and every response of both regions. The PLAY_ACTIVE bits are taken from the
-playback block, where a read in the same cycle would take them, and the model
+and every response of both regions, and it fails on any request that
+reaches the register bus of the other units. The PLAY_ACTIVE bits are taken
+from the playback block, where a read in the same cycle would take them, and the model
 sets and clears them by the rule of the specification, with a dropped slot
 pending until two cycles before its slot cycle. The bound checkers
 ``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
