@@ -3,10 +3,11 @@ Energy sums
 
 The energy unit (``bcp_energy``) forms the total ET, the components Ex and Ey
 and the energy saturation flag of a crossing from the 256 core towers of the
-processing image, as the interface specification defines them. It sweeps the
-held image one core column per cycle into 16 row sums, then weighs the row
-sums with the cos and sin tables on four multipliers while the next image is
-swept. The sums leave in cycle ``R + 35``, together with the sorted objects
+corrected image that the pile-up unit supplies, as the interface
+specification defines them. It sweeps the held image one core column per
+cycle into 16 row sums, then weighs the row sums with the cos and sin tables
+on four multipliers while the next image is swept. The sums leave in cycle
+``R + 39``, together with the sorted objects
 and jets, and the output formatter puts them into word 1 of the jet frame.
 
 .. list-table::
@@ -18,11 +19,11 @@ and jets, and the output formatter puts them into word 1 of the jet frame.
      - use
    * - ``s_image_valid``
      - 1
-     - processing image ready, in ``R + 14``
+     - corrected image ready, in ``R + 18``
    * - ``s_image_towers``
      - 4180
-     - the image, position pos in bits 10pos+9:10pos, held until the next
-       image
+     - the corrected image (``m_image_towers`` of the pile-up unit), position
+       pos in bits 10pos+9:10pos, held until the next image
    * - ``s_image_token``
      - 1
      - the crossing carries the commit token, with ``s_image_valid``
@@ -31,7 +32,7 @@ and jets, and the output formatter puts them into word 1 of the jet frame.
      - shadow COL_BIN c in bits 5c+4:5c, from the decision engine
    * - ``m_valid``
      - 1
-     - one pulse in ``R + 35``
+     - one pulse in ``R + 39``
    * - ``m_et``
      - 18
      - ET
@@ -60,43 +61,43 @@ environment row p + 1 of each layer.
    * - cycle
      - stage
      - work
-   * - R + 14 + e
+   * - R + 18 + e
      - read
      - Core column e of both layers (32 towers) is selected from the image
        into the column register, and the column's saturation flag is formed
        from the 32 towers. The read rests on column 0, so the cycle of
        ``s_image_valid`` reads column 0.
-   * - R + 15 + e
+   * - R + 19 + e
      - gate
      - Each tower of the column is compared with the active cut of its layer
        for that column and is added to the sum of its row when it is at
        least the cut. Column 0 starts the sums afresh. With column 7 the
        final row sums and the crossing's saturation flag move to the row
-       bank, in ``R + 22``.
-   * - R + 23 + k
+       bank, in ``R + 26``.
+   * - R + 27 + k
      - multiply
      - k = 0 to 7. Rows 2k and 2k + 1, at the head of the bank, are
        multiplied by their cos and sin weights (four products), and the two
        rows are added for ET. The bank then shifts by two rows.
-   * - R + 24 + k
+   * - R + 28 + k
      - accumulate
      - Each product is added to the 30-bit sum of its multiplier, and the
        row pair to the ET sum. Product 0 starts the sums afresh.
-   * - R + 32
+   * - R + 36
      - final
      - Ex is bits 29:10 of the two cos sums added, and Ey likewise. ET, Ex,
        Ey and the flag are loaded into the output registers.
-   * - R + 33 to R + 35
+   * - R + 37 to R + 39
      - output
-     - two delay stages, so that ``m_valid`` and the sums leave in R + 35
+     - two delay stages, so that ``m_valid`` and the sums leave in R + 39
        with the sorted objects, which the shape codes hold back by two
        cycles
 
 The depth is 21 cycles from the image to the sums, two of them output delay stages. The row sums are 14 bits
-(at most 16 x 1023). A new image can arrive in ``R + 24`` and its gate stage
-rewrites the row sums from ``R + 25``. The sums of the earlier crossing are
+(at most 16 x 1023). A new image can arrive in ``R + 28`` and its gate stage
+rewrites the row sums from ``R + 29``. The sums of the earlier crossing are
 safe in the bank by then, which is loaded again only with column 7 of the new
-image, in ``R + 32``, after the last multiply in ``R + 30``. So the unit holds
+image, in ``R + 36``, after the last multiply in ``R + 34``. So the unit holds
 two crossings at once, one in the sweep and one in the multipliers and
 accumulators.
 
@@ -133,14 +134,14 @@ only the new ones, although the two are in the unit together.
      - copied in
      - reason
    * - noise cuts and column bins
-     - ``R + 14`` of the token crossing T, with ``s_image_valid`` and
+     - ``R + 18`` of the token crossing T, with ``s_image_valid`` and
        ``s_image_token``
-     - The gate stage of crossing T - 1 ended in ``R(T) + 12`` at the latest,
-       and column 0 of T is gated in ``R(T) + 15``.
+     - The gate stage of crossing T - 1 ended in ``R(T) + 16`` at the latest,
+       and column 0 of T is gated in ``R(T) + 19``.
    * - weights
-     - ``R + 22`` of T, when T's row sums enter the bank
-     - The last multiply of T - 1 is in ``R(T) + 20`` at the latest, and the
-       first multiply of T is in ``R(T) + 23``.
+     - ``R + 26`` of T, when T's row sums enter the bank
+     - The last multiply of T - 1 is in ``R(T) + 24`` at the latest, and the
+       first multiply of T is in ``R(T) + 27``.
 
 The token is captured with the image and travels with the columns through
 the read and gate stages. The cut copy resolves the column bins at once: for

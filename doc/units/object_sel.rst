@@ -44,7 +44,7 @@ first, and the checker would report it.
 Pipeline
 ~~~~~~~~
 
-Window column c arrives in cycle ``R + 24 + c``. Row j consists of columns 2j
+Window column c arrives in cycle ``R + 28 + c``. Row j consists of columns 2j
 and 2j+1 and holds groups 8j to 8j+7.
 
 .. list-table::
@@ -53,21 +53,21 @@ and 2j+1 and holds groups 8j to 8j+7.
 
    * - cycle
      - work
-   * - R + 24 + 2j
+   * - R + 28 + 2j
      - Object word and key of every window. For each group the window of
        column 2j that has an object is held.
-   * - R + 25 + 2j
+   * - R + 29 + 2j
      - Candidate of each group from the held window and column 2j+1. The
        candidates are stored as row j and compared with rows 0 to j-1 and
        among themselves.
-   * - R + 26 + 2j
+   * - R + 30 + 2j
      - For every group touched by the comparison, the number of groups of
        the other row (or its own row) that beat it, an eight-input count.
-   * - R + 33
+   * - R + 37
      - Rank of each group, the sum of its four counts.
-   * - R + 34
+   * - R + 38
      - Rank decode, one 32-to-1 AND-OR select per output slot, overflow.
-   * - R + 35
+   * - R + 39
      - ``m_valid`` pulses with the objects, multiplicities, overflow, bunch
        number, sequence number, token and zeroed-link mask.
 
@@ -77,8 +77,8 @@ column's own cycle and added in the next cycle to a sum that saturates at 7.
 The crossing fields are taken with column 7.
 
 Crossings can follow each other every ten cycles. Column 0 of the next
-crossing then arrives in cycle R + 34 and its row 0 overwrites the stored
-row 0 at the end of R + 35, after the select has read it. The counts and the
+crossing then arrives in cycle R + 38 and its row 0 overwrites the stored
+row 0 at the end of R + 39, after the select has read it. The counts and the
 multiplicity sums are rewritten later still.
 
 State, errors and reset

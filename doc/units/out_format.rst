@@ -4,7 +4,7 @@ Output formatter
 The output formatter (``bcp_out_format``) sends the result frame of a
 crossing on ``m_result_*`` and its jet frame on ``m_jet_*``. It takes
 everything for the result frame from the object selector in the cycle of
-``s_valid`` (``R + 35``), puts word 0 on the port in the next cycle and words
+``s_valid`` (``R + 39``), puts word 0 on the port in the next cycle and words
 1 to 9 on the nine cycles after it. The jets arrive from the jet finder with
 ``s_jet_valid`` and the energy sums from the energy unit with
 ``s_energy_valid``, both in the cycle of ``s_valid``. Neither port is ever
@@ -18,20 +18,20 @@ interface specification.
    * - cycle
      - word
      - source
-   * - R + 36
+   * - R + 40
      - 0
      - bunch number and multiplicities, straight from the inputs
-   * - R + 37 to R + 44
+   * - R + 41 to R + 48
      - 1 to 8
      - objects 0 to 7, from the frame register
-   * - R + 45
+   * - R + 49
      - 9
      - CRC-32, overflow and zeroed-link mask
 
 The objects, overflow, token and zeroed-link mask are held in a frame register
 loaded with ``s_valid``, the jets in a register loaded with ``s_jet_valid``
-and the energy word in one loaded with ``s_energy_valid``. The next ``s_valid`` can come in cycle R + 45, the
-cycle of word 9, and word 0 of the next frame follows in R + 46 with no idle
+and the energy word in one loaded with ``s_energy_valid``. The next ``s_valid`` can come in cycle R + 49, the
+cycle of word 9, and word 0 of the next frame follows in R + 50 with no idle
 cycle between the frames.
 
 The CRC is computed over the words as they leave. The CRC register is loaded
@@ -51,20 +51,20 @@ exactly the cycles of the result word with the same index.
    * - cycle
      - word
      - source
-   * - R + 36
+   * - R + 40
      - 0
      - bunch number, jet multiplicities, jet overflow, zeroed-link mask and
        the marker 0x1E, straight from the inputs
-   * - R + 37
+   * - R + 41
      - 1
      - ET, Ex, Ey and the energy saturation flag, from the energy register
-   * - R + 38 to R + 41
+   * - R + 42 to R + 45
      - 2 to 5
      - jets 0 to 7, two to a word, from the jet register
-   * - R + 42 to R + 44
+   * - R + 46 to R + 48
      - 6 to 8
      - zero
-   * - R + 45
+   * - R + 49
      - 9
      - CRC-32 of words 0 to 8
 
@@ -79,10 +79,10 @@ between frames and ``m_result_data`` is zero there.
 
 The formatter has a depth of one cycle from ``s_valid`` to word 0.
 
-The cycles above are two later than in release 1.1, because the decision
-engine tests column c with its shape codes two cycles later. The zeroed-link
-mask that arrives with
-``s_valid`` has 22 bits. Bits 11:0 go to word 9 bits 44:33 of the result
+The cycles above are six later than in release 1.1. Two of them come from
+the decision engine, which tests column c with its shape codes two cycles
+later, and four from the pile-up unit. The zeroed-link mask that arrives
+with ``s_valid`` has 22 bits. Bits 11:0 go to word 9 bits 44:33 of the result
 frame and to word 0 bits 48:37 of the jet frame, and bits 21:12, the enabled
 strip links that were zeroed, go to word 9 bits 54:45 of the result frame
 only. A disabled strip link's bit is always 0 on that input.

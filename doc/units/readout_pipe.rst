@@ -27,9 +27,10 @@ result word 9, from a staging register of words 0 to 8 and the word itself,
 at ``s_result_seq mod 256``. The formatter's jet port runs in the cycles of
 the result frame, and words 0 to 5 of the jet frame are collected in a staging
 register of their own, so the jet row is written in the same cycle and row as
-the result row. With the shape codes the result frame leaves two cycles later
-than in release 1.1, so the result and jet rows are written in R + 45. A row
-write always wins the memory port, so the staging registers are never held.
+the result row. With the shape codes and the pile-up subtraction the result
+frame leaves six cycles later than in release 1.1, so the result and jet rows
+are written in R + 49. A row write always wins the memory port, so the
+staging registers are never held.
 
 The strip rows are written in the same cycle and row as the tower rows, from
 a staging register of the strip words and the strip mapper's row record,

@@ -2,12 +2,12 @@ Shape unit
 ----------
 
 The shape unit (``bcp_shape``) forms the three shower-shape codes of every
-window from the strip image and the tower image: the concentration, the
-width and the hadronic fraction, with the definitions of the interface
-specification, section Shower shape. It sweeps one window column per cycle,
+window from the strip image and the corrected tower image: the
+concentration, the width and the hadronic fraction, with the definitions of
+the interface specification, section Shower shape. It sweeps one window column per cycle,
 eight columns a crossing, in step with the sum engine, and delivers the codes
 of window column c, the strip saturation bit and the strip link-error flag of
-each window in cycle ``R + 23 + c``, the cycle in which the decision engine
+each window in cycle ``R + 27 + c``, the cycle in which the decision engine
 tests that column. The unit has no tables and no registers.
 
 Ports
@@ -28,12 +28,12 @@ Ports
    * - ``s_image_valid``
      - in
      - 1
-     - the strip mapper's image pulse, R + 14
+     - strip image ready (``m_strip_valid`` of the pile-up unit), R + 18
    * - ``s_strips``
      - in
      - 4896
-     - strip image, strip k of position q in bits 32q+8k+7:32q+8k, held for
-       ten cycles
+     - strip image as delayed by the pile-up unit, strip k of position q in
+       bits 32q+8k+7:32q+8k, held for ten cycles
    * - ``s_strip_link_error``
      - in
      - 153
@@ -45,12 +45,12 @@ Ports
    * - ``s_towers``
      - in
      - 4180
-     - the tower mapper's processing image, the one the sum engine reads;
-       only the 306 core towers are used
+     - the corrected image (``m_image_towers`` of the pile-up unit), the one
+       the sum engine sweeps; only the 306 core towers are used
    * - ``m_valid``
      - out
      - 1
-     - window column ``m_col`` is on the outputs, R + 23 + c
+     - window column ``m_col`` is on the outputs, R + 27 + c
    * - ``m_col``
      - out
      - 3
@@ -83,7 +83,7 @@ Ports
 Schedule
 ~~~~~~~~
 
-Cycles are counted from the image cycle ``I = R + 14``. Window column c uses
+Cycles are counted from the image cycle ``I = R + 18``. Window column c uses
 core columns c and c + 1 of both images.
 
 .. list-table::
@@ -117,14 +117,14 @@ core columns c and c + 1 of both images.
        quotient bits a stage.
    * - I + c + 9
      - The codes, with the limits applied, are on the outputs with
-       ``m_valid`` and ``m_col`` (R + 23 + c).
+       ``m_valid`` and ``m_col`` (R + 27 + c).
 
 The images are read in cycles I to I + 7 only, so they are free to change
-from I + 10 as the mappers require. A new image can arrive every ten cycles
+from I + 10 as the pile-up unit requires. A new image can arrive every ten cycles
 and the unit runs back to back. W is formed as ``M2 - 2 k* M1 + k*^2 E8``
 from the moments ``M1 = sum k s(k)`` and ``M2 = sum k^2 s(k)``, which avoids
 an adder tree per candidate k*. The stage split of cycles I + c + 1 to
-I + c + 8 may change at timing closure, but the outputs stay in R + 23 + c,
+I + c + 8 may change at timing closure, but the outputs stay in R + 27 + c,
 because the decision engine's stage 3 takes them in that cycle.
 
 .. list-table::
