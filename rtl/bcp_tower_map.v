@@ -22,6 +22,7 @@ module bcp_tower_map #(
     output wire                            m_image_valid,
     output wire [`BCP_TOWER_W*NUM_POS-1:0] m_image_towers,
     output wire [             NUM_POS-1:0] m_image_link_err,
+    output wire [             NUM_POS-1:0] m_image_live,
     output wire [        `BCP_BUNCH_W-1:0] m_image_bunch,
     output wire [          `BCP_SEQ_W-1:0] m_image_seq,
     output wire                            m_image_token,
@@ -104,6 +105,7 @@ module bcp_tower_map #(
   reg     [                NUM_LINKS-1:0] image_zeroed_reg;
   reg     [          TOWER_W*NUM_POS-1:0] image_towers_reg;
   reg     [                  NUM_POS-1:0] image_link_err_reg;
+  reg     [                  NUM_POS-1:0] image_live_reg;
 
   // per position
   reg     [               LANE_SLOTS-1:0] zeroed_lane;
@@ -205,6 +207,7 @@ module bcp_tower_map #(
             assembled_reg[image_pos*TOWER_W+:TOWER_W] & {TOWER_W{keep_reg[image_pos]}};
       end
       image_link_err_reg <= link_err_reg;
+      image_live_reg <= keep_reg;
     end
   end
 
@@ -278,6 +281,7 @@ module bcp_tower_map #(
   assign m_image_valid = image_valid_reg;
   assign m_image_towers = image_towers_reg;
   assign m_image_link_err = image_link_err_reg;
+  assign m_image_live = image_live_reg;
   assign m_image_bunch = image_bunch_reg;
   assign m_image_seq = image_seq_reg;
   assign m_image_token = image_token_reg;

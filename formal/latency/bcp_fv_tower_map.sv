@@ -28,6 +28,7 @@ module bcp_fv_tower_map (
   wire                          image_valid;
   wire [      `BCP_IMAGE_W-1:0] image_towers;
   wire [      `BCP_NUM_POS-1:0] image_link_err;
+  wire [      `BCP_NUM_POS-1:0] image_live;
   wire [      `BCP_BUNCH_W-1:0] image_bunch;
   wire [        `BCP_SEQ_W-1:0] image_seq;
   wire                          image_token;
@@ -53,6 +54,7 @@ module bcp_fv_tower_map (
       .m_image_valid    (image_valid),
       .m_image_towers   (image_towers),
       .m_image_link_err (image_link_err),
+      .m_image_live     (image_live),
       .m_image_bunch    (image_bunch),
       .m_image_seq      (image_seq),
       .m_image_token    (image_token),
