@@ -10,6 +10,7 @@ module bcp_tower_map_sva (
     input logic                          m_image_valid,
     input logic [      `BCP_IMAGE_W-1:0] m_image_towers,
     input logic [      `BCP_NUM_POS-1:0] m_image_link_err,
+    input logic [      `BCP_NUM_POS-1:0] m_image_live,
     input logic [      `BCP_BUNCH_W-1:0] m_image_bunch,
     input logic [        `BCP_SEQ_W-1:0] m_image_seq,
     input logic                          m_image_token,
@@ -195,6 +196,8 @@ module bcp_tower_map_sva (
   ) && $stable(
       m_image_link_err
   ) && $stable(
+      m_image_live
+  ) && $stable(
       m_image_bunch
   ) && $stable(
       m_image_seq
@@ -203,6 +206,21 @@ module bcp_tower_map_sva (
   ) && $stable(
       m_image_zeroed
   ));
+
+  // a position that is not live reads zero, and a live one has no link error
+  logic [`BCP_IMAGE_W-1:0] live_towers;
+
+  always_comb begin
+    for (int pos = 0; pos < NUM_POS; pos++) live_towers[pos*10+:10] = {10{m_image_live[pos]}};
+  end
+
+  a_dead_reads_zero :
+  assert property (@(posedge clk) disable iff (!active)
+      m_image_valid |-> (m_image_towers & ~live_towers) == '0);
+
+  a_live_no_link_err :
+  assert property (@(posedge clk) disable iff (!active)
+      m_image_valid |-> (m_image_live & m_image_link_err) == '0);
 
   a_version_step :
   assert property (@(posedge clk) disable iff (!active)
@@ -261,6 +279,7 @@ bind bcp_tower_map bcp_tower_map_sva u_tower_map_sva (
     .m_image_valid    (m_image_valid),
     .m_image_towers   (m_image_towers),
     .m_image_link_err (m_image_link_err),
+    .m_image_live     (m_image_live),
     .m_image_bunch    (m_image_bunch),
     .m_image_seq      (m_image_seq),
     .m_image_token    (m_image_token),

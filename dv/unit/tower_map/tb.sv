@@ -20,6 +20,7 @@ interface tower_map_if (
   logic                                     m_image_valid;
   logic            [      `BCP_IMAGE_W-1:0] m_image_towers;
   logic            [      `BCP_NUM_POS-1:0] m_image_link_err;
+  logic            [      `BCP_NUM_POS-1:0] m_image_live;
   logic            [      `BCP_BUNCH_W-1:0] m_image_bunch;
   logic            [        `BCP_SEQ_W-1:0] m_image_seq;
   logic                                     m_image_token;
@@ -73,6 +74,11 @@ class tower_map_bench;
   int images_checked = 0;
   int registers_checked = 0;
   int refusals_seen = 0;
+  // checked positions by live flag and by the reason a position is not live
+  int live_seen = 0;
+  int unfed_seen = 0;
+  int masked_seen = 0;
+  int zeroed_seen = 0;
   int resets_done = 0;
   int commits_done = 0;
   bit checking = 0;
@@ -92,6 +98,7 @@ class tower_map_bench;
   bit last_image_known = 0;
   logic [`BCP_IMAGE_W-1:0] last_towers;
   logic [`BCP_NUM_POS-1:0] last_link_err;
+  logic [`BCP_NUM_POS-1:0] last_live;
   logic [`BCP_BUNCH_W-1:0] last_bunch;
   logic [`BCP_SEQ_W-1:0] last_seq;
   logic last_token;
@@ -514,18 +521,22 @@ class tower_map_bench;
     end
     for (int p = 0; p < NUM_POS; p++) begin
       if (vif.m_image_towers[p*10+:10] !== x.towers[p*10+:10] ||
-          vif.m_image_link_err[p] !== x.link_err[p]) begin
+          vif.m_image_link_err[p] !== x.link_err[p] || vif.m_image_live[p] !== x.live[p]) begin
         if (shown < 8) begin
           $error(
-              "image seq %0d position %0d (slot %0d, masked %0b): expected tower %0d flag %0b, seen %0d flag %0b",
-              x.seq, p, x.source[p], x.masked[p], x.towers[p*10+:10], x.link_err[p],
-              vif.m_image_towers[p*10+:10], vif.m_image_link_err[p]);
+              "image seq %0d position %0d (slot %0d, masked %0b): expected tower %0d flag %0b live %0b, seen %0d flag %0b live %0b",
+              x.seq, p, x.source[p], x.masked[p], x.towers[p*10+:10], x.link_err[p], x.live[p],
+              vif.m_image_towers[p*10+:10], vif.m_image_link_err[p], vif.m_image_live[p]);
         end
         shown++;
       end else if (x.source[p] >= 0 && !x.masked[p] && !x.link_err[p]) begin
         slot_seen[x.source[p]] = 1;
         position_seen[p] = 1;
       end
+      if (x.live[p]) live_seen++;
+      else if (x.source[p] < 0) unfed_seen++;
+      else if (x.masked[p]) masked_seen++;
+      else zeroed_seen++;
     end
     if (shown > 0) errors++;
     foreach (zero_checks[i]) begin
@@ -549,6 +560,7 @@ class tower_map_bench;
     last_image_known = 1;
     last_towers = vif.m_image_towers;
     last_link_err = vif.m_image_link_err;
+    last_live = vif.m_image_live;
     last_bunch = vif.m_image_bunch;
     last_seq = vif.m_image_seq;
     last_token = vif.m_image_token;
@@ -591,6 +603,7 @@ class tower_map_bench;
           errors++;
         end else if (last_image_known && vif.rst_n) begin
           if (vif.m_image_towers !== last_towers || vif.m_image_link_err !== last_link_err ||
+            vif.m_image_live !== last_live ||
             vif.m_image_bunch !== last_bunch || vif.m_image_seq !== last_seq ||
             vif.m_image_token !== last_token || vif.m_image_zeroed !== last_zeroed) begin
             $error("image changed without a valid pulse in cycle %0d", vif.cyc);
@@ -912,6 +925,11 @@ class tower_map_bench;
              image_queue.size());
       errors++;
     end
+    if (live_seen == 0 || unfed_seen + masked_seen + zeroed_seen == 0) begin
+      $error("live flags checked only one way: %0d live, %0d not live", live_seen,
+             unfed_seen + masked_seen + zeroed_seen);
+      errors++;
+    end
     if (images_checked < 10 || registers_checked < 10) begin
       $error("too little checked: %0d images, %0d register accesses", images_checked,
              registers_checked);
@@ -924,6 +942,8 @@ class tower_map_bench;
         rows_checked, images_checked, registers_checked, refusals_seen, commits_done, resets_done);
     $display("slots seen feeding a position: %0d of %0d, positions seen fed: %0d of %0d",
              slots_fed, NUM_SLOTS, positions_fed, NUM_POS);
+    $display("checked positions live %0d, not live: unfed %0d, masked %0d, link zeroed %0d",
+             live_seen, unfed_seen, masked_seen, zeroed_seen);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
   endtask
@@ -959,6 +979,7 @@ module tb;
       .m_image_valid    (vif.m_image_valid),
       .m_image_towers   (vif.m_image_towers),
       .m_image_link_err (vif.m_image_link_err),
+      .m_image_live     (vif.m_image_live),
       .m_image_bunch    (vif.m_image_bunch),
       .m_image_seq      (vif.m_image_seq),
       .m_image_token    (vif.m_image_token),

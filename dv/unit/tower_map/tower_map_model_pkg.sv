@@ -60,6 +60,7 @@ package tower_map_model_pkg;
     bit [7:0] version;
     bit [`BCP_IMAGE_W-1:0] towers;
     bit [NUM_POS-1:0] link_err;
+    bit [NUM_POS-1:0] live;
     int source[NUM_POS];
     bit masked[NUM_POS];
   endclass
@@ -181,6 +182,7 @@ package tower_map_model_pkg;
       x.version  = version;
       x.towers   = '0;
       x.link_err = '0;
+      x.live     = '0;
       for (int p = 0; p < NUM_POS; p++) begin
         slot = active_source[p];
         x.source[p] = slot;
@@ -193,6 +195,8 @@ package tower_map_model_pkg;
         end else begin
           x.towers[p*10+:10] = x.words[1+offset/TOWERS][link][(offset%TOWERS)*10+:10];
         end
+        // live: fed by an enabled slot, unmasked, and the slot's link not zeroed
+        x.live[p] = !x.zeroed[link];
       end
     endfunction
   endclass
