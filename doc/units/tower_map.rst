@@ -6,15 +6,67 @@ a crossing into the processing image of 418 environment positions. Every
 position has at most one source slot. The mapper picks that slot's tower out
 of the released word that carries it, assembles the image over words 1 to 8,
 and then applies the masks and the link zeroing before the image is handed to
-the sum engine. It also keeps the per-link probation counts and reports, for
-the readout pipeline, which links were zeroed, which slots were enabled and
-how many commits have been applied. The tables and the register access live
-in ``bcp_tower_map_tables``.
+the pile-up unit. Beside the image it marks every live position, which the
+pile-up unit counts for its ring estimates. It also keeps the per-link
+probation counts and reports, for the readout pipeline, which links were
+zeroed, which slots were enabled and how many commits have been applied. The
+tables and the register access live in ``bcp_tower_map_tables``.
 
 Zeroing a link's towers when its frame is in error follows the error handling
 of the *Cluster Processor Chip Specification*, section 3.3.3, with the
 per-link probation rule of the interface specification in place of the
 parity rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - port
+     - width
+     - use
+   * - ``s_valid``, ``s_index``, ``s_data``, ``s_bunch``, ``s_seq``,
+       ``s_token``, ``s_status``
+     -
+     - aligned words of the twelve tower links, word w in ``R + 2 + w``,
+       status bytes with word 9
+   * - ``m_row_valid``
+     - 1
+     - row record of the crossing, in ``R + 12``
+   * - ``m_row_zeroed``
+     - 12
+     - link i zeroed in the crossing, in bit i
+   * - ``m_row_enable``
+     - 576
+     - active slot enables, slot s in bit s
+   * - ``m_row_map_version``
+     - 8
+     - MAP_VERSION of the tables that mapped the crossing
+   * - ``m_image_valid``
+     - 1
+     - processing image ready, in ``R + 14``
+   * - ``m_image_towers``
+     - 4180
+     - the raw image, position pos in bits 10pos+9:10pos
+   * - ``m_image_link_err``
+     - 418
+     - position pos is unmasked and fed by a zeroed link, in bit pos
+   * - ``m_image_live``
+     - 418
+     - position pos is live, in bit pos: an enabled slot feeds it, its mask
+       bit is clear and the slot's link is not zeroed in the crossing
+   * - ``m_image_bunch``, ``m_image_seq``, ``m_image_token``,
+       ``m_image_zeroed``
+     -
+     - bunch number, sequence number, token and zeroed links of the crossing
+   * - ``m_core_em_mask``
+     - 153
+     - active em mask bits of the core positions, for the strip mapper
+   * - ``s_reg_*``, ``m_reg_*``
+     -
+     - register bus slave on ``reg_sel[2]``
+
+Every ``m_image_*`` output is registered and held from ``m_image_valid``
+until the next pulse.
 
 Pipeline
 ~~~~~~~~
@@ -49,10 +101,16 @@ crossing arrives in cycle R + 2 + w.
        and the map version. A keep flag and a link-error flag are registered
        for every position.
    * - R + 13
-     - The assembled image is ANDed with the keep flags.
+     - The assembled image is ANDed with the keep flags, and the keep flags
+       are copied as the live flags.
    * - R + 14
-     - ``m_image_valid`` pulses and the processing image is held until the
-       next pulse.
+     - ``m_image_valid`` pulses and the processing image is held with its
+       link-error and live flags until the next pulse.
+
+A position is kept when its selector entry names a source, its active mask
+bit is clear and the source's link is not zeroed, which is the definition of
+a live position. The live flags are therefore the keep flags, and a position
+that is not live reads zero.
 
 Word 8 is captured at the end of cycle R + 12, so the assembled image is
 complete one cycle before it is copied. The next crossing cannot overwrite it
@@ -106,8 +164,8 @@ enable.
    * - keep and link-error flags
      - 418 x 2
      - no
-   * - processing image and link errors
-     - 418 x 11
+   * - processing image, link errors and live flags
+     - 418 x 12
      - no
 
 No cell count or timing figure is given here, because synthesis of the unit
@@ -196,7 +254,12 @@ Verification
 The unit bench is ``dv/unit/tower_map`` (``make unit U=tower_map``). Its
 expected values come from a model of the interface specification in
 ``tower_map_model_pkg.sv``. The model works on slot entries and finds the
-source of a position by scanning the slots, independently of the selector. The runs are:
+source of a position by scanning the slots, independently of the selector.
+Every checked image is compared position by position in its towers, its
+link-error flags and its live flags, where the model marks a position live
+when an enabled slot feeds it, its mask bit is clear and that slot's link is
+not zeroed. A run fails unless it checked live positions and positions that
+are not live. The runs are:
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +295,7 @@ source of a position by scanning the slots, independently of the selector. The r
 
 The bound checker ``bcp_tower_map_sva`` checks the word order of the input,
 the spacing of the row pulses, the image two cycles after the row, the held
-image, the map version step, the register handshake, the probation range, the
+image and flags, that a position which is not live reads zero and that a
+live position has no link error, the map version step, the register handshake, the probation range, the
 consistency of the shadow selector with the slot entries after every table
 write and the one-source rule of the active tables after every commit.
