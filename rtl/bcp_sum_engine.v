@@ -6,27 +6,29 @@ module bcp_sum_engine (
 
     input wire                      s_image_valid,
     input wire [  `BCP_IMAGE_W-1:0] s_image_towers,
+    input wire [  `BCP_IMAGE_W-1:0] s_image_raw,
     input wire [  `BCP_NUM_POS-1:0] s_image_link_err,
     input wire [  `BCP_BUNCH_W-1:0] s_image_bunch,
     input wire [    `BCP_SEQ_W-1:0] s_image_seq,
     input wire                      s_image_token,
     input wire [`BCP_NUM_LINKS-1:0] s_image_zeroed,
 
-    output wire                        m_valid,
-    output wire [      `BCP_COL_W-1:0] m_col,
-    output wire [ `BCP_EM_PAIRS_W-1:0] m_em_pairs,
-    output wire [`BCP_HAD_CORES_W-1:0] m_had_core,
-    output wire [    `BCP_RINGS_W-1:0] m_em_ring,
-    output wire [    `BCP_RINGS_W-1:0] m_had_ring,
-    output wire [  `BCP_ROI_COL_W-1:0] m_roi_prev,
-    output wire [  `BCP_ROI_COL_W-1:0] m_roi_cur,
-    output wire [  `BCP_ROI_COL_W-1:0] m_roi_next,
-    output wire [`BCP_WIN_PER_COL-1:0] m_sat,
-    output wire [`BCP_WIN_PER_COL-1:0] m_link_err,
-    output wire [    `BCP_BUNCH_W-1:0] m_bunch,
-    output wire [      `BCP_SEQ_W-1:0] m_seq,
-    output wire                        m_token,
-    output wire [  `BCP_NUM_LINKS-1:0] m_zeroed
+    output wire                                   m_valid,
+    output wire [                 `BCP_COL_W-1:0] m_col,
+    output wire [            `BCP_EM_PAIRS_W-1:0] m_em_pairs,
+    output wire [           `BCP_HAD_CORES_W-1:0] m_had_core,
+    output wire [               `BCP_RINGS_W-1:0] m_em_ring,
+    output wire [               `BCP_RINGS_W-1:0] m_had_ring,
+    output wire [             `BCP_ROI_COL_W-1:0] m_roi_prev,
+    output wire [             `BCP_ROI_COL_W-1:0] m_roi_cur,
+    output wire [             `BCP_ROI_COL_W-1:0] m_roi_next,
+    output wire [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] m_roi_core,
+    output wire [           `BCP_WIN_PER_COL-1:0] m_sat,
+    output wire [           `BCP_WIN_PER_COL-1:0] m_link_err,
+    output wire [               `BCP_BUNCH_W-1:0] m_bunch,
+    output wire [                 `BCP_SEQ_W-1:0] m_seq,
+    output wire                                   m_token,
+    output wire [             `BCP_NUM_LINKS-1:0] m_zeroed
 );
 
   localparam TW = `BCP_TOWER_W;
@@ -34,6 +36,7 @@ module bcp_sum_engine (
   localparam COLS = `BCP_ENV_ETA;
   localparam WINS = `BCP_WIN_PER_COL;
   localparam PAIR_ROWS = ROWS - 1;
+  localparam CW = TW + 1;
   localparam PW = `BCP_PAIR_W;
   localparam SW = 12;
   localparam QW = 13;
@@ -84,6 +87,8 @@ module bcp_sum_engine (
   // column mux
   reg [ROWS*TW-1:0] col_em_next;
   reg [ROWS*TW-1:0] col_had_next;
+  reg [ROWS*TW-1:0] raw_em_next;
+  reg [ROWS*TW-1:0] raw_had_next;
   reg [ROWS-1:0]    col_err_em_next;
   reg [ROWS-1:0]    col_err_had_next;
   integer row;
@@ -92,6 +97,8 @@ module bcp_sum_engine (
   always @(*) begin
     col_em_next      = {ROWS * TW{1'b0}};
     col_had_next     = {ROWS * TW{1'b0}};
+    raw_em_next      = {ROWS * TW{1'b0}};
+    raw_had_next     = {ROWS * TW{1'b0}};
     col_err_em_next  = {ROWS{1'b0}};
     col_err_had_next = {ROWS{1'b0}};
     for (col = 1; col <= LAST_COL; col = col + 1) begin
@@ -100,6 +107,10 @@ module bcp_sum_engine (
             | ({TW{read_sel_reg[col]}} & s_image_towers[(row*COLS+col)*TW+:TW]);
         col_had_next[row*TW+:TW] = col_had_next[row*TW+:TW]
             | ({TW{read_sel_reg[col]}} & s_image_towers[((ROWS+row)*COLS+col)*TW+:TW]);
+        raw_em_next[row*TW+:TW] = raw_em_next[row*TW+:TW]
+            | ({TW{read_sel_reg[col]}} & s_image_raw[(row*COLS+col)*TW+:TW]);
+        raw_had_next[row*TW+:TW] = raw_had_next[row*TW+:TW]
+            | ({TW{read_sel_reg[col]}} & s_image_raw[((ROWS+row)*COLS+col)*TW+:TW]);
         col_err_em_next[row] = col_err_em_next[row]
             | (read_sel_reg[col] & s_image_link_err[row*COLS+col]);
         col_err_had_next[row] = col_err_had_next[row]
@@ -111,6 +122,8 @@ module bcp_sum_engine (
   // column register and its tag
   reg [    ROWS*TW-1:0] col_em_reg;
   reg [    ROWS*TW-1:0] col_had_reg;
+  reg [    ROWS*TW-1:0] raw_em_reg;
+  reg [    ROWS*TW-1:0] raw_had_reg;
   reg [(WINS+1)*TW-1:0] prev_em_reg;
   reg [       ROWS-1:0] col_err_reg;
   reg                   col_valid_reg;
@@ -119,6 +132,8 @@ module bcp_sum_engine (
   always @(posedge clk) begin
     col_em_reg  <= col_em_next;
     col_had_reg <= col_had_next;
+    raw_em_reg  <= raw_em_next;
+    raw_had_reg <= raw_had_next;
     prev_em_reg <= col_em_reg[TW+:(WINS+1)*TW];
     col_err_reg <= col_err_em_next | col_err_had_next;
   end
@@ -133,7 +148,7 @@ module bcp_sum_engine (
     end
   end
 
-  // column 0 pairs, straight from the image
+  // column 0 pairs and raw tower sums, straight from the images
   wire [PAIR_ROWS*PW-1:0] c0_ve_next;
   wire [PAIR_ROWS*PW-1:0] c0_vh_next;
   wire [        ROWS-1:0] c0_sat_next;
@@ -142,12 +157,16 @@ module bcp_sum_engine (
   reg  [PAIR_ROWS*PW-1:0] c0_vh_reg;
   reg  [        ROWS-1:0] c0_sat_reg;
   reg  [        ROWS-1:0] c0_err_reg;
+  wire [     ROWS*CW-1:0] c0_raw_next;
+  reg  [     ROWS*CW-1:0] c0_raw_reg;
 
   generate
     for (y = 0; y < ROWS; y = y + 1) begin : g_c0_tower
       assign c0_sat_next[y] = (s_image_towers[(y*COLS)*TW+:TW] == `BCP_TOWER_SAT)
           | (s_image_towers[((ROWS+y)*COLS)*TW+:TW] == `BCP_TOWER_SAT);
       assign c0_err_next[y] = s_image_link_err[y*COLS] | s_image_link_err[(ROWS+y)*COLS];
+      assign c0_raw_next[y*CW+:CW] = {1'b0, s_image_raw[(y*COLS)*TW+:TW]}
+          + {1'b0, s_image_raw[((ROWS+y)*COLS)*TW+:TW]};
     end
     for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_c0_pair
       assign c0_ve_next[y*PW+:PW] = {1'b0, s_image_towers[(y*COLS)*TW+:TW]}
@@ -162,12 +181,14 @@ module bcp_sum_engine (
     c0_vh_reg  <= c0_vh_next;
     c0_sat_reg <= c0_sat_next;
     c0_err_reg <= c0_err_next;
+    c0_raw_reg <= c0_raw_next;
   end
 
   // column 0 strips, roi halves and flags
   wire [     WINS*SW-1:0] c0_se;
   wire [     WINS*SW-1:0] c0_sh;
-  wire [PAIR_ROWS*SW-1:0] c0_w;
+  wire [     WINS*SW-1:0] c0_w;
+  wire [PAIR_ROWS*SW-1:0] c0_raw_w;
   wire [        WINS-1:0] c0_sat4;
   wire [        WINS-1:0] c0_err4;
 
@@ -177,9 +198,10 @@ module bcp_sum_engine (
       assign c0_sh[y*SW+:SW] = {1'b0, c0_vh_reg[y*PW+:PW]} + {1'b0, c0_vh_reg[(y+2)*PW+:PW]};
       assign c0_sat4[y] = |c0_sat_reg[y+:4];
       assign c0_err4[y] = |c0_err_reg[y+:4];
+      assign c0_w[y*SW+:SW] = {1'b0, c0_ve_reg[(y+1)*PW+:PW]} + {1'b0, c0_vh_reg[(y+1)*PW+:PW]};
     end
-    for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_c0_w
-      assign c0_w[y*SW+:SW] = {1'b0, c0_ve_reg[y*PW+:PW]} + {1'b0, c0_vh_reg[y*PW+:PW]};
+    for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_c0_raw_w
+      assign c0_raw_w[y*SW+:SW] = {1'b0, c0_raw_reg[y*CW+:CW]} + {1'b0, c0_raw_reg[(y+1)*CW+:CW]};
     end
   endgenerate
 
@@ -187,7 +209,9 @@ module bcp_sum_engine (
   wire [PAIR_ROWS*PW-1:0] ve_next;
   wire [PAIR_ROWS*PW-1:0] vh_next;
   wire [ (WINS+1)*PW-1:0] hp_next;
-  wire [PAIR_ROWS*SW-1:0] w_next;
+  wire [     WINS*SW-1:0] w_next;
+  wire [     ROWS*CW-1:0] raw_sum_next;
+  wire [PAIR_ROWS*SW-1:0] raw_w_next;
   wire [     WINS*SW-1:0] se_next;
   wire [     WINS*SW-1:0] sh_next;
   wire [     WINS*PW-1:0] me_next;
@@ -204,7 +228,18 @@ module bcp_sum_engine (
     for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_pair
       assign ve_next[y*PW+:PW] = {1'b0, col_em_reg[y*TW+:TW]} + {1'b0, col_em_reg[(y+1)*TW+:TW]};
       assign vh_next[y*PW+:PW] = {1'b0, col_had_reg[y*TW+:TW]} + {1'b0, col_had_reg[(y+1)*TW+:TW]};
-      assign w_next[y*SW+:SW]  = {1'b0, ve_next[y*PW+:PW]} + {1'b0, vh_next[y*PW+:PW]};
+    end
+    // corrected 2x1x2 sums, window rows only
+    for (y = 0; y < WINS; y = y + 1) begin : g_w
+      assign w_next[y*SW+:SW] = {1'b0, ve_next[(y+1)*PW+:PW]} + {1'b0, vh_next[(y+1)*PW+:PW]};
+    end
+    // raw 2x1x2 sums, every row
+    for (y = 0; y < ROWS; y = y + 1) begin : g_raw_sum
+      assign raw_sum_next[y*CW+:CW] = {1'b0, raw_em_reg[y*TW+:TW]} + {1'b0, raw_had_reg[y*TW+:TW]};
+    end
+    for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_raw_w
+      assign raw_w_next[y*SW+:SW] = {1'b0, raw_sum_next[y*CW+:CW]}
+          + {1'b0, raw_sum_next[(y+1)*CW+:CW]};
     end
     // eta pairs of rows 1 to 17 between the previous column and this one
     for (y = 0; y <= WINS; y = y + 1) begin : g_eta_pair
@@ -223,7 +258,8 @@ module bcp_sum_engine (
   reg [     WINS*PW-1:0] ve_s1_reg;
   reg [     WINS*PW-1:0] vh_s1_reg;
   reg [ (WINS+1)*PW-1:0] hp_s1_reg;
-  reg [PAIR_ROWS*SW-1:0] w_s1_reg;
+  reg [     WINS*SW-1:0] w_s1_reg;
+  reg [PAIR_ROWS*SW-1:0] raw_w_s1_reg;
   reg [     WINS*SW-1:0] se_s1_reg;
   reg [     WINS*SW-1:0] sh_s1_reg;
   reg [     WINS*PW-1:0] me_s1_reg;
@@ -234,16 +270,17 @@ module bcp_sum_engine (
   reg [          XW-1:0] s1_x_reg;
 
   always @(posedge clk) begin
-    ve_s1_reg   <= ve_next[PW+:WINS*PW];
-    vh_s1_reg   <= vh_next[PW+:WINS*PW];
-    hp_s1_reg   <= hp_next;
-    w_s1_reg    <= w_next;
-    se_s1_reg   <= se_next;
-    sh_s1_reg   <= sh_next;
-    me_s1_reg   <= me_next;
-    mh_s1_reg   <= mh_next;
-    sat4_s1_reg <= sat4_next;
-    err4_s1_reg <= err4_next;
+    ve_s1_reg    <= ve_next[PW+:WINS*PW];
+    vh_s1_reg    <= vh_next[PW+:WINS*PW];
+    hp_s1_reg    <= hp_next;
+    w_s1_reg     <= w_next;
+    raw_w_s1_reg <= raw_w_next;
+    se_s1_reg    <= se_next;
+    sh_s1_reg    <= sh_next;
+    me_s1_reg    <= me_next;
+    mh_s1_reg    <= mh_next;
+    sat4_s1_reg  <= sat4_next;
+    err4_s1_reg  <= err4_next;
   end
 
   always @(posedge clk) begin
@@ -265,7 +302,9 @@ module bcp_sum_engine (
   reg  [     WINS*PW-1:0] vh_d1_reg;
   reg  [     WINS*PW-1:0] vh_d2_reg;
   reg  [ (WINS+1)*PW-1:0] hp_d1_reg;
-  reg  [PAIR_ROWS*SW-1:0] w_d1_reg;
+  reg  [     WINS*SW-1:0] w_d1_reg;
+  reg  [     WINS*SW-1:0] w_d2_reg;
+  reg  [PAIR_ROWS*SW-1:0] raw_w_d1_reg;
   reg  [     WINS*SW-1:0] se_d1_reg;
   reg  [     WINS*SW-1:0] sh_d1_reg;
   reg  [        WINS-1:0] sat4_d1_reg;
@@ -283,22 +322,25 @@ module bcp_sum_engine (
     vh_d1_reg   <= vh_s1_reg;
     vh_d2_reg   <= vh_d1_reg;
     hp_d1_reg   <= hp_s1_reg;
+    w_d2_reg    <= w_d1_reg;
     sat4_d2_reg <= sat4_d1_reg;
     sat4_d3_reg <= sat4_d2_reg;
     err4_d2_reg <= err4_d1_reg;
     err4_d3_reg <= err4_d2_reg;
     if (inject_c0) begin
-      w_d1_reg    <= c0_w;
-      se_d1_reg   <= c0_se;
-      sh_d1_reg   <= c0_sh;
-      sat4_d1_reg <= c0_sat4;
-      err4_d1_reg <= c0_err4;
+      w_d1_reg     <= c0_w;
+      raw_w_d1_reg <= c0_raw_w;
+      se_d1_reg    <= c0_se;
+      sh_d1_reg    <= c0_sh;
+      sat4_d1_reg  <= c0_sat4;
+      err4_d1_reg  <= c0_err4;
     end else begin
-      w_d1_reg    <= w_s1_reg;
-      se_d1_reg   <= se_s1_reg;
-      sh_d1_reg   <= sh_s1_reg;
-      sat4_d1_reg <= sat4_s1_reg;
-      err4_d1_reg <= err4_s1_reg;
+      w_d1_reg     <= w_s1_reg;
+      raw_w_d1_reg <= raw_w_s1_reg;
+      se_d1_reg    <= se_s1_reg;
+      sh_d1_reg    <= sh_s1_reg;
+      sat4_d1_reg  <= sat4_s1_reg;
+      err4_d1_reg  <= err4_s1_reg;
     end
   end
 
@@ -333,6 +375,7 @@ module bcp_sum_engine (
   wire [        WINS*RW-1:0] had_ring_next;
   wire [       WINS*HCW-1:0] had_core_next;
   wire [ `BCP_ROI_COL_W-1:0] roi_next_next;
+  wire [      WINS*ROIW-1:0] roi_core_next;
   wire [           WINS-1:0] sat_next;
   wire [           WINS-1:0] err_next;
   wire [`BCP_EM_PAIRS_W-1:0] em_pairs_next;
@@ -350,9 +393,11 @@ module bcp_sum_engine (
       assign em_pairs_next[y*4*PW+PW+:PW] = ve_d1_reg[y*PW+:PW];
       assign em_pairs_next[y*4*PW+2*PW+:PW] = hp_d1_reg[y*PW+:PW];
       assign em_pairs_next[y*4*PW+3*PW+:PW] = hp_d1_reg[(y+1)*PW+:PW];
+      assign roi_core_next[y*ROIW+:ROIW] = {2'b0, w_d1_reg[y*SW+:SW]} + {2'b0, w_d2_reg[y*SW+:SW]};
     end
     for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_roi
-      assign roi_next_next[y*ROIW+:ROIW] = {2'b0, w_s1_reg[y*SW+:SW]} + {2'b0, w_d1_reg[y*SW+:SW]};
+      assign roi_next_next[y*ROIW+:ROIW] = {2'b0, raw_w_s1_reg[y*SW+:SW]}
+          + {2'b0, raw_w_d1_reg[y*SW+:SW]};
     end
   endgenerate
 
@@ -363,6 +408,7 @@ module bcp_sum_engine (
   reg [ `BCP_ROI_COL_W-1:0] roi_prev_reg;
   reg [ `BCP_ROI_COL_W-1:0] roi_cur_reg;
   reg [ `BCP_ROI_COL_W-1:0] roi_next_reg;
+  reg [      WINS*ROIW-1:0] roi_core_reg;
   reg [           WINS-1:0] sat_reg;
   reg [           WINS-1:0] err_reg;
 
@@ -374,6 +420,7 @@ module bcp_sum_engine (
     roi_next_reg <= roi_next_next;
     roi_cur_reg  <= roi_next_reg;
     roi_prev_reg <= roi_cur_reg;
+    roi_core_reg <= roi_core_next;
     sat_reg      <= sat_next;
     err_reg      <= err_next;
   end
@@ -416,6 +463,7 @@ module bcp_sum_engine (
   assign m_roi_prev                          = roi_prev_reg;
   assign m_roi_cur                           = roi_cur_reg;
   assign m_roi_next                          = roi_next_reg;
+  assign m_roi_core                          = roi_core_reg;
   assign m_sat                               = sat_reg;
   assign m_link_err                          = err_reg;
   assign {m_bunch, m_seq, m_token, m_zeroed} = meta_out_reg;

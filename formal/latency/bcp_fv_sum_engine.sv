@@ -5,6 +5,7 @@ module bcp_fv_sum_engine (
     input wire                      rst_n,
     input wire                      s_image_valid,
     input wire [  `BCP_IMAGE_W-1:0] s_image_towers,
+    input wire [  `BCP_IMAGE_W-1:0] s_image_raw,
     input wire [  `BCP_NUM_POS-1:0] s_image_link_err,
     input wire [  `BCP_BUNCH_W-1:0] s_image_bunch,
     input wire [    `BCP_SEQ_W-1:0] s_image_seq,
@@ -18,27 +19,29 @@ module bcp_fv_sum_engine (
   localparam DEPTH = LATENCY + COLS - 1;
   localparam HISTORY = LATENCY + WORDS;
 
-  wire                        valid;
-  wire [      `BCP_COL_W-1:0] col;
-  wire [ `BCP_EM_PAIRS_W-1:0] em_pairs;
-  wire [`BCP_HAD_CORES_W-1:0] had_core;
-  wire [    `BCP_RINGS_W-1:0] em_ring;
-  wire [    `BCP_RINGS_W-1:0] had_ring;
-  wire [  `BCP_ROI_COL_W-1:0] roi_prev;
-  wire [  `BCP_ROI_COL_W-1:0] roi_cur;
-  wire [  `BCP_ROI_COL_W-1:0] roi_next;
-  wire [`BCP_WIN_PER_COL-1:0] sat;
-  wire [`BCP_WIN_PER_COL-1:0] link_err;
-  wire [    `BCP_BUNCH_W-1:0] bunch;
-  wire [      `BCP_SEQ_W-1:0] seq;
-  wire                        token;
-  wire [  `BCP_NUM_LINKS-1:0] zeroed;
+  wire                                   valid;
+  wire [                 `BCP_COL_W-1:0] col;
+  wire [            `BCP_EM_PAIRS_W-1:0] em_pairs;
+  wire [           `BCP_HAD_CORES_W-1:0] had_core;
+  wire [               `BCP_RINGS_W-1:0] em_ring;
+  wire [               `BCP_RINGS_W-1:0] had_ring;
+  wire [             `BCP_ROI_COL_W-1:0] roi_prev;
+  wire [             `BCP_ROI_COL_W-1:0] roi_cur;
+  wire [             `BCP_ROI_COL_W-1:0] roi_next;
+  wire [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] roi_core;
+  wire [           `BCP_WIN_PER_COL-1:0] sat;
+  wire [           `BCP_WIN_PER_COL-1:0] link_err;
+  wire [               `BCP_BUNCH_W-1:0] bunch;
+  wire [                 `BCP_SEQ_W-1:0] seq;
+  wire                                   token;
+  wire [             `BCP_NUM_LINKS-1:0] zeroed;
 
   bcp_sum_engine dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .s_image_valid   (s_image_valid),
       .s_image_towers  (s_image_towers),
+      .s_image_raw     (s_image_raw),
       .s_image_link_err(s_image_link_err),
       .s_image_bunch   (s_image_bunch),
       .s_image_seq     (s_image_seq),
@@ -53,6 +56,7 @@ module bcp_fv_sum_engine (
       .m_roi_prev      (roi_prev),
       .m_roi_cur       (roi_cur),
       .m_roi_next      (roi_next),
+      .m_roi_core      (roi_core),
       .m_sat           (sat),
       .m_link_err      (link_err),
       .m_bunch         (bunch),
