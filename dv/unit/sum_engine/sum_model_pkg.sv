@@ -7,9 +7,13 @@ package sum_model_pkg;
   localparam int COLS = 8;
   localparam int ROI_ROWS = 18;
   localparam int TOWER_SAT = 1023;
+  localparam int RINGS = 2 * ENV_ETA;
 
+  // tower holds the corrected image, raw the image before the pile-up subtraction
   class image_c;
     int unsigned tower   [NUM_POS];
+    int unsigned raw     [NUM_POS];
+    int unsigned pileup  [  RINGS];
     bit          link_err[NUM_POS];
     int unsigned bunch;
     int unsigned seq;
@@ -43,9 +47,33 @@ package sum_model_pkg;
           had(p, e + 1) + had(p + 1, e + 1);
     endfunction
 
+    // rroi(p, e), the RoI core of the raw image
+    function int unsigned rroi(int p, int e);
+      int unsigned sum = 0;
+      for (int layer = 0; layer < 2; layer++)
+      for (int dp = 0; dp <= 1; dp++)
+      for (int de = 0; de <= 1; de++) sum += raw[pos(layer, p+dp, e+de)];
+      return sum;
+    endfunction
+
+    // every tower of ring (layer, eta column) less its estimate, a saturated tower kept
+    function void subtract();
+      for (int i = 0; i < NUM_POS; i++) begin
+        int unsigned estimate = pileup[(i/(ENV_PHI*ENV_ETA))*ENV_ETA+i%ENV_ETA];
+        if (raw[i] == TOWER_SAT) tower[i] = TOWER_SAT;
+        else tower[i] = (raw[i] > estimate) ? raw[i] - estimate : 0;
+      end
+    endfunction
+
     function logic [4179:0] towers_bits();
       logic [4179:0] bits;
       for (int i = 0; i < NUM_POS; i++) bits[10*i+:10] = tower[i][9:0];
+      return bits;
+    endfunction
+
+    function logic [4179:0] raw_bits();
+      logic [4179:0] bits;
+      for (int i = 0; i < NUM_POS; i++) bits[10*i+:10] = raw[i][9:0];
       return bits;
     endfunction
 
@@ -63,7 +91,9 @@ package sum_model_pkg;
     int unsigned had_core[WINS];
     int unsigned em_ring [WINS];
     int unsigned had_ring[WINS];
-    int unsigned roi     [   3] [ROI_ROWS];
+    int unsigned roi     [WINS];
+    // raw RoI cores of the previous, this and the next window column, p' = -1 to 16
+    int unsigned rroi    [   3] [ROI_ROWS];
     bit          sat     [WINS];
     bit          err     [WINS];
 
@@ -76,6 +106,7 @@ package sum_model_pkg;
         pair[p][2] = img.em(p, c) + img.em(p, c + 1);
         pair[p][3] = img.em(p + 1, c) + img.em(p + 1, c + 1);
         had_core[p] = img.had(p, c) + img.had(p + 1, c) + img.had(p, c + 1) + img.had(p + 1, c + 1);
+        roi[p] = img.roi(p, c);
         sat[p] = 0;
         err[p] = 0;
         for (int dp = -1; dp <= 2; dp++) begin
@@ -96,7 +127,7 @@ package sum_model_pkg;
         had_ring[p] = had4;
       end
       for (int k = 0; k < 3; k++)
-      for (int r = 0; r < ROI_ROWS; r++) roi[k][r] = img.roi(r - 1, c - 1 + k);
+      for (int r = 0; r < ROI_ROWS; r++) rroi[k][r] = img.rroi(r - 1, c - 1 + k);
     endfunction
 
     function logic [703:0] pairs_bits();
@@ -116,8 +147,12 @@ package sum_model_pkg;
       for (int p = 0; p < WINS; p++) had_ring_bits[14*p+:14] = had_ring[p][13:0];
     endfunction
 
-    function logic [251:0] roi_bits(int k);
-      for (int r = 0; r < ROI_ROWS; r++) roi_bits[14*r+:14] = roi[k][r][13:0];
+    function logic [223:0] roi_bits();
+      for (int p = 0; p < WINS; p++) roi_bits[14*p+:14] = roi[p][13:0];
+    endfunction
+
+    function logic [251:0] rroi_bits(int k);
+      for (int r = 0; r < ROI_ROWS; r++) rroi_bits[14*r+:14] = rroi[k][r][13:0];
     endfunction
 
     function logic [15:0] sat_bits();
@@ -193,6 +228,21 @@ package sum_model_pkg;
         end
         default: $fatal(1, "unknown image kind %s", kind);
       endcase
+      // the kind is drawn as the raw image, then corrected with no, one common or a random
+      // estimate per ring, mostly small and now and then up to the full range
+      img.raw = img.tower;
+      begin
+        int mode = rnd(4);
+        int unsigned common = rnd(64);
+        foreach (img.pileup[r]) begin
+          case (mode)
+            0: img.pileup[r] = 0;
+            1: img.pileup[r] = common;
+            default: img.pileup[r] = (rnd(8) == 0) ? rnd(1024) : rnd(48);
+          endcase
+        end
+      end
+      img.subtract();
       case (rnd(
           4
       ))

@@ -3,30 +3,32 @@
 module tb;
   import sum_model_pkg::*;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic                        s_image_valid = 1'b0;
-  logic [    `BCP_IMAGE_W-1:0] s_image_towers = '0;
-  logic [    `BCP_NUM_POS-1:0] s_image_link_err = '0;
-  logic [    `BCP_BUNCH_W-1:0] s_image_bunch = '0;
-  logic [      `BCP_SEQ_W-1:0] s_image_seq = '0;
-  logic                        s_image_token = 1'b0;
-  logic [  `BCP_NUM_LINKS-1:0] s_image_zeroed = '0;
-  wire                         m_valid;
-  wire  [      `BCP_COL_W-1:0] m_col;
-  wire  [ `BCP_EM_PAIRS_W-1:0] m_em_pairs;
-  wire  [`BCP_HAD_CORES_W-1:0] m_had_core;
-  wire  [    `BCP_RINGS_W-1:0] m_em_ring;
-  wire  [    `BCP_RINGS_W-1:0] m_had_ring;
-  wire  [  `BCP_ROI_COL_W-1:0] m_roi_prev;
-  wire  [  `BCP_ROI_COL_W-1:0] m_roi_cur;
-  wire  [  `BCP_ROI_COL_W-1:0] m_roi_next;
-  wire  [`BCP_WIN_PER_COL-1:0] m_sat;
-  wire  [`BCP_WIN_PER_COL-1:0] m_link_err;
-  wire  [    `BCP_BUNCH_W-1:0] m_bunch;
-  wire  [      `BCP_SEQ_W-1:0] m_seq;
-  wire                         m_token;
-  wire  [  `BCP_NUM_LINKS-1:0] m_zeroed;
+  logic                                   clk = 1'b0;
+  logic                                   rst_n = 1'b0;
+  logic                                   s_image_valid = 1'b0;
+  logic [               `BCP_IMAGE_W-1:0] s_image_towers = '0;
+  logic [               `BCP_IMAGE_W-1:0] s_image_raw = '0;
+  logic [               `BCP_NUM_POS-1:0] s_image_link_err = '0;
+  logic [               `BCP_BUNCH_W-1:0] s_image_bunch = '0;
+  logic [                 `BCP_SEQ_W-1:0] s_image_seq = '0;
+  logic                                   s_image_token = 1'b0;
+  logic [             `BCP_NUM_LINKS-1:0] s_image_zeroed = '0;
+  wire                                    m_valid;
+  wire  [                 `BCP_COL_W-1:0] m_col;
+  wire  [            `BCP_EM_PAIRS_W-1:0] m_em_pairs;
+  wire  [           `BCP_HAD_CORES_W-1:0] m_had_core;
+  wire  [               `BCP_RINGS_W-1:0] m_em_ring;
+  wire  [               `BCP_RINGS_W-1:0] m_had_ring;
+  wire  [             `BCP_ROI_COL_W-1:0] m_roi_prev;
+  wire  [             `BCP_ROI_COL_W-1:0] m_roi_cur;
+  wire  [             `BCP_ROI_COL_W-1:0] m_roi_next;
+  wire  [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] m_roi_core;
+  wire  [           `BCP_WIN_PER_COL-1:0] m_sat;
+  wire  [           `BCP_WIN_PER_COL-1:0] m_link_err;
+  wire  [               `BCP_BUNCH_W-1:0] m_bunch;
+  wire  [                 `BCP_SEQ_W-1:0] m_seq;
+  wire                                    m_token;
+  wire  [             `BCP_NUM_LINKS-1:0] m_zeroed;
 
   always #1.25 clk = ~clk;
 
@@ -35,6 +37,7 @@ module tb;
       .rst_n           (rst_n),
       .s_image_valid   (s_image_valid),
       .s_image_towers  (s_image_towers),
+      .s_image_raw     (s_image_raw),
       .s_image_link_err(s_image_link_err),
       .s_image_bunch   (s_image_bunch),
       .s_image_seq     (s_image_seq),
@@ -49,6 +52,7 @@ module tb;
       .m_roi_prev      (m_roi_prev),
       .m_roi_cur       (m_roi_cur),
       .m_roi_next      (m_roi_next),
+      .m_roi_core      (m_roi_core),
       .m_sat           (m_sat),
       .m_link_err      (m_link_err),
       .m_bunch         (m_bunch),
@@ -69,6 +73,7 @@ module tb;
     int      errors             = 0;
     int      columns            = 0;
     int      added              = 0;
+    int      raw_differs        = 0;
     int      kinds[string];
 
     function void add(image_c img, longint image_cycle);
@@ -120,9 +125,11 @@ module tb;
         if (m_had_core !== s.had_core_bits()) report("had core", x, s.had_core_bits(), m_had_core);
         if (m_em_ring !== s.em_ring_bits()) report("em ring", x, s.em_ring_bits(), m_em_ring);
         if (m_had_ring !== s.had_ring_bits()) report("had ring", x, s.had_ring_bits(), m_had_ring);
-        if (m_roi_prev !== s.roi_bits(0)) report("roi prev", x, s.roi_bits(0), m_roi_prev);
-        if (m_roi_cur !== s.roi_bits(1)) report("roi cur", x, s.roi_bits(1), m_roi_cur);
-        if (m_roi_next !== s.roi_bits(2)) report("roi next", x, s.roi_bits(2), m_roi_next);
+        if (m_roi_prev !== s.rroi_bits(0)) report("raw roi prev", x, s.rroi_bits(0), m_roi_prev);
+        if (m_roi_cur !== s.rroi_bits(1)) report("raw roi cur", x, s.rroi_bits(1), m_roi_cur);
+        if (m_roi_next !== s.rroi_bits(2)) report("raw roi next", x, s.rroi_bits(2), m_roi_next);
+        if (m_roi_core !== s.roi_bits()) report("roi core", x, s.roi_bits(), m_roi_core);
+        if (s.roi_bits() != s.rroi_bits(1) [14+:224]) raw_differs++;
         if (m_sat !== s.sat_bits()) report("saturation", x, s.sat_bits(), m_sat);
         if (m_link_err !== s.err_bits()) report("link error", x, s.err_bits(), m_link_err);
         if (m_bunch !== 12'(x.img.bunch) || m_seq !== 10'(x.img.seq) || m_token !== x.img.token
@@ -159,6 +166,9 @@ module tb;
     for (int i = 0; i < `BCP_IMAGE_W / 32 + 1; i++) begin
       if (32 * i + 31 < `BCP_IMAGE_W) s_image_towers[32*i+:32] = $urandom;
     end
+    for (int i = 0; i < `BCP_IMAGE_W / 32 + 1; i++) begin
+      if (32 * i + 31 < `BCP_IMAGE_W) s_image_raw[32*i+:32] = $urandom;
+    end
     s_image_link_err = {14{$urandom}};
     s_image_bunch = 12'($urandom);
   endtask
@@ -166,6 +176,7 @@ module tb;
   task automatic send(image_c img, int gap);
     s_image_valid    = 1'b1;
     s_image_towers   = img.towers_bits();
+    s_image_raw      = img.raw_bits();
     s_image_link_err = img.err_bits();
     s_image_bunch    = 12'(img.bunch);
     s_image_seq      = 10'(img.seq);
@@ -235,7 +246,9 @@ module tb;
       sb.errors++;
     end
     foreach (sb.kinds[k]) $display("  %s: %0d columns", k, sb.kinds[k]);
-    if (sb.errors == 0 && sb.columns == sb.added && sb.columns >= images * COLS) begin
+    $display("  %0d columns with corrected RoI cores other than the raw ones", sb.raw_differs);
+    if (sb.errors == 0 && sb.columns == sb.added && sb.columns >= images * COLS
+        && sb.raw_differs > 0) begin
       $display("TEST PASSED (%0d columns checked)", sb.columns);
     end else begin
       $error("TEST FAILED: %0d errors, %0d columns checked", sb.errors, sb.columns);
