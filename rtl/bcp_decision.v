@@ -4,22 +4,23 @@ module bcp_decision (
     input wire clk,
     input wire rst_n,
 
-    input wire                        s_valid,
-    input wire [      `BCP_COL_W-1:0] s_col,
-    input wire [ `BCP_EM_PAIRS_W-1:0] s_em_pairs,
-    input wire [`BCP_HAD_CORES_W-1:0] s_had_core,
-    input wire [    `BCP_RINGS_W-1:0] s_em_ring,
-    input wire [    `BCP_RINGS_W-1:0] s_had_ring,
-    input wire [  `BCP_ROI_COL_W-1:0] s_roi_prev,
-    input wire [  `BCP_ROI_COL_W-1:0] s_roi_cur,
-    input wire [  `BCP_ROI_COL_W-1:0] s_roi_next,
-    input wire [`BCP_WIN_PER_COL-1:0] s_sat,
-    input wire [`BCP_WIN_PER_COL-1:0] s_link_err,
-    input wire [    `BCP_BUNCH_W-1:0] s_bunch,
-    input wire [      `BCP_SEQ_W-1:0] s_seq,
-    input wire                        s_token,
-    input wire [  `BCP_NUM_LINKS-1:0] s_zeroed,
-    input wire                        commit_pending,
+    input wire                                   s_valid,
+    input wire [                 `BCP_COL_W-1:0] s_col,
+    input wire [            `BCP_EM_PAIRS_W-1:0] s_em_pairs,
+    input wire [           `BCP_HAD_CORES_W-1:0] s_had_core,
+    input wire [               `BCP_RINGS_W-1:0] s_em_ring,
+    input wire [               `BCP_RINGS_W-1:0] s_had_ring,
+    input wire [             `BCP_ROI_COL_W-1:0] s_roi_prev,
+    input wire [             `BCP_ROI_COL_W-1:0] s_roi_cur,
+    input wire [             `BCP_ROI_COL_W-1:0] s_roi_next,
+    input wire [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] s_roi_core,
+    input wire [           `BCP_WIN_PER_COL-1:0] s_sat,
+    input wire [           `BCP_WIN_PER_COL-1:0] s_link_err,
+    input wire [               `BCP_BUNCH_W-1:0] s_bunch,
+    input wire [                 `BCP_SEQ_W-1:0] s_seq,
+    input wire                                   s_token,
+    input wire [             `BCP_NUM_LINKS-1:0] s_zeroed,
+    input wire                                   commit_pending,
 
     input wire [  `BCP_SHAPE_CODES_W-1:0] s_concentration,
     input wire [  `BCP_SHAPE_CODES_W-1:0] s_width,
@@ -66,7 +67,7 @@ module bcp_decision (
   localparam IW = `BCP_ISO_THR_W;
   localparam META_W = `BCP_BUNCH_W + `BCP_SEQ_W + 1 + `BCP_NUM_LINKS;
   localparam SUMS_W = `BCP_EM_PAIRS_W + `BCP_HAD_CORES_W + 2 * `BCP_RINGS_W;
-  localparam IN_W = `BCP_COL_W + SUMS_W + 3 * `BCP_ROI_COL_W + 2 * WINS + META_W;
+  localparam IN_W = `BCP_COL_W + SUMS_W + 3 * `BCP_ROI_COL_W + WINS * ROIW + 2 * WINS + META_W;
 
   localparam CODE_W = `BCP_SHAPE_CODE_W;
   localparam TESTS = `BCP_NUM_SHAPE_TESTS;
@@ -129,6 +130,7 @@ module bcp_decision (
   wire [  `BCP_ROI_COL_W-1:0] d_roi_prev;
   wire [  `BCP_ROI_COL_W-1:0] d_roi_cur;
   wire [  `BCP_ROI_COL_W-1:0] d_roi_next;
+  wire [       WINS*ROIW-1:0] d_roi_core;
   wire [            WINS-1:0] d_sat;
   wire [            WINS-1:0] d_link_err;
   wire [          META_W-1:0] d_meta;
@@ -152,6 +154,7 @@ module bcp_decision (
       s_roi_prev,
       s_roi_cur,
       s_roi_next,
+      s_roi_core,
       s_sat,
       s_link_err,
       s_bunch,
@@ -164,7 +167,7 @@ module bcp_decision (
 
   assign d_valid = delay_valid_reg[1];
   assign {d_col, d_em_pairs, d_had_core, d_em_ring, d_had_ring, d_roi_prev, d_roi_cur, d_roi_next,
-          d_sat, d_link_err, d_meta} = delay_second_reg;
+          d_roi_core, d_sat, d_link_err, d_meta} = delay_second_reg;
   assign d_token = d_meta[`BCP_NUM_LINKS];
 
   // active thresholds
@@ -195,6 +198,7 @@ module bcp_decision (
   end
 
   // stage 1, pair maxima and declustering
+  // the local-maximum test compares the raw cores, the object reports the corrected one
 
   wire [  WINS*PW-1:0] max01_next;
   wire [  WINS*PW-1:0] max23_next;
@@ -231,7 +235,7 @@ module bcp_decision (
           (centre >= d_roi_cur[p*ROIW+:ROIW]) &&
           (centre >= d_roi_next[p*ROIW+:ROIW]) &&
           (centre >= d_roi_prev[(p+1)*ROIW+:ROIW]);
-      assign roi_next[p*ROIW+:ROIW] = centre;
+      assign roi_next[p*ROIW+:ROIW] = d_roi_core[p*ROIW+:ROIW];
     end
   endgenerate
 
