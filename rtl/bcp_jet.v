@@ -4,14 +4,14 @@ module bcp_jet (
     input wire clk,
     input wire rst_n,
 
-    input wire                        s_sums_valid,
-    input wire [      `BCP_COL_W-1:0] s_sums_col,
-    input wire [    `BCP_RINGS_W-1:0] s_em_ring,
-    input wire [    `BCP_RINGS_W-1:0] s_had_ring,
-    input wire [  `BCP_ROI_COL_W-1:0] s_roi_cur,
-    input wire [`BCP_WIN_PER_COL-1:0] s_sat,
-    input wire [`BCP_WIN_PER_COL-1:0] s_link_err,
-    input wire                        s_sums_token,
+    input wire                                   s_sums_valid,
+    input wire [                 `BCP_COL_W-1:0] s_sums_col,
+    input wire [               `BCP_RINGS_W-1:0] s_em_ring,
+    input wire [               `BCP_RINGS_W-1:0] s_had_ring,
+    input wire [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] s_roi_core,
+    input wire [           `BCP_WIN_PER_COL-1:0] s_sat,
+    input wire [           `BCP_WIN_PER_COL-1:0] s_link_err,
+    input wire                                   s_sums_token,
 
     input wire                        s_dec_valid,
     input wire [      `BCP_COL_W-1:0] s_dec_col,
@@ -194,13 +194,11 @@ module bcp_jet (
   localparam DELAY = `BCP_SHAPE_SCHEDULE_SHIFT;
   localparam DELAY_W = 2 * `BCP_RINGS_W + WINS * ROIW + 2 * WINS + `BCP_COL_W + 1;
 
-  wire [WINS*ROIW-1:0] roi_in = s_roi_cur[(WINS+1)*ROIW-1:ROIW];
-
   reg [DELAY*DELAY_W-1:0] delay_reg;
   reg [DELAY-1:0] delay_valid_reg;
   wire [DELAY:0] delay_valid_chain = {delay_valid_reg, s_sums_valid};
   wire [(DELAY+1)*DELAY_W-1:0] delay_chain = {
-    delay_reg, s_em_ring, s_had_ring, roi_in, s_sat, s_link_err, s_sums_col, s_sums_token
+    delay_reg, s_em_ring, s_had_ring, s_roi_core, s_sat, s_link_err, s_sums_col, s_sums_token
   };
 
   always @(posedge clk) begin
@@ -217,14 +215,14 @@ module bcp_jet (
 
   wire [`BCP_RINGS_W-1:0] em_ring;
   wire [`BCP_RINGS_W-1:0] had_ring;
-  wire [   WINS*ROIW-1:0] roi_cur;
+  wire [   WINS*ROIW-1:0] roi_core;
   wire [        WINS-1:0] sat;
   wire [        WINS-1:0] link_err;
   wire [  `BCP_COL_W-1:0] sums_col;
   wire                    sums_token;
   wire                    sums_valid = delay_valid_chain[DELAY];
 
-  assign {em_ring, had_ring, roi_cur, sat, link_err, sums_col, sums_token} =
+  assign {em_ring, had_ring, roi_core, sat, link_err, sums_col, sums_token} =
       delay_chain[DELAY*DELAY_W+:DELAY_W];
 
   // stage a, ring sum
@@ -247,7 +245,7 @@ module bcp_jet (
 
   always @(posedge clk) begin
     ring_sum_a_reg <= ring_sum_next;
-    roi_a_reg      <= roi_cur;
+    roi_a_reg      <= roi_core;
     sat_a_reg      <= sat;
     err_a_reg      <= link_err;
     col_a_reg      <= sums_col;
@@ -470,11 +468,9 @@ module bcp_jet (
   assign m_mults    = mults_reg;
   assign m_overflow = overflow_reg;
 
-  // rows 0 and 17 of the RoI column belong to the neighbor windows
+  // register data above the threshold field
   wire unused_inputs;
 
-  assign unused_inputs = &{
-    1'b0, s_roi_cur[ROIW-1:0], s_roi_cur[(WINS+1)*ROIW+:ROIW], s_reg_wdata[DW-1:TW]
-  };
+  assign unused_inputs = &{1'b0, s_reg_wdata[DW-1:TW]};
 
 endmodule
