@@ -1,26 +1,31 @@
 `include "bcp_defines.vh"
 
 module bcp_jet_sva (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 s_sums_valid,
-    input logic [               `BCP_COL_W-1:0] s_sums_col,
-    input logic                                 s_sums_token,
-    input logic                                 s_dec_valid,
-    input logic [               `BCP_COL_W-1:0] s_dec_col,
-    input logic [         `BCP_WIN_PER_COL-1:0] s_local_max,
-    input logic                                 commit_pending,
-    input logic                                 load_done,
-    input logic [`BCP_SHAPE_SCHEDULE_SHIFT-1:0] delay_valid,
-    input logic                                 m_valid,
-    input logic [              `BCP_JETS_W-1:0] m_jets,
-    input logic                                 m_overflow,
-    input logic                                 s_reg_sel,
-    input logic                                 s_reg_read,
-    input logic                                 s_reg_write,
-    input logic [          `BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic                                 m_reg_ack,
-    input logic                                 m_reg_err
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      s_sums_valid,
+    input logic [                    `BCP_COL_W-1:0] s_sums_col,
+    input logic                                      s_sums_token,
+    input logic [                  `BCP_RINGS_W-1:0] s_em_ring,
+    input logic [                  `BCP_RINGS_W-1:0] s_had_ring,
+    input logic [   `BCP_WIN_PER_COL*`BCP_ROI_W-1:0] s_roi_core,
+    input logic                                      jet_et_valid,
+    input logic [`BCP_WIN_PER_COL*`BCP_JET_ET_W-1:0] jet_et,
+    input logic                                      s_dec_valid,
+    input logic [                    `BCP_COL_W-1:0] s_dec_col,
+    input logic [              `BCP_WIN_PER_COL-1:0] s_local_max,
+    input logic                                      commit_pending,
+    input logic                                      load_done,
+    input logic [     `BCP_SHAPE_SCHEDULE_SHIFT-1:0] delay_valid,
+    input logic                                      m_valid,
+    input logic [                   `BCP_JETS_W-1:0] m_jets,
+    input logic                                      m_overflow,
+    input logic                                      s_reg_sel,
+    input logic                                      s_reg_read,
+    input logic                                      s_reg_write,
+    input logic [               `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic                                      m_reg_ack,
+    input logic                                      m_reg_err
 );
 
   localparam int WINDOWS = `BCP_WIN_PER_COL;
@@ -60,6 +65,26 @@ module bcp_jet_sva (
   // reset clears the column delay, so no column follows it
   a_reset_clears_delay :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> delay_valid == '0);
+
+  // jet ET of every window from the corrected core and the two rings of its column, two
+  // stages after the column delay
+  localparam int RING_W = `BCP_RING_W;
+  localparam int ROI_W = `BCP_ROI_W;
+  localparam int ET_W = `BCP_JET_ET_W;
+  localparam int ET_DELAY = SUMS_DELAY + 2;
+
+  logic [WINDOWS*ET_W-1:0] column_et;
+
+  always_comb begin
+    for (int p = 0; p < WINDOWS; p++)
+    column_et[p*ET_W+:ET_W] = ET_W'(s_em_ring[p*RING_W+:RING_W])
+        + ET_W'(s_had_ring[p*RING_W+:RING_W]) + ET_W'(s_roi_core[p*ROI_W+:ROI_W]);
+  end
+
+  a_jet_et :
+  assert property (s_sums_valid |-> ##ET_DELAY jet_et_valid && jet_et == $past(
+      column_et, ET_DELAY
+  ));
 
   // at most one local maximum in each group
   logic [WINDOWS-1:0] even_local_max;
@@ -189,6 +214,11 @@ bind bcp_jet bcp_jet_sva u_jet_sva (
     .s_sums_valid  (s_sums_valid),
     .s_sums_col    (s_sums_col),
     .s_sums_token  (s_sums_token),
+    .s_em_ring     (s_em_ring),
+    .s_had_ring    (s_had_ring),
+    .s_roi_core    (s_roi_core),
+    .jet_et_valid  (valid_b_reg),
+    .jet_et        (jet_et_b_reg),
     .s_dec_valid   (s_dec_valid),
     .s_dec_col     (s_dec_col),
     .s_local_max   (s_local_max),

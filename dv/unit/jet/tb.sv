@@ -13,7 +13,7 @@ module tb;
   localparam int JET_BASE = 'h0C000;
   localparam int SIZE_ADDR = 'h0C400;
   localparam int COL_BIN_BASE = 'h09010;
-  // image in the cycle of R + 14, sorted jets in R + 35
+  // image in the cycle of R + 18, sorted jets in R + 39
   localparam int LATENCY = 21;
   // register bus targets
   localparam int DEC_TARGET = 0;
@@ -25,6 +25,7 @@ module tb;
   logic                                   commit_pending = 1'b0;
   logic                                   img_valid = 1'b0;
   logic [               `BCP_IMAGE_W-1:0] img_towers = '0;
+  logic [               `BCP_IMAGE_W-1:0] img_raw = '0;
   logic [               `BCP_NUM_POS-1:0] img_link_err = '0;
   logic                                   img_token = 1'b0;
   wire                                    se_valid;
@@ -36,6 +37,7 @@ module tb;
   wire  [             `BCP_ROI_COL_W-1:0] se_roi_prev;
   wire  [             `BCP_ROI_COL_W-1:0] se_roi_cur;
   wire  [             `BCP_ROI_COL_W-1:0] se_roi_next;
+  wire  [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] se_roi_core;
   wire  [           `BCP_WIN_PER_COL-1:0] se_sat;
   wire  [           `BCP_WIN_PER_COL-1:0] se_link_err;
   wire  [               `BCP_BUNCH_W-1:0] se_bunch;
@@ -64,7 +66,7 @@ module tb;
   wire  [               `BCP_BUNCH_W-1:0] obj_bunch;
   wire  [                 `BCP_SEQ_W-1:0] obj_seq;
   wire                                    obj_token;
-  wire  [           `BCP_ZEROED_ALL_W-1:0] obj_zeroed;
+  wire  [          `BCP_ZEROED_ALL_W-1:0] obj_zeroed;
   wire                                    m_valid;
   wire  [                `BCP_JETS_W-1:0] m_jets;
   wire  [           `BCP_JET_MULTS_W-1:0] m_mults;
@@ -85,6 +87,7 @@ module tb;
       .rst_n           (rst_n),
       .s_image_valid   (img_valid),
       .s_image_towers  (img_towers),
+      .s_image_raw     (img_raw),
       .s_image_link_err(img_link_err),
       .s_image_bunch   (12'd0),
       .s_image_seq     (10'd0),
@@ -99,6 +102,7 @@ module tb;
       .m_roi_prev      (se_roi_prev),
       .m_roi_cur       (se_roi_cur),
       .m_roi_next      (se_roi_next),
+      .m_roi_core      (se_roi_core),
       .m_sat           (se_sat),
       .m_link_err      (se_link_err),
       .m_bunch         (se_bunch),
@@ -119,6 +123,7 @@ module tb;
       .s_roi_prev      (se_roi_prev),
       .s_roi_cur       (se_roi_cur),
       .s_roi_next      (se_roi_next),
+      .s_roi_core      (se_roi_core),
       .s_sat           (se_sat),
       .s_link_err      (se_link_err),
       .s_bunch         (se_bunch),
@@ -193,7 +198,7 @@ module tb;
       .s_sums_col      (se_col),
       .s_em_ring       (se_em_ring),
       .s_had_ring      (se_had_ring),
-      .s_roi_cur       (se_roi_cur),
+      .s_roi_core      (se_roi_core),
       .s_sat           (se_sat),
       .s_link_err      (se_link_err),
       .s_sums_token    (se_token),
@@ -221,12 +226,26 @@ module tb;
     image_c      img;
     string       kind;
     bit          token;
-    int          reset_at               = -1;
-    int unsigned roi      [WINS][COLS];
-    int unsigned jet_et   [WINS][COLS];
-    bit          sat      [WINS][COLS];
-    bit          err      [WINS][COLS];
-    bit          local_max[WINS][COLS];
+    int          reset_at                   = -1;
+    int unsigned roi          [WINS][COLS];
+    int unsigned jet_et       [WINS][COLS];
+    bit          sat          [WINS][COLS];
+    bit          err          [WINS][COLS];
+    bit          local_max    [WINS][COLS];
+    // local maximum by the same rule on the corrected cores, which the unit must not use
+    bit          corrected_max[WINS][COLS];
+
+    // declustering rule on the raw or the corrected RoI cores
+    function bit max_at(bit raw, int p, int e);
+      int unsigned around[3][3];
+      for (int dp = -1; dp <= 1; dp++)
+      for (int de = -1; de <= 1; de++)
+      around[dp+1][de+1] = raw ? img.rroi(p + dp, e + de) : img.roi(p + dp, e + de);
+      return around[1][1] > around[2][0] && around[1][1] > around[2][1] &&
+          around[1][1] > around[2][2] && around[1][1] > around[1][2] &&
+          around[1][1] >= around[0][0] && around[1][1] >= around[0][1] &&
+          around[1][1] >= around[0][2] && around[1][1] >= around[1][0];
+    endfunction
 
     function new(image_c image);
       img  = image;
@@ -251,10 +270,8 @@ module tb;
           end
           roi[p][e] = centre;
           jet_et[p][e] = centre + em_ring + had_ring;
-          local_max[p][e] = centre > img.roi(p + 1, e - 1) && centre > img.roi(p + 1, e) &&
-              centre > img.roi(p + 1, e + 1) && centre > img.roi(p, e + 1) &&
-              centre >= img.roi(p - 1, e - 1) && centre >= img.roi(p - 1, e) &&
-              centre >= img.roi(p - 1, e + 1) && centre >= img.roi(p, e - 1);
+          local_max[p][e] = max_at(1, p, e);
+          corrected_max[p][e] = max_at(0, p, e);
         end
     endfunction
   endclass
@@ -374,6 +391,7 @@ module tb;
   int         saturated_mults = 0;
   int         size_decides = 0;
   int         equal_compares = 0;
+  int         raw_decides = 0;
   int         token_crossings = 0;
   int         commits_visible = 0;
   bit         bin_used            [BINS];
@@ -474,6 +492,7 @@ module tb;
   function automatic void count_edges(xing_c x);
     for (int e = 0; e < COLS; e++)
     for (int p = 0; p < WINS; p++) begin
+      if (x.local_max[p][e] != x.corrected_max[p][e]) raw_decides++;
       if (!x.local_max[p][e] || x.sat[p][e]) continue;
       for (int j = 0; j < SETS; j++) begin
         int unsigned thr = m.active[e][j];
@@ -503,6 +522,7 @@ module tb;
     added++;
     img_valid    = 1'b1;
     img_towers   = x.img.towers_bits();
+    img_raw      = x.img.raw_bits();
     img_link_err = x.img.err_bits();
     img_token    = x.token;
     step();
@@ -519,6 +539,7 @@ module tb;
       end
       if (i >= 10) begin
         img_towers   = {131{$urandom}};
+        img_raw      = {131{$urandom}};
         img_link_err = {14{$urandom}};
         img_token    = 1'($urandom);
       end
@@ -769,6 +790,8 @@ module tb;
         crossings, jets_seen, sat_jets, overflows, ties, saturated_mults);
     $display("  %0d compares at equality, %0d decided by the size bit", equal_compares,
              size_decides);
+    $display("  %0d windows whose local maximum differs between the raw and corrected cores",
+             raw_decides);
     $display("  %0d commits at the token (%0d changing the token crossing's jets)",
              token_crossings, commits_visible);
     if (cover_all) begin
@@ -780,7 +803,7 @@ module tb;
     end
     if (errors == 0 && crossings == added && token_crossings == epochs && jets_seen > 0
         && sat_jets > 0 && overflows > 0 && ties > 0 && saturated_mults > 0
-        && equal_compares > 0 && size_decides > 0 && commits_visible > 0) begin
+        && equal_compares > 0 && size_decides > 0 && raw_decides > 0 && commits_visible > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("TEST FAILED: %0d errors, %0d of %0d crossings checked", errors, crossings, added);
