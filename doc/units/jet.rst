@@ -6,16 +6,61 @@ against the eight jet sets and reduces the 128 windows of a crossing to at
 most eight jets, one per 2x2 group, sorted by jet ET, together with the
 jet set multiplicities and the jet overflow flag. The jet ET, the tests, the
 key and the tie rule are those of the interface specification. Window column
-c arrives from the sum engine in cycle ``R + 19 + c`` and is delayed two
-cycles, to ``R + 21 + c``, to stay in step with the decision engine, which
+c arrives from the sum engine in cycle ``R + 23 + c`` and is delayed two
+cycles, to ``R + 25 + c``, to stay in step with the decision engine, which
 tests each column with its shape codes. Its local maxima arrive from the
-decision engine in ``R + 24 + c``, and the jets leave in ``R + 35``, the
+decision engine in ``R + 28 + c``, and the jets leave in ``R + 39``, the
 cycle of the sorted objects. The unit never stalls.
 
-The jet ET is formed from the RoI core and the two rings that the sum engine
-already sends, so the unit adds no partial sums of its own. The local maxima
-are taken from the decision engine and never recomputed. The ranking of the
-32 groups is ``bcp_rank_sort``, the same module as in the object selector,
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - port
+     - width
+     - use
+   * - ``s_sums_valid``, ``s_sums_col``
+     - 1, 3
+     - window column from the sum engine, column c in ``R + 23 + c``
+   * - ``s_em_ring``, ``s_had_ring``
+     - 224
+     - corrected em and hadronic rings, window p in bits 14p+13:14p
+   * - ``s_roi_core``
+     - 224
+     - corrected RoI core, window p in bits 14p+13:14p
+   * - ``s_sat``, ``s_link_err``
+     - 16
+     - saturation and tower link-error flags, window p in bit p
+   * - ``s_sums_token``
+     - 1
+     - the crossing carries the commit token
+   * - ``s_dec_valid``, ``s_dec_col``, ``s_local_max``
+     - 1, 3, 16
+     - local maxima of the column from the decision engine, column c in
+       ``R + 28 + c``
+   * - ``s_col_bin_shadow``
+     - 40
+     - shadow COL_BIN c in bits 5c+4:5c, from the decision engine
+   * - ``commit_pending``
+     - 1
+     - a commit is pending, from control
+   * - ``m_valid``
+     - 1
+     - one pulse in ``R + 39``
+   * - ``m_jets``, ``m_mults``, ``m_overflow``
+     - 256, 24, 1
+     - jets, largest first, jet i in bits 32i+31:32i, multiplicity of jet
+       set j in bits 3j+2:3j, and the jet overflow flag
+   * - ``s_reg_*``, ``m_reg_*``
+     -
+     - register bus slave on ``reg_sel[6]``
+
+The jet ET is formed from the corrected RoI core (``m_roi_core`` of the sum
+engine) and the two rings that the sum engine already sends, so the unit adds
+no partial sums of its own, and a set with its size bit compares the same
+corrected core. The local maxima are taken from the decision engine, which
+tests the raw cores, and are never recomputed. The ranking of the 32 groups
+is ``bcp_rank_sort``, the same module as in the object selector,
 with a 15-bit key and a 32-bit jet word, so a group without a jet ranks below
 every jet and the overflow flag is the test on the group of rank 8.
 
@@ -28,29 +73,29 @@ Pipeline
 
    * - cycle
      - work
-   * - R + 21 + c
+   * - R + 25 + c
      - Em ring plus hadronic ring of every window, 15 bits.
-   * - R + 22 + c
-     - Jet ET as that sum plus the RoI core, exact in 15 bits. Column 0 of
-       the token crossing makes the pending thresholds active at the end of
-       this cycle.
-   * - R + 23 + c
+   * - R + 26 + c
+     - Jet ET as that sum plus the corrected RoI core, exact in 15 bits.
+       Column 0 of the token crossing makes the pending thresholds active at
+       the end of this cycle.
+   * - R + 27 + c
      - For every window and set, the compared sum (jet ET, or the RoI core
        when the size bit is set) greater than the threshold of active row 0,
        or the window saturated. Sort key, 32 767 when saturated.
-   * - R + 24 + c
+   * - R + 28 + c
      - Local maxima arrive. Hit bits, jet flag and jet word of every window,
        hit count of each set in the column. For each group the window of
        column 2j that has a jet is held, and column 2j+1 completes the
        candidates of row j, which are compared with the stored rows and
        among themselves.
-   * - R + 26 + 2j
+   * - R + 30 + 2j
      - Number of groups of each row that beat each group of row j.
-   * - R + 33
+   * - R + 37
      - Rank of each group.
-   * - R + 34
+   * - R + 38
      - One 32-to-1 select per output slot, overflow.
-   * - R + 35
+   * - R + 39
      - ``m_valid`` pulses with the jets, multiplicities and overflow.
 
 At the slow corner a stage holds one 14-bit add, one 15-bit add, or one
@@ -89,7 +134,7 @@ copy is complete long before. When column 0 of the token crossing
 (``s_sums_token`` with column 0) enters the compare stage, the pending rows
 and the shadow JET_SIZE become active. Crossings are at least ten cycles
 apart, so the last column of the crossing before has left the compare stage
-at ``R + 20`` or earlier, and that crossing uses only the old values while the
+at ``R + 24`` or earlier, and that crossing uses only the old values while the
 token crossing uses only the new ones. The shadow table, JET_SIZE and the
 shadow COL_BIN cannot change while the commit is pending, so the copy matches
 the values at ARM.
@@ -148,6 +193,9 @@ Checker
      - window columns 0 to 7 on consecutive cycles
    * - ``a_decisions_follow_sums``, ``a_no_stray_decision``
      - decisions of column c exactly five cycles after its sums
+   * - ``a_jet_et``
+     - the jet ET of every window of column c, four cycles after its sums,
+       is the corrected RoI core plus the two rings of that column
    * - ``a_one_local_max``
      - at most one local maximum in each group
    * - ``a_commit_loaded``
@@ -176,10 +224,11 @@ Verification
 
 The bench in ``dv/unit/jet`` drives random images of every kind of the sum
 engine bench into the sum engine, which feeds the decision engine, the object
-selector and the jet finder on the internal schedule. A model written from
-the interface specification works out the RoI core, rings, jet ET,
-saturation, link error and local maximum of every window from the image
-alone, applies the active thresholds and size bits, picks one jet per group,
+selector and the jet finder on the internal schedule. The images are the raw
+and corrected pairs of that bench's generator. A model written from the
+interface specification works out the corrected RoI core, rings, jet ET,
+saturation and link error of every window from the corrected image alone and
+the local maximum from the raw cores, applies the active thresholds and size bits, picks one jet per group,
 sorts by insertion and counts the hits of each set. Every crossing is checked
 in exactly the cycle 21 after its image, ``m_valid`` must equal the object
 selector's in every cycle, and registers are read back after reset and after
@@ -191,8 +240,9 @@ sum of a local maximum of the token crossing, and new COL_BIN values through
 the decision engine. The crossing before the token is checked against the old
 tables and the token crossing against the new ones. A run fails unless it saw
 saturated jets, overflow, equal keys, multiplicities at 7, compares at
-equality, windows that only the size bit decides, and a token crossing whose
-jets change with the commit.
+equality, windows that only the size bit decides, windows whose local
+maximum the raw and the corrected cores decide differently, and a token
+crossing whose jets change with the commit.
 
 .. list-table::
    :header-rows: 1
@@ -215,9 +265,12 @@ jets change with the commit.
 All five runs pass under the simulator and under Verilator
 (``make unit U=jet``), and their Verilator coverage misses no line or branch
 of ``bcp_jet`` or ``bcp_rank_sort``. Lint of ``bcp_jet`` with Verilator
-``-Wall`` is clean. The synthesis script of ``make synth``, run by hand with
-``bcp_jet`` as the top, gives 41,303 cells, 8,772 of them flops, and meets
-400.8 MHz with 104 ps to spare by the synthesis estimate. Its latest path
-runs from the decision column input into the stored group words of the
-ranking. No make target synthesizes the unit alone, and the unit has no
-layout.
+``-Wall`` and with slang is clean. The synthesis script of ``make synth``,
+run by hand on ``bcp_jet`` and ``bcp_rank_sort`` alone, gives 43,710 cells,
+10,190 of them registers, and meets 400.8 MHz with 214 ps to spare by the
+synthesis estimate. The same run on the unit before its RoI input became
+``s_roi_core`` gives 43,730 cells and 116 ps, so the corrected core costs
+nothing. Its latest path runs from the local-maximum input into the ranking.
+No make target synthesizes the unit alone. The layout of the unit is
+described in the implementation document, section Jet finder, and was made
+on the RTL before the pile-up subtraction.
