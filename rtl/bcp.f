@@ -20,6 +20,8 @@ rtl/bcp_tower_map.v
 rtl/bcp_strip_map_tables.v
 rtl/bcp_strip_map_select.v
 rtl/bcp_strip_map.v
+rtl/bcp_pileup_tables.v
+rtl/bcp_pileup.v
 rtl/bcp_sum_engine.v
 rtl/bcp_shape_divide.v
 rtl/bcp_shape_window.v

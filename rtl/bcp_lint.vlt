@@ -7,3 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_ram_1p.v" -match "*rdata_pad*"
 // the decision engine takes the shape codes on its own fixed schedule; the shape unit's column tag is checked by the bound latency checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_col'*"
+// the pile-up unit takes the strip image on the tower mapper's valid; the strip mapper's own valid is checked against it by the bound latency checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'strip_image_valid'*"
