@@ -25,11 +25,12 @@ module bcp_fv_rt_chain (
 
   // cycles from aligned word 0, as in the internal schedule less two
   localparam IMAGE_LATENCY = 12;
-  localparam SUMS_LATENCY = 17;
-  localparam SHAPE_LATENCY = 21;
-  localparam DEC_LATENCY = 22;
-  localparam OBJ_LATENCY = 33;
-  localparam RESULT_LATENCY = 34;
+  localparam PILEUP_LATENCY = 16;
+  localparam SUMS_LATENCY = 21;
+  localparam SHAPE_LATENCY = 25;
+  localparam DEC_LATENCY = 26;
+  localparam OBJ_LATENCY = 37;
+  localparam RESULT_LATENCY = 38;
   localparam DEPTH = RESULT_LATENCY + WORDS - 1;
   localparam HISTORY = RESULT_LATENCY + WORDS;
 
@@ -51,6 +52,7 @@ module bcp_fv_rt_chain (
   wire [           `BCP_MAP_VERSION_W-1:0] row_map_version;
   wire                                     image_valid;
   wire [                 `BCP_IMAGE_W-1:0] image_towers;
+  wire [                 `BCP_NUM_POS-1:0] image_live;
   wire [                 `BCP_NUM_POS-1:0] image_link_err;
   wire [                 `BCP_BUNCH_W-1:0] image_bunch;
   wire [                   `BCP_SEQ_W-1:0] image_seq;
@@ -67,6 +69,19 @@ module bcp_fv_rt_chain (
   wire [           `BCP_STRIP_IMAGE_W-1:0] strip_image;
   wire [           `BCP_NUM_STRIP_POS-1:0] strip_image_link_error;
   wire [         `BCP_NUM_STRIP_LINKS-1:0] strip_image_zeroed;
+
+  // corrected and raw images, and the strip image delayed with them
+  wire                                     pu_image_valid;
+  wire [                 `BCP_IMAGE_W-1:0] pu_image_towers;
+  wire [                 `BCP_IMAGE_W-1:0] pu_image_raw;
+  wire [                 `BCP_NUM_POS-1:0] pu_image_link_err;
+  wire [                 `BCP_BUNCH_W-1:0] pu_image_bunch;
+  wire [                   `BCP_SEQ_W-1:0] pu_image_seq;
+  wire                                     pu_image_token;
+  wire [               `BCP_NUM_LINKS-1:0] pu_image_zeroed;
+  wire [           `BCP_STRIP_IMAGE_W-1:0] pu_strip_image;
+  wire [           `BCP_NUM_STRIP_POS-1:0] pu_strip_link_error;
+  wire [         `BCP_NUM_STRIP_LINKS-1:0] pu_strip_zeroed;
 
   // shape codes, one column a cycle
   wire                                     shape_valid;
@@ -88,6 +103,7 @@ module bcp_fv_rt_chain (
   wire [               `BCP_ROI_COL_W-1:0] sums_roi_prev;
   wire [               `BCP_ROI_COL_W-1:0] sums_roi_cur;
   wire [               `BCP_ROI_COL_W-1:0] sums_roi_next;
+  wire [  `BCP_WIN_PER_COL*`BCP_ROI_W-1:0] sums_roi_core;
   wire [             `BCP_WIN_PER_COL-1:0] sums_sat;
   wire [             `BCP_WIN_PER_COL-1:0] sums_link_err;
   wire [                 `BCP_BUNCH_W-1:0] sums_bunch;
@@ -152,6 +168,7 @@ module bcp_fv_rt_chain (
       .m_row_map_version(row_map_version),
       .m_image_valid    (image_valid),
       .m_image_towers   (image_towers),
+      .m_image_live     (image_live),
       .m_image_link_err (image_link_err),
       .m_image_bunch    (image_bunch),
       .m_image_seq      (image_seq),
@@ -166,34 +183,6 @@ module bcp_fv_rt_chain (
       .m_reg_rdata      (reg_rdata[`BCP_RB_MAP*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
       .m_reg_ack        (reg_ack[`BCP_RB_MAP]),
       .m_reg_err        (reg_err[`BCP_RB_MAP])
-  );
-
-  // sum engine
-  bcp_sum_engine u_sum_engine (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_image_valid   (image_valid),
-      .s_image_towers  (image_towers),
-      .s_image_link_err(image_link_err),
-      .s_image_bunch   (image_bunch),
-      .s_image_seq     (image_seq),
-      .s_image_token   (image_token),
-      .s_image_zeroed  (image_zeroed),
-      .m_valid         (sums_valid),
-      .m_col           (sums_col),
-      .m_em_pairs      (sums_em_pairs),
-      .m_had_core      (sums_had_core),
-      .m_em_ring       (sums_em_ring),
-      .m_had_ring      (sums_had_ring),
-      .m_roi_prev      (sums_roi_prev),
-      .m_roi_cur       (sums_roi_cur),
-      .m_roi_next      (sums_roi_next),
-      .m_sat           (sums_sat),
-      .m_link_err      (sums_link_err),
-      .m_bunch         (sums_bunch),
-      .m_seq           (sums_seq),
-      .m_token         (sums_token),
-      .m_zeroed        (sums_zeroed)
   );
 
   // strip mapper
@@ -225,15 +214,82 @@ module bcp_fv_rt_chain (
       .m_reg_err         (reg_err[`BCP_RB_STRIP_MAP])
   );
 
+  // pile-up subtraction
+  bcp_pileup u_pileup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_image_valid     (image_valid),
+      .s_image_towers    (image_towers),
+      .s_image_live      (image_live),
+      .s_image_link_err  (image_link_err),
+      .s_image_bunch     (image_bunch),
+      .s_image_seq       (image_seq),
+      .s_image_token     (image_token),
+      .s_image_zeroed    (image_zeroed),
+      .s_strip_strips    (strip_image),
+      .s_strip_link_error(strip_image_link_error),
+      .s_strip_zeroed    (strip_image_zeroed),
+      .s_col_bin_shadow  (col_bin_shadow),
+      .m_image_valid     (pu_image_valid),
+      .m_image_towers    (pu_image_towers),
+      .m_image_raw       (pu_image_raw),
+      .m_image_link_err  (pu_image_link_err),
+      .m_image_bunch     (pu_image_bunch),
+      .m_image_seq       (pu_image_seq),
+      .m_image_token     (pu_image_token),
+      .m_image_zeroed    (pu_image_zeroed),
+      .m_strip_strips    (pu_strip_image),
+      .m_strip_link_error(pu_strip_link_error),
+      .m_strip_zeroed    (pu_strip_zeroed),
+      .s_reg_addr        (reg_addr),
+      .s_reg_wdata       (reg_wdata),
+      .s_reg_write       (reg_write),
+      .s_reg_read        (reg_read),
+      .s_reg_sel         (reg_sel[`BCP_RB_PILEUP]),
+      .m_reg_rdata       (reg_rdata[`BCP_RB_PILEUP*`BCP_REG_DATA_W+:`BCP_REG_DATA_W]),
+      .m_reg_ack         (reg_ack[`BCP_RB_PILEUP]),
+      .m_reg_err         (reg_err[`BCP_RB_PILEUP])
+  );
+
+  // sum engine
+  bcp_sum_engine u_sum_engine (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_image_valid   (pu_image_valid),
+      .s_image_towers  (pu_image_towers),
+      .s_image_raw     (pu_image_raw),
+      .s_image_link_err(pu_image_link_err),
+      .s_image_bunch   (pu_image_bunch),
+      .s_image_seq     (pu_image_seq),
+      .s_image_token   (pu_image_token),
+      .s_image_zeroed  (pu_image_zeroed),
+      .m_valid         (sums_valid),
+      .m_col           (sums_col),
+      .m_em_pairs      (sums_em_pairs),
+      .m_had_core      (sums_had_core),
+      .m_em_ring       (sums_em_ring),
+      .m_had_ring      (sums_had_ring),
+      .m_roi_prev      (sums_roi_prev),
+      .m_roi_cur       (sums_roi_cur),
+      .m_roi_next      (sums_roi_next),
+      .m_roi_core      (sums_roi_core),
+      .m_sat           (sums_sat),
+      .m_link_err      (sums_link_err),
+      .m_bunch         (sums_bunch),
+      .m_seq           (sums_seq),
+      .m_token         (sums_token),
+      .m_zeroed        (sums_zeroed)
+  );
+
   // shape codes
   bcp_shape u_shape (
       .clk               (clk),
       .rst_n             (rst_n),
-      .s_image_valid     (strip_image_valid),
-      .s_strips          (strip_image),
-      .s_strip_link_error(strip_image_link_error),
-      .s_zeroed          (strip_image_zeroed),
-      .s_towers          (image_towers),
+      .s_image_valid     (pu_image_valid),
+      .s_strips          (pu_strip_image),
+      .s_strip_link_error(pu_strip_link_error),
+      .s_zeroed          (pu_strip_zeroed),
+      .s_towers          (pu_image_towers),
       .m_valid           (shape_valid),
       .m_col             (shape_col),
       .m_concentration   (shape_concentration),
@@ -257,6 +313,7 @@ module bcp_fv_rt_chain (
       .s_roi_prev      (sums_roi_prev),
       .s_roi_cur       (sums_roi_cur),
       .s_roi_next      (sums_roi_next),
+      .s_roi_core      (sums_roi_core),
       .s_sat           (sums_sat),
       .s_link_err      (sums_link_err),
       .s_bunch         (sums_bunch),
@@ -331,7 +388,7 @@ module bcp_fv_rt_chain (
       .s_sums_col      (sums_col),
       .s_em_ring       (sums_em_ring),
       .s_had_ring      (sums_had_ring),
-      .s_roi_cur       (sums_roi_cur),
+      .s_roi_core      (sums_roi_core),
       .s_sat           (sums_sat),
       .s_link_err      (sums_link_err),
       .s_sums_token    (sums_token),
@@ -358,9 +415,9 @@ module bcp_fv_rt_chain (
   bcp_energy u_energy (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_image_valid   (image_valid),
-      .s_image_towers  (image_towers),
-      .s_image_token   (image_token),
+      .s_image_valid   (pu_image_valid),
+      .s_image_towers  (pu_image_towers),
+      .s_image_token   (pu_image_token),
       .s_col_bin_shadow(col_bin_shadow),
       .m_valid         (energy_valid),
       .m_et            (energy_et),
@@ -432,6 +489,7 @@ module bcp_fv_rt_chain (
     if (started) begin
       assert (image_valid == history_reg[IMAGE_LATENCY]);
       assert (strip_image_valid == history_reg[IMAGE_LATENCY]);
+      assert (pu_image_valid == history_reg[PILEUP_LATENCY]);
       assert (sums_valid == |history_reg[SUMS_LATENCY+COLS-1:SUMS_LATENCY]);
       assert (shape_valid == |history_reg[SHAPE_LATENCY+COLS-1:SHAPE_LATENCY]);
       assert (dec_valid == |history_reg[DEC_LATENCY+COLS-1:DEC_LATENCY]);
