@@ -6,11 +6,13 @@ module bcp_decision_sva (
     input logic                                           s_valid,
     input logic [                         `BCP_COL_W-1:0] s_col,
     input logic                                           s_token,
+    input logic [        `BCP_WIN_PER_COL*`BCP_ROI_W-1:0] s_roi_core,
     input logic                                           commit_pending,
     input logic                                           load_done,
     input logic                                           m_valid,
     input logic [                         `BCP_COL_W-1:0] m_col,
     input logic [                        `BCP_HITS_W-1:0] m_hits,
+    input logic [        `BCP_WIN_PER_COL*`BCP_ROI_W-1:0] m_roi,
     input logic [                   `BCP_WIN_PER_COL-1:0] m_local_max,
     input logic [                   `BCP_WIN_PER_COL-1:0] m_sat,
     input logic [                   `BCP_WIN_PER_COL-1:0] m_link_err,
@@ -58,6 +60,10 @@ module bcp_decision_sva (
 
   a_no_stray_valid :
   assert property (!s_valid |-> ##5 !m_valid);
+
+  // the object's RoI field is the corrected core of its column, not the raw one
+  a_roi_from_core :
+  assert property (s_valid |-> ##5 m_roi == $past(s_roi_core, 5));
 
   // no two maxima in each other's 3x3 neighborhood, and so one per 2x2 group
   a_max_apart_in_column :
@@ -152,11 +158,13 @@ bind bcp_decision bcp_decision_sva u_decision_sva (
     .s_valid         (s_valid),
     .s_col           (s_col),
     .s_token         (s_token),
+    .s_roi_core      (s_roi_core),
     .commit_pending  (commit_pending),
     .load_done       (load_done),
     .m_valid         (m_valid),
     .m_col           (m_col),
     .m_hits          (m_hits),
+    .m_roi           (m_roi),
     .m_local_max     (m_local_max),
     .m_sat           (m_sat),
     .m_link_err      (m_link_err),

@@ -23,6 +23,7 @@ module tb;
   logic [             `BCP_ROI_COL_W-1:0] drv_roi_prev = '0;
   logic [             `BCP_ROI_COL_W-1:0] drv_roi_cur = '0;
   logic [             `BCP_ROI_COL_W-1:0] drv_roi_next = '0;
+  logic [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] drv_roi_core = '0;
   logic [           `BCP_WIN_PER_COL-1:0] drv_sat = '0;
   logic [           `BCP_WIN_PER_COL-1:0] drv_link_err = '0;
   logic [               `BCP_BUNCH_W-1:0] drv_bunch = '0;
@@ -32,6 +33,7 @@ module tb;
   logic                                   commit_pending = 1'b0;
   logic                                   img_valid = 1'b0;
   logic [               `BCP_IMAGE_W-1:0] img_towers = '0;
+  logic [               `BCP_IMAGE_W-1:0] img_raw = '0;
   logic [               `BCP_NUM_POS-1:0] img_link_err = '0;
   logic [               `BCP_BUNCH_W-1:0] img_bunch = '0;
   logic [                 `BCP_SEQ_W-1:0] img_seq = '0;
@@ -46,6 +48,7 @@ module tb;
   wire  [             `BCP_ROI_COL_W-1:0] se_roi_prev;
   wire  [             `BCP_ROI_COL_W-1:0] se_roi_cur;
   wire  [             `BCP_ROI_COL_W-1:0] se_roi_next;
+  wire  [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] se_roi_core;
   wire  [           `BCP_WIN_PER_COL-1:0] se_sat;
   wire  [           `BCP_WIN_PER_COL-1:0] se_link_err;
   wire  [               `BCP_BUNCH_W-1:0] se_bunch;
@@ -70,6 +73,7 @@ module tb;
   wire  [             `BCP_ROI_COL_W-1:0] s_roi_prev = chain ? se_roi_prev : drv_roi_prev;
   wire  [             `BCP_ROI_COL_W-1:0] s_roi_cur = chain ? se_roi_cur : drv_roi_cur;
   wire  [             `BCP_ROI_COL_W-1:0] s_roi_next = chain ? se_roi_next : drv_roi_next;
+  wire  [`BCP_WIN_PER_COL*`BCP_ROI_W-1:0] s_roi_core = chain ? se_roi_core : drv_roi_core;
   wire  [           `BCP_WIN_PER_COL-1:0] s_sat = chain ? se_sat : drv_sat;
   wire  [           `BCP_WIN_PER_COL-1:0] s_link_err = chain ? se_link_err : drv_link_err;
   wire  [               `BCP_BUNCH_W-1:0] s_bunch = chain ? se_bunch : drv_bunch;
@@ -106,6 +110,7 @@ module tb;
       .rst_n           (rst_n),
       .s_image_valid   (img_valid),
       .s_image_towers  (img_towers),
+      .s_image_raw     (img_raw),
       .s_image_link_err(img_link_err),
       .s_image_bunch   (img_bunch),
       .s_image_seq     (img_seq),
@@ -120,6 +125,7 @@ module tb;
       .m_roi_prev      (se_roi_prev),
       .m_roi_cur       (se_roi_cur),
       .m_roi_next      (se_roi_next),
+      .m_roi_core      (se_roi_core),
       .m_sat           (se_sat),
       .m_link_err      (se_link_err),
       .m_bunch         (se_bunch),
@@ -140,6 +146,7 @@ module tb;
       .s_roi_prev      (s_roi_prev),
       .s_roi_cur       (s_roi_cur),
       .s_roi_next      (s_roi_next),
+      .s_roi_core      (s_roi_core),
       .s_sat           (s_sat),
       .s_link_err      (s_link_err),
       .s_bunch         (s_bunch),
@@ -196,8 +203,10 @@ module tb;
     int unsigned had_core     [    COLS][  WINS];
     int unsigned em_ring      [    COLS][  WINS];
     int unsigned had_ring     [    COLS][  WINS];
-    // roi(p', e') at [p' + 1][e' + 1], p' = -1 to 16, e' = -1 to 8
-    int unsigned roi          [ROI_ROWS][COLS+2];
+    // raw cores rroi(p', e') at [p' + 1][e' + 1], p' = -1 to 16, e' = -1 to 8
+    int unsigned rroi         [ROI_ROWS][COLS+2];
+    // corrected cores roi(p, c) of the windows
+    int unsigned core         [    COLS][  WINS];
     bit          sat          [    COLS][  WINS];
     bit          err          [    COLS][  WINS];
     // shape unit outputs, 8-bit codes of concentration, width and hadronic fraction
@@ -229,8 +238,12 @@ module tb;
       ring_bits[14*p+:14] = hadronic ? had_ring[c][p][13:0] : em_ring[c][p][13:0];
     endfunction
 
-    function logic [251:0] roi_bits(int e);
-      for (int r = 0; r < ROI_ROWS; r++) roi_bits[14*r+:14] = roi[r][e][13:0];
+    function logic [251:0] rroi_bits(int e);
+      for (int r = 0; r < ROI_ROWS; r++) rroi_bits[14*r+:14] = rroi[r][e][13:0];
+    endfunction
+
+    function logic [223:0] core_bits(int c);
+      for (int p = 0; p < WINS; p++) core_bits[14*p+:14] = core[c][p][13:0];
     endfunction
 
     function logic [15:0] flag_bits(int c, bit link_error);
@@ -315,7 +328,7 @@ module tb;
         d.shape_thr[k] = active[c][k].shape;
       end
       for (int p = 0; p < WINS; p++) begin
-        int unsigned centre = x.roi[p+1][c+1];
+        int unsigned centre = x.rroi[p+1][c+1];
         int unsigned em_et = 0, tau_et = 0;
         int unsigned em_iso = sat_at(x.em_ring[c][p], 1023);
         int unsigned had_iso = sat_at(x.had_ring[c][p], 1023);
@@ -327,10 +340,10 @@ module tb;
         end
         d.em_et[p] = em_et;
         d.tau_et[p] = tau_et;
-        d.roi[p] = centre;
-        d.local_max[p] = centre > x.roi[p+2][c] && centre > x.roi[p+2][c+1]
-            && centre > x.roi[p+2][c+2] && centre > x.roi[p+1][c+2] && centre >= x.roi[p][c]
-            && centre >= x.roi[p][c+1] && centre >= x.roi[p][c+2] && centre >= x.roi[p+1][c];
+        d.roi[p] = x.core[c][p];
+        d.local_max[p] = centre > x.rroi[p+2][c] && centre > x.rroi[p+2][c+1]
+            && centre > x.rroi[p+2][c+2] && centre > x.rroi[p+1][c+2] && centre >= x.rroi[p][c]
+            && centre >= x.rroi[p][c+1] && centre >= x.rroi[p][c+2] && centre >= x.rroi[p+1][c];
         d.tau[p] = 0;
         for (int k = 0; k < SETS; k++) begin
           thr_t t = active[c][k];
@@ -422,6 +435,7 @@ module tb;
   int     sat_hits = 0;
   int     plain_hits = 0;
   int     diagonal_checked = 0;
+  int     core_differs = 0;
   int     token_crossings = 0;
   int     commits_visible = 0;
   bit     bin_used             [BINS];
@@ -574,6 +588,7 @@ module tb;
                m_sat[p],
                m_link_err[p]
                ));
+        if (d.local_max[p] && d.roi[p] != d.x.rroi[p+1][d.col+1]) core_differs++;
         hits_seen += $countones(hits_expected);
         tau_seen += d.tau[p];
         max_seen += d.local_max[p];
@@ -708,8 +723,18 @@ module tb;
         end
       end
       for (int r = 0; r < ROI_ROWS; r++)
-      for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = img.roi(r - 1, e - 1);
+      for (int e = 0; e < COLS + 2; e++) x.rroi[r][e] = img.rroi(r - 1, e - 1);
+      for (int c = 0; c < COLS; c++) for (int p = 0; p < WINS; p++) x.core[c][p] = img.roi(p, c);
       return x;
+    endfunction
+
+    // corrected cores at most the raw ones, as the subtraction gives them, and mostly below
+    function void lower_cores(xing_c x);
+      for (int c = 0; c < COLS; c++)
+      for (int p = 0; p < WINS; p++) begin
+        int unsigned raw = x.rroi[p+1][c+1];
+        x.core[c][p] = ($urandom % 4 == 0) ? raw : $urandom % (raw + 1);
+      end
     endfunction
 
     // crossings of free sums, drawn near the thresholds' edges
@@ -727,7 +752,8 @@ module tb;
         x.err[c][p] = ($urandom % 4 == 0);
       end
       for (int r = 0; r < ROI_ROWS; r++)
-      for (int e = 0; e < COLS + 2; e++) x.roi[r][e] = $urandom % roi_range;
+      for (int e = 0; e < COLS + 2; e++) x.rroi[r][e] = $urandom % roi_range;
+      lower_cores(x);
       return x;
     endfunction
   endclass
@@ -821,6 +847,7 @@ module tb;
     drv_col      = 3'($urandom);
     drv_em_pairs = {22{$urandom}};
     drv_roi_cur  = {8{$urandom}};
+    drv_roi_core = {7{$urandom}};
     drv_token    = 1'($urandom);
   endtask
 
@@ -839,6 +866,7 @@ module tb;
     end
     img_valid    = 1'b1;
     img_towers   = x.img.towers_bits();
+    img_raw      = x.img.raw_bits();
     img_link_err = x.img.err_bits();
     img_bunch    = 12'(x.bunch);
     img_seq      = 10'(x.seq);
@@ -849,6 +877,7 @@ module tb;
     for (int i = 1; i < gap; i++) begin
       if (i >= 10) begin
         img_towers   = {131{$urandom}};
+        img_raw      = {131{$urandom}};
         img_link_err = {14{$urandom}};
         img_token    = 1'($urandom);
       end
@@ -892,9 +921,10 @@ module tb;
       drv_had_ring = x.ring_bits(c, 1);
       drv_sat      = x.flag_bits(c, 0);
       drv_link_err = x.flag_bits(c, 1);
-      drv_roi_prev = x.roi_bits(c);
-      drv_roi_cur  = x.roi_bits(c + 1);
-      drv_roi_next = x.roi_bits(c + 2);
+      drv_roi_prev = x.rroi_bits(c);
+      drv_roi_cur  = x.rroi_bits(c + 1);
+      drv_roi_next = x.rroi_bits(c + 2);
+      drv_roi_core = x.core_bits(c);
       drv_bunch    = 12'(x.bunch);
       drv_seq      = 10'(x.seq);
       drv_token    = x.token;
@@ -1135,8 +1165,10 @@ module tb;
     end
     for (int r = 0; r < ROI_ROWS; r++)
     for (int e = 0; e < COLS + 2; e++)
-    x.roi[r][e] = ((r + phi_offset) % 2 == 0 && (e + eta_offset) % 2 == 0) ? 100 + test_rand() % 8000
+    x.rroi[r][e] = ((r + phi_offset) % 2 == 0 && (e + eta_offset) % 2 == 0) ? 100 + test_rand() % 8000
         : test_rand() % 100;
+    for (int c = 0; c < COLS; c++)
+    for (int p = 0; p < WINS; p++) x.core[c][p] = test_rand() % (x.rroi[p+1][c+1] + 1);
     x.bunch = test_rand() % 3564;
     x.seq = test_rand() % 1024;
     x.token = 0;
@@ -1470,6 +1502,7 @@ module tb;
     $display(
         "  %0d commits at the token (%0d changing the token crossing's hits), %0d diagonal crossings",
         token_crossings, commits_visible, diagonal_checked);
+    $display("  %0d local maxima whose corrected core differs from the raw one", core_differs);
     if (cover_all) begin
       for (int b = 0; b < BINS; b++)
       if (!bin_used[b]) begin
@@ -1488,7 +1521,7 @@ module tb;
                directed_commits, shape_seen.num());
     end
     if (errors == 0 && columns == added && token_crossings == epochs + directed_commits
-        && diagonal_checked > 0
+        && diagonal_checked > 0 && core_differs > 0
         && plain_hits > 0 && tau_seen > 0 && sat_hits > 0
         && commits_visible > 0) begin
       $display("TEST PASSED");
