@@ -253,21 +253,21 @@ module tb;
 
   // expected decisions of one column
   class dec_c;
-    longint      cycle;
-    xing_c       x;
-    int          col;
-    bit          hit      [WINS] [SETS];
-    bit          tau      [WINS];
-    int unsigned em_et    [WINS];
-    int unsigned tau_et   [WINS];
-    int unsigned roi      [WINS];
-    bit          local_max[WINS];
+    longint            cycle;
+    xing_c             x;
+    int                col;
+    bit                hit       [WINS] [SETS];
+    bit                tau       [WINS];
+    int unsigned       em_et     [WINS];
+    int unsigned       tau_et    [WINS];
+    int unsigned       roi       [WINS];
+    bit                local_max [WINS];
     // the tests of each set apart, for the coverage counts
-    bit          base_pass[WINS] [SETS];
-    bit [2:0]    shape_fail[WINS] [SETS];
-    bit          tau_mode [SETS];
-    int unsigned shape_en [SETS];
-    int unsigned shape_thr[SETS];
+    bit                base_pass [WINS] [SETS];
+    bit          [2:0] shape_fail[WINS] [SETS];
+    bit                tau_mode  [SETS];
+    int unsigned       shape_en  [SETS];
+    int unsigned       shape_thr [SETS];
   endclass
 
   // register and threshold model
@@ -439,8 +439,8 @@ module tb;
   int     token_crossings = 0;
   int     commits_visible = 0;
   bit     bin_used             [BINS];
-  int     mode_used            [SETS] [   2];
-  bit     lm_map               [COLS] [WINS];
+  int     mode_used            [SETS]   [   2];
+  bit     lm_map               [COLS]   [WINS];
   longint cycle = 0;
   longint watchdog;
   event   tick;
@@ -522,7 +522,8 @@ module tb;
         end
         if (failing != 0 && strip_sat && d.base_pass[p][k] && !tower_sat)
           seen("strip saturation passes failing shape tests");
-        if (failing != 0 && tower_sat && !strip_sat) seen("tower saturation passes failing shape tests");
+        if (failing != 0 && tower_sat && !strip_sat)
+          seen("tower saturation passes failing shape tests");
       end
     end
   endfunction
@@ -1144,7 +1145,7 @@ module tb;
 
   // directed shape cases: free sums with a local maximum on every other window of every other
   // column, all passing a cluster threshold of 100 and the isolation thresholds
-  int unsigned directed_bin[COLS];
+  int unsigned directed_bin         [COLS];
   int          directed_commits = 0;
 
   function automatic xing_c grid_xing();
@@ -1207,7 +1208,8 @@ module tb;
         int unsigned row;
         case (row_kind)
           0: row = shape_thr_value() | (shape_thr_value() << 8) | (shape_thr_value() << 16);
-          1: row = (64 + test_rand() % 128) | ((64 + test_rand() % 128) << 8)
+          1:
+          row = (64 + test_rand() % 128) | ((64 + test_rand() % 128) << 8)
               | ((64 + test_rand() % 128) << 16);
           default: row = strict_row();
         endcase
@@ -1251,8 +1253,9 @@ module tb;
             x.code[c][p][t] = clamp_code(int'(shape_field(row, t)) + int'(test_rand() % 3) - 1);
           end
           // each test of one set failing or passing at random
-          1: for (int t = 0; t < 3; t++) x.code[c][p][t] = shape_code(t, shape_field(row, t),
-                                                                     test_rand() % 2);
+          1:
+          for (int t = 0; t < 3; t++)
+          x.code[c][p][t] = shape_code(t, shape_field(row, t), test_rand() % 2);
           // failing codes, saturated strips on some windows and towers on a few
           2: begin
             for (int t = 0; t < 3; t++) x.code[c][p][t] = shape_code(t, shape_field(row, t), 1);
@@ -1336,8 +1339,8 @@ module tb;
             int k = test_rand() % SETS;
             int unsigned row = (test_rand() % 2) ? m.active[c][k].shape
                 : next_model.active[c][k].shape;
-            earlier.code[c][p][t] = clamp_code(
-                int'(shape_field(row, t)) + int'(test_rand() % 3) - 1);
+            earlier.code[c][p][t] =
+                clamp_code(int'(shape_field(row, t)) + int'(test_rand() % 3) - 1);
           end
           token_xing = new earlier;
           token_xing.token = 1;
@@ -1407,7 +1410,7 @@ module tb;
     shape_on = $value$plusargs("shape=%s", shape_case);
     void'($urandom(seed));
     shape_seed = seed;
-    test_seed = seed ^ 'h5a3c96e1;
+    test_seed  = seed ^ 'h5a3c96e1;
     watchdog   = 20000 + epochs * 40000 + (shape_on ? 40000 : 0);
     $display("decision bench: seed %0d, %0d commits, gaps 10 to %0d, %0d%% free sums%s", seed,
              epochs, max_gap, chain ? 0 : sums_share, chain ? ", fed by the sum engine" : "");
