@@ -134,7 +134,12 @@ The pipeline depth is five cycles from the image to window column 0, and
 column c leaves in cycle ``R + 23 + c``. The swept read covers ten columns in
 ten cycles, so the fixed column 0 path is what lets the sweep finish while
 the image is still held. Each stage has at most one add of up to 14 bits, or
-two adds of up to 12 bits.
+two adds of up to 12 bits. The synthesis script of ``make synth``, run by
+hand on ``bcp_sum_engine`` alone, gives 27,525 cells, 8,153 of them
+registers, and meets 400.8 MHz with 1,084 ps to spare by the synthesis
+estimate. The same run on the unit before the raw image was added gives
+21,566 cells, 6,780 registers and 1,104 ps. The latest path still runs from
+the column register into stage 1. No make target synthesizes the unit alone.
 
 The raw RoI cores of columns c - 1 and c are the ones sent as
 ``m_roi_next`` one and two cycles earlier. They are kept in two registers
