@@ -237,7 +237,10 @@ pending. In every cycle, reset included, the acknowledge must be high exactly
 when a request was made in the cycle before. Each commit writes random
 thresholds and size bits, many of them one below, at or one above a compared
 sum of a local maximum of the token crossing, and new COL_BIN values through
-the decision engine. The crossing before the token is checked against the old
+the decision engine. The token crossing is drawn again until it has an
+unsaturated local maximum with a jet ET above 1, because a crossing without
+one (an empty, full or flat image, for example) would give the same jets
+under both tables. The crossing before the token is checked against the old
 tables and the token crossing against the new ones. A run fails unless it saw
 saturated jets, overflow, equal keys, multiplicities at 7, compares at
 equality, windows that only the size bit decides, windows whose local

@@ -705,8 +705,18 @@ module tb;
     while (xing_queue.size() != 0 || xing_busy) step();
   endtask
 
+  // a window whose jets the thresholds can still decide: unsaturated local maximum, jet ET above 1
+  function automatic bit decidable(xing_c x);
+    for (int e = 0; e < COLS; e++)
+    for (int p = 0; p < WINS; p++)
+    if (x.local_max[p][e] && !x.sat[p][e] && x.jet_et[p][e] > 1) return 1;
+    return 0;
+  endfunction
+
   task automatic commit_epoch(int writes, int bin_offset);
     xing_c ahead = make_xing();
+    // a token crossing with no such window would show neither table
+    while (!decidable(ahead)) ahead = make_xing();
     ahead.token = 1;
     // new shadow values while crossings run on the old ones
     xing_run = 1;
