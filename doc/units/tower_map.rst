@@ -52,8 +52,7 @@ parity rule.
      - position pos is unmasked and fed by a zeroed link, in bit pos
    * - ``m_image_live``
      - 418
-     - position pos is live, in bit pos: an enabled slot feeds it, its mask
-       bit is clear and the slot's link is not zeroed in the crossing
+     - position pos is live in the crossing, in bit pos
    * - ``m_image_bunch``, ``m_image_seq``, ``m_image_token``,
        ``m_image_zeroed``
      -
@@ -108,9 +107,11 @@ crossing arrives in cycle R + 2 + w.
        link-error and live flags until the next pulse.
 
 A position is kept when its selector entry names a source, its active mask
-bit is clear and the source's link is not zeroed, which is the definition of
-a live position. The live flags are therefore the keep flags, and a position
-that is not live reads zero.
+bit is clear and the source's link is not zeroed in the crossing. That is the
+definition of a live position in the interface specification (an enabled
+slot feeds it, its mask bit is clear and that slot's link is not zeroed), so
+the live flags are the keep flags, and a position that is not live reads
+zero.
 
 Word 8 is captured at the end of cycle R + 12, so the assembled image is
 complete one cycle before it is copied. The next crossing cannot overwrite it
@@ -256,10 +257,9 @@ expected values come from a model of the interface specification in
 ``tower_map_model_pkg.sv``. The model works on slot entries and finds the
 source of a position by scanning the slots, independently of the selector.
 Every checked image is compared position by position in its towers, its
-link-error flags and its live flags, where the model marks a position live
-when an enabled slot feeds it, its mask bit is clear and that slot's link is
-not zeroed. A run fails unless it checked live positions and positions that
-are not live. The runs are:
+link-error flags and its live flags, which the model derives from the
+definition of a live position over its own slot scan. A run fails unless it
+checked live positions and positions that are not live. The runs are:
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +296,7 @@ are not live. The runs are:
 The bound checker ``bcp_tower_map_sva`` checks the word order of the input,
 the spacing of the row pulses, the image two cycles after the row, the held
 image and flags, that a position which is not live reads zero and that a
-live position has no link error, the map version step, the register handshake, the probation range, the
-consistency of the shadow selector with the slot entries after every table
-write and the one-source rule of the active tables after every commit.
+live position has no link error, the map version step, the register
+handshake, the probation range, the consistency of the shadow selector with
+the slot entries after every table write and the one-source rule of the
+active tables after every commit.
