@@ -479,7 +479,7 @@ class bcp_env;
       return s.weight_sin[a[5:2]] & 32'hFFF;
     end
     if (a == 18'h00000) return 32'h42435031;
-    if (a == 18'h00004) return 32'h00010200;
+    if (a == 18'h00004) return BCP_VERSION_VALUE;
     if (a == 18'h0003C) return scratch;
     if (a == 18'h00020) return rt_model.commit_target;
     known = 0;

@@ -94,10 +94,11 @@ class bcp_jet_scoreboard;
     checked++;
     if (f.word0_cycle != e.word0_cycle)
       report($sformatf(
-             "bunch %0d (seq %0d): jet word 0 at cycle %0d, expected R+36 = %0d",
+             "bunch %0d (seq %0d): jet word 0 at cycle %0d, expected R+%0d = %0d",
              r.bunch,
              r.seq,
              f.word0_cycle,
+             BCP_WORD0_AFTER_RELEASE,
              e.word0_cycle
              ));
     for (int w = 0; w < 10; w++) if (f.words[w] != r.jet[w]) differs = 1;

@@ -40,11 +40,11 @@ class bcp_ro_scoreboard;
   // way can be placed at their handshake cycle first
   localparam int unsigned BusyDelay = 24;
   localparam int unsigned MaxWordReports = 4;
-  // word 9 of a frame is read at R + 9 and word 9 of its result frame leaves at R + 45
+  // word 9 of a frame is read at R + 9 and word 9 of its result frame leaves at R + 49
   localparam int unsigned TowerRowDone = 10;
-  localparam int unsigned ResultRowDone = 45;
-  // a jet row holds words 0 to 5 of the jet frame, and word 5 leaves at R + 41
-  localparam int unsigned JetRowDone = 41;
+  localparam int unsigned ResultRowDone = BCP_WORD9_AFTER_RELEASE;
+  // a jet row holds words 0 to 5 of the jet frame, and word 5 leaves at R + 45
+  localparam int unsigned JetRowDone = BCP_WORD0_AFTER_RELEASE + 5;
   localparam int unsigned JetSliceWords = 6;
   // kinds of truncated accept
   localparam int unsigned JetTruncationNone = 0;

@@ -4,6 +4,12 @@ localparam int BCP_STRIP_LINKS = 10;
 localparam int BCP_ALL_LINKS = 22;
 localparam int BCP_STRIP_POSITIONS = 153;
 
+// frame timing from the release of a crossing
+localparam int unsigned BCP_WORD0_AFTER_RELEASE = 40;
+localparam int unsigned BCP_WORD9_AFTER_RELEASE = BCP_WORD0_AFTER_RELEASE + 9;
+localparam int unsigned BCP_WORD0_AFTER_WORD8 = 35;
+localparam bit [31:0] BCP_VERSION_VALUE = 32'h00010300;
+
 typedef class bcp_jet_model;
 typedef class bcp_jet_info;
 
@@ -515,7 +521,7 @@ class bcp_rt_model;
         if (latency_switch_due) active.latency = old_latency;
       end
       map_version = (map_version + 1) % 256;
-      commit_done_cycle = now + 45;
+      commit_done_cycle = now + BCP_WORD9_AFTER_RELEASE;
       commit_done_due = 1;
     end
     for (int link = 0; link < BCP_ALL_LINKS; link++) begin
@@ -753,7 +759,7 @@ class bcp_rt_model;
     e.strips = strips;
     e.strip_flag = strip_flag;
     e.strip_zeroed = strip_zeroed;
-    e.word0_cycle = r.cycle + 36;
+    e.word0_cycle = r.cycle + BCP_WORD0_AFTER_RELEASE;
     e.word8_latest = word8;
     e.all_present = all_present;
     e.token = r.token;

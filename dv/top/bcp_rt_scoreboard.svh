@@ -108,10 +108,11 @@ class bcp_rt_scoreboard;
     have_seq = 1;
     if (f.word0_cycle != e.word0_cycle)
       report($sformatf(
-             "bunch %0d (seq %0d): word 0 at cycle %0d, expected R+36 = %0d (R = %0d)",
+             "bunch %0d (seq %0d): word 0 at cycle %0d, expected R+%0d = %0d (R = %0d)",
              r.bunch,
              r.seq,
              f.word0_cycle,
+             BCP_WORD0_AFTER_RELEASE,
              e.word0_cycle,
              r.release_cycle
              ));

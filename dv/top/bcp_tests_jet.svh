@@ -643,7 +643,7 @@ class bcp_tests_jet extends bcp_tests_rt;
     start(0);
 
     // reset values
-    expect_read(18'h00004, 32'h00010200);
+    expect_read(18'h00004, BCP_VERSION_VALUE);
     expect_read(18'h0A010, 32'h00110000);
     expect_read(18'h0A014, 0);
     expect_read(18'h0C400, 0);

@@ -390,12 +390,14 @@ class bcp_tests_pb extends bcp_tests_rt;
           bcp_error($sformatf("skew phase %0d: bunch %0d zeroes links %03h", phase, bunch, f.words[9][44:33]));
           continue;
         end
-        if (f.word0_cycle - play.p0_of_bunch[bunch] != 136)
+        if (f.word0_cycle - play.p0_of_bunch[bunch] != 100 + BCP_WORD0_AFTER_RELEASE)
           bcp_error($sformatf(
-                    "skew phase %0d: bunch %0d word 0 %0d cycles after phase 0, expected L + 36 = 136",
+                    "skew phase %0d: bunch %0d word 0 %0d cycles after phase 0, expected L + %0d = %0d",
                     phase,
                     bunch,
-                    f.word0_cycle - play.p0_of_bunch[bunch]
+                    f.word0_cycle - play.p0_of_bunch[bunch],
+                    BCP_WORD0_AFTER_RELEASE,
+                    100 + BCP_WORD0_AFTER_RELEASE
                     ));
         timed++;
         if (phase == 0) begin

@@ -347,12 +347,14 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
           bcp_error($sformatf("skew phase %0d: bunch %0d zeroes links %06h", phase, bunch, f.words[9][54:33]));
           continue;
         end
-        if (f.word0_cycle - play.p0_of_bunch[bunch] != 136)
+        if (f.word0_cycle - play.p0_of_bunch[bunch] != 100 + BCP_WORD0_AFTER_RELEASE)
           bcp_error($sformatf(
-                    "skew phase %0d: bunch %0d word 0 %0d cycles after phase 0, expected L + 36 = 136",
+                    "skew phase %0d: bunch %0d word 0 %0d cycles after phase 0, expected L + %0d = %0d",
                     phase,
                     bunch,
-                    f.word0_cycle - play.p0_of_bunch[bunch]
+                    f.word0_cycle - play.p0_of_bunch[bunch],
+                    BCP_WORD0_AFTER_RELEASE,
+                    100 + BCP_WORD0_AFTER_RELEASE
                     ));
         timed++;
         if (phase == 0) begin
@@ -643,7 +645,7 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
       wait (env.in_reset);
       txn = env.axil.read_nb(Version);
       wait (txn.done);
-      if (txn.resp != 0 || txn.data != 32'h00010200 || txn.start_cycle > env.reset_release_cycle)
+      if (txn.resp != 0 || txn.data != BCP_VERSION_VALUE || txn.start_cycle > env.reset_release_cycle)
         bcp_error($sformatf(
                   "VERSION read presented from reset on: %08h resp %0d, handshake in cycle %0d, first cycle after reset %0d",
                   txn.data, txn.resp, txn.accept_cycle, env.reset_release_cycle));

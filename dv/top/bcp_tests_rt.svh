@@ -278,12 +278,14 @@ class bcp_tests_rt;
                   ));
       $display("skew pattern %0d (latest link %0d, latency %0d): word 8 to word 0 %0d..%0d cycles",
                n, latest, latest + 3, env.rt_scoreboard.latency_min, env.rt_scoreboard.latency_max);
-      if ((env.rt_scoreboard.latency_min != 31 || env.rt_scoreboard.latency_max != 31))
+      if (env.rt_scoreboard.latency_min != BCP_WORD0_AFTER_WORD8 ||
+          env.rt_scoreboard.latency_max != BCP_WORD0_AFTER_WORD8)
         bcp_error($sformatf(
-                  "skew pattern %0d: word 8 to word 0 %0d..%0d cycles, specified 31",
+                  "skew pattern %0d: word 8 to word 0 %0d..%0d cycles, specified %0d",
                   n,
                   env.rt_scoreboard.latency_min,
-                  env.rt_scoreboard.latency_max
+                  env.rt_scoreboard.latency_max,
+                  BCP_WORD0_AFTER_WORD8
                   ));
     end
   endtask
@@ -980,8 +982,8 @@ class bcp_tests_rt;
 
   // A bcr inside the orbit while a latency commit is in flight. Each case puts P0(n) + 4 at a set
   // distance from R(x), x being the token crossing. At distance 0 the old latency is still active,
-  // from 1 to 44 the new one is active and the commit has not completed, which it does with word 9
-  // of the result frame of x in R(x) + 45. Crossing n - 2 comes after x in every case, so the resync
+  // from 1 to 48 the new one is active and the commit has not completed, which it does with word 9
+  // of the result frame of x in R(x) + 49. Crossing n - 2 comes after x in every case, so the resync
   // takes the new latency. The links follow the new latency with their slack, except at distance 0
   // upwards, where they keep their timing and gain twenty cycles of slack.
   task bcr_commit();
@@ -1049,13 +1051,13 @@ class bcp_tests_rt;
       while (env.rt_model.commit_pending) env.wait_cycles(1);
 
       // the plan against the model, then the bound
-      if (env.rt_model.commit_done_cycle != token_p0 + old_latency + 45)
+      if (env.rt_model.commit_done_cycle != token_p0 + old_latency + BCP_WORD9_AFTER_RELEASE)
         bcp_error($sformatf(
                   "latency %0d to %0d: token crossing's word 9 at %0d in the model, planned %0d",
                   old_latency,
                   new_latency,
                   env.rt_model.commit_done_cycle,
-                  token_p0 + old_latency + 45
+                  token_p0 + old_latency + BCP_WORD9_AFTER_RELEASE
                   ));
       if (env.rt_model.bcr_latency != rule_latency ||
           env.rt_model.bcr_resync_cycle != token_p0 + 10 * ahead + delay)
@@ -1241,13 +1243,13 @@ class bcp_tests_rt;
       if (env.ro_model.xing_bunch[seq] != 0)
         bcp_error($sformatf("testbench: bcr crossing %0d has bunch %0d", seq,
                             env.ro_model.xing_bunch[seq]));
-      if (env.rt_model.commit_done_cycle != token_p0 + old_latency + 45)
+      if (env.rt_model.commit_done_cycle != token_p0 + old_latency + BCP_WORD9_AFTER_RELEASE)
         bcp_error($sformatf(
                   "latency %0d to %0d: token crossing's word 9 at %0d in the model, planned %0d",
                   old_latency,
                   new_latency,
                   env.rt_model.commit_done_cycle,
-                  token_p0 + old_latency + 45
+                  token_p0 + old_latency + BCP_WORD9_AFTER_RELEASE
                   ));
       if (env.rt_model.bcr_resync_cycle != bcr_p0 + delay)
         bcp_error($sformatf(

@@ -215,9 +215,11 @@ class bcp_tests_strip extends bcp_tests_rt;
       if (env.rt_scoreboard.latency_samples < 10)
         bcp_error($sformatf("late strip link %0d: only %0d crossings with every link intact", 2 * n + 1,
                             env.rt_scoreboard.latency_samples));
-      if (env.rt_scoreboard.latency_min != 31 || env.rt_scoreboard.latency_max != 31)
-        bcp_error($sformatf("late strip link %0d: word 8 to word 0 %0d..%0d cycles, specified 31",
-                            2 * n + 1, env.rt_scoreboard.latency_min, env.rt_scoreboard.latency_max));
+      if (env.rt_scoreboard.latency_min != BCP_WORD0_AFTER_WORD8 ||
+          env.rt_scoreboard.latency_max != BCP_WORD0_AFTER_WORD8)
+        bcp_error($sformatf("late strip link %0d: word 8 to word 0 %0d..%0d cycles, specified %0d",
+                            2 * n + 1, env.rt_scoreboard.latency_min, env.rt_scoreboard.latency_max,
+                            BCP_WORD0_AFTER_WORD8));
     end
   endtask
 
