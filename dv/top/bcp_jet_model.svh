@@ -43,12 +43,12 @@ class bcp_jet_model;
     return frame[2+i/2][32*(i%2)+:32];
   endfunction
 
-  // the jet frame of one crossing from its mapped image and the tables active for it
+  // the jet frame of one crossing from its corrected and raw images and the tables active for it
   function bcp_jet_info compute(bcp_tables t, int unsigned bunch, int unsigned seq,
-                                bit [9:0] image[418], bit fed_by_zeroed[418], bit [11:0] zeroed,
-                                output bcp_word_t frame[10]);
+                                bit [9:0] image[418], bit [9:0] raw[418], bit fed_by_zeroed[418],
+                                bit [11:0] zeroed, output bcp_word_t frame[10]);
     bcp_jet_info info = new();
-    int unsigned roi[-1:16][-1:8];
+    int unsigned roi[-1:16][-1:8], rroi[-1:16][-1:8];
     bit local_max[16][8];
     int unsigned jet_et[16][8];
     bit sat[16][8], link_err[16][8];
@@ -65,7 +65,8 @@ class bcp_jet_model;
     info.bunch = bunch;
 
     bcp_rt_model::window_roi(image, roi);
-    bcp_rt_model::local_maxima(roi, local_max);
+    bcp_rt_model::window_roi(raw, rroi);
+    bcp_rt_model::local_maxima(rroi, local_max);
 
     // jet windows and their hits
     foreach (mult[j]) mult[j] = 0;
@@ -126,8 +127,8 @@ class bcp_jet_model;
     end
     info.jets = order.size();
     info.overflow = order.size() > 8;
-    count_plateaus(roi, hits, group_jet, info);
-    count_edge_plateaus(roi, local_max, info);
+    count_plateaus(rroi, hits, group_jet, info);
+    count_edge_plateaus(rroi, local_max, info);
 
     // largest key first, the lower group first among equals
     for (int a = 1; a < order.size(); a++) begin

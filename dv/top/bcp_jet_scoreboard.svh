@@ -80,9 +80,11 @@ class bcp_jet_scoreboard;
   // the same crossing under the tables before the last commit, to help triage
   function bit matches_previous(bcp_expected e, bcp_word_t seen[10]);
     bcp_word_t   frame[10];
+    bit [9:0] image[418];
     bcp_jet_info info;
     if (model.previous == null) return 0;
-    info = model.jet_model.compute(model.previous, e.released.bunch, e.released.seq, e.image,
+    bcp_rt_model::pileup(model.previous, e.raw, e.live, image);
+    info = model.jet_model.compute(model.previous, e.released.bunch, e.released.seq, image, e.raw,
                                    e.fed_by_zeroed, e.zeroed, frame);
     for (int w = 0; w < 9; w++) if (frame[w] != seen[w]) return 0;
     return 1;

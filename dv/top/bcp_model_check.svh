@@ -116,14 +116,14 @@ class bcp_model_check;
     model.active.tau_mode[8] = 1;
     model.active.shape_enable[8] = 7;
     model.active.min_conc[8][2] = 255;
-    model.compute_result(0, 0, image, fed, 0, strips, flag, 0, result);
+    model.compute_result(0, 0, image, image, fed, 0, strips, flag, 0, result);
     checks++;
     if (!result[1][0] || result[1][4:1] != 5 || result[1][7:5] != 2 ||
         result[1][23:8] != 16'hFFD5)
       bcp_error($sformatf("window (5, 2): object %016h, expected hits ffd5", result[1]));
     // a strip of 255 in the core passes every shape test
     strips[9*6+3][1] = 255;
-    model.compute_result(0, 0, image, fed, 0, strips, flag, 0, result);
+    model.compute_result(0, 0, image, image, fed, 0, strips, flag, 0, result);
     checks++;
     if (result[1][23:8] != 16'hFFFF)
       bcp_error($sformatf("window (5, 2) with a strip of 255: hits %04h, expected ffff",
@@ -131,15 +131,157 @@ class bcp_model_check;
     // a flagged strip position in the core raises the link-error bit, and the mask bits follow
     strips[9*6+3][1] = 0;
     flag[9*6+3] = 1;
-    model.compute_result(0, 0, image, fed, 0, strips, flag, 10'h204, result);
+    model.compute_result(0, 0, image, image, fed, 0, strips, flag, 10'h204, result);
     checks++;
     if (!result[1][63] || result[9][54:45] != 10'h204)
       bcp_error($sformatf("flagged strip position: object %016h, word 9 %016h", result[1],
                           result[9]));
   endtask
 
+  // one ring of the em layer at column 4, bin 3 under the reset COL_BIN: live rows 1 to 16 take
+  // the given towers, the rest are dead
+  function void expect_estimate(string name, int unsigned towers[16], bit live_rows[16],
+                                int unsigned ceiling, int unsigned scale, int unsigned offset,
+                                int unsigned n, int unsigned sum, int unsigned estimate);
+    bcp_tables t = new();
+    bit [9:0] raw[418];
+    bit live[418];
+    int unsigned got_sum, got_n, got;
+    foreach (raw[p]) begin
+      raw[p]  = 0;
+      live[p] = 0;
+    end
+    t.pu_ceil[0][3]   = ceiling;
+    t.pu_scale[0][3]  = scale;
+    t.pu_offset[0][3] = offset;
+    for (int y = 1; y <= 16; y++) begin
+      int pos = bcp_rt_model::env_pos(0, y, 4);
+      live[pos] = live_rows[y-1];
+      raw[pos]  = live_rows[y-1] ? towers[y-1] : 0;
+    end
+    got = bcp_rt_model::ring_estimate(t, raw, live, 0, 4, got_sum, got_n);
+    checks++;
+    if (got_n != n || got_sum != sum || got != estimate)
+      bcp_error($sformatf("%s: n %0d sum %0d S %0d, specified %0d %0d %0d", name, got_n, got_sum, got,
+                          n, sum, estimate));
+  endfunction
+
+  // the worked examples of section Pile-up subtraction
+  task pileup_examples();
+    int unsigned reciprocals[16] = '{
+        65536, 32768, 21846, 16384, 13108, 10923, 9363, 8192,
+        7282, 6554, 5958, 5462, 5042, 4682, 4370, 4096
+    };
+    int unsigned towers[16];
+    bit live_rows[16];
+    bcp_tables t = new();
+    bit [9:0] raw[418], corrected[418];
+    bit live[418];
+    int unsigned given[4] = '{1023, 1022, 100, 15};
+    int unsigned subtracted[4] = '{1023, 1002, 80, 0};
+    int rows[4] = '{0, 5, 17, 18};
+
+    checks++;
+    if (bcp_rt_model::reciprocal(0) != 0) bcp_error("K(0) is not 0");
+    foreach (reciprocals[i]) begin
+      checks++;
+      if (bcp_rt_model::reciprocal(i + 1) != reciprocals[i])
+        bcp_error($sformatf("K(%0d) = %0d, specified %0d", i + 1, bcp_rt_model::reciprocal(i + 1),
+                            reciprocals[i]));
+    end
+
+    foreach (towers[y]) begin
+      towers[y] = 20;
+      live_rows[y] = 1;
+    end
+    expect_estimate("16 of 20", towers, live_rows, 1023, 128, 0, 16, 320, 20);
+    for (int y = 0; y < 4; y++) live_rows[y] = 0;
+    expect_estimate("12 live of 20", towers, live_rows, 1023, 128, 0, 12, 240, 20);
+    foreach (towers[y]) begin
+      towers[y] = y == 5 ? 1023 : 0;
+      live_rows[y] = 1;
+    end
+    expect_estimate("one of 1023, 15 of 0", towers, live_rows, 100, 128, 0, 16, 100, 6);
+    foreach (towers[y]) towers[y] = 1023;
+    expect_estimate("16 of 1023", towers, live_rows, 1023, 255, 255, 16, 16368, 1023);
+    foreach (towers[y]) begin
+      towers[y] = y == 2 ? 10 : y == 7 ? 10 : y == 11 ? 11 : 0;
+      live_rows[y] = y == 2 || y == 7 || y == 11;
+    end
+    expect_estimate("3 live of 10, 10 and 11", towers, live_rows, 1023, 128, 0, 3, 31, 10);
+    foreach (towers[y]) begin
+      towers[y] = y == 9 ? 300 : 0;
+      live_rows[y] = y == 9;
+    end
+    expect_estimate("one live of 300", towers, live_rows, 1023, 128, 0, 1, 300, 300);
+    foreach (live_rows[y]) live_rows[y] = 0;
+    expect_estimate("16 masked", towers, live_rows, 1023, 255, 7, 0, 0, 7);
+
+    // S = 20 from OFFSET alone, on towers inside and outside the core rows
+    foreach (raw[p]) begin
+      raw[p]  = 0;
+      live[p] = 0;
+    end
+    t.pu_ceil[1][6]   = 1023;
+    t.pu_offset[1][6] = 20;
+    foreach (given[i]) raw[bcp_rt_model::env_pos(1, rows[i], 7)] = given[i];
+    bcp_rt_model::pileup(t, raw, live, corrected);
+    foreach (given[i]) begin
+      checks++;
+      if (corrected[bcp_rt_model::env_pos(1, rows[i], 7)] != subtracted[i])
+        bcp_error($sformatf("S = 20: tower %0d becomes %0d, specified %0d", given[i],
+                            corrected[bcp_rt_model::env_pos(1, rows[i], 7)], subtracted[i]));
+    end
+  endtask
+
+  // a uniform ring of x gives S = x at SCALE 128 for every n, and any ring at most one count above
+  // its exact scaled mean
+  task estimate_properties(int count);
+    int unsigned uniform[10] = '{0, 1, 2, 3, 4, 20, 100, 511, 1000, 1023};
+    bcp_tables t = new();
+    bit [9:0] raw[418];
+    bit live[418];
+    int unsigned sum, n, estimate;
+    foreach (raw[p]) begin
+      raw[p]  = 0;
+      live[p] = 0;
+    end
+    t.pu_ceil[1][5]  = 1023;
+    t.pu_scale[1][5] = 128;
+    for (int lives = 1; lives <= 16; lives++)
+    foreach (uniform[i]) begin
+      for (int y = 1; y <= 16; y++) begin
+        live[bcp_rt_model::env_pos(1, y, 6)] = y <= lives;
+        raw[bcp_rt_model::env_pos(1, y, 6)]  = y <= lives ? uniform[i] : 0;
+      end
+      estimate = bcp_rt_model::ring_estimate(t, raw, live, 1, 6, sum, n);
+      checks++;
+      if (estimate != uniform[i])
+        bcp_error($sformatf("uniform ring of %0d with n = %0d: S %0d", uniform[i], lives, estimate));
+    end
+    for (int k = 0; k < count; k++) begin
+      longint unsigned exact;
+      t.pu_ceil[1][5]  = $urandom_range(1023);
+      t.pu_scale[1][5] = $urandom_range(255);
+      for (int y = 1; y <= 16; y++) begin
+        live[bcp_rt_model::env_pos(1, y, 6)] = $urandom_range(3) != 0;
+        raw[bcp_rt_model::env_pos(1, y, 6)] =
+            live[bcp_rt_model::env_pos(1, y, 6)] ? $urandom_range(1023) : 0;
+      end
+      estimate = bcp_rt_model::ring_estimate(t, raw, live, 1, 6, sum, n);
+      exact = n == 0 ? 0 : longint'(sum) * t.pu_scale[1][5] / (128 * n);
+      if (exact > 1023) exact = 1023;
+      checks++;
+      if (estimate != exact && estimate != exact + 1)
+        bcp_error($sformatf("sum %0d, n %0d, SCALE %0d: S %0d against the scaled mean %0d", sum, n,
+                            t.pu_scale[1][5], estimate, exact));
+    end
+  endtask
+
   task run(int count = 2000);
     examples();
+    pileup_examples();
+    estimate_properties(count);
     random_profiles(count);
     window_tests();
     $display("model self-check: %0d checks", checks);

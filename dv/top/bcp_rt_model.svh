@@ -45,6 +45,7 @@ class bcp_tables;
   int group_pos[160];
   int unsigned min_conc[16][25], max_width[16][25], max_hadf[16][25];
   bit [2:0] shape_enable[16];
+  int unsigned pu_ceil[2][25], pu_scale[2][25], pu_offset[2][25];
 
   function new();
     foreach (slot_enable[s]) begin
@@ -88,6 +89,11 @@ class bcp_tables;
       max_hadf[k][b]  = 255;
     end
     foreach (shape_enable[k]) shape_enable[k] = 0;
+    foreach (pu_ceil[l, b]) begin
+      pu_ceil[l][b]   = 0;
+      pu_scale[l][b]  = 0;
+      pu_offset[l][b] = 0;
+    end
   endfunction
 
   function bcp_tables copy();
@@ -121,6 +127,9 @@ class bcp_tables;
     t.max_width = max_width;
     t.max_hadf = max_hadf;
     t.shape_enable = shape_enable;
+    t.pu_ceil = pu_ceil;
+    t.pu_scale = pu_scale;
+    t.pu_offset = pu_offset;
     return t;
   endfunction
 endclass
@@ -146,9 +155,26 @@ class bcp_rt_info;
   int unsigned code_range[3][4];
 endclass
 
+// ring estimates of one processed crossing, for coverage and the directed tests
+class bcp_pu_info;
+  int unsigned seq;
+  int unsigned estimate[2][11];
+  int unsigned live_count[2][11];
+  int unsigned ring_sum[2][11];
+  int unsigned ring_bin[2][11];
+  bit clamped[2];
+  bit floored[2];
+  bit saturated_kept[2];
+  bit changed;
+  bit maxima_moved;
+endclass
+
 class bcp_expected;
   bcp_released released;
   bit [9:0] image[418];
+  bit [9:0] raw[418];
+  bit live[418];
+  bcp_pu_info pu_info;
   bit fed_by_zeroed[418];
   bit [11:0] zeroed;
   bit [7:0] strips[BCP_STRIP_POSITIONS][4];
@@ -650,8 +676,10 @@ class bcp_rt_model;
     bcp_expected e = new();
     bit [11:0] zeroed = 0;
     bit [9:0] strip_zeroed = 0;
-    bit [9:0] image[418];
+    bit [9:0] raw[418], image[418];
+    bit live[418];
     bit fed_by_zeroed[418];
+    bcp_pu_info pu_info;
     bit [7:0] strips[BCP_STRIP_POSITIONS][4];
     bit strip_flag[BCP_STRIP_POSITIONS];
     longint unsigned word8 = 0;
@@ -730,8 +758,9 @@ class bcp_rt_model;
       if (!strip) for (int s = 0; s < 48; s++) out.enable[link][s] = active.slot_enable[48*link+s];
     end
 
-    foreach (image[p]) begin
-      image[p] = 0;
+    foreach (raw[p]) begin
+      raw[p] = 0;
+      live[p] = 0;
       fed_by_zeroed[p] = 0;
     end
     for (int s = 0; s < 576; s++)
@@ -743,17 +772,28 @@ class bcp_rt_model;
       // a masked position reads zero whatever its link does, so it raises no link error either
       if (active.mask[p]) continue;
       if (zeroed[link]) fed_by_zeroed[p] = 1;
-      else image[p] = tower;
+      else begin
+        raw[p]  = tower;
+        live[p] = 1;
+      end
     end
 
+    pu_info = new();
+    pu_info.seq = r.xing.seq;
+    pileup(active, raw, live, image, pu_info);
+    pu_info.maxima_moved = maxima_differ(raw, image);
+
     map_strips(out, strip_zeroed, strips, strip_flag);
-    compute_result(r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, strips, strip_flag,
+    compute_result(r.xing.bunch, r.xing.seq, image, raw, fed_by_zeroed, zeroed, strips, strip_flag,
                    strip_zeroed, out.result);
-    e.jet_info =
-        jet_model.compute(active, r.xing.bunch, r.xing.seq, image, fed_by_zeroed, zeroed, out.jet);
+    e.jet_info = jet_model.compute(active, r.xing.bunch, r.xing.seq, image, raw, fed_by_zeroed,
+                                   zeroed, out.jet);
     e.jet_info.token = r.token;
     e.released = out;
     e.image = image;
+    e.raw = raw;
+    e.live = live;
+    e.pu_info = pu_info;
     e.fed_by_zeroed = fed_by_zeroed;
     e.zeroed = zeroed;
     e.strips = strips;
@@ -772,11 +812,13 @@ class bcp_rt_model;
   function bit matches_previous(bcp_expected e, bcp_word_t seen[10]);
     bcp_tables keep = active;
     bcp_word_t result[10];
+    bit [9:0] image[418];
     int unsigned infos = info_q.size();
     if (previous == null) return 0;
     active = previous;
-    compute_result(e.released.bunch, e.released.seq, e.image, e.fed_by_zeroed, e.zeroed, e.strips,
-                   e.strip_flag, e.strip_zeroed, result);
+    pileup(active, e.raw, e.live, image);
+    compute_result(e.released.bunch, e.released.seq, image, e.raw, e.fed_by_zeroed, e.zeroed,
+                   e.strips, e.strip_flag, e.strip_zeroed, result);
     active = keep;
     while (info_q.size() > infos) void'(info_q.pop_back());
     for (int w = 0; w < 9; w++) if (result[w] != seen[w]) return 0;
@@ -804,6 +846,71 @@ class bcp_rt_model;
 
   static function int env_pos(int layer, int phi, int eta);
     return (layer * 19 + phi) * 11 + eta;
+  endfunction
+
+  static function int unsigned reciprocal(int unsigned n);
+    return n == 0 ? 0 : (65536 + n - 1) / n;
+  endfunction
+
+  static function int unsigned ring_bin(bcp_tables t, int column);
+    return t.col_bin[column < 1 ? 0 : column > 8 ? 7 : column - 1];
+  endfunction
+
+  // estimate of ring (layer, column) from its live core rows
+  static function int unsigned ring_estimate(bcp_tables t, bit [9:0] raw[418], bit live[418],
+                                             int layer, int column, output int unsigned sum,
+                                             output int unsigned n);
+    int unsigned bin = ring_bin(t, column);
+    int unsigned ceiling = t.pu_ceil[layer][bin];
+    longint unsigned scaled;
+    sum = 0;
+    n = 0;
+    for (int y = 1; y <= 16; y++) begin
+      int pos = env_pos(layer, y, column);
+      sum += raw[pos] < ceiling ? raw[pos] : ceiling;
+      n += live[pos];
+    end
+    scaled = (longint'(sum) * reciprocal(n) * t.pu_scale[layer][bin]) >> 23;
+    scaled += t.pu_offset[layer][bin];
+    return scaled > 1023 ? 1023 : scaled;
+  endfunction
+
+  // the corrected image: every tower of a ring less its estimate, saturated towers kept
+  static function void pileup(bcp_tables t, bit [9:0] raw[418], bit live[418],
+                              output bit [9:0] corrected[418], input bcp_pu_info info = null);
+    for (int layer = 0; layer < 2; layer++)
+    for (int column = 0; column < 11; column++) begin
+      int unsigned sum, n;
+      int unsigned estimate = ring_estimate(t, raw, live, layer, column, sum, n);
+      for (int y = 0; y < 19; y++) begin
+        int pos = env_pos(layer, y, column);
+        int unsigned tower = raw[pos];
+        corrected[pos] = tower == 1023 ? 1023 : tower > estimate ? tower - estimate : 0;
+        if (info == null) continue;
+        if (y >= 1 && y <= 16 && live[pos] && tower > t.pu_ceil[layer][ring_bin(t, column)])
+          info.clamped[layer] = 1;
+        if (tower > 0 && tower < estimate) info.floored[layer] = 1;
+        if (tower == 1023 && estimate > 0) info.saturated_kept[layer] = 1;
+        if (corrected[pos] != tower) info.changed = 1;
+      end
+      if (info == null) continue;
+      info.estimate[layer][column] = estimate;
+      info.live_count[layer][column] = n;
+      info.ring_sum[layer][column] = sum;
+      info.ring_bin[layer][column] = ring_bin(t, column);
+    end
+  endfunction
+
+  // 1 when the corrected sums would pick other local maxima than the raw ones
+  static function bit maxima_differ(bit [9:0] raw[418], bit [9:0] corrected[418]);
+    int unsigned rroi[-1:16][-1:8], roi[-1:16][-1:8];
+    bit raw_max[16][8], corrected_max[16][8];
+    window_roi(raw, rroi);
+    window_roi(corrected, roi);
+    local_maxima(rroi, raw_max);
+    local_maxima(roi, corrected_max);
+    foreach (raw_max[p, e]) if (raw_max[p][e] != corrected_max[p][e]) return 1;
+    return 0;
   endfunction
 
   // roi of every window of the environment, p = -1 to 16 and e = -1 to 8
@@ -886,11 +993,11 @@ class bcp_rt_model;
   endfunction
 
   function void compute_result(int unsigned bunch, int unsigned seq, bit [9:0] image[418],
-                               bit fed_by_zeroed[418], bit [11:0] zeroed,
+                               bit [9:0] raw[418], bit fed_by_zeroed[418], bit [11:0] zeroed,
                                bit [7:0] strips[BCP_STRIP_POSITIONS][4],
                                bit strip_flag[BCP_STRIP_POSITIONS], bit [9:0] strip_zeroed,
                                output bcp_word_t result[10]);
-    int unsigned roi[-1:16][-1:8];
+    int unsigned roi[-1:16][-1:8], rroi[-1:16][-1:8];
     int unsigned em_et[16][8], tau_et[16][8];
     bit local_max[16][8], sat[16][8], link_err[16][8];
     bit [15:0] hits[16][8];
@@ -905,7 +1012,8 @@ class bcp_rt_model;
     info.seq = seq;
 
     window_roi(image, roi);
-    local_maxima(roi, local_max);
+    window_roi(raw, rroi);
+    local_maxima(rroi, local_max);
 
     foreach (mult[k]) mult[k] = 0;
     for (int p = 0; p < 16; p++)
@@ -1014,15 +1122,15 @@ class bcp_rt_model;
         if (core_sat) info.sat_core = 1;
         if (ring_sat) info.sat_ring = 1;
       end
-      if (roi[p][e] > 0) begin
-        if (roi[p][e] == roi[p+1][e-1]) info.tie_direction[0] = 1;
-        if (roi[p][e] == roi[p+1][e]) info.tie_direction[1] = 1;
-        if (roi[p][e] == roi[p+1][e+1]) info.tie_direction[2] = 1;
-        if (roi[p][e] == roi[p][e+1]) info.tie_direction[3] = 1;
-        if (roi[p][e] == roi[p-1][e-1]) info.tie_direction[4] = 1;
-        if (roi[p][e] == roi[p-1][e]) info.tie_direction[5] = 1;
-        if (roi[p][e] == roi[p-1][e+1]) info.tie_direction[6] = 1;
-        if (roi[p][e] == roi[p][e-1]) info.tie_direction[7] = 1;
+      if (rroi[p][e] > 0) begin
+        if (rroi[p][e] == rroi[p+1][e-1]) info.tie_direction[0] = 1;
+        if (rroi[p][e] == rroi[p+1][e]) info.tie_direction[1] = 1;
+        if (rroi[p][e] == rroi[p+1][e+1]) info.tie_direction[2] = 1;
+        if (rroi[p][e] == rroi[p][e+1]) info.tie_direction[3] = 1;
+        if (rroi[p][e] == rroi[p-1][e-1]) info.tie_direction[4] = 1;
+        if (rroi[p][e] == rroi[p-1][e]) info.tie_direction[5] = 1;
+        if (rroi[p][e] == rroi[p-1][e+1]) info.tie_direction[6] = 1;
+        if (rroi[p][e] == rroi[p][e-1]) info.tie_direction[7] = 1;
       end
     end
 

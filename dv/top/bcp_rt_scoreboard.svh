@@ -1,6 +1,7 @@
 class bcp_rt_scoreboard;
   bcp_rt_model model;
   bcp_result_monitor monitor;
+  bcp_expected compared_log[$];
   int unsigned checked;
   int unsigned mismatched;
   int unsigned max_reports = 20;
@@ -19,6 +20,7 @@ class bcp_rt_scoreboard;
 
   function void reset();
     have_seq = 0;
+    compared_log.delete();
   endfunction
 
   static function string object_text(bcp_word_t word);
@@ -170,6 +172,8 @@ class bcp_rt_scoreboard;
                f.words[w]
                ));
     end
+    compared_log.push_back(e);
+    if (compared_log.size() > 64) void'(compared_log.pop_front());
   endfunction
 
   function void explain_link_error(bcp_expected e, int p, int e_col);

@@ -396,13 +396,17 @@ class bcp_tests_jet extends bcp_tests_rt;
     pair[1] = env.jet_scoreboard.compared_log[token];
     foreach (pair[n]) begin
       bcp_word_t old_frame[10], new_frame[10];
+      bit [9:0] old_image[418], new_image[418];
       bcp_jet_info old_info, new_info;
       bit distinct;
+      bcp_rt_model::pileup(env.rt_model.previous, pair[n].raw, pair[n].live, old_image);
+      bcp_rt_model::pileup(env.rt_model.active, pair[n].raw, pair[n].live, new_image);
       old_info = env.rt_model.jet_model.compute(
           env.rt_model.previous,
           pair[n].released.bunch,
           pair[n].released.seq,
-          pair[n].image,
+          old_image,
+          pair[n].raw,
           pair[n].fed_by_zeroed,
           pair[n].zeroed,
           old_frame
@@ -411,7 +415,8 @@ class bcp_tests_jet extends bcp_tests_rt;
           env.rt_model.active,
           pair[n].released.bunch,
           pair[n].released.seq,
-          pair[n].image,
+          new_image,
+          pair[n].raw,
           pair[n].fed_by_zeroed,
           pair[n].zeroed,
           new_frame
