@@ -311,6 +311,15 @@ class bcp_env;
     return a >= 18'h0E100 && a < 18'h0E180;
   endfunction
 
+  static function bit in_pu_region(bit [17:0] a);
+    return a[17:12] == 6'h07;
+  endfunction
+
+  // PU_TABLE of layer a[7], bin a[6:2]; bins 25 to 31 and everything past layer 1 answer SLVERR
+  static function bit pu_listed(bit [17:0] a);
+    return in_pu_region(a) && a[11:8] == 0 && a[6:2] < 25;
+  endfunction
+
   static function bit in_play_regions(bit [17:0] a);
     return a >= 18'h10000 && a < 18'h30000;
   endfunction
@@ -324,7 +333,7 @@ class bcp_env;
   endfunction
 
   function bit is_shadowed(bit [17:0] a);
-    return jet_listed(a) || thr_c_listed(a) || (a >= 18'h09040 && a < 18'h09080) ||
+    return jet_listed(a) || pu_listed(a) || thr_c_listed(a) || (a >= 18'h09040 && a < 18'h09080) ||
         (a >= 18'h06000 && a < 18'h06000 + 4 * 160) || a == 18'h02010 || a == 18'h0A014 || a == 18'h0A018 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
@@ -375,6 +384,10 @@ class bcp_env;
       s.group_pos[group] = 9 * d[5:1] + d[9:6];
       strip_group_value[group] = d[9:0];
       strip_group_written[group] = 1;
+    end else if (pu_listed(a)) begin
+      s.pu_ceil[a[7]][a[6:2]]   = d[9:0];
+      s.pu_scale[a[7]][a[6:2]]  = d[17:10];
+      s.pu_offset[a[7]][a[6:2]] = d[25:18];
     end else if (a == 18'h02010) s.strip_enable = d[9:0];
     else if (a >= 18'h09040 && a < 18'h09080) s.shape_enable[(a-18'h09040)/4] = d[2:0];
     else if (thr_c_listed(a)) begin
@@ -456,6 +469,9 @@ class bcp_env;
       return strip_group_value[group];
     end
     if (a == 18'h02010) return s.strip_enable;
+    if (pu_listed(a))
+      return {6'd0, 8'(s.pu_offset[a[7]][a[6:2]]), 8'(s.pu_scale[a[7]][a[6:2]]),
+              10'(s.pu_ceil[a[7]][a[6:2]])};
     if (a >= 18'h09040 && a < 18'h09080) return s.shape_enable[(a-18'h09040)/4];
     if (thr_c_listed(a)) begin
       int k = (a - 18'h09400) / 18'h80;
@@ -554,7 +570,7 @@ class bcp_env;
       play.check(t);
       return;
     end
-    if (in_jet_regions(a) && !jet_listed(a)) begin
+    if ((in_jet_regions(a) && !jet_listed(a)) || (in_pu_region(a) && !pu_listed(a))) begin
       unlisted_checked++;
       if (t.resp != 2'b10)
         bcp_error($sformatf(
