@@ -181,7 +181,37 @@ class bcp_coverage;
     }
   endgroup
 
+  // pile-up estimates and subtraction cases, sampled once per case reached in a compared crossing
+  int unsigned pu_layer;
+  int unsigned pu_range;
+  int unsigned pu_live;
+  int unsigned pu_case;
+  int unsigned pu_estimates_seen[2][5], pu_live_seen[17], pu_cases_seen[2][3];
+
+  covergroup cg_pileup_estimate;
+    cp_layer: coverpoint pu_layer {bins em = {0}; bins hadronic = {1};}
+    cp_estimate: coverpoint pu_range {
+      bins zero = {0}; bins low = {1}; bins middle = {2}; bins high = {3}; bins full = {4};
+    }
+    x_layer_estimate: cross cp_layer, cp_estimate;
+  endgroup
+
+  covergroup cg_pileup_live;
+    cp_live: coverpoint pu_live {bins count[] = {[0 : 16]};}
+  endgroup
+
+  covergroup cg_pileup_cases;
+    cp_layer: coverpoint pu_layer {bins em = {0}; bins hadronic = {1};}
+    cp_case: coverpoint pu_case {
+      bins clamped = {0}; bins floored_at_zero = {1}; bins saturated_kept = {2};
+    }
+    x_layer_case: cross cp_layer, cp_case;
+  endgroup
+
   function new();
+    cg_pileup_estimate = new();
+    cg_pileup_live = new();
+    cg_pileup_cases = new();
     cg_ro_strip_events = new();
     cg_ro_strip_slices = new();
     cg_jet_sets = new();
@@ -294,6 +324,55 @@ class bcp_coverage;
       strobe_case = i;
       cg_timing_resync.sample();
     end
+  endfunction
+
+  // S of 0, 1 to 15, 16 to 255, 256 to 1022 and 1023
+  static function int unsigned estimate_range(int unsigned estimate);
+    return estimate == 0 ? 0 : estimate < 16 ? 1 : estimate < 256 ? 2 : estimate < 1023 ? 3 : 4;
+  endfunction
+
+  function void sample_pileup(bcp_pu_info info);
+    bit range_seen[2][5];
+    bit live_seen[17];
+    foreach (info.estimate[l, c]) begin
+      range_seen[l][estimate_range(info.estimate[l][c])] = 1;
+      live_seen[info.live_count[l][c]] = 1;
+    end
+    foreach (range_seen[l, r])
+    if (range_seen[l][r]) begin
+      pu_layer = l;
+      pu_range = r;
+      pu_estimates_seen[l][r]++;
+      cg_pileup_estimate.sample();
+    end
+    foreach (live_seen[n])
+    if (live_seen[n]) begin
+      pu_live = n;
+      pu_live_seen[n]++;
+      cg_pileup_live.sample();
+    end
+    for (int l = 0; l < 2; l++) begin
+      bit cases[3] = '{info.clamped[l], info.floored[l], info.saturated_kept[l]};
+      pu_layer = l;
+      foreach (cases[k])
+      if (cases[k]) begin
+        pu_case = k;
+        pu_cases_seen[l][k]++;
+        cg_pileup_cases.sample();
+      end
+    end
+  endfunction
+
+  // crossings that reached each pile-up bin, in the order of the covergroups
+  function void pileup_report();
+    string line = "pile-up crossings by n 0 to 16:";
+    foreach (pu_live_seen[n]) line = $sformatf("%s %0d", line, pu_live_seen[n]);
+    for (int l = 0; l < 2; l++)
+      $display("pile-up crossings of layer %0d by S 0, 1..15, 16..255, 256..1022, 1023: %0d %0d %0d %0d %0d; clamped %0d, floored at 0 %0d, 1023 kept %0d",
+               l, pu_estimates_seen[l][0], pu_estimates_seen[l][1], pu_estimates_seen[l][2],
+               pu_estimates_seen[l][3], pu_estimates_seen[l][4], pu_cases_seen[l][0],
+               pu_cases_seen[l][1], pu_cases_seen[l][2]);
+    $display("%s", line);
   endfunction
 
   function void sample_jet(bcp_jet_info info);

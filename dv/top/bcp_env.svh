@@ -62,6 +62,7 @@ class bcp_env;
     rt_model = new();
     rt_scoreboard = new(rt_model, result_monitor);
     coverage = new();
+    rt_scoreboard.coverage = coverage;
     jet_monitor = new(vif);
     jet_scoreboard = new(rt_model, jet_monitor, coverage);
     ro_model = new();
@@ -714,6 +715,7 @@ class bcp_env;
                 "only %0d jet frames checked, test needs %0d", jet_scoreboard.checked, min_frames));
     ro_scoreboard.report();
     sample_restarts();
+    coverage.pileup_report();
     $display(
         "summary: %0d result frames checked, %0d released, %0d skipped, latency word 8 to word 0 %0d..%0d",
         rt_scoreboard.checked, rt_model.released_count, rt_model.skipped_count,

@@ -1,6 +1,9 @@
+typedef class bcp_coverage;
+
 class bcp_rt_scoreboard;
   bcp_rt_model model;
   bcp_result_monitor monitor;
+  bcp_coverage coverage;
   bcp_expected compared_log[$];
   int unsigned checked;
   int unsigned mismatched;
@@ -172,6 +175,7 @@ class bcp_rt_scoreboard;
                f.words[w]
                ));
     end
+    if (coverage != null && e.pu_info != null) coverage.sample_pileup(e.pu_info);
     compared_log.push_back(e);
     if (compared_log.size() > 64) void'(compared_log.pop_front());
   endfunction
