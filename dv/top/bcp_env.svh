@@ -5,6 +5,7 @@ typedef class bcp_tests_ro_strip;
 typedef class bcp_tests_pb;
 typedef class bcp_tests_pb_strip;
 typedef class bcp_tests_jet;
+typedef class bcp_tests_pu;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -732,7 +733,11 @@ class bcp_env;
     bcp_tests_strip tests_strip;
     bcp_tests_pb_strip tests_pb_strip;
     bcp_tests_ro_strip tests_ro_strip;
-    if (name.substr(0, 8) == "pb_strip_" || name == "spy_strip") begin
+    bcp_tests_pu tests_pu;
+    if (name.substr(0, 2) == "pu_") begin
+      tests_pu = new(this);
+      tests_pu.run(name);
+    end else if (name.substr(0, 8) == "pb_strip_" || name == "spy_strip") begin
       tests_pb_strip = new(this);
       tests_pb_strip.run(name);
     end else if (name.substr(0, 7) == "rt_strip" || name.substr(0, 7) == "rt_shape") begin

@@ -27,5 +27,6 @@ package bcp_tb_pkg;
   `include "bcp_tests_pb.svh"
   `include "bcp_tests_pb_strip.svh"
   `include "bcp_tests_jet.svh"
+  `include "bcp_tests_pu.svh"
 
 endpackage
