@@ -200,6 +200,7 @@ class bcp_coverage;
     cp_live: coverpoint pu_live {bins count[] = {[0 : 16]};}
   endgroup
 
+  // clamped: a live core tower above CEIL in a ring whose SCALE is above 0
   covergroup cg_pileup_cases;
     cp_layer: coverpoint pu_layer {bins em = {0}; bins hadronic = {1};}
     cp_case: coverpoint pu_case {

@@ -887,7 +887,8 @@ class bcp_rt_model;
         int unsigned tower = raw[pos];
         corrected[pos] = tower == 1023 ? 1023 : tower > estimate ? tower - estimate : 0;
         if (info == null) continue;
-        if (y >= 1 && y <= 16 && live[pos] && tower > t.pu_ceil[layer][ring_bin(t, column)])
+        if (y >= 1 && y <= 16 && live[pos] && tower > t.pu_ceil[layer][ring_bin(t, column)] &&
+            t.pu_scale[layer][ring_bin(t, column)] > 0)
           info.clamped[layer] = 1;
         if (tower > 0 && tower < estimate) info.floored[layer] = 1;
         if (tower == 1023 && estimate > 0) info.saturated_kept[layer] = 1;
