@@ -138,8 +138,7 @@ class bcp_model_check;
                           result[9]));
   endtask
 
-  // one ring of the em layer at column 4, bin 3 under the reset COL_BIN: live rows 1 to 16 take
-  // the given towers, the rest are dead
+  // ring (0, 4), bin 3 under the reset COL_BIN; rows that are not live read zero
   function void expect_estimate(string name, int unsigned towers[16], bit live_rows[16],
                                 int unsigned ceiling, int unsigned scale, int unsigned offset,
                                 int unsigned n, int unsigned sum, int unsigned estimate);

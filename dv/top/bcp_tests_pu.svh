@@ -157,7 +157,7 @@ class bcp_tests_pu extends bcp_tests_jet;
     return 0;
   endfunction
 
-  // the towers of the spec's worked examples, each in a ring of its own, and one zeroed link
+  // worked examples of section Pile-up subtraction, each in a ring of its own
   task examples();
     bcp_model_check check = new();
     bit masked[418];
