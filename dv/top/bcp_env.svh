@@ -5,6 +5,7 @@ typedef class bcp_tests_ro_strip;
 typedef class bcp_tests_pb;
 typedef class bcp_tests_pb_strip;
 typedef class bcp_tests_jet;
+typedef class bcp_tests_pu;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -62,6 +63,7 @@ class bcp_env;
     rt_model = new();
     rt_scoreboard = new(rt_model, result_monitor);
     coverage = new();
+    rt_scoreboard.coverage = coverage;
     jet_monitor = new(vif);
     jet_scoreboard = new(rt_model, jet_monitor, coverage);
     ro_model = new();
@@ -311,6 +313,15 @@ class bcp_env;
     return a >= 18'h0E100 && a < 18'h0E180;
   endfunction
 
+  static function bit in_pu_region(bit [17:0] a);
+    return a[17:12] == 6'h07;
+  endfunction
+
+  // PU_TABLE of layer a[7], bin a[6:2]; bins 25 to 31 and everything past layer 1 answer SLVERR
+  static function bit pu_listed(bit [17:0] a);
+    return in_pu_region(a) && a[11:8] == 0 && a[6:2] < 25;
+  endfunction
+
   static function bit in_play_regions(bit [17:0] a);
     return a >= 18'h10000 && a < 18'h30000;
   endfunction
@@ -324,7 +335,7 @@ class bcp_env;
   endfunction
 
   function bit is_shadowed(bit [17:0] a);
-    return jet_listed(a) || thr_c_listed(a) || (a >= 18'h09040 && a < 18'h09080) ||
+    return jet_listed(a) || pu_listed(a) || thr_c_listed(a) || (a >= 18'h09040 && a < 18'h09080) ||
         (a >= 18'h06000 && a < 18'h06000 + 4 * 160) || a == 18'h02010 || a == 18'h0A014 || a == 18'h0A018 || (a >= 18'h04000 && a < 18'h04000 + 4 * 576) ||
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
@@ -375,6 +386,10 @@ class bcp_env;
       s.group_pos[group] = 9 * d[5:1] + d[9:6];
       strip_group_value[group] = d[9:0];
       strip_group_written[group] = 1;
+    end else if (pu_listed(a)) begin
+      s.pu_ceil[a[7]][a[6:2]]   = d[9:0];
+      s.pu_scale[a[7]][a[6:2]]  = d[17:10];
+      s.pu_offset[a[7]][a[6:2]] = d[25:18];
     end else if (a == 18'h02010) s.strip_enable = d[9:0];
     else if (a >= 18'h09040 && a < 18'h09080) s.shape_enable[(a-18'h09040)/4] = d[2:0];
     else if (thr_c_listed(a)) begin
@@ -456,6 +471,9 @@ class bcp_env;
       return strip_group_value[group];
     end
     if (a == 18'h02010) return s.strip_enable;
+    if (pu_listed(a))
+      return {6'd0, 8'(s.pu_offset[a[7]][a[6:2]]), 8'(s.pu_scale[a[7]][a[6:2]]),
+              10'(s.pu_ceil[a[7]][a[6:2]])};
     if (a >= 18'h09040 && a < 18'h09080) return s.shape_enable[(a-18'h09040)/4];
     if (thr_c_listed(a)) begin
       int k = (a - 18'h09400) / 18'h80;
@@ -479,7 +497,7 @@ class bcp_env;
       return s.weight_sin[a[5:2]] & 32'hFFF;
     end
     if (a == 18'h00000) return 32'h42435031;
-    if (a == 18'h00004) return 32'h00010200;
+    if (a == 18'h00004) return BCP_VERSION_VALUE;
     if (a == 18'h0003C) return scratch;
     if (a == 18'h00020) return rt_model.commit_target;
     known = 0;
@@ -554,7 +572,7 @@ class bcp_env;
       play.check(t);
       return;
     end
-    if (in_jet_regions(a) && !jet_listed(a)) begin
+    if ((in_jet_regions(a) && !jet_listed(a)) || (in_pu_region(a) && !pu_listed(a))) begin
       unlisted_checked++;
       if (t.resp != 2'b10)
         bcp_error($sformatf(
@@ -698,6 +716,7 @@ class bcp_env;
                 "only %0d jet frames checked, test needs %0d", jet_scoreboard.checked, min_frames));
     ro_scoreboard.report();
     sample_restarts();
+    coverage.pileup_report();
     $display(
         "summary: %0d result frames checked, %0d released, %0d skipped, latency word 8 to word 0 %0d..%0d",
         rt_scoreboard.checked, rt_model.released_count, rt_model.skipped_count,
@@ -714,7 +733,11 @@ class bcp_env;
     bcp_tests_strip tests_strip;
     bcp_tests_pb_strip tests_pb_strip;
     bcp_tests_ro_strip tests_ro_strip;
-    if (name.substr(0, 8) == "pb_strip_" || name == "spy_strip") begin
+    bcp_tests_pu tests_pu;
+    if (name.substr(0, 2) == "pu_") begin
+      tests_pu = new(this);
+      tests_pu.run(name);
+    end else if (name.substr(0, 8) == "pb_strip_" || name == "spy_strip") begin
       tests_pb_strip = new(this);
       tests_pb_strip.run(name);
     end else if (name.substr(0, 7) == "rt_strip" || name.substr(0, 7) == "rt_shape") begin

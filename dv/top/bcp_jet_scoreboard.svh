@@ -80,9 +80,11 @@ class bcp_jet_scoreboard;
   // the same crossing under the tables before the last commit, to help triage
   function bit matches_previous(bcp_expected e, bcp_word_t seen[10]);
     bcp_word_t   frame[10];
+    bit [9:0] image[418];
     bcp_jet_info info;
     if (model.previous == null) return 0;
-    info = model.jet_model.compute(model.previous, e.released.bunch, e.released.seq, e.image,
+    bcp_rt_model::pileup(model.previous, e.raw, e.live, image);
+    info = model.jet_model.compute(model.previous, e.released.bunch, e.released.seq, image, e.raw,
                                    e.fed_by_zeroed, e.zeroed, frame);
     for (int w = 0; w < 9; w++) if (frame[w] != seen[w]) return 0;
     return 1;
@@ -94,10 +96,11 @@ class bcp_jet_scoreboard;
     checked++;
     if (f.word0_cycle != e.word0_cycle)
       report($sformatf(
-             "bunch %0d (seq %0d): jet word 0 at cycle %0d, expected R+36 = %0d",
+             "bunch %0d (seq %0d): jet word 0 at cycle %0d, expected R+%0d = %0d",
              r.bunch,
              r.seq,
              f.word0_cycle,
+             BCP_WORD0_AFTER_RELEASE,
              e.word0_cycle
              ));
     for (int w = 0; w < 10; w++) if (f.words[w] != r.jet[w]) differs = 1;

@@ -1,6 +1,10 @@
+typedef class bcp_coverage;
+
 class bcp_rt_scoreboard;
   bcp_rt_model model;
   bcp_result_monitor monitor;
+  bcp_coverage coverage;
+  bcp_expected compared_log[$];
   int unsigned checked;
   int unsigned mismatched;
   int unsigned max_reports = 20;
@@ -19,6 +23,7 @@ class bcp_rt_scoreboard;
 
   function void reset();
     have_seq = 0;
+    compared_log.delete();
   endfunction
 
   static function string object_text(bcp_word_t word);
@@ -108,10 +113,11 @@ class bcp_rt_scoreboard;
     have_seq = 1;
     if (f.word0_cycle != e.word0_cycle)
       report($sformatf(
-             "bunch %0d (seq %0d): word 0 at cycle %0d, expected R+36 = %0d (R = %0d)",
+             "bunch %0d (seq %0d): word 0 at cycle %0d, expected R+%0d = %0d (R = %0d)",
              r.bunch,
              r.seq,
              f.word0_cycle,
+             BCP_WORD0_AFTER_RELEASE,
              e.word0_cycle,
              r.release_cycle
              ));
@@ -169,6 +175,9 @@ class bcp_rt_scoreboard;
                f.words[w]
                ));
     end
+    if (coverage != null && e.pu_info != null) coverage.sample_pileup(e.pu_info);
+    compared_log.push_back(e);
+    if (compared_log.size() > 64) void'(compared_log.pop_front());
   endfunction
 
   function void explain_link_error(bcp_expected e, int p, int e_col);
