@@ -12,6 +12,7 @@ dv/checkers/bcp_link_align_sva.sv
 dv/checkers/bcp_link_rx_sva.sv
 dv/checkers/bcp_object_sel_sva.sv
 dv/checkers/bcp_out_format_sva.sv
+dv/checkers/bcp_pileup_sva.sv
 dv/checkers/bcp_readout_pipe_sva.sv
 dv/checkers/bcp_shape_sva.sv
 dv/checkers/bcp_strip_map_sva.sv
