@@ -163,8 +163,10 @@ Packed buses put element 0 in the low bits.
    * - ``sums_em_ring``, ``sums_had_ring``
      - window p in bits 14p+13:14p
    * - ``sums_roi_prev``, ``_cur``, ``_next``
-     - RoI core of window (p', c-1), (p', c) or (p', c+1) for p' = -1 to 16
-       at r = p' + 1, bits 14r+13:14r
+     - raw RoI core of window (p', c-1), (p', c) or (p', c+1) for p' = -1 to
+       16 at r = p' + 1, bits 14r+13:14r
+   * - ``sums_roi_core``
+     - corrected RoI core of window p in bits 14p+13:14p
    * - ``dec_hits``
      - window p, set k in bit 16p+k
    * - ``dec_em_et``, ``dec_tau_et``
