@@ -60,6 +60,11 @@ package pileup_model_pkg;
     return e;
   endfunction
 
+  function automatic int unsigned subtract(int unsigned t, int unsigned s);
+    if (t == SAT) return SAT;
+    return (t > s) ? t - s : 0;
+  endfunction
+
   class image_c;
     int unsigned tower           [      NUM_POS];
     bit          live            [      NUM_POS];
@@ -108,6 +113,48 @@ package pileup_model_pkg;
     function image_c copy();
       image_c other = new this;
       return other;
+    endfunction
+
+    // the estimate of one ring, from its core rows
+    function int unsigned ring_estimate(int ring, entry_t e, output int unsigned sum, output int n);
+      int layer = ring / ENV_ETA;
+      int col = ring % ENV_ETA;
+      longint unsigned scaled;
+      longint unsigned value;
+      sum = 0;
+      n   = 0;
+      for (int y = CORE_FIRST; y <= CORE_LAST; y++) begin
+        int p = pos(layer, y, col);
+        sum += (tower[p] < e.ceil) ? tower[p] : e.ceil;
+        n += live[p];
+      end
+      scaled = longint'(sum) * reciprocal(n) * e.scale;
+      value  = (scaled >> 23) + e.offset;
+      return (value > SAT) ? SAT : int'(value);
+    endfunction
+
+    // corrected image with the given ring entries
+    function void correct(entry_t entries[RINGS]);
+      for (int r = 0; r < RINGS; r++) begin
+        int unsigned sum;
+        int n;
+        estimate[r] = ring_estimate(r, entries[r], sum, n);
+        count[r] = n;
+        for (int y = 0; y < ENV_PHI; y++) begin
+          int p = pos(r / ENV_ETA, y, r % ENV_ETA);
+          corrected[p] = subtract(tower[p], estimate[r]);
+        end
+      end
+    endfunction
+
+    // the corrected image differs between two sets of entries
+    function bit entries_matter(entry_t a[RINGS], entry_t b[RINGS]);
+      image_c one = copy();
+      image_c two = copy();
+      one.correct(a);
+      two.correct(b);
+      for (int p = 0; p < NUM_POS; p++) if (one.corrected[p] != two.corrected[p]) return 1;
+      return 0;
     endfunction
 
     // a position that is not live reads zero
@@ -161,43 +208,5 @@ package pileup_model_pkg;
       end else expected_err = 1;
     endfunction
   endclass
-
-  // the estimate of one ring, from its core rows
-  function automatic int unsigned ring_estimate(image_c img, int ring, entry_t e,
-                                                output int unsigned sum, output int n);
-    int layer = ring / ENV_ETA;
-    int col = ring % ENV_ETA;
-    longint unsigned scaled;
-    longint unsigned value;
-    sum = 0;
-    n   = 0;
-    for (int y = CORE_FIRST; y <= CORE_LAST; y++) begin
-      int p = pos(layer, y, col);
-      sum += (img.tower[p] < e.ceil) ? img.tower[p] : e.ceil;
-      n += img.live[p];
-    end
-    scaled = longint'(sum) * reciprocal(n) * e.scale;
-    value  = (scaled >> 23) + e.offset;
-    return (value > SAT) ? SAT : int'(value);
-  endfunction
-
-  function automatic int unsigned subtract(int unsigned t, int unsigned s);
-    if (t == SAT) return SAT;
-    return (t > s) ? t - s : 0;
-  endfunction
-
-  // corrected image of a crossing with the given ring entries
-  function automatic void correct(image_c img, entry_t entries[RINGS]);
-    for (int r = 0; r < RINGS; r++) begin
-      int unsigned sum;
-      int n;
-      img.estimate[r] = ring_estimate(img, r, entries[r], sum, n);
-      img.count[r] = n;
-      for (int y = 0; y < ENV_PHI; y++) begin
-        int p = pos(r / ENV_ETA, y, r % ENV_ETA);
-        img.corrected[p] = subtract(img.tower[p], img.estimate[r]);
-      end
-    end
-  endfunction
 
 endpackage

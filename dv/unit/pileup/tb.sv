@@ -304,7 +304,7 @@ module tb;
 
     // rows 0, 17 and 18 next to the ring's estimate, which they do not enter
     function void outer_rows_near(image_c img, entry_t entries[RINGS]);
-      correct(img, entries);
+      img.correct(entries);
       for (int r = 0; r < RINGS; r++) begin
         int s = img.estimate[r];
         int near[7] = '{s - 1, s, s + 1, SAT - 1, SAT, 0, s / 2};
@@ -371,7 +371,7 @@ module tb;
   task automatic send(image_c img);
     expect_c x;
     if (img.token) m.commit();
-    correct(img, m.active);
+    img.correct(m.active);
     cover_crossing(img, m.active);
     x = new(img, cycle + LATENCY);
     expected_q.push_back(x);
@@ -588,15 +588,6 @@ module tb;
   int commits = 0;
   int commits_visible = 0;
 
-  function automatic bit differs(image_c img, entry_t a[RINGS], entry_t b[RINGS]);
-    image_c one = img.copy();
-    image_c two = img.copy();
-    correct(one, a);
-    correct(two, b);
-    for (int p = 0; p < NUM_POS; p++) if (one.corrected[p] != two.corrected[p]) return 1;
-    return 0;
-  endfunction
-
   task automatic commit(string prior_kind, string token_kind, int gap_prior, int gap_token);
     tables_c next;
     image_c  prior;
@@ -609,7 +600,11 @@ module tb;
     next.commit();
     prior = gen.make(prior_kind, m.active);
     token_img = gen.make(token_kind, next.active);
-    if (differs(prior, m.active, next.active) && differs(token_img, m.active, next.active))
+    if (prior.entries_matter(
+            m.active, next.active
+        ) && token_img.entries_matter(
+            m.active, next.active
+        ))
       commits_visible++;
     commits++;
     queue(prior, gap_prior);
@@ -665,9 +660,8 @@ module tb;
         int count;
         for (int y = CORE_FIRST; y <= CORE_LAST; y++)
         img.set_tower(pos(0, y, 4), values[v], y <= n);
-        check_value($sformatf("uniform ring of %0d, n %0d", values[v], n), ring_estimate(
-                    img, ring_of(0, 4), e, sum, count),
-                    (values[v] + 9 > SAT) ? SAT : values[v] + 9);
+        check_value($sformatf("uniform ring of %0d, n %0d", values[v], n), img.ring_estimate(
+                    ring_of(0, 4), e, sum, count), (values[v] + 9 > SAT) ? SAT : values[v] + 9);
       end
     end
   endtask
@@ -710,13 +704,11 @@ module tb;
     begin
       tables_c next = m.copy();
       next.commit();
-      correct(img, next.active);
+      img.correct(next.active);
       for (int i = 0; i < 7; i++) begin
         int unsigned sum;
         int n;
-        int unsigned s = ring_estimate(
-            img, ring_of(0, i + 1), next.active[ring_of(0, i+1)], sum, n
-        );
+        int unsigned s = img.ring_estimate(ring_of(0, i + 1), next.active[ring_of(0, i+1)], sum, n);
         check_value($sformatf("example %0d sum", i + 1), sum, sums[i]);
         check_value($sformatf("example %0d n", i + 1), n, counts[i]);
         check_value($sformatf("example %0d S", i + 1), s, estimates[i]);
