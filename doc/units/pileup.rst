@@ -293,3 +293,27 @@ sent, so T - 1 is checked against the old entries and T against the new ones.
 
 Every run also requires at least one token crossing and one cycle of held
 outputs checked.
+
+All eight runs pass under the simulator and under Verilator
+(``make unit U=pileup``), and their Verilator coverage misses no line or
+branch of ``bcp_pileup`` or ``bcp_pileup_tables``. Lint of both files with
+Verilator ``-Wall`` and with slang is clean. The latency proof
+``formal/latency/pileup.sby`` (``make formal``) shows, for any inputs that
+keep images ten cycles apart and one register request outstanding, that
+``m_image_valid`` equals the image history four cycles back, that
+``m_image_token`` is the token of the last crossing out, and that every
+request is acknowledged in the next cycle with read data zero otherwise.
+
+The synthesis script of ``make synth``, run by hand with ``bcp_pileup`` as
+the top, gives 99,878 cells, 17,535 of them flops, and 14,194 um\ :sup:`2`,
+and meets 400.8 MHz with 20 ps to spare by the synthesis estimate of the
+layout. The constraints file has no input drivers for the unit yet, so the
+run used a copy of it with the mappers, the decision engine and control as
+drivers. The latest path runs from ``s_image_token`` through the CEIL select
+and the clamp of stage 1 into a ring sum register. Timed with ideal clocks
+and wires by fan-out alone, before buffering, the same path is 278 ps short.
+It spends about 400 ps in the fan-out of the token to the selects, 390 ps in
+the compare and select of the clamp and 1,160 ps in the adder tree.
+Synthesis trades spare time for area, and by its own guess a build for speed
+would have about 790 ps to spare. No make target synthesizes the unit alone, and the unit has no
+layout.
