@@ -6,6 +6,7 @@ module bcp_latency_sva (
     input logic                         aligned_valid,
     input logic [`BCP_WORD_INDEX_W-1:0] aligned_index,
     input logic                         image_valid,
+    input logic                         pu_image_valid,
     input logic                         sums_valid,
     input logic [       `BCP_COL_W-1:0] sums_col,
     input logic                         dec_valid,
@@ -25,6 +26,9 @@ module bcp_latency_sva (
   localparam int WORDS = `BCP_WORDS_PER_XING;
   localparam logic [`BCP_WORD_INDEX_W-1:0] LAST_WORD = WORDS - 1;
   localparam logic [`BCP_COL_W-1:0] LAST_COL = `BCP_NUM_COLS - 1;
+
+  // result word 0 in R + 40, aligned word 0 in R + 2
+  localparam int RESULT_LATENCY = 38;
 
   wire word0 = aligned_valid && aligned_index == 0;
   wire first_col = dec_valid && dec_col == 0;
@@ -63,24 +67,31 @@ module bcp_latency_sva (
   a_map_image_only_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n) image_valid |-> $past(word0, 12));
 
+  // pile-up unit, 4 cycles
+  a_pileup_after_image :
+  assert property (@(posedge clk) disable iff (!rst_n) image_valid |-> ##4 pu_image_valid);
+
+  a_pileup_only_after_image :
+  assert property (@(posedge clk) disable iff (!rst_n) pu_image_valid |-> $past(image_valid, 4));
+
   // sum engine, 5 cycles to column 0, then one column a cycle
   a_sums_columns_after_image :
   assert property (@(posedge clk) disable iff (!rst_n)
-      image_valid |-> ##5 sums_valid && sums_col == 0 ##1 sums_valid && sums_col == 1
+      pu_image_valid |-> ##5 sums_valid && sums_col == 0 ##1 sums_valid && sums_col == 1
       ##1 sums_valid && sums_col == 2 ##1 sums_valid && sums_col == 3
       ##1 sums_valid && sums_col == 4 ##1 sums_valid && sums_col == 5
       ##1 sums_valid && sums_col == 6 ##1 sums_valid && sums_col == 7);
 
   a_sums_column_origin :
   assert property (@(posedge clk) disable iff (!rst_n) sums_valid |-> (sums_col == 0 && $past(
-      image_valid, 5
+      pu_image_valid, 5
   )) || (sums_col != 0 && $past(
       sums_valid
   ) && $past(
       sums_col
   ) == sums_col - 1'b1));
 
-  // strip image with the tower image
+  // strip image with the tower image, which the pile-up unit relies on
   a_strip_image_with_image :
   assert property (@(posedge clk) disable iff (!rst_n) strip_image_valid == image_valid);
 
@@ -123,14 +134,16 @@ module bcp_latency_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_result_valid && !m_result_sof |-> frame_word >= 1 && frame_word < WORDS);
 
-  // whole path, 34 cycles from aligned word 0 to result word 0
+  // whole path, from aligned word 0 to result word 0
   a_result_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word0 |-> ##34 m_result_valid && m_result_sof
+      word0 |-> ##RESULT_LATENCY m_result_valid && m_result_sof
       ##1 (m_result_valid && !m_result_sof) [* WORDS - 1]);
 
   a_result_only_after_word0 :
-  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(word0, 34));
+  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(
+      word0, RESULT_LATENCY
+  ));
 
   // jets and energy sums with the objects, and the jet frame in the cycles of the result frame
   a_jet_with_obj :
@@ -145,7 +158,13 @@ module bcp_latency_sva (
 
   a_jet_frame_after_word0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      word0 |-> ##34 m_jet_valid && m_jet_sof ##1 (m_jet_valid && !m_jet_sof) [* WORDS - 1]);
+      word0 |-> ##RESULT_LATENCY m_jet_valid && m_jet_sof
+      ##1 (m_jet_valid && !m_jet_sof) [* WORDS - 1]);
+
+  // the definitions header states the same result cycle
+  initial begin
+    a_result_cycle_define : assert (`BCP_RESULT_WORD0_CYCLE == RESULT_LATENCY + 2);
+  end
 
   c_frames_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) m_result_sof && frame_word == WORDS);
@@ -158,6 +177,7 @@ bind bcp_top bcp_latency_sva u_latency_sva (
     .aligned_valid    (aligned_valid),
     .aligned_index    (aligned_index),
     .image_valid      (image_valid),
+    .pu_image_valid   (pu_image_valid),
     .sums_valid       (sums_valid),
     .sums_col         (sums_col),
     .dec_valid        (dec_valid),
