@@ -8,19 +8,20 @@ energy sums on the same towers for a second frame in the same cycles, and
 keeps a 256-crossing readout pipeline that trigger accepts drain over
 AXI4-Stream. Ten strip links carry the em layer of the window cores at four
 times finer eta granularity, and em-mode threshold sets can require a compact
-shower shape. The RTL is Verilog-2005 for one 400.8 MHz clock on ASAP7 with
+shower shape. A pile-up estimate per eta ring, formed from the crossing's own
+towers, can be subtracted before any sum. The RTL is Verilog-2005 for one 400.8 MHz clock on ASAP7 with
 its SRAM macros.
 
 ```
  12 links ─> playback ─> link_rx x12 ─┐
- 10 strip links ───────> link_rx x10 ─┴> link_align ─┬─> tower_map ─┬─> sum_engine ─┬─> decision
- (64-bit,    mux   ^                       ^         │        │     ├─> energy      │    ^   │
-  10 words/        │ patterns              │         ├─> strip_map ─┴─> shape ──────┼────┘   │
-  crossing)        │                       │         ├─> spy  │                     └─> jet <┤
-                   │                       │         │        v                          │   v
-                   │                       │         └─> readout_pipe <─ out_format <────┴─ object_sel
- timing ─────> control ────────────────────┘                  │              │
- AXI4-Lite ──> control ─ register bus ─> all units            v              └─> result and jet frames
+ 10 strip links ───────> link_rx x10 ─┴> link_align ─┬─> tower_map ─┬─> pileup ─┬─> sum_engine ─┬─> decision
+ (64-bit,    mux   ^                       ^         │              │           ├─> energy      │    ^   │
+  10 words/        │ patterns              │         ├─> strip_map ─┘           └─> shape ──────┼────┘   │
+  crossing)        │                       │         ├─> spy  │                                 └─> jet <┤
+                   │                       │         │        v                                      │   v
+                   │                       │         └─> readout_pipe <──────── out_format <─────────┴─ object_sel
+ timing ─────> control ────────────────────┘                  │                    │
+ AXI4-Lite ──> control ─ register bus ─> all units            v                    └─> result and jet frames
                                                            derand ─> AXI4-Stream readout, busy
 ```
 
@@ -53,6 +54,13 @@ its SRAM macros.
   two cycles later for every setting. The strip links are read out in 0 to 5
   packed strip slices per accept at the tower offset, which share the tower
   store, and they play and are spied like the tower links.
+- Pile-up subtraction per eta ring and layer: the mean of the ring's live
+  core towers, each clamped to CEIL, scaled by SCALE / 128 plus OFFSET
+  (per layer and eta bin), is subtracted from all 19 towers of the ring,
+  and saturated towers stay saturated. Every sum, test, jet and energy sum
+  uses the corrected towers, while local maxima are found on the raw ones
+  so that neighboring chips agree. The four stages of the subtraction move
+  everything after the tower mapper four cycles later for every setting.
 - Readout pipeline addressed by crossing, derandomizer with truncation and
   busy, packed tower and strip slices, and 0 to 5 six-word jet slices per
   accept.
