@@ -5,16 +5,16 @@ IMPL_ROOT  := $(CURDIR)
 IMPL_CORES ?= 4
 IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engine \
               bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand bcp_strip_map \
-              bcp_shape
+              bcp_shape bcp_pileup
 
 # The control unit, the derandomizer, the readout pipeline, the decision
-# engine, the jet finder and the strip mapper are laid out whole, as is every
-# smaller unit. The mapper is laid out at a reduced size (syn/reduced.mk), and
+# engine, the jet finder, the strip mapper and the pile-up unit are laid out
+# whole, as is every smaller unit. The mapper is laid out at a reduced size (syn/reduced.mk), and
 # its full netlist is only checked.
 include syn/reduced.mk
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
               bcp_energy bcp_jet bcp_derand bcp_readout_pipe bcp_decision bcp_tower_map.pos76 \
-              bcp_shape bcp_strip_map
+              bcp_shape bcp_strip_map bcp_pileup
 
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -51,13 +51,20 @@ impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) \
 # UNIT_PARAMETERS.MODULE.SIZE.
 UNIT_MODULE = $(firstword $(subst ., ,$(1)))
 
+# The chip's file list does not hold the pile-up unit yet, so its unit
+# synthesis reads the unit's own sources from a list of their own.
+UNIT_SOURCES.bcp_pileup := rtl/bcp_pileup_tables.v rtl/bcp_pileup.v
+UNIT_FILES = $(if $(UNIT_SOURCES.$(call UNIT_MODULE,$(1))),$(IMPL_DIR)/unit/$(1)/files.f,$(RTL_F))
+
 # one unit: synthesis with its reference, layout, two equivalence checks, report.
 # The flow runs in a make of its own because its stages break under a shared
 # job server.
 $(IMPL_DIR)/unit/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/unit/$* && mkdir -p $(IMPL_DIR)/unit/$*
+	$(if $(UNIT_SOURCES.$(call UNIT_MODULE,$*)),@printf '%s\n' +incdir+rtl $(UNIT_SOURCES.$(call UNIT_MODULE,$*)) \
+	  > $(IMPL_DIR)/unit/$*/files.f)
 	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 SYNTH_PROVABLE=$(call PROVABLE_OF,$*) \
-	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(RTL_F) \
+	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(call UNIT_FILES,$*) \
 	  $(IMPL_DIR)/unit/$*/synth > $(IMPL_DIR)/unit/$*/synth.log 2>&1
 	-module=$(call UNIT_MODULE,$*); results=$(abspath $(IMPL_DIR))/unit/$*/layout/results/asap7/$$module/base; \
 	mkdir -p $$results && \
