@@ -45,6 +45,12 @@ endif
 ifeq ($(UNIT),bcp_shape)
 export CORE_UTILIZATION = 20
 endif
+# The pile-up unit's 24,111 port bits, the tower image three times and the
+# strip image twice, need a die perimeter of about 2,320 um at the same pin
+# spacing, against about 750 um for its cells at 40%.
+ifeq ($(UNIT),bcp_pileup)
+export CORE_UTILIZATION = 3.5
+endif
 # At 40% the whole mapper left 9.3% of the die over the global router's
 # capacity, in the wiring of its 72-to-1 selects.
 ifeq ($(UNIT),bcp_tower_map)
