@@ -46,10 +46,14 @@ ifeq ($(UNIT),bcp_shape)
 export CORE_UTILIZATION = 20
 endif
 # The pile-up unit's 24,111 port bits, the tower image three times and the
-# strip image twice, need a die perimeter of about 2,320 um at the same pin
-# spacing, against about 750 um for its cells at 40%.
+# strip image twice, need a die perimeter of about 2,320 um at one pin every
+# second track. On that die of 641 um its tree reached 560 to 653 ps at WC,
+# and the flow's hold repair stopped at its buffer limit with -449 ps left.
+# Its pins therefore take every track, which needs about 1,160 um, and 13%
+# gives a die of about 335 um.
 ifeq ($(UNIT),bcp_pileup)
-export CORE_UTILIZATION = 3.5
+export CORE_UTILIZATION = 13
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 # At 40% the whole mapper left 9.3% of the die over the global router's
 # capacity, in the wiring of its 72-to-1 selects.
@@ -97,7 +101,7 @@ endif
 # default 10% skew limit the tree ran to nine levels and 430 ps on the
 # aligner, against 230 ps here, and every input paid the difference in hold
 # buffers.
-ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe),)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe bcp_pileup),)
 export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
@@ -121,8 +125,9 @@ endif
 # runs from hooks with the kit's hold buffers. The control unit closes hold
 # with BUFx2 cells too, but with half as many buffers again. Routed wires took
 # about 17 ps of hold at BC from the global-route estimate, hence the wider
-# hold margin.
-ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control),)
+# hold margin. The pile-up unit takes the same hooks, because 16,650 of its
+# endpoints missed hold after the tree of its first layout.
+ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup),)
 export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1
@@ -140,4 +145,11 @@ endif
 # therefore aims at 150 ps there.
 ifeq ($(UNIT),bcp_readout_pipe)
 export SETUP_SLACK_MARGIN = 150
+endif
+
+# The pile-up unit's first layout met setup at WC by 1 ps only, on the path
+# from s_image_token through 17 hold buffers, the CEIL select and the ring
+# adder to sum1_reg, so setup repair aims at 50 ps there.
+ifeq ($(UNIT),bcp_pileup)
+export SETUP_SLACK_MARGIN = 50
 endif
