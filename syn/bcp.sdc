@@ -20,6 +20,7 @@ set insertion {
   bcp_link_rx        42.8
   bcp_link_align    118.9
   bcp_tower_map     128.5
+  bcp_pileup        230.9
   bcp_sum_engine    112.9
   bcp_strip_map     169.6
   bcp_shape         144.0
@@ -59,7 +60,7 @@ set drivers {
     bcp_link_rx      {s_rx_locked s_rx_error}
     bcp_derand       {s_readout_error s_readout_busy s_readout_margin_short}
     {bcp_link_rx bcp_link_align bcp_tower_map bcp_decision bcp_readout_pipe bcp_derand bcp_jet bcp_energy
-     bcp_strip_map} {s_reg_rdata s_reg_ack s_reg_err}
+     bcp_strip_map bcp_pileup} {s_reg_rdata s_reg_ack s_reg_err}
   }
   bcp_link_rx {
     pins             {rst_n}
@@ -80,8 +81,16 @@ set drivers {
   }
   bcp_sum_engine {
     pins             {rst_n}
-    bcp_tower_map    {s_image_valid s_image_towers s_image_link_err s_image_bunch s_image_seq s_image_token
-                      s_image_zeroed}
+    bcp_pileup       {s_image_valid s_image_towers s_image_raw s_image_link_err s_image_bunch s_image_seq
+                      s_image_token s_image_zeroed}
+  }
+  bcp_pileup {
+    pins             {rst_n}
+    bcp_tower_map    {s_image_valid s_image_towers s_image_live s_image_link_err s_image_bunch s_image_seq
+                      s_image_token s_image_zeroed}
+    bcp_strip_map    {s_strip_strips s_strip_link_error s_strip_zeroed}
+    bcp_decision     {s_col_bin_shadow}
+    bcp_control      {s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
   bcp_strip_map {
     pins             {rst_n}
@@ -91,13 +100,12 @@ set drivers {
   }
   bcp_shape {
     pins             {rst_n}
-    bcp_strip_map    {s_image_valid s_strips s_strip_link_error s_zeroed}
-    bcp_tower_map    {s_towers}
+    bcp_pileup       {s_image_valid s_strips s_strip_link_error s_zeroed s_towers}
   }
   bcp_decision {
     pins             {rst_n}
     bcp_sum_engine   {s_valid s_col s_em_pairs s_had_core s_em_ring s_had_ring s_roi_prev s_roi_cur s_roi_next
-                      s_sat s_link_err s_bunch s_seq s_token s_zeroed}
+                      s_roi_core s_sat s_link_err s_bunch s_seq s_token s_zeroed}
     bcp_shape        {s_concentration s_width s_had_fraction s_strip_sat s_strip_link_err s_strip_zeroed}
     bcp_control      {commit_pending s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
@@ -108,13 +116,13 @@ set drivers {
   }
   bcp_jet {
     pins             {rst_n}
-    bcp_sum_engine   {s_sums_valid s_sums_col s_em_ring s_had_ring s_roi_cur s_sat s_link_err s_sums_token}
+    bcp_sum_engine   {s_sums_valid s_sums_col s_em_ring s_had_ring s_roi_core s_sat s_link_err s_sums_token}
     bcp_decision     {s_dec_valid s_dec_col s_local_max s_col_bin_shadow}
     bcp_control      {commit_pending s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
   bcp_energy {
     pins             {rst_n}
-    bcp_tower_map    {s_image_valid s_image_towers s_image_token}
+    bcp_pileup       {s_image_valid s_image_towers s_image_token}
     bcp_decision     {s_col_bin_shadow}
     bcp_control      {s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
