@@ -30,10 +30,11 @@ ifneq ($(filter $(UNIT),bcp_link_align bcp_decision bcp_readout_pipe bcp_derand)
 export CORE_UTILIZATION = 25
 endif
 
-# The sum engine has 6,807 port bits, which need a die perimeter of about
-# 650 um at one pin every second track.
+# The sum engine has 11,211 port bits with the raw image and the corrected
+# RoI cores, which need a die perimeter of about 1,080 um at one pin every
+# second track. Its 4,435 um2 of cells at 5% give about 1,210 um.
 ifeq ($(UNIT),bcp_sum_engine)
-export CORE_UTILIZATION = 12
+export CORE_UTILIZATION = 5
 endif
 # The energy unit's 4,369 port bits need a die perimeter of about 420 um at the
 # same pin spacing, against about 285 um for its 2,034 um2 of cells at 40%.
