@@ -4,8 +4,8 @@ Implementation
 The design is synthesized whole for ASAP7 at 400.8 MHz, with the SRAM macros
 behind the memory wrappers and the hierarchy kept at every unit. Every unit
 under 40,000 cells and the larger control unit, link aligner, derandomizer,
-readout pipeline, decision engine, jet finder, strip mapper and shape unit
-are then synthesized alone and placed and routed whole, and the tower mapper
+readout pipeline, decision engine, jet finder, strip mapper, shape unit and
+pile-up unit are then synthesized alone and placed and routed whole, and the tower mapper
 is laid out at a reduced size (below). Each
 layout uses one layout configuration (``syn/config.mk``) and one constraint
 file (``syn/bcp.sdc``), and both its synthesized and its routed netlist are
@@ -102,11 +102,6 @@ from the route report of the unit's latest layout target
      - 103.6 to 124.7 ps
      - 105.6 ps
      - strip links, 145 ps
-   * - ``bcp_sum_engine``
-     - 186.6 to 222.1 ps
-     - 112.9 to 139.0 ps
-     - 114.9 ps
-     - strip links, laid out again for its tree
    * - ``bcp_decision``
      - 177.0 to 342.2 ps
      - 117.2 to 214.6 ps
@@ -132,6 +127,11 @@ from the route report of the unit's latest layout target
      - 169.6 to 197.5 ps
      - 171.6 ps
      - strip links, 145 ps
+   * - ``bcp_sum_engine``
+     - 306.5 to 356.3 ps
+     - 173.7 to 207.5 ps
+     - 175.7 ps
+     - raw image and corrected RoI cores, by driving unit
    * - ``bcp_control``
      - 323.4 to 377.6 ps
      - 184.0 to 224.7 ps
@@ -143,17 +143,22 @@ from the route report of the unit's latest layout target
      - 224.3 ps
      - strip readout, by driving unit, with the readout pipeline's latest
        arrival
+   * - ``bcp_pileup``
+     - 407.9 to 469.2 ps
+     - 230.9 to 277.3 ps
+     - 232.9 ps
+     - pile-up subtraction, by driving unit
    * - ``bcp_readout_pipe``
      - 458.7 to 529.7 ps
      - 290.7 to 334.7 ps
      - 292.7 ps
      - oldest-crossing-first copy order, by driving unit
 
-The figures of the receiver, the sum engine and the units from the output
-formatter to the strip mapper come from layouts on the RTL with the strip
-links, made with 145 ps on every input. The receiver and the sum engine had
-no figure, because their layouts dated from release 1.0, so both were laid
-out again with 145 ps to measure their trees (Unit layouts, below). The
+The figures of the receiver and the units from the output formatter to the
+strip mapper come from layouts on the RTL with the strip links, made with
+145 ps on every input. The receiver had no figure, because its layout dated
+from release 1.0, so it was laid out again with 145 ps to measure its tree
+(Unit layouts, below). The
 control unit, the readout pipeline and the derandomizer were laid out in that
 order on the RTL with the strip readout and strip playback, and each figure
 went into the constraint file before the next unit was laid out. The control
@@ -183,6 +188,21 @@ for ``s_readout_*`` from 226.3 ps to 224.3 ps, which its layout with
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
+The pile-up unit sits between the tower mapper and the sum engine, the shape
+unit and the energy unit, which take their image inputs from it. The
+constraint file lists these drivers as connected in the top level with the
+pile-up unit, which the top level of this revision does not yet contain
+(Not run, below). The pile-up unit was laid out first, with its inputs from the tower mapper, the strip mapper, the
+decision engine and the control unit, and its arrival of 230.9 ps at BC went
+into the constraint file before the sum engine was laid out. The sum engine
+with the raw image then gave 173.7 ps, against 112.9 ps before. The pile-up
+unit takes no input from the sum engine, so neither layout was repeated. The
+image inputs of the shape unit and the energy unit now take 232.9 ps, and
+the inputs of the decision engine and the jet finder from the sum engine
+175.7 ps. Both are later than the 145 ps with which those units were laid
+out, so their layouts show less hold slack at those inputs than the
+constraint file now gives.
+
 The inputs of the three units with the most hold repair take these values.
 
 .. list-table::
@@ -198,7 +218,7 @@ The inputs of the three units with the most hold repair take these values.
      - 145.0 ps
    * - 
      - ``s_reg_rdata``, ``s_reg_ack``, ``s_reg_err``
-     - nine units, the receivers earliest
+     - ten units, the receivers earliest
      - 44.8 ps
    * - 
      - ``s_rx_locked``, ``s_rx_error``
@@ -279,19 +299,23 @@ formatter and the aligner.
 The layout runs at the slow corner (WC) for repair and reports both WC and the
 fast corner (BC). The link aligner and the decision engine are laid out at
 25% core utilization, the readout pipeline at 40% and the derandomizer at
-42%, where macros take most of the area. The sum engine is laid out at 12%,
-because its 6,807 port bits need a die perimeter of about 650 um, and the
+42%, where macros take most of the area. The sum engine is laid out at 5%,
+because its 11,211 port bits with the raw image and the corrected RoI cores
+need a die perimeter of about 1,080 um at one pin every second track, and the
 energy unit at 17% for its 4,369 port bits. The shape unit is laid out at
 20%, because its 9,672 port bits need a die perimeter of about 930 um, and
-the reduced tower mapper at 30% (below). The other units, the strip mapper
-among them, use 40%.
+the reduced tower mapper at 30% (below). The pile-up unit's 24,111 port bits
+would need about 2,320 um at that spacing, so its pins take every track of
+M4 and M5 and it is laid out at 13%. The other units, the strip mapper among
+them, use 40%.
 
 The macros of the aligner, the derandomizer, the readout pipeline and the
 control unit are placed in columns, one at each core edge and pairs back to
 back between them, so that every pin edge faces a channel of standard cells.
 The rows keep 4 um from a pin edge. In these four units the clock port sits in
 the middle of the left die edge and the clock tree is balanced to a skew of
-30 ps. The
+30 ps. The pile-up unit has no macros but takes the same clock port and
+tree. The
 decision engine's macros are placed by the automatic placer with a 10 um halo.
 
 The trees of the derandomizer and the readout pipeline reach 410 to 468 ps and
@@ -307,7 +331,7 @@ hold repair with ``BUFx2`` cells and the buffer limit at 100% added 69,753
 buffers and still left -280 ps at WC, while the PDK's hold buffers closed hold
 at the placement estimate with 36,492.
 
-In these two units and in the control unit the hold repair after the clock
+In these two units, in the control unit and in the pile-up unit, the hold repair after the clock
 tree and after global routing runs from layout hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``)
 in place of the flow's own. It may use the PDK's hold buffers (``HB1xp67``
 to ``HB4xp67``), which stay on the don't-use list for every other step, and
@@ -321,6 +345,8 @@ control unit with the flow's own hold repair and ``BUFx2`` cells, run outside
 ``make pnr`` and without the equivalence checks, met setup and hold at both
 corners and routed clean, but with 9,751 hold buffers against 6,602 with the
 hooks. The derandomizer and the readout pipeline were not tried without them.
+The pile-up unit took the hooks after the flow's own hold repair had stopped
+at its buffer limit in its first layout (Pile-up unit, below).
 
 Full-design synthesis
 ---------------------
@@ -328,6 +354,8 @@ Full-design synthesis
 Measured by ``make synth`` on the RTL with the strip readout and strip
 playback, with the oldest-crossing-first copy order. The slack is the
 synthesis estimate of the layout (wires, clock tree and port buffers).
+These figures predate pile-up subtraction. On the RTL with the pile-up unit
+and the raw image, ``make synth`` stops at elaboration (Not run, below).
 
 .. list-table::
    :header-rows: 1
@@ -453,9 +481,11 @@ figure. Slack is in ps after routing. The row of the control unit was
 measured on the RTL with the strip readout and strip playback, and the rows
 of the readout pipeline and the derandomizer on that RTL with the
 oldest-crossing-first copy order, which changed the readout pipeline alone,
-all with the minimum input delays by driving unit, one target at a time. The receiver and the sum engine were laid out
-again on the RTL with the strip links, with 145 ps on every input, to
-measure their trees. Every other row was measured on the RTL of the strip
+all with the minimum input delays by driving unit, one target at a time. The
+rows of the pile-up unit and the sum engine were measured on the RTL with
+pile-up subtraction and the raw image, also with the delays by driving unit.
+The receiver was laid out again on the RTL with the strip links, with 145 ps
+on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
 not laid out again with the delays by driving unit (Not run, below). Routed
 nets counts signal nets with two or more pins, and every one of them has a
@@ -514,15 +544,15 @@ pass.
      - 0
      - 0
    * - ``bcp_sum_engine``
-     - 21,566
-     - 3,500
-     - +1,104
-     - +1,111
-     - +35
-     - +1,436
-     - +7
+     - 27,525
+     - 4,435
+     - +1,084
+     - +938
+     - +18
+     - +1,361
+     - +8.6
      - 0
-     - 41,704
+     - 64,206
      - 0
      - 0
    * - ``bcp_energy``
@@ -643,6 +673,18 @@ pass.
      - +9
      - 0
      - 93,977
+     - 0
+     - 0
+   * - ``bcp_pileup``
+     - 99,878
+     - 14,194
+     - +20
+     - +6.1
+     - +69
+     - +916
+     - +24
+     - 0
+     - 234,605
      - 0
      - 0
 
@@ -1133,6 +1175,116 @@ The worst setup path at WC runs from the local maxima input
 871 ps to spare. The thinnest hold margin is 9 ps at BC, from the column
 delay (``delay_reg``) to ``roi_a_reg``.
 
+Pile-up unit
+------------
+
+The pile-up unit (99,878 cells, 17,535 registers, no macros) is laid out
+whole by ``make build/impl/unit/bcp_pileup/result.txt`` and passes at the
+second run. The chip's file list does not hold the unit yet, so the target
+synthesizes it from its own sources. Synthesis meets the clock with 20 ps to
+spare by its estimate, on the path from ``s_image_token`` to a ring sum
+register (``sum1_reg``).
+
+Its die is set by its 24,111 port bits: the tower image in, the corrected
+and raw tower images out, and the strip image in and out. The first run
+placed one pin every second track at 3.5% utilization, on a die of 641 um.
+Its clock tree reached 561 to 653 ps at WC and 348 to 416 ps at BC, so
+16,650 endpoints missed hold after the tree, by up to 617 ps at
+``image_link_err_reg``. The flow's hold repair stopped at its buffer limit
+after the tree (33,944 buffers) and after global routing (40,744). The run
+routed clean and both netlists were equivalent (exit code 0), but hold was
+missed by 448.7 ps at WC, from ``s_image_towers`` to ``image_raw_reg``, and
+by 232.5 ps at BC. Setup at WC was met by 1.1 ps only, on a path from
+``s_image_token`` through 17 hold buffers.
+
+The second run places the pins on every track of M4 and M5, at 13%
+utilization on a die of 334 um, with the clock port and tree of the large
+units and their hold repair hooks (Constraints, above). Setup repair aims at
+50 ps. The figures below were measured by this run, with ``BUILD_DIR`` set
+to a folder of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 99,878
+   * - setup slack, WC and BC
+     - +6.1 ps, +916.1 ps
+   * - hold slack, WC and BC
+     - +68.7 ps, +23.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 83,330, 82,863
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 234,605, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 407.9 to 469.2 ps, 230.9 to 277.3 ps
+   * - run time of the target
+     - 12 min 26 s (8 min 14 s of layout), ``IMPL_CORES=4``, with the
+       machine shared with other jobs
+
+After the tree 16,711 endpoints missed hold, by up to 391 ps at
+``image_link_err_reg``. Hold repair added 78,561 buffers there and 4,487
+after global routing, and the hold passes of the setup repair 368 more. The
+utilization rose from 13% at placement to 23% after routing. Global routing left 57
+tracks of overflow, and detailed routing cleared the 11,137 violations of its
+first pass. Setup is met with 6.1 ps to spare at WC, on the path from
+``s_image_towers`` through the ring adder of ring 11 and seven hold buffers
+to ``sum1_reg``. By the estimate after global routing the setup repair had
+left 92.5 ps at WC, before the hold repair that follows it, which keeps
+80 ps in hand. The worst
+path between registers, from ``sum1_reg`` to ``product2_reg`` in ring 10,
+has 317 ps. Hold at BC is met by 23.7 ps, from
+``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
+
+Sum engine
+----------
+
+The sum engine with the raw image and the corrected RoI cores (27,525 cells,
+8,153 registers) is laid out whole by
+``make build/impl/unit/bcp_sum_engine/result.txt`` and passes at the first
+run, in a step of about four minutes. Its image inputs take the pile-up
+unit's 232.9 ps. Its 11,211 port bits set a core of about 298 um at 5%
+utilization (Constraints, above).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 27,525
+   * - setup slack, WC and BC
+     - +937.9 ps, +1,361.1 ps
+   * - hold slack, WC and BC
+     - +18.0 ps, +8.6 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 10,479, 0
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 64,206, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 306.5 to 356.3 ps, 173.7 to 207.5 ps
+
+Its tree reaches 307 to 356 ps at WC, against 187 to 222 ps at 12%
+utilization before the raw image. After the tree 2,454 endpoints missed
+hold, by up to 216 ps at ``meta_out_reg``. Hold repair stopped at its buffer
+limit there (9,870 buffers), 0.5 ps short of its 10 ps margin, and added 609
+buffers after global routing. Detailed routing cleared the 1,959 violations
+of its first pass. The worst setup path at WC runs from ``rst_n`` to
+``meta_in_reg``, with 938 ps to spare, and the worst path between registers
+from ``col_had_reg`` to ``sh_s1_reg``, with 1,147 ps. Hold at BC is met by
+8.6 ps only, from ``vh_s1_reg`` to ``vh_d1_reg``, below the 10 ps that hold repair aims at on the wires of the
+global route.
+
 Units not laid out
 ------------------
 
@@ -1178,11 +1330,20 @@ Not run
 - A layout of the whole mapper (above).
 - ``make pnr`` in one call. Its steps were run one target at a time.
 - Layouts with the minimum input delay by driving unit of every unit but the
-  control unit, the derandomizer and the readout pipeline. Their rows in the
-  table above were laid out with 145 ps on every input. Every one of them
-  but the receiver has inputs that now take less than 145 ps (Constraints,
-  above), so its hold at those inputs is not shown by a layout. The
-  receiver's inputs take 145 ps or more, which its layout covers.
+  control unit, the derandomizer, the readout pipeline, the pile-up unit and
+  the sum engine. Their rows in the table above were laid out with 145 ps on
+  every input. Every one of them but the receiver and the shape unit has
+  inputs that now take less than 145 ps (Constraints, above), so its hold at
+  those inputs is not shown by a layout. The inputs of the receiver and of
+  the shape unit take 145 ps or more, which their layouts cover.
+- Layouts of the tower mapper with the live flags, and of the decision engine
+  and the jet finder with the corrected RoI cores. Their rows in the table
+  above are from the RTL before these changes.
+- ``make synth`` and the two netlist simulations on the RTL with pile-up
+  subtraction. ``make synth`` was run after the two layouts and stopped at
+  elaboration in 5 s, without a netlist. The top level (``bcp_top``) still
+  connects ``s_roi_cur`` to the jet finder, which no longer has that input,
+  and it does not yet contain the pile-up unit.
 - A new layout of the control unit with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks
