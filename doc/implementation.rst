@@ -1231,15 +1231,14 @@ to a folder of its own.
 After the tree 16,711 endpoints missed hold, by up to 391 ps at
 ``image_link_err_reg``. Hold repair added 78,561 buffers there and 4,487
 after global routing, and the hold passes of the setup repair 368 more. The
-utilization rose from 13% at placement to 23% after routing. Global routing left 57
-tracks of overflow, and detailed routing cleared the 11,137 violations of its
-first pass. Setup is met with 6.1 ps to spare at WC, on the path from
+utilization rose from 13% at placement to 23% after routing. Global
+routing left 57 tracks of overflow, and detailed routing cleared the 11,137
+violations of its first pass. Setup is met with 6.1 ps to spare at WC, on the path from
 ``s_image_towers`` through the ring adder of ring 11 and seven hold buffers
 to ``sum1_reg``. By the estimate after global routing the setup repair had
 left 92.5 ps at WC, before the hold repair that follows it, which keeps
-80 ps in hand. The worst
-path between registers, from ``sum1_reg`` to ``product2_reg`` in ring 10,
-has 317 ps. Hold at BC is met by 23.7 ps, from
+80 ps in hand. The worst path between registers, from ``sum1_reg`` to
+``product2_reg`` in ring 10, has 317 ps. Hold at BC is met by 23.7 ps, from
 ``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
 
 Sum engine
@@ -1282,8 +1281,8 @@ buffers after global routing. Detailed routing cleared the 1,959 violations
 of its first pass. The worst setup path at WC runs from ``rst_n`` to
 ``meta_in_reg``, with 938 ps to spare, and the worst path between registers
 from ``col_had_reg`` to ``sh_s1_reg``, with 1,147 ps. Hold at BC is met by
-8.6 ps only, from ``vh_s1_reg`` to ``vh_d1_reg``, below the 10 ps that hold repair aims at on the wires of the
-global route.
+8.6 ps only, from ``vh_s1_reg`` to ``vh_d1_reg``, below the 10 ps that
+hold repair aims at on the wires of the global route.
 
 Units not laid out
 ------------------
