@@ -30,10 +30,11 @@ ifneq ($(filter $(UNIT),bcp_link_align bcp_decision bcp_readout_pipe bcp_derand)
 export CORE_UTILIZATION = 25
 endif
 
-# The sum engine has 6,807 port bits, which need a die perimeter of about
-# 650 um at one pin every second track.
+# The sum engine has 11,211 port bits with the raw image and the corrected
+# RoI cores, which need a die perimeter of about 1,080 um at one pin every
+# second track. Its 4,435 um2 of cells at 5% give about 1,210 um.
 ifeq ($(UNIT),bcp_sum_engine)
-export CORE_UTILIZATION = 12
+export CORE_UTILIZATION = 5
 endif
 # The energy unit's 4,369 port bits need a die perimeter of about 420 um at the
 # same pin spacing, against about 285 um for its 2,034 um2 of cells at 40%.
@@ -44,6 +45,16 @@ endif
 # same pin spacing, against about 680 um for its cells at 40%.
 ifeq ($(UNIT),bcp_shape)
 export CORE_UTILIZATION = 20
+endif
+# The pile-up unit's 24,111 port bits, the tower image three times and the
+# strip image twice, need a die perimeter of about 2,320 um at one pin every
+# second track. On that die of 641 um its tree reached 560 to 653 ps at WC,
+# and the flow's hold repair stopped at its buffer limit with -449 ps left.
+# Its pins therefore take every track, which needs about 1,160 um, and 13%
+# gives a die of about 335 um.
+ifeq ($(UNIT),bcp_pileup)
+export CORE_UTILIZATION = 13
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 # At 40% the whole mapper left 9.3% of the die over the global router's
 # capacity, in the wiring of its 72-to-1 selects.
@@ -91,7 +102,7 @@ endif
 # default 10% skew limit the tree ran to nine levels and 430 ps on the
 # aligner, against 230 ps here, and every input paid the difference in hold
 # buffers.
-ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe),)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe bcp_pileup),)
 export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
@@ -115,8 +126,9 @@ endif
 # runs from hooks with the kit's hold buffers. The control unit closes hold
 # with BUFx2 cells too, but with half as many buffers again. Routed wires took
 # about 17 ps of hold at BC from the global-route estimate, hence the wider
-# hold margin.
-ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control),)
+# hold margin. The pile-up unit takes the same hooks, because 16,650 of its
+# endpoints missed hold after the tree of its first layout.
+ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup),)
 export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1
@@ -134,4 +146,11 @@ endif
 # therefore aims at 150 ps there.
 ifeq ($(UNIT),bcp_readout_pipe)
 export SETUP_SLACK_MARGIN = 150
+endif
+
+# The pile-up unit's first layout met setup at WC by 1 ps only, on the path
+# from s_image_token through 17 hold buffers, the CEIL select and the ring
+# adder to sum1_reg, so setup repair aims at 50 ps there.
+ifeq ($(UNIT),bcp_pileup)
+export SETUP_SLACK_MARGIN = 50
 endif
