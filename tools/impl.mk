@@ -51,20 +51,13 @@ impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) \
 # UNIT_PARAMETERS.MODULE.SIZE.
 UNIT_MODULE = $(firstword $(subst ., ,$(1)))
 
-# The chip's file list does not hold the pile-up unit yet, so its unit
-# synthesis reads the unit's own sources from a list of their own.
-UNIT_SOURCES.bcp_pileup := rtl/bcp_pileup_tables.v rtl/bcp_pileup.v
-UNIT_FILES = $(if $(UNIT_SOURCES.$(call UNIT_MODULE,$(1))),$(IMPL_DIR)/unit/$(1)/files.f,$(RTL_F))
-
 # one unit: synthesis with its reference, layout, two equivalence checks, report.
 # The flow runs in a make of its own because its stages break under a shared
 # job server.
 $(IMPL_DIR)/unit/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/unit/$* && mkdir -p $(IMPL_DIR)/unit/$*
-	$(if $(UNIT_SOURCES.$(call UNIT_MODULE,$*)),@printf '%s\n' +incdir+rtl $(UNIT_SOURCES.$(call UNIT_MODULE,$*)) \
-	  > $(IMPL_DIR)/unit/$*/files.f)
 	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 SYNTH_PROVABLE=$(call PROVABLE_OF,$*) \
-	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(call UNIT_FILES,$*) \
+	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(RTL_F) \
 	  $(IMPL_DIR)/unit/$*/synth > $(IMPL_DIR)/unit/$*/synth.log 2>&1
 	-module=$(call UNIT_MODULE,$*); results=$(abspath $(IMPL_DIR))/unit/$*/layout/results/asap7/$$module/base; \
 	mkdir -p $$results && \
