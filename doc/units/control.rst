@@ -360,9 +360,10 @@ whose release carries the commit token. Records that the new latency has
 passed are skipped, and a skipped token passes to the next release.
 Six register-bus units answer after 1 to 8 cycles (some after 9 to 16, some
 never), with random errors and read data, and check that each request holds
-still until its answer. The bound checker ``bcp_control_sva`` covers the
-AXI4-Lite and register-bus handshakes, record spacing, the commit flags and
-the ``bcr`` recovery search.
+still until its answer. A ready output of the AXI4-Lite port may be high
+only in the cycle after its valid was offered out of reset. The bound checker
+``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes, record
+spacing, the commit flags and the ``bcr`` recovery search.
 Each directed test lists the cases it must reach and fails if one is not
 reached.
 

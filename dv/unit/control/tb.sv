@@ -958,6 +958,25 @@ module tb;
     s_strip_enable  <= strip_active;
   end
 
+  // a ready output only in the cycle after its valid was offered out of reset
+  bit last_rst_n;
+  bit last_read_offer;
+  bit last_write_offer;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axil_arready && !(last_rst_n && last_read_offer && !last_write_offer)) begin
+      $error("cycle %0d: arready without a read offered in the cycle before", cycle);
+      mismatches++;
+    end
+    if (rst_n && (s_axil_awready || s_axil_wready) && !(last_rst_n && last_write_offer)) begin
+      $error("cycle %0d: awready or wready without a write offered in the cycle before", cycle);
+      mismatches++;
+    end
+    last_rst_n       <= rst_n;
+    last_read_offer  <= s_axil_arvalid;
+    last_write_offer <= s_axil_awvalid && s_axil_wvalid;
+  end
+
   // expected-value model, register-bus units and checks
   always @(posedge clk) begin
     bit              access;
