@@ -451,9 +451,9 @@ every run. It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
 ``m_play_data``, ``m_link_resync`` and the PLAY_ACTIVE bits in every cycle,
 and every response of both regions, and it fails on any request that
 reaches the register bus of the other units. The PLAY_ACTIVE bits are taken
-from the playback block, where a read in the same cycle would take them, and the model
-sets and clears them by the rule of the specification, with a dropped slot
-pending until two cycles before its slot cycle. The bound checkers
+from the playback block, where a read in the same cycle would take them, and
+the model sets and clears them by the rule of the specification, with a
+dropped slot pending until two cycles before its slot cycle. The bound checkers
 ``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
 ``bcp_control_spy_sva`` cover the one-port use of the buffers, frame spacing
 and form, the record queue, the register answer, the lanes that each region

@@ -4,11 +4,11 @@ Shape unit
 The shape unit (``bcp_shape``) forms the three shower-shape codes of every
 window from the strip image and the corrected tower image: the
 concentration, the width and the hadronic fraction, with the definitions of
-the interface specification, section Shower shape. It sweeps one window column per cycle,
-eight columns a crossing, in step with the sum engine, and delivers the codes
-of window column c, the strip saturation bit and the strip link-error flag of
-each window in cycle ``R + 27 + c``, the cycle in which the decision engine
-tests that column. The unit has no tables and no registers.
+the interface specification, section Shower shape. It sweeps one window
+column per cycle, eight columns a crossing, in step with the sum engine, and
+delivers the codes of window column c, the strip saturation bit and the
+strip link-error flag of each window in cycle ``R + 27 + c``, the cycle in
+which the decision engine tests that column. The unit has no tables and no registers.
 
 Ports
 ~~~~~
@@ -28,7 +28,8 @@ Ports
    * - ``s_image_valid``
      - in
      - 1
-     - strip image ready (``m_strip_valid`` of the pile-up unit), R + 18
+     - strip image and corrected image ready (``m_image_valid`` of the
+       pile-up unit), R + 18
    * - ``s_strips``
      - in
      - 4896
@@ -120,8 +121,8 @@ core columns c and c + 1 of both images.
        ``m_valid`` and ``m_col`` (R + 27 + c).
 
 The images are read in cycles I to I + 7 only, so they are free to change
-from I + 10 as the pile-up unit requires. A new image can arrive every ten cycles
-and the unit runs back to back. W is formed as ``M2 - 2 k* M1 + k*^2 E8``
+from I + 10 as the pile-up unit requires. A new image can arrive every ten
+cycles and the unit runs back to back. W is formed as ``M2 - 2 k* M1 + k*^2 E8``
 from the moments ``M1 = sum k s(k)`` and ``M2 = sum k^2 s(k)``, which avoids
 an adder tree per candidate k*. The stage split of cycles I + c + 1 to
 I + c + 8 may change at timing closure, but the outputs stay in R + 27 + c,
