@@ -1858,6 +1858,23 @@ module tb;
     end
   endtask
 
+  // write and read presented together in the first cycle after reset
+  task automatic test_reset_same_cycle();
+    bit [31:0] data;
+    bit [31:0] value;
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    for (int i = 0; i < 8; i++) begin
+      wait_cycles(test_rng.range(5, 20));
+      apply_reset(test_rng.range(1, 4));
+      value = 32'(test_rng.next());
+      axi_write_read(18'h03C, value, 18'h03C, data);
+      expect_word("SCRATCH read with its write right after reset", data, value);
+    end
+  endtask
+
   // reset while a transfer is at each of its stages
   task automatic test_reset_mid();
     bit [31:0] data;
@@ -2662,27 +2679,28 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "reset_values":   test_reset_values();
-      "regions":        test_regions();
-      "shadow":         test_shadow();
-      "arm":            test_arm();
-      "wrap":           test_wrap();
-      "strobes":        test_strobes();
-      "resync":         test_resync();
-      "same_cycle":     test_same_cycle();
-      "reset_mid":      test_reset_mid();
-      "clear_race":     test_clear_race();
-      "saturate":       test_saturate();
-      "bcr_move":       test_bcr_move();
-      "bcr_commit":     test_bcr_commit();
-      "bcr_latency":    test_bcr_latency();
-      "arm_margin":     test_arm_margin();
-      "strip_errors":   test_strip_errors();
-      "strip_resync":   test_strip_resync();
-      "strip_regions":  test_strip_regions();
-      "pileup_regions": test_pileup_regions();
-      "random":         test_random(operations);
-      default:          $fatal(1, "unknown test %s", test_name);
+      "reset_values":     test_reset_values();
+      "regions":          test_regions();
+      "shadow":           test_shadow();
+      "arm":              test_arm();
+      "wrap":             test_wrap();
+      "strobes":          test_strobes();
+      "resync":           test_resync();
+      "same_cycle":       test_same_cycle();
+      "reset_mid":        test_reset_mid();
+      "reset_same_cycle": test_reset_same_cycle();
+      "clear_race":       test_clear_race();
+      "saturate":         test_saturate();
+      "bcr_move":         test_bcr_move();
+      "bcr_commit":       test_bcr_commit();
+      "bcr_latency":      test_bcr_latency();
+      "arm_margin":       test_arm_margin();
+      "strip_errors":     test_strip_errors();
+      "strip_resync":     test_strip_resync();
+      "strip_regions":    test_strip_regions();
+      "pileup_regions":   test_pileup_regions();
+      "random":           test_random(operations);
+      default:            $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
 
