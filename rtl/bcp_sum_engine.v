@@ -187,7 +187,6 @@ module bcp_sum_engine (
   // column 0 strips, roi halves and flags
   wire [     WINS*SW-1:0] c0_se;
   wire [     WINS*SW-1:0] c0_sh;
-  wire [     WINS*SW-1:0] c0_w;
   wire [PAIR_ROWS*SW-1:0] c0_raw_w;
   wire [        WINS-1:0] c0_sat4;
   wire [        WINS-1:0] c0_err4;
@@ -198,7 +197,6 @@ module bcp_sum_engine (
       assign c0_sh[y*SW+:SW] = {1'b0, c0_vh_reg[y*PW+:PW]} + {1'b0, c0_vh_reg[(y+2)*PW+:PW]};
       assign c0_sat4[y] = |c0_sat_reg[y+:4];
       assign c0_err4[y] = |c0_err_reg[y+:4];
-      assign c0_w[y*SW+:SW] = {1'b0, c0_ve_reg[(y+1)*PW+:PW]} + {1'b0, c0_vh_reg[(y+1)*PW+:PW]};
     end
     for (y = 0; y < PAIR_ROWS; y = y + 1) begin : g_c0_raw_w
       assign c0_raw_w[y*SW+:SW] = {1'b0, c0_raw_reg[y*CW+:CW]} + {1'b0, c0_raw_reg[(y+1)*CW+:CW]};
@@ -322,20 +320,19 @@ module bcp_sum_engine (
     vh_d1_reg   <= vh_s1_reg;
     vh_d2_reg   <= vh_d1_reg;
     hp_d1_reg   <= hp_s1_reg;
+    w_d1_reg    <= w_s1_reg;
     w_d2_reg    <= w_d1_reg;
     sat4_d2_reg <= sat4_d1_reg;
     sat4_d3_reg <= sat4_d2_reg;
     err4_d2_reg <= err4_d1_reg;
     err4_d3_reg <= err4_d2_reg;
     if (inject_c0) begin
-      w_d1_reg     <= c0_w;
       raw_w_d1_reg <= c0_raw_w;
       se_d1_reg    <= c0_se;
       sh_d1_reg    <= c0_sh;
       sat4_d1_reg  <= c0_sat4;
       err4_d1_reg  <= c0_err4;
     end else begin
-      w_d1_reg     <= w_s1_reg;
       raw_w_d1_reg <= raw_w_s1_reg;
       se_d1_reg    <= se_s1_reg;
       sh_d1_reg    <= sh_s1_reg;

@@ -122,8 +122,9 @@ column c covers environment columns c to c + 3.
    * - I + x
      - Stage 1: phi pairs, eta pairs, corrected and raw 2x1x2 sums, strips,
        ring middles and four-row flags of column x. While column 1 is in this
-       stage, the column 0 strips, 2x1x2 sums and flags are formed from the
-       registered pairs and row sums.
+       stage, the column 0 strips, raw 2x1x2 sums and flags are formed from
+       the registered pairs and row sums. Column 0 needs no corrected 2x1x2
+       sums, because no window core contains it.
    * - I + x + 1
      - Ring accumulation and output stage of window column x - 3 with its
        corrected RoI cores, and the raw RoI cores of window column x - 2.
