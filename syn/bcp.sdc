@@ -21,7 +21,7 @@ set insertion {
   bcp_link_align    118.9
   bcp_tower_map     128.5
   bcp_pileup        230.9
-  bcp_sum_engine    173.7
+  bcp_sum_engine    167.2
   bcp_strip_map     169.6
   bcp_shape         144.0
   bcp_decision      117.2
