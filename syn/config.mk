@@ -32,7 +32,7 @@ endif
 
 # The sum engine has 11,211 port bits with the raw image and the corrected
 # RoI cores, which need a die perimeter of about 1,080 um at one pin every
-# second track. Its 4,435 um2 of cells at 5% give about 1,210 um.
+# second track. Its 4,376 um2 of cells at 5% give about 1,200 um.
 ifeq ($(UNIT),bcp_sum_engine)
 export CORE_UTILIZATION = 5
 endif
