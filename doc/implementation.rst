@@ -122,16 +122,16 @@ from the route report of the unit's latest layout target
      - 144.0 to 175.0 ps
      - 146.0 ps
      - strip links, 145 ps
+   * - ``bcp_sum_engine``
+     - 290.4 to 341.8 ps
+     - 167.2 to 201.2 ps
+     - 169.2 ps
+     - pile-up subtraction, by driving unit
    * - ``bcp_strip_map``
      - 276.6 to 316.0 ps
      - 169.6 to 197.5 ps
      - 171.6 ps
      - strip links, 145 ps
-   * - ``bcp_sum_engine``
-     - 306.5 to 356.3 ps
-     - 173.7 to 207.5 ps
-     - 175.7 ps
-     - raw image and corrected RoI cores, by driving unit
    * - ``bcp_control``
      - 323.4 to 377.6 ps
      - 184.0 to 224.7 ps
@@ -190,16 +190,17 @@ would be, so it errs early.
 
 The pile-up unit sits between the tower mapper and the sum engine, the shape
 unit and the energy unit, which take their image inputs from it. The
-constraint file lists these drivers as connected in the top level with the
-pile-up unit, which the top level of this revision does not yet contain
-(Not run, below). The pile-up unit was laid out first, with its inputs from the tower mapper, the strip mapper, the
-decision engine and the control unit, and its arrival of 230.9 ps at BC went
-into the constraint file before the sum engine was laid out. The sum engine
-with the raw image then gave 173.7 ps, against 112.9 ps before. The pile-up
-unit takes no input from the sum engine, so neither layout was repeated. The
+constraint file lists these drivers as the top level connects them. The
+pile-up unit was laid out first, with its inputs from the tower mapper, the
+strip mapper, the decision engine and the control unit, and its arrival of
+230.9 ps at BC went into the constraint file before the sum engine was laid
+out. The sum engine with the raw image then gave 173.7 ps, against 112.9 ps
+before. It was laid out again without the corrected 2x1x2 sums of column 0,
+with the same constraints, and its tree now starts at 167.2 ps. The pile-up
+unit takes no input from the sum engine, so its layout was not repeated. The
 image inputs of the shape unit and the energy unit now take 232.9 ps, and
 the inputs of the decision engine and the jet finder from the sum engine
-175.7 ps. Both are later than the 145 ps with which those units were laid
+169.2 ps. Both are later than the 145 ps with which those units were laid
 out, so their layouts show less hold slack at those inputs than the
 constraint file now gives.
 
@@ -351,11 +352,11 @@ at its buffer limit in its first layout (Pile-up unit, below).
 Full-design synthesis
 ---------------------
 
-Measured by ``make synth`` on the RTL with the strip readout and strip
-playback, with the oldest-crossing-first copy order. The slack is the
-synthesis estimate of the layout (wires, clock tree and port buffers).
-These figures predate pile-up subtraction. On the RTL with the pile-up unit
-and the raw image, ``make synth`` stops at elaboration (Not run, below).
+Measured by ``make synth`` on the RTL with pile-up subtraction, after the
+corrected 2x1x2 sums of column 0 were taken out of the sum engine, with
+``IMPL_CORES=3`` and ``BUILD_DIR`` set to a folder of its own. The run took
+8 min 49 s. The slack is the synthesis estimate of the layout (wires, clock
+tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -365,20 +366,32 @@ and the raw image, ``make synth`` stops at elaboration (Not run, below).
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 994,613
-     - 178,749
-     - 436,405
-     - +60 ps
-     - ``record_wr_reg`` to ``written_d_reg`` in the playback (control unit)
+   * - 1,109,737
+     - 198,425
+     - 452,236
+     - +2 ps
+     - ``image_token_reg`` (tower mapper) to ``sum1_reg`` of ring 0 (pile-up
+       unit)
 
-The latest path runs in the playback of the control unit, from a record
-write register (``u_play.record_wr_reg``) to the written flag of playback
-lane 6 (``u_play.g_lane[6].u_lane.written_d_reg``), with 60 ps to spare.
-Against the run before the copy order changed (993,825 cells, 178,604
-registers, 436,193 um\ :sup:`2`, +1 ps) the design grew by 788 cells and
-212 um\ :sup:`2`. The readout pipeline grew by 3,207 cells and 401
-um\ :sup:`2`. The other units, whose RTL did not change, moved by -1,456
-cells (tower mapper) to +165 cells (decision engine) between the two runs.
+The latest path leaves the image token register of the tower mapper
+(``u_tower_map.image_token_reg``) and ends at a ring sum register of the
+pile-up unit (``u_pileup.g_ring[0].sum1_reg``), with 2 ps to spare. The
+ring sum registers also end the worst setup path of the pile-up unit's
+layout, which there starts at the unit's image inputs with the 748.5 ps
+input budget (Pile-up unit, below). On the chip this path keeps its margin
+only if the token reaches the pile-up unit's pin within that budget, and no
+layout times it across the two units.
+
+Against the run on the RTL with the strip readout and strip playback and the
+oldest-crossing-first copy order (994,613 cells, 178,749 registers,
+436,405 um\ :sup:`2`, +60 ps) the design grew by 115,124 cells, 19,676
+registers and 15,831 um\ :sup:`2`. The pile-up unit adds 100,900 cells. The
+tower mapper, which now sends the live flags, grew by 9,103 cells, the sum
+engine with the raw image and the corrected RoI cores by 5,660 and the
+decision engine by 1,292. The control unit, whose register select now
+includes the pile-up unit, shrank by 3,513 cells. The units whose RTL did
+not change moved by -182 cells (link aligner) to +1,087 cells (strip
+mapper).
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -393,83 +406,91 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 285,505
-     - 40,405
-     - +664 ps
+     - 294,608
+     - 40,894
+     - +617 ps
    * - ``bcp_strip_map``
-     - 106,062
-     - 16,674
-     - +723 ps
+     - 107,149
+     - 16,808
+     - +807 ps
+   * - ``bcp_pileup``
+     - 100,900
+     - 14,244
+     - -374 ps
    * - ``bcp_control``
-     - 102,494
-     - 44,359
-     - +31 ps
+     - 98,981
+     - 44,226
+     - -341 ps
    * - ``bcp_decision``
-     - 93,874
-     - 21,709
-     - +291 ps
+     - 95,166
+     - 21,863
+     - +233 ps
    * - ``bcp_shape``
-     - 83,229
-     - 11,552
-     - -329 ps
+     - 83,508
+     - 11,559
+     - -446 ps
    * - ``bcp_readout_pipe``
-     - 65,539
-     - 204,972
-     - -282 ps
+     - 65,574
+     - 204,971
+     - -230 ps
    * - ``bcp_derand``
-     - 61,208
-     - 62,067
-     - -538 ps
+     - 61,711
+     - 62,151
+     - -258 ps
    * - ``bcp_link_align``
-     - 46,841
-     - 12,387
-     - +41 ps
+     - 46,659
+     - 12,377
+     - +31 ps
    * - ``bcp_jet``
-     - 42,912
-     - 6,442
-     - +436 ps
+     - 42,842
+     - 6,432
+     - +432 ps
    * - ``bcp_object_sel``
-     - 27,224
-     - 3,838
+     - 27,307
+     - 3,844
      - +678 ps
    * - ``bcp_sum_engine``
-     - 21,444
-     - 3,493
-     - +1,103 ps
+     - 27,104
+     - 4,380
+     - +1,140 ps
    * - ``bcp_energy``
-     - 14,375
-     - 2,110
-     - +140 ps
+     - 14,255
+     - 2,102
+     - +177 ps
    * - ``bcp_out_format``
-     - 4,681
-     - 702
-     - +388 ps
+     - 4,697
+     - 701
+     - +127 ps
    * - ``bcp_link_rx`` (each of 22)
-     - 1,648 to 1,738
-     - 242 to 255
-     - +45 to +299 ps
+     - 1,645 to 1,747
+     - 241 to 254
+     - -63 to +205 ps
    * - top-level logic
-     - 1,735
-     - 204
+     - 1,739
+     - 203
      -
 
-Three unbuffered paths show negative slack, against seven in the run before
-the copy order changed. The control unit (+31 ps, against -293 ps) and the
-link receivers 2, 4 and 16 (+79 to +120 ps, against -106 to -68 ps) came
-out positive although their RTL did not change, so this figure moves by a few
+Nine unbuffered paths show negative slack, against three in the run before.
+The link receivers 2, 5, 12 and 17 (-63 to -2 ps, against +98 to +299 ps)
+and the control unit (-341 ps, against +31 ps) came out negative although
+their RTL changed little or not at all, so this figure still moves by a few
 hundred picoseconds from run to run. The unit layouts meet setup on the
-paths that stay within their unit (Unit layouts, below). In the shape unit
-the path of window 4 runs from its profile register (``profile_reg``) to
-``e3_s2_reg`` through the two carry chains behind a register and an
-inverter that drive 30 and 26 pins. In the readout pipeline the tower copy's
-deferred queue (``u_tower_copy.u_def_fifo.fresh_reg``, 29 pins) reaches the
-``ce_in`` pins of the tower copy memories through an adder and a compare,
-whose last gate drives 36 pins unbuffered. In the derandomizer the path
-starts in the readout pipeline's result copy engine
-(``u_result_copy.copy_valid_reg``), through a gate that drives 35 pins, and
-reaches an address pin of a result memory, at -538 ps against -179 ps before
-the copy order changed. It crosses two units and is timed in the layouts
-only against the port budgets.
+paths that stay within their unit (Unit layouts, below). In the pile-up unit
+the path of ring 9 starts at the tower mapper's token register and reaches
+the ring sum register (``sum1_reg``) through gates that drive 43, 36, 77
+and 68 pins unbuffered, the select and the ring adder. In the control unit
+the path runs from the write data register of the register port
+(``u_axil.wdata_reg``), through an inverter that drives 35 pins, to the
+timing error counter (``timing_errors_reg``). In the shape unit the path of
+window 12 runs from its profile register (``profile_reg``) to
+``e3_s2_reg`` through the two carry chains, as in window 4 before. The paths
+of the readout pipeline (-230 ps) and the derandomizer (-258 ps) are those
+of the run before, from the tower copy's deferred queue
+(``u_tower_copy.u_def_fifo.fresh_reg``) to the ``ce_in`` pins of the tower
+copy memories, and from the readout pipeline's result copy engine
+(``u_result_copy.copy_valid_reg``) to an address pin of a result memory. The
+paths of the pile-up unit and the derandomizer cross two units and are timed
+in the layouts only against the port budgets.
 
 Unit layouts
 ------------
@@ -482,8 +503,10 @@ measured on the RTL with the strip readout and strip playback, and the rows
 of the readout pipeline and the derandomizer on that RTL with the
 oldest-crossing-first copy order, which changed the readout pipeline alone,
 all with the minimum input delays by driving unit, one target at a time. The
-rows of the pile-up unit and the sum engine were measured on the RTL with
-pile-up subtraction and the raw image, also with the delays by driving unit.
+row of the pile-up unit was measured on the RTL with pile-up subtraction and
+the raw image, and the row of the sum engine on that RTL without the
+corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
+delays by driving unit.
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -544,15 +567,15 @@ pass.
      - 0
      - 0
    * - ``bcp_sum_engine``
-     - 27,525
-     - 4,435
-     - +1,084
-     - +938
-     - +18
-     - +1,361
-     - +8.6
+     - 27,104
+     - 4,376
+     - +1,080
+     - +908
+     - +35
+     - +1,355
+     - +8.0
      - 0
-     - 64,206
+     - 62,323
      - 0
      - 0
    * - ``bcp_energy``
@@ -1180,10 +1203,10 @@ Pile-up unit
 
 The pile-up unit (99,878 cells, 17,535 registers, no macros) is laid out
 whole by ``make build/impl/unit/bcp_pileup/result.txt`` and passes at the
-second run. The chip's file list does not hold the unit yet, so the target
-synthesizes it from its own sources. Synthesis meets the clock with 20 ps to
-spare by its estimate, on the path from ``s_image_token`` to a ring sum
-register (``sum1_reg``).
+second run. Both runs were made before the chip's file list held the unit,
+so the target synthesized it from its own sources. Synthesis meets the clock
+with 20 ps to spare by its estimate, on the path from ``s_image_token`` to a
+ring sum register (``sum1_reg``).
 
 Its die is set by its 24,111 port bits: the tower image in, the corrected
 and raw tower images out, and the strip image in and out. The first run
@@ -1244,12 +1267,14 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 Sum engine
 ----------
 
-The sum engine with the raw image and the corrected RoI cores (27,525 cells,
-8,153 registers) is laid out whole by
-``make build/impl/unit/bcp_sum_engine/result.txt`` and passes at the first
-run, in a step of about four minutes. Its image inputs take the pile-up
-unit's 232.9 ps. Its 11,211 port bits set a core of about 298 um at 5%
-utilization (Constraints, above).
+The sum engine with the raw image and the corrected RoI cores, without the
+corrected 2x1x2 sums of column 0 (27,104 cells, 8,153 registers), is laid
+out whole by ``make build/impl/unit/bcp_sum_engine/result.txt`` and passes at
+the first run, in a step of 4 min 44 s (3 min of layout) with
+``IMPL_CORES=3``. Its image inputs take the pile-up unit's 232.9 ps, and the
+layout settings are those of its earlier layout with the column 0 sums. Its
+11,211 port bits set a die of about 300 um at 5% utilization (Constraints,
+above).
 
 .. list-table::
    :header-rows: 1
@@ -1257,32 +1282,36 @@ utilization (Constraints, above).
    * - figure
      - value
    * - cells, synthesized alone
-     - 27,525
+     - 27,104
    * - setup slack, WC and BC
-     - +937.9 ps, +1,361.1 ps
+     - +908.4 ps, +1,355.3 ps
    * - hold slack, WC and BC
-     - +18.0 ps, +8.6 ps
+     - +34.6 ps, +8.0 ps
    * - buffers from hold repair, cells of the hold buffer types
-     - 10,479, 0
+     - 8,890, 0
    * - router DRC violations
      - 0
    * - signal nets, of them without a wire
-     - 64,206, 0
+     - 62,323, 0
    * - equivalence, synthesized and routed netlist
      - exit code 0, exit code 0
    * - clock arrival, WC and BC
-     - 306.5 to 356.3 ps, 173.7 to 207.5 ps
+     - 290.4 to 341.8 ps, 167.2 to 201.2 ps
 
-Its tree reaches 307 to 356 ps at WC, against 187 to 222 ps at 12%
-utilization before the raw image. After the tree 2,454 endpoints missed
-hold, by up to 216 ps at ``meta_out_reg``. Hold repair stopped at its buffer
-limit there (9,870 buffers), 0.5 ps short of its 10 ps margin, and added 609
-buffers after global routing. Detailed routing cleared the 1,959 violations
-of its first pass. The worst setup path at WC runs from ``rst_n`` to
-``meta_in_reg``, with 938 ps to spare, and the worst path between registers
-from ``col_had_reg`` to ``sh_s1_reg``, with 1,147 ps. Hold at BC is met by
-8.6 ps only, from ``vh_s1_reg`` to ``vh_d1_reg``, below the 10 ps that
-hold repair aims at on the wires of the global route.
+The earlier layout with the column 0 sums had 27,525 cells, 10,479 hold
+buffers and a tree of 306.5 to 356.3 ps at WC and 173.7 to 207.5 ps at BC.
+Its setup slack was +937.9 ps at WC and its hold slack +8.6 ps at BC.
+
+The tree has eight levels over 8,153 sinks. After the tree 2,606 endpoints
+missed hold, by up to 182 ps at ``meta_out_reg``. Hold repair added 8,405
+buffers there and reached its 10 ps margin, and 485 after global routing.
+Global routing left no overflow, and detailed routing cleared the 1,937
+violations of its first pass. The worst setup path at WC runs from
+``rst_n`` through 31 hold buffers to ``meta_in_reg``, with 908 ps to spare,
+and the worst path between registers from ``col_em_reg`` to ``se_s1_reg``,
+with 1,108 ps. Hold at BC is met by 8.0 ps only, from ``hp_s1_reg`` to
+``hp_d1_reg``, below the 10 ps that hold repair aims at on the wires of the
+global route.
 
 Units not laid out
 ------------------
@@ -1318,10 +1347,12 @@ and checks that every control output is known for 40 cycles. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
 not exercised, the strip playback and spy among them. The test reads out no
 event, so the jet and strip readout slices of the netlist are not checked
-either, nor the copy order. Both runs were made on the full netlist of the
-synthesis above, with the strip readout and strip playback and the
-oldest-crossing-first copy order, by ``make build/impl/gate/reset.txt``
-(22 s) and ``make build/impl/gate/top.txt`` (53 s).
+either, nor the copy order. It writes no PU_TABLE entry, so the pile-up
+unit's subtraction is not exercised with a table of its own. Both runs were
+made on the full netlist of the synthesis above, with pile-up subtraction,
+by ``make build/impl/gate/reset.txt`` (22 s) and
+``make build/impl/gate/top.txt`` (68 s), with ``BUILD_DIR`` set to the
+folder of that synthesis.
 
 Not run
 -------
@@ -1338,11 +1369,10 @@ Not run
 - Layouts of the tower mapper with the live flags, and of the decision engine
   and the jet finder with the corrected RoI cores. Their rows in the table
   above are from the RTL before these changes.
-- ``make synth`` and the two netlist simulations on the RTL with pile-up
-  subtraction. ``make synth`` was run after the two layouts and stopped at
-  elaboration in 5 s, without a netlist. The top level (``bcp_top``) still
-  connects ``s_roi_cur`` to the jet finder, which no longer has that input,
-  and it does not yet contain the pile-up unit.
+- Timing across units. The layouts time each unit against the port budgets
+  alone. The full synthesis estimates 2 ps to spare on the path from the
+  tower mapper's token register to the ring sum registers of the pile-up
+  unit (Full-design synthesis, above).
 - A new layout of the control unit with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks
