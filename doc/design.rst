@@ -3,14 +3,14 @@ Burnisher-CP design
 
 The block is fifteen units on one clock. The real-time path runs from the
 22 link receivers through the aligner, the tower mapper, the pile-up unit,
-the sum engine,
-the decision engine and the object selector to the output formatter, on a
-fixed schedule counted from the release of each crossing. The strip mapper
-builds the strip image of the ten strip links beside the tower mapper. The
-pile-up unit subtracts the ring estimates from the processing image, keeps
-the raw image beside the corrected one and delays the strip image with them,
-and the shape unit sweeps the strip image in step with the sum engine, so the decision engine
-tests the shape codes of a window column with its sums. The jet finder
+the sum engine, the decision engine and the object selector to the output
+formatter, on a fixed schedule counted from the release of each crossing.
+The strip mapper builds the strip image of the ten strip links beside the
+tower mapper. The pile-up unit subtracts the ring estimates from the
+processing image, keeps the raw image beside the corrected one and delays
+the strip image with them, and the shape unit sweeps the strip image in step
+with the sum engine, so the decision engine tests the shape codes of a window
+column with its sums. The jet finder
 takes the window sums and the local maxima beside the object selector, and
 the energy unit sweeps the core of the corrected image, so the formatter
 sends the jet frame in the same cycles as the result frame. The readout path
@@ -113,15 +113,18 @@ their image input.
 The shape codes need nine stages from the image to column 0 (a column
 select, the strip sums, the peak search, E3 and W, and eight division steps
 at two a stage), two more than column 0 had before the decision engine's test
-stage in release 1.1. These two cycles come on top of the four of the pile-up
-unit, which moves the image itself. The test stage and everything after it (object
-selector, jet finder, the energy sums' hand-over, the formatter and both
-frames) are therefore two cycles later than in release 1.1, for every
-setting, with the strips disabled and the shape tests off as well. The sum
-engine keeps its schedule, and the decision engine and the jet finder delay
-its columns by two cycles. The energy unit's sums are held two cycles longer
-to meet the formatter, and the readout pipeline writes the result and jet
-rows two cycles later with the frames.
+stage in release 1.1. Counted from the image, the test stage and everything
+after it (object selector, jet finder, the energy sums' hand-over, the
+formatter and both frames) are therefore two cycles later than in release
+1.1, for every setting, with the strips disabled and the shape tests off as
+well. The sum engine keeps its distance from the image, and the decision
+engine and the jet finder delay its columns by two cycles. The energy unit's
+sums are held two cycles longer to meet the formatter.
+
+With the four cycles of the pile-up unit, which moves the image itself, both
+frames leave six cycles later than in release 1.1. The readout pipeline
+writes the result and jet rows, and the formatter completes a commit, six
+cycles later with them.
 
 Internal buses
 --------------
