@@ -307,13 +307,16 @@ request is acknowledged in the next cycle with read data zero otherwise.
 The synthesis script of ``make synth``, run by hand with ``bcp_pileup`` as
 the top, gives 99,878 cells, 17,535 of them flops, and 14,194 um\ :sup:`2`,
 and meets 400.8 MHz with 20 ps to spare by the synthesis estimate of the
-layout. The constraints file has no input drivers for the unit yet, so the
-run used a copy of it with the mappers, the decision engine and control as
-drivers. The latest path runs from ``s_image_token`` through the CEIL select
-and the clamp of stage 1 into a ring sum register. Timed with ideal clocks
-and wires by fan-out alone, before buffering, the same path is 278 ps short.
-It spends about 400 ps in the fan-out of the token to the selects, 390 ps in
-the compare and select of the clamp and 1,160 ps in the adder tree.
-Synthesis trades spare time for area, and by its own guess a build for speed
-would have about 790 ps to spare. No make target synthesizes the unit alone, and the unit has no
-layout.
+layout. The run was made before the constraint file listed the unit's input
+drivers, with a copy of it that gave the mappers, the decision engine and
+control as drivers. The latest path runs from ``s_image_token`` through the
+CEIL select and the clamp of stage 1 into a ring sum register. Timed with
+ideal clocks and wires by fan-out alone, before buffering, the same path is
+278 ps short. It spends about 400 ps in the fan-out of the token to the
+selects, 390 ps in the compare and select of the clamp and 1,160 ps in the
+adder tree. Synthesis trades spare time for area, and by its own guess a
+build for speed would have about 790 ps to spare.
+
+The unit's layout target in ``make pnr`` synthesizes it alone and lays it out
+whole. Its figures are in the implementation document, section Pile-up
+unit.
