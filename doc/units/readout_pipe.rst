@@ -221,13 +221,16 @@ Verification
 
 The pipeline has a testbench of its own (``dv/unit/readout_pipe``). It plays
 the crossing records, the aligned tower and strip words, both row records and
-the result and jet frames of released crossings on the internal schedule,
-with random contents in every bit, including those the rows drop. About one
-strip link in four is disabled in each crossing, with zero words, a status
-byte of 0 and no group-enable bits. Its model holds the expected tower,
-strip, result and jet rows by crossing, built from the row formats of the
-interface specification, and marks skipped crossings and crossings before
-the first release as empty. The bench answers every accept in the next cycle
+the result and jet frames of released crossings, with random contents in
+every bit, including those the rows drop. The records, words and row records
+follow the internal schedule, but the frames start in R + 34, the cycle of
+release 1.1. The unit therefore writes the result and jet rows in R + 43 in
+this bench, six cycles earlier than in the block, and only the top-level
+readout runs have them written in R + 49. About one strip link in four is
+disabled in each crossing, with zero words, a status byte of 0 and no
+group-enable bits. Its model holds the expected tower, strip, result and jet
+rows by crossing, built from the row formats of the interface specification,
+and marks skipped crossings and crossings before the first release as empty. The bench answers every accept in the next cycle
 with a free queue slot, keeping about nine in ten. Every copy is checked
 against the model: the slot must wait for it, the index must be below the
 count of its kind and not yet copied, and the empty flag and data must match
