@@ -173,11 +173,13 @@ Verification
 
 The bench in ``dv/unit/derand`` drives the readout pipeline and the
 derandomizer together: crossing records, aligned words, row records and
-result and jet frames on the internal schedule, a release schedule that skips
-crossings after latency changes, commits of all five readout settings,
-register accesses and a consumer that withdraws ``tready`` at random and in
-long stalls. Its model, written from the interface specification, holds
-tower, strip, result and jet rows by crossing number, decides each accept in
+result and jet frames, a release schedule that skips crossings after latency
+changes, commits of all five readout settings, register accesses and a
+consumer that withdraws ``tready`` at random and in long stalls. The records,
+words and row records follow the internal schedule, but the frames start in
+R + 34, the cycle of release 1.1, six cycles before the block sends them.
+Its model, written from the interface specification, holds tower, strip,
+result and jet rows by crossing number, decides each accept in
 P0 + 8 from the trailers it has seen leave with Ng = Nt + Nf and
 Ns = Nr + Nj, builds every expected word, header bits 44, 47:45 and 50:48
 included, and checks ``readout_busy`` and ``margin_short`` in every cycle.
