@@ -233,7 +233,7 @@ Verification
 ~~~~~~~~~~~~
 
 The bench in ``dv/unit/energy`` drives images, tokens, column bins and
-register accesses as the mapper, the decision engine and control would. Images
+register accesses as the pile-up unit, the decision engine and control would. Images
 come every ten cycles or with gaps of up to 30 cycles. From the ninth cycle
 on an image is replaced with random data, because the read needs only eight.
 The environment outside the core
