@@ -720,7 +720,7 @@ passes in ``make test``.
        of them.
      - top-level ``rt_strip_disabled`` (compared with the model at the
        moved schedule), and every top-level readout run, whose model writes
-       the result row in R + 45
+       the result row with result word 9
    * - 59
      - The readout interfaces do not carry the strip counts. With
        FINE_SLICES 0 active and 5 in the shadow and Nt = 3, an armed commit
@@ -877,7 +877,9 @@ Pile-up subtraction review
 The plan for the pile-up subtraction was reviewed with the fine em strips,
 and rows 69 to 72 are its findings. The specification written from it was
 then reviewed before any RTL by working concrete cases through the interface
-specification and the unit documents, which gave rows 73 to 78.
+specification and the unit documents, which gave rows 73 to 78. Rows 72 and
+76 are a flop budget and a timing fix. No run covers them, and the pile-up
+unit's layout measures both.
 
 .. list-table::
    :header-rows: 1
@@ -911,13 +913,15 @@ specification and the unit documents, which gave rows 73 to 78.
      - low
      - The unit never holds two crossings, and every table and its column
        bins are taken when the token crossing enters it.
-     - top-level ``pu_commit``, ``pu_commit_accept``
+     - top-level ``pu_commit``, ``pu_commit_accept``, unit bench ``pileup``
+       (``commit``)
    * - 72
      - The flop budget left out the delayed strip image, the raw image and
        the pile-up shadow.
      - low
      - Budgets corrected in the plan before the specification.
-     - ``make synth``
+     - none, the unit's layout target measures its flops (implementation
+       document, section Pile-up unit)
    * - 73
      - With K(n) = round(65536 / n), K is below 65536 / n for n = 3, 5, 7,
        12, 13, 14 and 15, so a uniform ring of x gives S = x - 1 there. With
@@ -928,7 +932,8 @@ specification and the unit documents, which gave rows 73 to 78.
      - K(n) = ceil(65536 / n), still 17 bits. A uniform ring of x gives
        S = x at SCALE 128 for every n, and the specification claims no more
        than that.
-     - top-level ``pu_zeroed_link``, unit bench ``pileup`` (every n)
+     - top-level ``pu_zeroed_link``, unit bench ``pileup`` (``directed``,
+       every n in every ring)
    * - 74
      - The control unit's document had no decode for the region at 0x07000
        and left PU_TABLE off its shadowed addresses, so a read after reset
@@ -937,7 +942,8 @@ specification and the unit documents, which gave rows 73 to 78.
      - high
      - The region decodes to select bit 9, is shadowed as a whole, and
        playback and spy move to the eleventh select.
-     - top-level ``pu_registers``
+     - top-level ``pu_registers``, unit bench ``control``
+       (``pileup_regions``)
    * - 75
      - The shape unit's and the energy unit's documents still read the
        processing image, so C and H came from raw towers: em core 25, 25,
@@ -955,14 +961,16 @@ specification and the unit documents, which gave rows 73 to 78.
      - Each ring's table entry is selected from the shadow into a register
        every cycle, and the stages read per-ring entries with a two-input
        select only. Four stages, checked by the unit's layout.
-     - ``make pnr`` of the pile-up unit
+     - none, the unit's layout target meets 400.8 MHz (implementation
+       document, section Pile-up unit)
    * - 77
      - The section on disabled strip links still promised the frames of
        interface 1.1 with only the strip settings at reset, two cycles
        later.
      - low
      - PU_TABLE joins the condition, and the frames are six cycles later.
-     - top-level release runs with PU_TABLE at reset
+     - top-level ``rt_latency``, ``rt_latency_2`` and ``rt_random_*``, which
+       leave PU_TABLE, STRIP_ENABLE, SHAPE_ENABLE and FINE_SLICES at reset
    * - 78
      - Raw RoI cores of 100 and 99 on two windows, corrected em_et 40 and
        59, cluster threshold 50: the raw local maximum fails and its
