@@ -418,6 +418,9 @@ reached.
    * - reset_mid
      - reset before the handshake, while a unit answers and while the response
        waits, then a transfer in the first cycle after reset
+   * - reset_same_cycle
+     - a SCRATCH write and a read of it presented together in the first cycle
+       after reset, so the read must return the written value
    * - clear_race
      - TIMING_ERRORS clear and ERROR_STATUS W1C in the cycle of a new error
    * - saturate
@@ -425,6 +428,14 @@ reached.
    * - random
      - mixed traffic over the whole map with strays, accepts, commits and
        resets
+   * - strip_errors
+     - receiver and aligner errors of each strip link with STRIP_ENABLE at
+       reset and after commits of 0x155, 0x3FF and 0, ``irq`` from
+       STRIP_IRQ_ENABLE alone, W1C in the cycle of a new error and random
+       errors on every link
+   * - strip_resync
+     - LINK_RESYNC of each strip link alone and of mixed masks, and the
+       ``bcr`` recovery resync of all 22 links at latencies 40, 57 and 8
    * - strip_regions
      - receiver addresses of the strip links, the strip mapper select, the
        shadowed strip registers, and the answers of the region at 0x20000
