@@ -169,12 +169,18 @@ run of the CI script on a clean clone of this tree, and from the steps of
   The unit's own layout meets that path with +630 ps.
 - No top-level run makes a bcr recovery while strip links are enabled, and
   the case table of `rt_bcr_commit` was not worked out again for the commit
-  completion two cycles later.
+  completion six cycles later than in release 1.1, two cycles for the shape
+  codes and four for the pile-up subtraction. Only its check of the
+  completion cycle follows the new schedule.
 - With five jet slices an event at the acceptance load is 307 words, 96% of
   what the readout port carries at 80% ready, so busy rises more often and
   an accept source that keeps accepting after busy can see truncated
   events. The derandomizer bench's load run without busy control truncated
   12 of 1,037 accepts with five jet slices and 1 of 1,049 without them.
+- The readout pipeline and derandomizer benches send the result and jet
+  frames in the cycles of release 1.1, six cycles before the block does, so
+  only the top-level runs write the result and jet rows on the schedule of
+  the block.
 - The readout pipeline sends jet slice k only together with result slice k.
   Other arrival orders of jet copies reach the derandomizer only in its own
   bench.
