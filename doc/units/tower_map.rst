@@ -169,8 +169,9 @@ enable.
      - 418 x 12
      - no
 
-No cell count or timing figure is given here, because synthesis of the unit
-has not been run.
+The unit's synthesis and its layout at 76 of the 418 positions are described
+in the implementation document, sections Unit layouts and Units not laid out.
+The layout was made on the RTL before the live flags.
 
 Tables
 ~~~~~~
