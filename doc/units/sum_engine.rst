@@ -140,7 +140,9 @@ hand on ``bcp_sum_engine`` alone, gives 27,525 cells, 8,153 of them
 registers, and meets 400.8 MHz with 1,084 ps to spare by the synthesis
 estimate. The same run on the unit before the raw image was added gives
 21,566 cells, 6,780 registers and 1,104 ps. The latest path still runs from
-the column register into stage 1. No make target synthesizes the unit alone.
+the column register into stage 1. The unit's layout target in ``make pnr``
+synthesizes it alone with the raw image and lays it out whole, and its
+figures are in the implementation document, section Sum engine.
 
 The raw RoI cores of columns c - 1 and c are the ones sent as
 ``m_roi_next`` one and two cycles earlier. They are kept in two registers
