@@ -144,8 +144,10 @@ such a write must come at least two cycles before the token crossing's image,
 and none may fall in cycles I to I + 2 of it. Control refuses every PU_TABLE
 and COL_BIN write from ARM until the commit completes, which gives both.
 Under that rule the active entries that stage 3 of the token crossing would
-find are the same values, loaded two cycles earlier, and the select of stage
-3 only keeps the two stages alike.
+find hold the same values, loaded two cycles earlier, so the select of stage
+3 changes no result. A write that broke the rule in cycle I + 1 or I + 2
+would reach stage 3 through the select but not stage 1, and the unit's
+checker flags any change of the selected entries in those cycles.
 
 Registers
 ~~~~~~~~~
