@@ -168,6 +168,18 @@ class bcp_tests_pb extends bcp_tests_rt;
     if (play.switch_log[i].cycle >= after && play.switch_log[i].to_play) check_first_used(play.switch_log[i]);
   endfunction
 
+  // the result frame of the fourth played frame of every switch to playback since after; one cycle
+  // past its word 9, so the scoreboard has logged it
+  task wait_first_used(longint unsigned after);
+    foreach (play.switch_log[i]) begin
+      bcp_play_switch e = play.switch_log[i];
+      longint unsigned fourth_p0;
+      if (e.cycle < after || !e.to_play) continue;
+      fourth_p0 = play.p0_of_bunch[e.bunch] + 30;
+      env.wait_until(fourth_p0 + env.rt_model.active.latency + BCP_WORD9_AFTER_RELEASE + 1);
+    end
+  endtask
+
   // zeroed bits of a set of links over a range of bunches
   // tower links in bits 44:33 of word 9 and enabled strip links in bits 54:45, link i in bit 33 + i
   function void check_clean(bit [21:0] links, int unsigned first, int unsigned count, string what);
@@ -516,6 +528,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     settle(12);
     if (check_switches(1, on_cycle, 12'h1C0) != check_switches(0, on_cycle, 12'h007))
       bcp_error("links enabled and disabled in one write switched on different crossings");
+    wait_first_used(0);
     check_first_used_after(0);
 
     // set and cleared between two samples
