@@ -665,9 +665,10 @@ class bcp_tests_strip extends bcp_tests_rt;
     commit();
     settle(10);
     begin
-      int unsigned target = bcp_bunch_add(env.timing.last_bunch, 4);
+      int unsigned target;
       write(18'h02010, 10'h3F1);
       commit();
+      target = env.rt_model.commit_target;
       settle(8);
       for (int n = 0; n < 6; n++) begin
         bit found = 0;
