@@ -49,6 +49,7 @@ module tb;
   localparam int STRIP = 3;
   localparam int KINDS = 4;
   localparam int TOWER_STORE = 64;
+  localparam int RESULT_WORD0 = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -608,15 +609,15 @@ module tb;
         strip_row_map_version <= rel.strip_version;
         rows[rel.crossing] = rel.rows;
       end
-      if (offset >= 34 && offset <= 43) begin
+      if (offset >= RESULT_WORD0 && offset <= RESULT_WORD0 + 9) begin
         any_frame = 1;
         result_valid <= 1'b1;
-        result_sof   <= offset == 34;
-        result_data  <= rel.result[offset-34];
+        result_sof   <= offset == RESULT_WORD0;
+        result_data  <= rel.result[offset-RESULT_WORD0];
         result_seq   <= rel.seq[9:0];
         jet_valid    <= 1'b1;
-        jet_sof      <= offset == 34;
-        jet_data     <= rel.jet[offset-34];
+        jet_sof      <= offset == RESULT_WORD0;
+        jet_data     <= rel.jet[offset-RESULT_WORD0];
       end
     end
     if (!any_aligned) aligned_valid <= 1'b0;
@@ -637,7 +638,7 @@ module tb;
       jet_sof      <= 1'b0;
       jet_data     <= random_word();
     end
-    while (releases.size() > 0 && next_cycle > releases[0].release_cycle + 43)
+    while (releases.size() > 0 && next_cycle > releases[0].release_cycle + RESULT_WORD0 + 9)
     void'(releases.pop_front());
   endfunction
 
