@@ -170,6 +170,7 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
 
   task strip_play();
     int unsigned switch_bunch;
+    int back_bunch;
     longint unsigned on_cycle;
     int slack[BCP_ALL_LINKS];
     setup_strips(10'h3FF);
@@ -200,9 +201,17 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
     settle(6);
     env.timing.accept_per_mille = 0;
     wait_inactive(StripLinks);
-    void'(check_switches(0, on_cycle, StripLinks));
+    back_bunch = check_switches(0, on_cycle, StripLinks);
     settle(12);
-    check_clean(AllLinks, bcp_bunch_add(env.timing.last_bunch, -11), 3, "strip links back on their ports");
+
+    // a link back on its port hunts on the first port frame that starts at or after its slot, which
+    // at the largest delay (29) and the smallest skew (2) here is the frame of the switch crossing
+    // plus 4, so every link is used from the switch crossing plus 7
+    if (back_bunch >= 0) begin
+      longint unsigned last_p0 = play.p0_of_bunch[back_bunch] + 90;
+      env.wait_until(last_p0 + env.rt_model.active.latency + BCP_WORD9_AFTER_RELEASE + 1);
+      check_clean(AllLinks, bcp_bunch_add(back_bunch, 7), 3, "strip links back on their ports");
+    end
     check_counters(AllLinks);
     check_probation();
     if (env.ro_scoreboard.events_compared < 10)
