@@ -9,8 +9,8 @@ keeps a 256-crossing readout pipeline that trigger accepts drain over
 AXI4-Stream. Ten strip links carry the em layer of the window cores at four
 times finer eta granularity, and em-mode threshold sets can require a compact
 shower shape. A pile-up estimate per eta ring, formed from the crossing's own
-towers, can be subtracted before any sum. The RTL is Verilog-2005 for one 400.8 MHz clock on ASAP7 with
-its SRAM macros.
+towers, can be subtracted before any sum. The RTL is Verilog-2005 for one
+400.8 MHz clock on ASAP7 with its SRAM macros.
 
 ```
  12 links ─> playback ─> link_rx x12 ─┐
@@ -105,28 +105,30 @@ check are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
-Interface 1.2 in progress: release 1.1 with the fine em strips in the
-real-time path, the bunch-counter recovery that follows the latency of
-crossing n - 2, and the port hold budget. The figures below come from one
-run of the CI script on a clean clone of this tree, and from the steps of
-`make synth` and `make pnr` run one target at a time.
+Interface 1.3: release 1.1 with the fine em strips in the real-time path and
+the readout, strip playback and spy, pile-up subtraction per eta ring, the
+bunch-counter recovery that follows the latency of crossing n - 2, and the
+port hold budget. The figures below come from one run of the CI script on a
+clean clone of this tree, and from the steps of `make synth` and `make pnr`
+run one target at a time.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 31 cycles for every crossing of 10 skew patterns, and of played patterns with skews up to 64 cycles; a late enabled strip link counts | `make test` (`rt_latency`, `rt_latency_2`, `pb_delay`, `rt_strip_latency`) |
-| release to result word 0 | fixed | 36 cycles on every checked frame, with strip links disabled and enabled; proved for the path from the mapper input through the strip mapper and shape unit | `make test`, `make formal` |
+| latest link's word 8 to result word 0, smallest release latency | at most 40 cycles, same for every crossing and skew | 35 cycles for every crossing of 10 skew patterns, and of played patterns with skews up to 64 cycles; a late enabled strip link counts; the same with pile-up subtraction on | `make test` (`rt_latency`, `rt_latency_2`, `pb_delay`, `rt_strip_latency`, `pu_latency`, `pu_latency_2`) |
+| release to result word 0 | fixed | 40 cycles on every checked frame, with strip links and the pile-up tables at reset and in use; proved for the path from the mapper input through the pile-up unit, the strip mapper and the shape unit | `make test`, `make formal` |
 | jet frame against result frame | same cycles, so the same latency | jet word 0 in the cycle of result word 0 and both ports valid in the same cycles, on every crossing of every top-level run; proved | `make test`, `make formal` |
-| shape codes and tests | as specified, every window of every crossing | every result frame of every top-level run checked against the model with its shape codes; the shape unit's codes checked window by window in its own bench | `make test` (`rt_shape_*`, `rt_strip_*`, `dv/unit/shape`) |
-| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 73% of cycles with an event waiting carry a word, 0 of 74 events truncated, busy not raised; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
-| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 74% of cycles with an event waiting carry a word, 0 truncated, busy not raised | `make test` (`ro_acceptance_jets`) |
-| unit and top-level runs, under the simulator and Verilator | all pass | 670 runs, 335 under each simulator, all pass, no known issue | `make test` |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 98.8% (576 of 583) of line and 100% (970 of 970) of branch points, 843 of 843 cover bins, no exclusions | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 24 of 24 tasks pass: the fixed-latency proofs on the new schedule through the strip mapper and the shape unit, new proofs of the shape unit's column schedule and the strip mapper's timing, and the aligner's order proof with a strip lane | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 130 rows: 112 killed, 10 proved equivalent, M19 and M56 waived, 6 no longer apply because their lines changed | `make mutants` |
-| CI time (`.ci/run` on a clean clone) | about 30 minutes | 1,936 s (32 minutes) on 8 cores, over the aim by about two minutes | `make ci` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 906,856 cells, +28 ps by the synthesis estimate | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 14 units laid out, the strip mapper (105,729 cells) and the shape unit (81,823) whole, the mapper at 76 of its 418 positions | `make pnr` |
-| minimum input delay 100 to 145 ps: hold buffers in the control unit, derandomizer and readout pipeline | (hold cells of the port budget) | 8,335 to 6,602, 55,004 to 51,409, 48,312 to 43,544; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
+| pile-up subtraction | as specified, every tower of every ring of every crossing | every result and jet frame of every top-level run checked against the model with the subtraction, including the worked examples, every field at 0, 1 and its maximum per layer, n from 0 to 16, zeroed links, edge clusters with raw declustering and commits around an accept; the unit's rings checked tower by tower in its own bench | `make test` (`pu_*`, `dv/unit/pileup`) |
+| shape codes and tests | as specified, every window of every crossing | every result frame of every top-level run checked against the model with its shape codes; the shape unit's codes checked window by window in its own bench | `make test` (`rt_shape_*`, `rt_strip_*`, `pu_shape`, `dv/unit/shape`) |
+| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% (simulator) and 77% (Verilator) of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 events truncated; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
+| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 77% and 79% of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 truncated, no accept met busy | `make test` (`ro_acceptance_jets`) |
+| unit and top-level runs, under the simulator and Verilator | all pass | 862 runs, 431 under each simulator; 861 passed in the CI run, and `pb_strip_play` under Verilator, whose test window was then corrected, passes under both simulators on its own | `make test` |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 27 of 27 tasks pass: the fixed-latency proofs on the R + 40 schedule through the pile-up unit, the strip mapper and the shape unit, the pile-up unit's own latency proof, and the order, spacing and progress proofs | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 176 rows: 148 killed, 20 proved equivalent, M19 and M56 waived, 6 no longer apply because their lines changed | `make mutants` |
+| CI time (`.ci/run` on a clean clone) | about 30 minutes | 7,426 s on 8 cores that other simulation and proof jobs shared for most of the run, so the aim is not shown to be met; the longest single step is the decision bench's Verilator build | `make ci` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 1,109,737 cells, +2 ps by the synthesis estimate | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 15 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions; the mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction (live flags, corrected RoI cores) | `make pnr` |
+| minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
@@ -136,8 +138,8 @@ run of the CI script on a clean clone of this tree, and from the steps of
 
 - The minimum input delay of each unit port now follows the earliest clock
   arrival of the unit that drives it (less 30 ps, plus 32 ps clock to
-  output). Only the control unit, the derandomizer and the readout pipeline
-  were laid out with it, and the inputs of the other units, which now get
+  output). Only the control unit, the derandomizer, the readout pipeline, the
+  pile-up unit and the sum engine were laid out with it, and the inputs of the other units, which now get
   less than the 145 ps of their layouts, have no layout that shows their hold.
   The rule assumes that every unit output comes from a register, which was not
   checked unit by unit. The control unit needs more hold cells than before
@@ -158,15 +160,26 @@ run of the CI script on a clean clone of this tree, and from the steps of
   more than the port carries at 80% ready, so that load truncates some
   accepts, each with busy high at its strobe. Strip slices are for runs at
   lower accept rates.
-- Hold at BC is met by 4.3 ps in the aligner and 6.3 ps in the decision
-  engine, below the 10 ps that hold repair aims at.
+- Hold at BC is met by 4.3 ps in the aligner, 6.3 ps in the decision engine
+  and 8.0 ps in the sum engine, below the 10 ps that hold repair aims at.
+  The pile-up unit meets setup at WC by 6.1 ps.
 - The whole mapper (283,154 cells) has no layout. Its detailed routing still
   had 155,759 violations when the run was stopped after 40 minutes. It is
   laid out at 76 of its 418 positions, which holds every RTL line but not the
   full fan-out of its shared nets.
-- The full-design synthesis estimates the shape unit at -342 ps before
-  buffering, on a carry chain behind two registers that each drive 25 pins.
-  The unit's own layout meets that path with +630 ps.
+- The full-design synthesis meets the clock by 2 ps by its estimate. Its
+  latest path runs from the mapper's image token register to a ring sum
+  register of the pile-up unit, and no layout times it across the two units.
+  Before buffering, the worst paths into the shape unit (-446 ps), the
+  pile-up unit (-374 ps), the control unit, the derandomizer, the readout
+  pipeline and four receivers are negative by that synthesis, and each of
+  these units meets them in its own layout.
+- Stage 3 of the pile-up unit takes the selected table entries on the token
+  crossing and the active ones otherwise. Under the commit rule both hold the
+  same values then, so reading the active entries alone would be simpler.
+- The netlist simulation writes no PU_TABLE entry, so the subtraction with a
+  table in use has not run on a netlist. The cover bin of a clamped tower
+  counts a tower above CEIL even where the clamp leaves S unchanged.
 - No top-level run makes a bcr recovery while strip links are enabled, and
   the case table of `rt_bcr_commit` was not worked out again for the commit
   completion six cycles later than in release 1.1, two cycles for the shape
@@ -177,10 +190,9 @@ run of the CI script on a clean clone of this tree, and from the steps of
   an accept source that keeps accepting after busy can see truncated
   events. The derandomizer bench's load run without busy control truncated
   12 of 1,037 accepts with five jet slices and 1 of 1,049 without them.
-- The readout pipeline and derandomizer benches send the result and jet
-  frames in the cycles of release 1.1, six cycles before the block does, so
-  only the top-level runs write the result and jet rows on the schedule of
-  the block.
+- The derandomizer bench sends the result and jet frames in the cycles of
+  release 1.1, six cycles before the block does. The readout pipeline bench
+  and the top-level runs use the block's schedule.
 - The readout pipeline sends jet slice k only together with result slice k.
   Other arrival orders of jet copies reach the derandomizer only in its own
   bench.
@@ -206,6 +218,10 @@ run of the CI script on a clean clone of this tree, and from the steps of
 - Mutants M19 and M56 are waived as equivalent in the block, each with its
   reason in the table. M45 and M62 are proved equivalent only from reset,
   because each changes the reset value of a register that is loaded before
-  it is read. Rows M10, M11, M27, M44, M65 and M70 no longer apply, because
+  it is read. Rows M10, M23, M44, M65, M70 and M176 no longer apply, because
   their lines changed. M116 is proved equivalent over about 6,000 partitions
-  of the strip mapper's tables, which takes about 25 minutes of one core.
+  of the strip mapper's tables, which takes about 25 minutes of one core, and
+  M152 from its start state in about 13 minutes. M167, M169, M171 and M177
+  are proved with the shared ring entries and the loop counters left
+  unmatched and each net proved whole. M177 takes about 17 minutes of
+  process time.
