@@ -109,8 +109,11 @@ Interface 1.3: release 1.1 with the fine em strips in the real-time path and
 the readout, strip playback and spy, pile-up subtraction per eta ring, the
 bunch-counter recovery that follows the latency of crossing n - 2, and the
 port hold budget. The figures below come from one run of the CI script on a
-clean clone of this tree, and from the steps of `make synth` and `make pnr`
-run one target at a time.
+clean clone of this tree before its last test corrections (the window of
+`pb_strip_play`, the frame cycles of the readout pipeline bench and the random
+start of three unit benches), whose runs then passed on their own under both
+simulators, and from the steps of `make synth` and `make pnr` run one target
+at a time.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
