@@ -11,9 +11,12 @@ before any sum is formed. Ten strip links deliver the
 em layer of the window cores at four times finer eta granularity, from which
 shower-shape codes add optional tests to the em sets. The same windows also
 feed a jet finder, and the core towers feed energy sums, which leave in a
-second ten-word jet frame in the same cycles. Tower, strip, result and jet
-frames also enter a 256-crossing readout pipeline, from which each trigger
-accept copies slices into a derandomizer that is drained over AXI4-Stream.
+second ten-word jet frame in the same cycles. Two side inputs and a side
+output join neighboring chips into a sorting tree: each chip merges its own
+objects with the lists that its neighbors send it and passes the top eight
+on in a side frame. Tower, strip, result, jet and side frames also enter a
+256-crossing readout pipeline, from which each trigger accept copies slices
+into a derandomizer that is drained over AXI4-Stream.
 
 This document specifies everything that is seen at the ports and in the
 registers. It is the reference for the testbench and the reference model. The
@@ -68,6 +71,20 @@ sampled on the rising edge of ``clk`` and every output changes only after it.
      - 10
      - bit *j* marks word 0 of a frame of strip link *j* (meaningful only with
        valid)
+   * - ``s_side_data``
+     - in
+     - 128
+     - side link words, input A (link 22) in bits 63:0 and input B (link 23)
+       in bits 127:64
+   * - ``s_side_valid``
+     - in
+     - 2
+     - bit 0 marks a word of input A, bit 1 a word of input B
+   * - ``s_side_sof``
+     - in
+     - 2
+     - bit k marks word 0 of a frame of side input k (meaningful only with
+       valid)
    * - ``s_timing_valid``
      - in
      - 1
@@ -108,6 +125,18 @@ sampled on the rising edge of ``clk`` and every output changes only after it.
      - out
      - 1
      - word 0 of a jet frame
+   * - ``m_side_data``
+     - out
+     - 64
+     - side frame word; zero between frames
+   * - ``m_side_valid``
+     - out
+     - 1
+     - a side frame word is present; never stalled
+   * - ``m_side_sof``
+     - out
+     - 1
+     - word 0 of a side frame
    * - ``m_readout_tdata``
      - out
      - 64
@@ -154,12 +183,14 @@ From the first clock edge at which ``rst_n`` is sampled low until it is
 sampled high again, the block accepts no transfer. Outputs take
 their reset values no later than the cycle after that edge: ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
-``s_axil_rvalid``, ``m_result_valid``, ``m_jet_valid`` and
-``m_readout_tvalid`` are low, link
-words and timing strobes are ignored, and ``readout_busy`` is high. Reset
+``s_axil_rvalid``, ``m_result_valid``, ``m_jet_valid``, ``m_side_valid``,
+``m_side_sof`` and ``m_readout_tvalid`` are low, ``m_side_data`` is zero,
+link words, side link words and timing strobes are ignored, and
+``readout_busy`` is high. Reset
 returns every register to the value in the register map, clears every counter,
 queue and store, drops link lock, forgets the timing phase, returns every
-link to its port and ends any spy capture. Memory contents
+link to its port and ends any spy capture. The local list buffer is emptied,
+so a crossing released before reset never gets a side frame. Memory contents
 are not cleared and are never read before they are written. From the first
 cycle after reset the ready outputs may rise, and a transfer presented in that
 cycle is accepted by the normal handshake. ``readout_busy`` falls in the first
@@ -260,11 +291,22 @@ A group is the four 8-bit strips of one tower's em layer, strip *k* (0 to 3,
 lowest eta first) in bits 8k+7:8k of the group. A strip is an ET in the
 tower's scale and saturates at 255. A strip link carries 16 groups.
 
-Every per-link function covers all 22 links in the same way: receiver, frame
+*Side links.* Links 22 and 23 are the side inputs A and B on ``s_side_*``,
+whose port has the timing of ``s_link_*``. A side link frame has the framing,
+header and CRC of a tower link frame and carries a side frame (section Side
+frame). Side inputs are released on a schedule of their own (section Side
+release) and never reach the tower mapper, the strip mapper or the tower
+and strip pipelines.
+
+Every per-link function covers all 24 links in the same way: receiver, frame
 lock, CRC and bunch-number checks, error counters, resync, playback and spy.
 Where this document speaks of a link without qualification it means any of
-the 22. The strip links take part in the release, the zeroed-link masks and
-the flags only while they are enabled (section Disabled strip links).
+the 24, except in sections Alignment and release, Disabled strip links,
+Release schedule changes, Tower map and Strip map, which concern links 0 to
+21 only. The strip links take part in the release, the zeroed-link masks and
+the flags only while they are enabled (section Disabled strip links), and the
+side inputs take part in the side release, the merge and the flags only
+while they are enabled (section Disabled side inputs).
 
 CRC-32
 ~~~~~~
@@ -353,7 +395,8 @@ cycle t + 3 on. Release of crossing B reads word w of every link in cycle
 R(B) + w, so a link's frame is released intact when every word w of it was
 presented no later than cycle R(B) + w - 3. The smallest release latency that
 a link pattern allows is the smallest L for which this holds for the latest
-link, counting the tower links and the enabled strip links only.
+link, counting the tower links and the enabled strip links only. The side
+inputs have a release of their own (section Side release).
 
 *Tag match.* At R(B) each link's oldest buffered frame (its head) is compared
 with B, modulo 3564 (a difference of 1 to 1781 ahead is newer, otherwise
@@ -456,16 +499,18 @@ A committed latency change takes effect after the release of the crossing that
 carries the commit token. A timing resync takes effect at the strobe that sets
 the new phase, and releases of crossings begun before it that have not started
 are cancelled. In both cases, at the cycle ``F`` that is the later of the
-effect cycle and the last release plus ten, every buffer is emptied and every
-link's next release carries RESTART, except that a disabled strip link's
-status byte stays 0. Words presented at the port before cycle F - 2 are
-discarded.
+effect cycle and the last release plus ten, the buffer of every link 0 to 21
+is emptied and every such link's next release carries RESTART, except that a
+disabled strip link's status byte stays 0. Words presented at the port before
+cycle F - 2 are discarded. The side lanes follow on the side schedule
+(section Side schedule changes).
 
 Afterwards a crossing B is released at ``P0(B) + L`` only if that cycle is at
 least ten cycles after the previous release; otherwise it is skipped. For a
 latency change from L to a smaller L' this skips ``ceil((L - L') / 10)``
-crossings. A skipped crossing produces no result frame and no pipeline row;
-the result port is idle in its place. Its readout pipeline row reads as empty.
+crossings. A skipped crossing produces no result frame, no side frame and no
+pipeline row; the result port is idle in its place. Its readout pipeline row
+reads as empty.
 
 Bunch-counter reset inside the orbit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,8 +526,10 @@ therefore recovers as follows:
 
 1. Crossing n adds one to the timing-error count at the end of cycle
    P0(n) + 5, in addition to a stray strobe counted in the same cycle.
-2. Every link is resynced exactly as by a LINK_RESYNC write of 0x3FFFFF whose
-   handshake cycle is P0(n) + D, with D found as described below. When
+2. Every link 0 to 21 is resynced exactly as by a LINK_RESYNC write of
+   0x3FFFFF whose handshake cycle is P0(n) + D, with D found as described
+   below. The side inputs are resynced on the side schedule (section Side
+   inputs after a bunch-counter reset). When
    crossing n - 2 is released, ``D = max(6, L - 22)``, where L is the
    latency at which it is released, ``R(n - 2) - P0(n - 2)``. Words
    presented in cycle P0(n) + D and later are seen by the fresh hunt.
@@ -540,7 +587,8 @@ The first crossing after reset has bunch number 0 whatever its bits, so a
 timing resync would take the bunch number after that of the last recorded
 crossing. When it carries ``bcr`` and the last recorded crossing's bunch
 number is not 3563, the links are
-resynced as in step 2 but no timing error is counted, because the restart was
+resynced as in step 2, and the side inputs as after any such ``bcr``, but no
+timing error is counted, because the restart was
 commanded.
 
 After the resync a link's buffer is empty and its receiver hunts. The receiver
@@ -1264,6 +1312,448 @@ Word 0 of the jet frame of crossing B leaves in cycle ``R(B) + 40``, the
 cycle of result word 0, so its latency is the result frame's. Its
 zeroed-link mask holds the tower links only.
 
+Side links
+----------
+
+Side links join neighboring chips into a sorting tree. Each chip has two side
+inputs, A and B (links 22 and 23 on ``s_side_*``), and one side output on
+``m_side_*``. A chip's side output feeds one side input of a neighbor, and a
+leaf has no side input in use. For every released crossing the chip merges
+its own objects with the lists received for that crossing on its enabled
+side inputs and sends the largest eight in a side frame, so the root of the
+tree sends the eight largest objects of every chip below it.
+
+SIDE_ENABLE (one bit per side input), SIDE_DELAY (0 to 511 cycles) and
+CHIP_ID (8 bits) are shadowed real-time tables, all 0 after reset. A commit
+changes them for the token crossing and every later one, as it changes
+STRIP_ENABLE (section Configuration and commit). Each crossing carries the
+values of its own tables to its side release.
+
+With SIDE_ENABLE, SIDE_DELAY, CHIP_ID and SIDE_SLICES at their reset
+values, every result frame, jet frame and event holds exactly what interface
+version 1.3 gave for the same inputs and accept outcomes, every latency and
+completion cycle of this document is that of 1.3, and the side port carries
+the chip's own list in one side frame per released crossing.
+
+Side frame
+~~~~~~~~~~
+
+A side frame has the framing of a link frame: ten words, valid and
+start-of-frame, the bunch number in word 0 and the CRC-32 of words 0 to 8 in
+word 9 (section CRC-32), so the receiver of a side input checks it as any
+link frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - content
+   * - 0
+     - 11:0
+     - bunch number of the crossing
+   * - 0
+     - 12
+     - overflow
+   * - 0
+     - 13
+     - tree error
+   * - 0
+     - 14
+     - input A zeroed
+   * - 0
+     - 15
+     - input B zeroed
+   * - 0
+     - 63:16
+     - multiplicity of set k in bits 3k+18:3k+16
+   * - 1 to 8
+     - 63:0
+     - side objects in the side order; unused words are zero
+   * - 9
+     - 31:0
+     - CRC-32 of words 0 to 8
+   * - 9
+     - 63:32
+     - zero
+
+Side object word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 4:1
+     - phi p of the window (0 to 15)
+   * - 7:5
+     - eta e of the window (0 to 7)
+   * - 23:8
+     - hit bits, set k in bit 8+k
+   * - 35:24
+     - em_et
+   * - 47:36
+     - tau_et
+   * - 55:48
+     - chip ID of the chip that found the object
+   * - 56
+     - key: 1 when the key is tau_et, 0 when it is em_et
+   * - 61:57
+     - zero
+   * - 62
+     - saturated
+   * - 63
+     - link error
+
+A chip makes its own side objects from the objects of its result frame: each
+object word keeps every field but the RoI core, whose bits 61:48 are
+replaced by the crossing's CHIP_ID in bits 55:48 and the key bit in bit 56.
+The key bit is 1 when the object hits some set in tau mode (section
+Objects). The key of any side object is its ``tau_et`` when bit 56 is set and
+its ``em_et`` otherwise, and its group index is ``g = p div 2 + 8 (e div 2)``
+from the phi and eta fields of the word.
+
+A received side frame is used only by the merge and recorded only by spy
+capture. Its words are passed with all 64 bits, and a received object word
+is sent on unchanged when it is among the top eight.
+
+Side order
+~~~~~~~~~~
+
+The objects of a merge are ordered by these rules in turn:
+
+1. key, larger first;
+2. chip ID, lower first;
+3. group index, lower first;
+4. input, the chip's own list first, then input A, then input B;
+5. position in its input list, word 1 first.
+
+Two objects of one input list differ in position and two objects of
+different lists differ in input, so no two objects of a merge are equal in
+this order, even when chips share a chip ID or a received list holds two
+equal words. Within a chip's own list, where chip ID and input are common,
+the order is that of the object selector: larger key first, then lower group
+index. For example, with CHIP_ID 0 on a chip and on the chips that feed both
+its inputs, and an object of key 100 in group 0 in each of the three lists,
+the chip's own object goes to word 1, input A's to word 2 and input B's to
+word 3.
+
+Side release
+~~~~~~~~~~~~
+
+The side inputs are released on a schedule of their own, at the side release
+of each crossing:
+
+.. code-block:: text
+
+   S(B)  = R(B) + 39 + SIDE_DELAY
+   Ls    = L + 39 + SIDE_DELAY        so S(B) = P0(B) + Ls
+
+where SIDE_DELAY is the value in B's tables and L the latency with which B
+was released. Cycle R(B) + 39 is the first cycle in which the chip's own
+sorted objects of B can be read, one cycle before word 0 of its result frame,
+pile-up stages included. ``Ls`` is the side release latency.
+
+Every released crossing has one side release, made at S(B), except a
+crossing dropped by a SIDE_DELAY change (section Side delay changes). A
+crossing that is not released has none. Side releases are therefore at least
+ten cycles apart, and they follow the releases across schedule changes
+(section Side schedule changes). A side release reads word w of both side
+lanes in cycle S(B) + w. A side word presented at ``s_side_*`` in cycle t can
+be released from cycle t + 3 on, so a side frame is released intact when
+every word w of it was presented no later than cycle S(B) + w - 3.
+
+From cycle R(B) + 39 to S(B) the chip's own list of B waits in a local list
+buffer of 64 crossings, with its multiplicities, its overflow flag, the
+zeroed-link masks of B's result frame, and the CHIP_ID and SIDE_ENABLE
+values of B's tables. At SIDE_DELAY 511 at most 52 crossings wait in it.
+
+Side lanes
+~~~~~~~~~~
+
+Each side input has a lane of the aligner's design (section Alignment and
+release): a 128-word buffer and the tag match of the head against B at the
+side release S(B), with the outcomes and status bits listed there, read with
+S(B) in place of R(B). The skew limit of a side lane is fixed at 64 cycles,
+whatever SKEW_LIMIT holds, so a lane whose buffer would hold more than 88
+words is emptied, counted as an overflow, and its next side release carries
+RESTART. Aborts, lock losses and resyncs empty the lane as they empty a link
+buffer, and an emptying caused by a word or a resync that the receiver takes
+in cycle t reaches the side release reads in cycle t + 3. The status byte of
+a side lane has the bits of the link status byte (section Pipeline rows).
+
+Each side input has a probation count, 2 after reset, with the rules of
+section Tower map applied at each side release: RESTART sets the count to
+2, a clean frame is used when the count is 0 and otherwise lowers it by one,
+and a frame that is not clean leaves it unchanged. Side input k is *used* for
+crossing B when it is enabled in B's tables, its frame of B is released clean
+(section Receiver) and its count is 0. An enabled side input that is not used
+is *zeroed*: it contributes nothing to the merge, its zeroed flag (word 0
+bit 14 for input A, bit 15 for input B) is set in the side frame of B, and
+its status byte has ZEROED. After a restart the first frame used is the third
+clean one.
+
+A receiver or lane error of an enabled side input sets its bit of
+STRIP_ERROR_STATUS (bit 10 for input A, bit 11 for input B) and bit 1 or 2
+of ERROR_STATUS, as a tower link's error sets its ERROR_STATUS bits. The
+lane counts are in the side region and the receiver counts in the receiver
+registers of links 22 and 23 (section Register map).
+
+Disabled side inputs
+~~~~~~~~~~~~~~~~~~~~
+
+A side input whose SIDE_ENABLE bit is clear is disabled. Its receiver works
+as every receiver does and shows its state and counts in its receiver
+registers. Everything after the receiver leaves it out, as for a disabled
+strip link:
+
+- its lane keeps no word, so it counts no tag error, underflow, overflow or
+  abort;
+- every side release gives it zero words and a status byte of 0;
+- it is never zeroed, its probation count is held at 2, its zeroed flag is
+  never set and it adds nothing to the merge or to any flag;
+- its receiver errors set no bit of ERROR_STATUS or STRIP_ERROR_STATUS.
+
+*Enabling.* Let x be the token crossing of a commit that enables side input
+k. Its side release of x finds an empty buffer: zeros with MISSING and
+RESTART. The lane keeps the words presented at the port from cycle
+S(x) - 1 on, starting with the first word 0 among them. With the input's
+frames back to back at a slack s of 8 cycles or less (word 0 of crossing m
+presented in cycle S(m) - 3 - s), no error, and a commit that changes neither
+LATENCY nor SIDE_DELAY, the input is zeroed in crossings x, x + 1 and x + 2
+and used from crossing x + 3 on. While it is zeroed its zeroed flag and the
+tree error flag are set.
+
+*Disabling.* A commit that disables side input k with token crossing x
+empties its lane at S(x), and the input is out from the side release of x
+on, with zero words and a status byte of 0. Lane counts of the input stop
+there.
+
+Merge
+~~~~~
+
+At the side release of crossing B the chip merges up to three lists: its own
+list of B and the list of each side input that is used for B. The objects of
+a received list are its words 1 to 8 whose valid bit is set, wherever they
+lie, each with its word index as its position. The merge does not rely on a
+received list being sorted. Words 1 to 8 of the side frame hold the first
+eight of all these objects in the side order, largest first, and the words
+after the last object are zero.
+
+Word 0 of the side frame of B holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - value
+   * - multiplicity of set k
+     - the sum of set k's multiplicities in the chip's own list and in each
+       used list, saturated at 7
+   * - overflow
+     - set when the chip's own list has overflow (result frame word 9 bit
+       32), a used list has overflow, or the merged lists hold more than
+       eight valid objects
+   * - tree error
+     - set when B's result frame has a bit set in its zeroed-link masks
+       (word 9 bits 54:33), an enabled side input is zeroed, or a used list
+       has its tree error flag
+   * - input A zeroed, input B zeroed
+     - set when that input is enabled and zeroed in B
+
+A list that is not used, whether disabled or zeroed, adds nothing to any
+field. A chip with both side inputs disabled sends its own list: the objects
+of its result frame as side objects in the same order, its own
+multiplicities and overflow, and a tree error flag that is set exactly when
+its result frame records a zeroed link.
+
+Side output
+~~~~~~~~~~~
+
+Word 0 of the side frame of crossing B leaves on ``m_side_*`` in cycle
+
+.. code-block:: text
+
+   S(B) + 16
+
+and words 1 to 9 in the nine cycles after, for every side release that is
+made. ``m_side_valid`` is high for the ten words and ``m_side_sof`` with word
+0, and ``m_side_data`` is zero between frames. There is no backpressure. At
+SIDE_DELAY 0 word 0 leaves in cycle R(B) + 55, 15 cycles after word 0 of the
+result frame. When side releases are ten cycles apart the side frames follow
+each other with no idle cycle.
+
+This side output delay of 16 cycles is the same for every crossing and
+setting, with the side inputs enabled or disabled. At the smallest SIDE_DELAY that the latest enabled side input
+allows, with that input's words back to back, word 0 leaves 19 cycles after
+the input presents its word 0.
+
+Chains of chips
+~~~~~~~~~~~~~~~
+
+A chip C (the child) feeds a side input of chip P (the parent) over a side
+link whose delay is d cycles, from the child's ``m_side_*`` to the parent's
+``s_side_*``. Word w of the child's side frame of crossing B leaves in cycle
+S_C(B) + 16 + w and is presented to the parent in cycle S_C(B) + 16 + w + d.
+The parent releases it intact when that is no later than S_P(B) + w - 3, and
+its lane must not hold it longer than the skew limit allows. With P0_C(B)
+and P0_P(B) the phase-0 cycles of crossing B at the two chips, and each
+chip's own L and SIDE_DELAY:
+
+.. code-block:: text
+
+   s = P0_P(B) + L_P + SIDE_DELAY_P - (P0_C(B) + L_C + SIDE_DELAY_C) - 19 - d
+
+   0 <= s <= 64
+
+where s is the slack of the child's frames at the parent's side input. For
+chips on one timing, with equal P0 for every crossing, and one LATENCY this
+is
+
+.. code-block:: text
+
+   SIDE_DELAY_C + 19 + d  <=  SIDE_DELAY_P  <=  SIDE_DELAY_C + 83 + d
+
+Both inputs of a parent are released at one S_P(B), so both of its children
+must meet the rule with the parent's one SIDE_DELAY. A child whose subtree
+is shallower than its sibling's takes a larger SIDE_DELAY than its own
+inputs need, and a leaf can take any SIDE_DELAY. Giving every chip h hops
+above the deepest leaves SIDE_DELAY = h (19 + d) meets the rule with s = 0 at
+every hop. A tree of depth 7 then needs 7 (19 + d) at its root, which is
+within 511 for link delays d up to 54 cycles. At d = 50 the root's
+SIDE_DELAY is 7 x (19 + 50) = 483.
+
+Side schedule changes
+~~~~~~~~~~~~~~~~~~~~~
+
+A committed latency change or a timing resync (section Release schedule
+changes) changes the side schedule with the release schedule. A crossing
+released before the change keeps its side release. A crossing whose release
+is cancelled, or that is skipped, has no side release. At cycle
+
+.. code-block:: text
+
+   Fs = F + 39 + SIDE_DELAY
+
+with F the flush cycle of section Release schedule changes and SIDE_DELAY
+that of the last crossing released before F, both side lanes are emptied and
+the next side release of each carries RESTART, except that a disabled side
+input's status byte stays 0. Words presented at ``s_side_*`` before cycle
+Fs - 2 are discarded. While SIDE_DELAY is the same for the crossings released
+before and after F, every side release of a crossing released before F is at
+least ten cycles before Fs and every later one is at or after Fs, so the side
+lanes are emptied between the same two crossings as the link buffers. The
+side inputs then serve probation like the tower links. A commit that changes
+LATENCY and SIDE_DELAY together has its token crossing released before F on
+the new SIDE_DELAY, so Fs uses the new value.
+
+A change of SIDE_DELAY alone empties no lane (section Side delay changes).
+
+Side delay changes
+~~~~~~~~~~~~~~~~~~
+
+Let a commit change SIDE_DELAY from Do to Dn, and let T be its token
+crossing. T and every later crossing take their side release on the new
+delay, ``S(B) = R(B) + 39 + Dn``. A crossing B released before T keeps its
+side release R(B) + 39 + Do, with its side frame and its side row, only when
+that cycle is at least ten cycles before S(T):
+
+.. code-block:: text
+
+   R(B) + Do  <=  R(T) + Dn - 10
+
+Otherwise B is dropped: it has no side release, no side frame and no side
+row, and the frames that the side lanes hold or receive for it are left to
+the lane rules of the next side release that is made. Every dropped side
+release would have been in cycle R(T) + 30 or later, and the drops are
+decided in cycle R(T) + 2. Raising the delay drops nothing and leaves a gap
+of Dn - Do cycles with no side frame. Side frames never overlap.
+
+A commit that changes SIDE_DELAY completes when word 9 of T's side frame
+leaves, in cycle ``C = S(T) + 25 = R(T) + 64 + Dn``, which is always later
+than word 9 of T's result frame. A commit that leaves SIDE_DELAY unchanged
+completes with word 9 of T's result frame, exactly as in interface 1.3
+(section Configuration and commit).
+
+*Examples.* LATENCY unchanged, releases ten cycles apart and no crossing
+skipped:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - change
+     - outcome
+   * - 511 to 0
+     - S(T) = R(T) + 39. Crossing T - j has its old side release in
+       R(T) - 10j + 550, which is kept when j is 53 or more. Crossing T - 53
+       is the last sent on the old delay, with word 0 in R(T) + 36. Crossings
+       T - 52 to T - 1 are dropped, and their side rows read as empty. Word
+       0 of T's side frame leaves in R(T) + 55, and the commit completes in
+       R(T) + 64: a shadow write with handshake in R(T) + 64 is refused and
+       one in R(T) + 65 is accepted.
+   * - 0 to 511
+     - S(T) = R(T) + 550. Every older crossing keeps its side release, the
+       last, T - 1, with word 0 in R(T) + 45 and word 9 in R(T) + 54. The
+       side port is idle from R(T) + 55 to R(T) + 565, word 0 of T's side
+       frame leaves in R(T) + 566, and the commit completes in R(T) + 575. No
+       side row is missing, but the side rows of T and later are written 511
+       cycles later than before.
+
+Side inputs after a bunch-counter reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``bcr`` that moves the count in crossing n (section Bunch-counter reset
+inside the orbit) also resyncs both side inputs, exactly as a LINK_RESYNC
+write of 0xC00000 whose handshake cycle is P0(n) + Ds. The chips that feed
+the side inputs are expected to take the same ``bcr``. A disabled side
+input's resync changes only its receiver state.
+
+Ds is found as D is for the tower links, on the side schedule, with the side
+release latency in place of L. When the side release of crossing n - 2 is
+made,
+
+.. code-block:: text
+
+   Ds = Ls - 22,        Ls = S(n - 2) - P0(n - 2) = L + 39 + SIDE_DELAY
+
+of that crossing. Ls is at least 47, so Ds is at least 25 and the rule's
+lower limit of 6 never applies. In general Ds is the smallest d of 6 or more
+for which ``d >= As - 22``, where As is the side release latency of the first
+crossing whose side release is in cycle P0(n) + d - 1 or later, or, when no
+side release is due, the active LATENCY plus 39 plus the active SIDE_DELAY.
+The argument of section Bunch-counter reset inside the orbit carries over,
+because side releases are in crossing order and at least ten cycles apart:
+cycle P0(n) + Ls - 23 is S(n - 2) - 3, and for any smaller d the first side
+release in or after cycle P0(n) + d - 1 is that of n - 2, whose Ls exceeds
+d + 22, or that of an earlier crossing, whose side release latency is at
+least d + 29. The last word 0 of crossing n - 2 that can still be released
+intact is presented in cycle S(n - 2) - 3, so no frame of crossing n - 2 or
+earlier reaches the fresh hunt. A later crossing n' that moves the count is
+detected in cycle P0(n') + 5. When that cycle is before P0(n) + Ds, only the
+side resync of n' is made. Otherwise both are made.
+
+The bound of section Bunch-counter reset inside the orbit holds on the side
+schedule. Let every enabled side input present its frames back to back from
+the frame of crossing n - 2 on, with word 0 of crossing m presented in cycle
+S(m) - 3 - s for a slack s that is fixed per input and at most 64, and let no
+crossing from n - 2 to the check carry a commit token, be skipped or have its
+side release dropped, with no other strobe error, ``bcr`` or resync. Then
+
+.. code-block:: text
+
+   Js = ceil((Ds + 3 + s - Ls) / 10) + 1 = ceil((s - 19) / 10) + 1
+
+and every crossing from n + Js + 2 on is released intact, clean and used on
+that input. For a slack of at most 9 cycles Js is 0, so the side inputs are
+used again from crossing n + 2, the crossing from which the tower links are
+used for L of 28 or more and the same slack. Each further ten cycles of slack
+add one crossing. Crossings n and n + 1 are zeroed on the side inputs and
+carry the tree error flag.
+
 Readout
 -------
 
@@ -1340,7 +1830,8 @@ Link status byte:
        its previous release
    * - 7
      - ZEROED
-     - the link's towers or strips were zeroed in this crossing
+     - the link's towers or strips were zeroed in this crossing, or the
+       side input is enabled and was not used in it
 
 A strip row holds, for every strip link, the frame as released in the same
 layout, with these differences:
@@ -1372,6 +1863,16 @@ A result row holds the ten words of the crossing's result frame, and a jet
 row, in the same row address of a pipeline of its own, holds words 0 to 5 of
 the crossing's jet frame.
 
+A side row, in the same row address of a side pipeline of 256 rows, holds
+words 0 to 8 of the crossing's side frame (576 bits). It is written as word 9
+of the side frame leaves, in cycle S(B) + 25, which is 15 + SIDE_DELAY cycles
+after the result row of the same crossing and at most 526 cycles after it.
+Side rows are written in increasing crossing order only. A crossing that has
+no side frame, because it was skipped or dropped by a SIDE_DELAY change,
+writes no side row, and its side row reads as empty by the rule for skipped
+crossings. Side rows settle on their own: a side slice of crossing X can be
+read once the side row of X, or of any later crossing, has been written.
+
 Accepts and slices
 ~~~~~~~~~~~~~~~~~~
 
@@ -1385,11 +1886,14 @@ slice count ``Nr`` reads
    strip slice k  (k = 0 .. Nf-1):  crossing seq_A - Ot + k
    result slice k (k = 0 .. Nr-1):  crossing seq_A - Or + k
    jet slice k    (k = 0 .. Nj-1):  crossing seq_A - Or + k
+   side slice k   (k = 0 .. Nx-1):  crossing seq_A - Or + k
 
-where ``Nf`` is the active strip slice count (FINE_SLICES) and ``Nj`` the
-active jet slice count. Strip slices use the tower offset and jet slices the
-result offset. Offsets range from 0 to 255, Nt and Nr from 1 to 5 and Nf and
-Nj from 0 to 5. Slices of crossings not
+where ``Nf`` is the active strip slice count (FINE_SLICES), ``Nj`` the
+active jet slice count and ``Nx`` the active side slice count (SIDE_SLICES).
+Strip slices use the tower offset, and jet and side slices the result
+offset, so side slice k belongs to the crossing of result slice k. Offsets
+range from 0 to 255, Nt and Nr from 1 to 5, Nf, Nj and Nx from 0 to 5, and
+Nx is at most Nr (section Configuration and commit). Slices of crossings not
 yet written are copied when they are written; a slice never expires before it
 is copied. Without an intervening ``bcr``, tower slice k carries bunch number
 ``(bunch_A - Ot + k) mod 3564``.
@@ -1400,9 +1904,9 @@ Derandomizer
 Slices are stored in a tower store of 64 slices, a result store of 256 slices
 and an event queue of 64 events. Tower and strip slices share the tower
 store, one entry each, and ``Ng = Nt + Nf`` below is the number of tower
-entries an accept needs. Result and jet slices share the result store, one
-entry each, and ``Ns = Nr + Nj`` is the number of result entries an accept
-needs. An accept reserves Ng tower entries, Ns result entries and a queue
+entries an accept needs. Result, jet and side slices share the result store,
+one entry each, and ``Ns = Nr + Nj + Nx`` is the number of result entries an
+accept needs. An accept reserves Ng tower entries, Ns result entries and a queue
 entry when it is sampled. The entries are freed when the event has left the
 port.
 
@@ -1416,7 +1920,7 @@ port.
   (BUSY_EVENTS + 1) * Ns, or the free queue entries fewer than
   BUSY_EVENTS + 1. While a commit is armed, Ng here is the larger of the
   active Nt + Nf and the shadow Nt + Nf, and Ns the larger of the active
-  Nr + Nj and the shadow Nr + Nj.
+  Nr + Nj + Nx and the shadow Nr + Nj + Nx.
 
 So an accept that arrives while busy is low is never truncated, and an
 accept source that stops within BUSY_EVENTS accepts after busy rises never
@@ -1438,8 +1942,8 @@ rises before any truncation.
 The accept of crossing A is decided in cycle ``P0(A) + 8``. Entries of events
 whose trailer was transferred in cycle ``P0(A) + 7`` or earlier are free for
 it. ``readout_busy`` in cycle t is computed from the free entries at the end
-of cycle t - 1 and from BUSY_EVENTS, Nt, Nf, Nr and Nj as they are in cycle
-t - 1:
+of cycle t - 1 and from BUSY_EVENTS, Nt, Nf, Nr, Nj and Nx as they are in
+cycle t - 1:
 
 - A BUSY_EVENTS write with handshake cycle H holds the new value from cycle
   H + 2, so ``readout_busy`` uses the old value up to cycle H + 2 and the new
@@ -1457,6 +1961,18 @@ t - 1:
 Crossings before the first local crossing after reset are empty, as are
 crossings skipped by the aligner.
 
+*Side slices.* A side slice waits for its side row, which is written 15 +
+SIDE_DELAY cycles after the result row of its crossing, up to 53 crossings
+later at SIDE_DELAY 511. The event waits in the event queue meanwhile and
+holds its Ns result entries, and no limit other than these two is reached by
+the wait, because every queued event has at most one record of side slices
+waiting and the pipeline keeps 64 such records, one for each queue entry. With Nx at 5, Ns is at
+most 15, and (BUSY_EVENTS + 1) times 15 is at most 240, so side slices never
+make the stores always short for an ARM. A source that keeps sending accepts
+while side slices wait fills the queue or the result store sooner, and
+``readout_busy`` rises by the rules above before any accept is truncated or
+lost. The acceptance figures of the readout are measured with Nx = 0.
+
 Event format
 ~~~~~~~~~~~~
 
@@ -1470,7 +1986,8 @@ of its event has been copied. An event is
 3. Nf strip slices (none if truncated), in order k = 0 ..,
 4. Nr result slices of ten words (none if truncated),
 5. Nj jet slices of six words (none if truncated),
-6. the trailer.
+6. Nx side slices of nine words (none if truncated),
+7. the trailer.
 
 Header:
 
@@ -1492,12 +2009,14 @@ Header:
    * - 43
      - one or more accepts were lost since the previous event
    * - 44
-     - one or more tower, strip, result or jet slices of this event come from
-       empty rows
+     - one or more tower, strip, result, jet or side slices of this event
+       come from empty rows
    * - 47:45
      - jet slices in this event
    * - 50:48
      - strip slices in this event
+   * - 53:51
+     - side slices in this event
    * - 63:56
      - 0xB1
 
@@ -1579,7 +2098,14 @@ link disabled it is five words. An empty strip slice has words 0 to 4 only.
 
 A result slice is the ten words of the
 result frame, or ten zero words if empty. A jet slice is words 0 to 5 of the
-jet frame, or six zero words if empty.
+jet frame, or six zero words if empty. A side slice is words 0 to 8 of the
+side frame, or nine zero words if empty, in order k = 0 .. after the jet
+slices. A side slice of nine zero words is either empty or the side frame of
+a crossing with bunch number 0, no flag, no multiplicity and no object. It
+is empty when the result slice of the same index is empty or carries a
+bunch number other than 0. When that result slice carries bunch number 0,
+only header bit 44 tells the two apart, and only when no other slice of the
+event is empty.
 
 Trailer:
 
@@ -1599,22 +2125,24 @@ Test-pattern playback and spy capture
 -------------------------------------
 
 Playback and spy capture are reached through the registers of base 0x10000,
-and the per-link registers and buffers of the strip links through those of
-base 0x20000.
-A transfer to this region whose handshake is in cycle H acts in cycle H + 1:
+the per-link registers and buffers of the strip links through those of base
+0x20000, and those of the side inputs through those of base 0x30000.
+A transfer to these regions whose handshake is in cycle H acts in cycle H + 1:
 a read returns the state of that cycle, and a write changes the state from
 cycle H + 2 on.
 
 Playback
 ~~~~~~~~
 
-Each of the 22 links has a playback buffer of 256 words of 64 bits. A link
+Each of the 24 links has a playback buffer of 256 words of 64 bits. A link
 that plays sends a stored pattern to its receiver in place of its port, with
 valid and start-of-frame, ten words a crossing, so the receiver, the aligner
 and the mappers treat it as they treat a link. While a link plays, the words
 presented at its port are ignored. Strip links play exactly as tower links
 do, and a disabled strip link that plays changes only its receiver state and
-counts.
+counts. Side inputs play in the same way on the side schedule (below), a
+played side frame reaches only the side lane and the merge, and a disabled
+side input that plays changes only its receiver state and counts.
 
 *Pattern.* A pattern is PLAY_LENGTH frames (1 to 25). Frame f of the pattern
 is buffer words 10f to 10f+9. The frames are played in order, starting with
@@ -1634,6 +2162,27 @@ crossing n is released intact when the release latency L is at least 11 + D,
 and with ``D = L - 11 - s`` a link's frames arrive s cycles ahead of the
 latest arrival that the release allows, which lets software play a skew s
 between links.
+
+*Side slots.* The slot of side input k (link 22 + k) for crossing n is the
+slot above moved by the side schedule's offset:
+
+.. code-block:: text
+
+   P0(n) + 8 + D + 39 + SIDE_DELAY
+
+where D is the input's PLAY_DELAY and SIDE_DELAY is the value of crossing
+n's tables: the value committed with the target crossing of a commit holds
+for the slots of the target crossing and every later one. Because S(n) is
+P0(n) + L + 39 + SIDE_DELAY, the frame of crossing n is released intact at
+its side release when L is at least 11 + D, and ``D = L - 11 - s`` gives a
+slack of s, at every release latency, SIDE_DELAY and playback delay. When a
+commit changes SIDE_DELAY with target crossing t, a pending slot of a
+crossing before t is kept only if it is at least ten cycles before the slot
+of t, and is otherwise dropped in the sample cycle of t, ``P0(t) + 6``. The
+slot of t is then at least ten cycles after the last kept slot, and the
+ten-cycle rule above applies to all later slots. A lowered SIDE_DELAY thus
+drops the slots of the crossings whose side releases it drops, and a raised
+one leaves a gap.
 
 *Samples.* PLAY_ENABLE, PLAY_RAW and PLAY_DELAY are sampled in cycle
 ``P0(n) + 6`` of every local crossing n that issues a record, and the sample
@@ -1675,7 +2224,10 @@ decided. PLAY_ACTIVE bit i is set from the cycle after a sample that sees bit
 i set, and is cleared in the cycle after a cycle in which link i is on its
 port with no pending slot whose sample saw bit i set. When both rules act in
 one cycle, as at a PLAY_DELAY of 0 when the slot is dropped and so is never
-pending, the bit is set, and it is cleared one cycle later. While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
+pending, the bit is set, and it is cleared one cycle later. A slot dropped
+by a SIDE_DELAY change is pending until cycle P0(t) + 6, where that drop is
+decided.
+While PLAY_ENABLE bit i or PLAY_ACTIVE bit i is set, link i's
 buffer words, PLAY_LENGTH and PLAY_DELAY can be neither read nor written: such
 an access is refused with SLVERR and changes nothing. So the buffer,
 PLAY_LENGTH and PLAY_DELAY of a link never change while it has a frame to
@@ -1692,9 +2244,10 @@ reset reads as zero.
 Spy capture
 ~~~~~~~~~~~
 
-Each of the 22 links has a spy buffer of 256 words of 64 bits. A capture
-records, for all 22 links at once, the frames that the aligner releases, for
-SPY_CROSSINGS released crossings (1 to 25). Crossing k of a capture is stored
+Each of the 24 links has a spy buffer of 256 words of 64 bits. A capture
+records, for all 24 links at once, the frames released for SPY_CROSSINGS
+released crossings (1 to 25): for links 0 to 21 the release of the crossing,
+and for the side inputs its side release. Crossing k of a capture is stored
 in words 10k to 10k+9 of every link's buffer:
 
 .. list-table::
@@ -1727,6 +2280,12 @@ bits 31:0, a status byte of 0, and the bunch number and map version of the
 crossing. Words beyond those of the last capture keep what an earlier
 capture stored.
 
+A side input is stored as its side lane releases it at S(x), with the bunch
+number and map version of crossing x in word 9, a disabled side input as a
+disabled strip link is. Its words are stored in cycles S(x) + 2 to
+S(x) + 14. A crossing whose side release is dropped by a SIDE_DELAY change
+stores nothing in the side buffers, and its words keep what they held.
+
 *Arming.* A SPY_CTRL write with ARM arms a capture with the bunch number S in
 SPY_START. The start crossing is the first local crossing with bunch number S
 whose record is issued in cycle H + 2 or later, H being the handshake cycle
@@ -1744,7 +2303,16 @@ R(first) to cycle R(last) + 14, where
 first and last are the first and the last crossing it stores. The count of
 captured crossings includes crossing x from cycle R(x) + 15, and the done
 flag is set in cycle R(last) + 15. SPY_STATUS bits 27:16 hold the bunch number
-of the first stored crossing from cycle R(first) + 15.
+of the first stored crossing from cycle R(first) + 15. The count and the done
+flag follow the releases, not the side releases.
+
+The side buffers are still being written after that. SPY_STATUS bit 3 (side
+running) is set from cycle R(first) to cycle S(last) + 14 of every capture,
+where S(last) is the side release cycle of the last crossing of the capture
+or, when that
+side release is dropped, the cycle it had before the drop. Every side
+release of the capture's crossings is stored by then. ARM does not wait for
+bit 3.
 
 *Stopping.* A SPY_CTRL write with STOP, acting in cycle H + 1, ends an armed
 capture that is not yet running with nothing stored and the done flag clear.
@@ -1757,7 +2325,8 @@ neither bit set, does nothing and answers OKAY. A write with both bits set is
 refused with SLVERR.
 
 *Reading.* A spy word is read as two registers, like a playback word. While a
-capture is running, every read of a spy buffer is refused with SLVERR. Spy
+capture is running, every read of a spy buffer is refused with SLVERR, and
+while SPY_STATUS bit 3 is set, every read of a side input's spy buffer. Spy
 reads do not depend on PLAY_ENABLE or PLAY_ACTIVE. A spy word that no capture
 has written since reset reads as zero. Writes are refused with SLVERR.
 
@@ -1769,13 +2338,15 @@ and the logic uses an active copy. The shadowed registers are the slot table,
 the masks, the thresholds, SET_MODE, COL_BIN, LATENCY, SKEW_LIMIT, the jet
 thresholds, JET_SIZE, NOISE_CUT, WEIGHT_COS, WEIGHT_SIN, STRIP_ENABLE, the
 strip group table, the shape thresholds (THR_C), SHAPE_ENABLE, the
-pile-up table (PU_TABLE) and the six readout settings (FINE_SLICES among them). A commit copies every shadow to
-its active copy; the shadow keeps its contents.
+pile-up table (PU_TABLE), SIDE_ENABLE, SIDE_DELAY, CHIP_ID and the seven
+readout settings (FINE_SLICES and SIDE_SLICES among them). A commit copies
+every shadow to its active copy; the shadow keeps its contents.
 
 1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
    refused with SLVERR if a commit is pending, if the phase is not set, if T
    is above 3563, if T is less than two crossings ahead of the current
-   local crossing, that is ``(T - current) mod 3564 < 2``, or if the readout
+   local crossing, that is ``(T - current) mod 3564 < 2``, if the shadow
+   SIDE_SLICES is above the shadow RESULT_SLICES, or if the readout
    stores are short of the margin for the larger slice counts. The stores
    are short when, with the free entries at the end of cycle H - 1 (H being
    the handshake cycle of the ARM write, so these are the free entries from
@@ -1795,14 +2366,22 @@ its active copy; the shadow keeps its contents.
    crossing and every later one use the new real-time tables, and LATENCY and
    SKEW_LIMIT take effect after its release. The real-time tables include
    the jet thresholds, JET_SIZE, NOISE_CUT, the weights, STRIP_ENABLE, the
-   strip group table, THR_C, SHAPE_ENABLE and PU_TABLE, and every unit that uses
-   COL_BIN takes the new bins with that crossing. Every sum, test
+   strip group table, THR_C, SHAPE_ENABLE, PU_TABLE, SIDE_ENABLE, SIDE_DELAY
+   and CHIP_ID, and every unit that uses
+   COL_BIN takes the new bins with that crossing. That crossing is side
+   released on the new SIDE_DELAY, and its side objects, merge and flags
+   use the new CHIP_ID and SIDE_ENABLE (section Side delay changes for the
+   older crossings). Every sum, test
    and frame of the crossing before it uses only the old tables, although
    the units still work on it when the token crossing reaches them.
-5. The commit completes when word 9 of that crossing's result frame leaves,
-   in cycle C. COMMIT_STATUS then shows it done and shadow writes are
+5. The commit completes in cycle C, when word 9 of that crossing's result
+   frame leaves, or, for a commit that changes SIDE_DELAY, when word 9 of
+   that crossing's side frame leaves, which is later (section Side delay
+   changes). COMMIT_STATUS then shows it done and shadow writes are
    accepted again: a shadow write whose handshake is in cycle C or earlier is
    refused, and one whose handshake is in cycle C + 1 or later is accepted.
+   A commit that leaves SIDE_DELAY unchanged completes in the cycle of
+   interface 1.3, whatever else it changes.
 
 CANCEL removes an armed commit before the record of its target crossing. A
 CANCEL whose handshake is in cycle P0(T) + 5 or earlier removes it. From
@@ -1838,8 +2417,8 @@ Control, base 0x00000:
    * - 0x004
      - VERSION
      - RO
-     - 0x00010300
-     - interface version (1.3, with pile-up subtraction)
+     - 0x00010400
+     - interface version (1.4, with side links)
    * - 0x008
      - CONTROL
      - WO
@@ -1870,7 +2449,7 @@ Control, base 0x00000:
      - LINK_RESYNC
      - WO
      - 0
-     - bit i resyncs link i (0 to 21)
+     - bit i resyncs link i (0 to 23)
    * - 0x020
      - COMMIT_TARGET
      - RW
@@ -1913,7 +2492,8 @@ Control, base 0x00000:
      - STRIP_ERROR_STATUS
      - W1C
      - 0
-     - bit j error on strip link j (link 12 + j), bits 9:0
+     - bit j error on link 12 + j, bits 11:0: strip link j in bits 9:0,
+       side inputs A and B in bits 10 and 11
    * - 0x044
      - STRIP_IRQ_ENABLE
      - RW
@@ -1922,10 +2502,12 @@ Control, base 0x00000:
 
 ``irq`` is high while ERROR_STATUS & IRQ_ENABLE or STRIP_ERROR_STATUS &
 STRIP_IRQ_ENABLE is not 0. A receiver or aligner error of an enabled strip
-link sets its STRIP_ERROR_STATUS bit and ERROR_STATUS bit 1 or 2, as a tower
-link's sets its ERROR_STATUS bits. A disabled strip link sets neither.
+link, or a receiver or side lane error of an enabled side input, sets its
+STRIP_ERROR_STATUS bit and ERROR_STATUS bit 1 or 2, as a tower link's sets
+its ERROR_STATUS bits. A disabled strip link or side input sets neither.
+ERROR_STATUS has no room for links 12 to 23 and keeps its layout.
 
-Receiver of link i, base 0x01000 + 0x40 i (i = 0 to 21):
+Receiver of link i, base 0x01000 + 0x40 i (i = 0 to 23):
 
 .. list-table::
    :header-rows: 1
@@ -2020,6 +2602,72 @@ Aligner, base 0x02000:
      - CLR
      - 0
      - clears the four counters of link i
+
+Side links, base 0x03000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 12 46
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - SIDE_ENABLE
+     - RW S
+     - 0
+     - bit 0 enables input A (link 22), bit 1 input B (link 23); other
+       values refused
+   * - 0x004
+     - SIDE_DELAY
+     - RW S
+     - 0
+     - 8:0 side delay in cycles, 0 to 511; other values refused
+   * - 0x008
+     - CHIP_ID
+     - RW S
+     - 0
+     - 7:0 chip ID of this chip's side objects; other values refused
+   * - 0x00C
+     - SIDE_STATUS
+     - RO
+     - 0x0000000C
+     - 1:0 active SIDE_ENABLE, bit 2 input A and bit 3 input B has a
+       probation count above 0, 16:8 active SIDE_DELAY, 31:24 active
+       CHIP_ID
+   * - 0x100 + 0x20 k
+     - TAG_ERRORS (k = 0 to 1)
+     - RO
+     - 0
+     - 15:0 older or newer heads of side input k (link 22 + k)
+   * - 0x104 + 0x20 k
+     - UNDERFLOWS
+     - RO
+     - 0
+     - 15:0
+   * - 0x108 + 0x20 k
+     - OVERFLOWS
+     - RO
+     - 0
+     - 15:0
+   * - 0x10C + 0x20 k
+     - ABORTS
+     - RO
+     - 0
+     - 15:0
+   * - 0x110 + 0x20 k
+     - ALIGN_CLEAR
+     - CLR
+     - 0
+     - clears the four counters of side input k
+
+The side lane counters have the meaning of the aligner's. The active fields
+of SIDE_STATUS take the committed values in cycle R(x) + 3, x being the
+token crossing, and the probation bits change at the end of word 9 of each
+side release, so the bit of an input that a commit disables is set from
+word 9 of the token crossing's side release on.
 
 Tower mapper, base 0x04000:
 
@@ -2205,6 +2853,17 @@ Readout, base 0x0A000:
      - RW S
      - 0
      - 2:0 strip slices, 0 to 5; other values refused
+   * - 0x01C
+     - SIDE_SLICES
+     - RW S
+     - 0
+     - 2:0 side slices, 0 to 5; other values refused; ARM is refused while
+       it is above RESULT_SLICES
+   * - 0x020
+     - SIDE_PIPE_STATUS
+     - RO
+     - 0
+     - 2:0 active side slices
    * - 0x100
      - BUSY_EVENTS
      - RW
@@ -2311,13 +2970,13 @@ Playback and spy, base 0x10000:
      - PLAY_ENABLE
      - RW
      - 0
-     - bit i: link i (0 to 21) plays its pattern; bits 31:22 are ignored
+     - bit i: link i (0 to 23) plays its pattern; bits 31:24 are ignored
        and read 0
    * - 0x004
      - PLAY_RAW
      - RW
      - 0
-     - bit i: link i plays its words as stored; bits 31:22 are ignored and
+     - bit i: link i plays its words as stored; bits 31:24 are ignored and
        read 0
    * - 0x008
      - PLAY_ACTIVE
@@ -2354,8 +3013,8 @@ Playback and spy, base 0x10000:
      - SPY_STATUS
      - RO
      - 0
-     - bit 0 armed, bit 1 running, bit 2 done, 12:8 crossings captured,
-       27:16 bunch number of the first captured crossing
+     - bit 0 armed, bit 1 running, bit 2 done, bit 3 side running, 12:8
+       crossings captured, 27:16 bunch number of the first captured crossing
    * - 0x4000 + 0x800 i + 8 a
      - PLAY_BUF_LO (i = 0 to 11, a = 0 to 255)
      - RW
@@ -2428,6 +3087,18 @@ region. The holding register for low halves is shared with the tower links.
 The rules of section Test-pattern playback and spy capture apply with bit
 12 + j of PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE, and a transfer to this
 region has the timing of one to base 0x10000.
+
+Side link playback and spy, base 0x30000. Side input k (link 22 + k, k = 0
+to 1) has the registers of a strip link at base 0x20000 at the same offsets
+with k in place of j: PLAY_LENGTH at 0x040 + 4 k, PLAY_DELAY at 0x080 + 4 k,
+PLAY_BUF_LO and PLAY_BUF_HI at 0x4000 + 0x800 k + 8 a and 0x4004 + 0x800 k +
+8 a, and SPY_BUF_LO and SPY_BUF_HI at 0xA000 + 0x800 k + 8 a and 0xA004 +
+0x800 k + 8 a (a = 0 to 255), with the access types and reset values of
+those registers. Every other offset of the region answers SLVERR. The rules
+of section Test-pattern playback and spy capture apply with bit 22 + k of
+PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE, the holding register for low halves
+is shared with the other links, and a transfer to this region has the timing
+of one to base 0x10000.
 
 A counter that is cleared in the cycle in which it also counts reads 1
 afterwards.
@@ -2527,8 +3198,8 @@ Collisions
    * - JET_SLICES at 0
      - events carry no jet slices and header bits 47:45 are 0
    * - reset in mid-frame
-     - the result and jet frames in progress stop together and both ports
-       are idle from the cycle after the first reset cycle
+     - the result, jet and side frames in progress stop together and the
+       three ports are idle from the cycle after the first reset cycle
    * - a local maximum that hits a jet set but no cluster set, or the
        reverse
      - it is a jet or an object only, the two selections are independent
@@ -2592,4 +3263,65 @@ Collisions
      - as for any reset in mid-crossing; PU_TABLE returns to 0
    * - register access in the first cycle after reset
      - accepted by the normal handshake; a read returns the reset value of
-       the register map, VERSION 0x00010300 and PU_TABLE 0 among them
+       the register map, VERSION 0x00010400, PU_TABLE 0, SIDE_ENABLE,
+       SIDE_DELAY, CHIP_ID and SIDE_SLICES 0 and SIDE_STATUS 0x0000000C
+       among them
+   * - SIDE_ENABLE, SIDE_DELAY, CHIP_ID or SIDE_SLICES write while a commit
+       is pending
+     - SLVERR, nothing changes; a commit that changes SIDE_DELAY is pending
+       until word 9 of its token crossing's side frame has left
+   * - ARM with the shadow SIDE_SLICES above the shadow RESULT_SLICES
+     - SLVERR, nothing changes
+   * - SIDE_ENABLE changed by a commit in mid-traffic
+     - the crossing before the token crossing x is merged with the old value
+       and x with the new one, at their own side releases; a newly enabled
+       input releases zeros with MISSING and RESTART at S(x) and serves
+       probation (used from x + 3 at a slack of 8 cycles or less when
+       neither LATENCY nor SIDE_DELAY changes), with its zeroed flag and the
+       tree error flag set while it is zeroed; a newly disabled one is out
+       from x and sets no flag; no side frame is cut, and the side schedule
+       changes only when the same commit changes LATENCY or SIDE_DELAY
+   * - SIDE_DELAY changed by a commit in mid-traffic
+     - the token crossing and every later one on the new delay; an older
+       crossing is sent only when its side release is at least ten cycles
+       before the token crossing's, otherwise it has no side frame and no
+       side row (section Side delay changes)
+   * - CHIP_ID changed by a commit
+     - the token crossing's own side objects carry the new chip ID, and
+       every object received from another chip keeps its own
+   * - enabled side input resynced, switched to or from playback, or
+       spied
+     - as for a tower link: a resync or switch aborts the frame, the input
+       relocks and serves probation, and while it is zeroed its zeroed flag
+       and the tree error flag are set; a capture records its side releases
+       and changes nothing
+   * - disabled side input resynced, played, faulty or silent
+     - only its receiver state and receiver counters change
+   * - side input list with equal keys, chip IDs and groups on several
+       inputs
+     - ranked by input and then by position, every object kept once
+   * - received side list that is unsorted or has unused words between
+       objects
+     - every valid word is ranked where the side order puts it
+   * - commit target crossing carries an accept, with SIDE_SLICES in the
+       commit
+     - the accept uses the new side slice count and the new Ns for
+       truncation; each side slice holds the side frame as sent for its
+       crossing, or is empty when that crossing's side frame was dropped
+   * - SIDE_SLICES at 0
+     - events carry no side slices and header bits 53:51 are 0
+   * - bcr inside the orbit with side inputs enabled
+     - both side inputs are resynced in cycle P0(n) + Ds and used again
+       from the crossing given in section Side inputs after a bunch-counter
+       reset
+   * - timing resync or LATENCY change with side inputs enabled
+     - crossings released before the change keep their side frames; the
+       side lanes are emptied in cycle Fs and serve probation
+   * - side spy buffer read while SPY_STATUS bit 3 is set
+     - SLVERR
+   * - reset in mid-crossing, with side inputs enabled
+     - as for any reset in mid-crossing; the side frame in progress stops
+       with the result frame, the local list buffer and both side lanes
+       are emptied, no crossing released before reset gets a side frame or
+       side row, both side inputs drop lock, and SIDE_ENABLE, SIDE_DELAY,
+       CHIP_ID and SIDE_SLICES return to 0
