@@ -17,6 +17,8 @@
 
 #define BCP_VERSION 0x00004u
 #define BCP_VERSION_RESET 0x00010300u
+/* interface 1.4 with side links; VERSION reads this once the side units are built */
+#define BCP_VERSION_SIDE_RESET 0x00010400u
 
 #define BCP_CONTROL 0x00008u
 #define BCP_CONTROL_RESET 0x0u
@@ -43,7 +45,7 @@
 
 #define BCP_LINK_RESYNC 0x0001Cu
 #define BCP_LINK_RESYNC_RESET 0x0u
-#define BCP_LINK_RESYNC_MASK 0x003FFFFFu
+#define BCP_LINK_RESYNC_MASK 0x00FFFFFFu
 
 #define BCP_COMMIT_TARGET 0x00020u
 #define BCP_COMMIT_TARGET_RESET 0x0u
@@ -86,15 +88,19 @@
 #define BCP_STRIP_ERROR_STATUS_RESET 0x0u
 #define BCP_STRIP_ERROR_MASK 0x000003FFu
 #define BCP_STRIP_ERROR_LINK(j) (1u << (unsigned)(j))
+#define BCP_SIDE_ERROR_MASK 0x00000C00u
+#define BCP_SIDE_ERROR_INPUT(k) (1u << (10u + (unsigned)(k)))
 
 #define BCP_STRIP_IRQ_ENABLE 0x00044u
 #define BCP_STRIP_IRQ_ENABLE_RESET 0x0u
 
-/* timing constants; links 0 to 11 carry towers, links 12 to 21 strips */
+/* timing constants; links 0 to 11 carry towers, links 12 to 21 strips, 22 and 23 side frames */
 #define BCP_NUM_LINKS 12u
 #define BCP_NUM_STRIP_LINKS 10u
-#define BCP_NUM_ALL_LINKS 22u
+#define BCP_NUM_SIDE_LINKS 2u
+#define BCP_NUM_ALL_LINKS 24u
 #define BCP_FIRST_STRIP_LINK 12u
+#define BCP_FIRST_SIDE_LINK 22u
 #define BCP_BUNCH_LAST 3563u
 #define BCP_COMMIT_MIN_AHEAD 2u
 
@@ -166,6 +172,53 @@ static inline uint32_t bcp_align_link_reg(unsigned link, uint32_t offset)
 {
     return BCP_ALIGN_LINK_BASE + BCP_ALIGN_LINK_STRIDE * link + offset;
 }
+
+/* side links; input k is link 22 + k */
+#define BCP_SIDE_BASE 0x03000u
+
+#define BCP_SIDE_ENABLE 0x03000u
+#define BCP_SIDE_ENABLE_RESET 0x0u
+#define BCP_SIDE_ENABLE_MASK 0x00000003u
+#define BCP_SIDE_ENABLE_INPUT(k) (1u << (unsigned)(k))
+
+#define BCP_SIDE_DELAY 0x03004u
+#define BCP_SIDE_DELAY_RESET 0u
+#define BCP_SIDE_DELAY_MASK 0x000001FFu
+#define BCP_SIDE_DELAY_MAX 511u
+
+#define BCP_CHIP_ID 0x03008u
+#define BCP_CHIP_ID_RESET 0u
+#define BCP_CHIP_ID_MASK 0x000000FFu
+
+#define BCP_SIDE_STATUS 0x0300Cu
+#define BCP_SIDE_STATUS_RESET 0x0000000Cu
+#define BCP_SIDE_STATUS_ENABLE_MASK 0x00000003u
+#define BCP_SIDE_STATUS_PROBATION_SHIFT 2u
+#define BCP_SIDE_STATUS_PROBATION_MASK 0x0000000Cu
+#define BCP_SIDE_STATUS_DELAY_SHIFT 8u
+#define BCP_SIDE_STATUS_DELAY_MASK 0x0001FF00u
+#define BCP_SIDE_STATUS_CHIP_ID_SHIFT 24u
+#define BCP_SIDE_STATUS_CHIP_ID_MASK 0xFF000000u
+
+/* side lane counters use the aligner's counter offsets */
+#define BCP_SIDE_LINK_BASE 0x03100u
+#define BCP_SIDE_LINK_STRIDE 0x20u
+
+static inline uint32_t bcp_side_link_reg(unsigned input, uint32_t offset)
+{
+    return BCP_SIDE_LINK_BASE + BCP_SIDE_LINK_STRIDE * input + offset;
+}
+
+/* side frame word 0 */
+#define BCP_SIDE_FRAME_OVERFLOW_BIT 12u
+#define BCP_SIDE_FRAME_TREE_ERROR_BIT 13u
+#define BCP_SIDE_FRAME_ZEROED_A_BIT 14u
+#define BCP_SIDE_FRAME_ZEROED_B_BIT 15u
+#define BCP_SIDE_FRAME_MULT_SHIFT 16u
+
+/* side object word */
+#define BCP_SIDE_OBJECT_CHIP_ID_SHIFT 48u
+#define BCP_SIDE_OBJECT_KEY_TAU_BIT 56u
 
 /* tower mapper */
 #define BCP_MAP_BASE 0x04000u
@@ -443,6 +496,16 @@ static inline uint32_t bcp_weight_field(int weight)
 #define BCP_FINE_SLICES_MIN 0u
 #define BCP_FINE_SLICES_MAX 5u
 
+/* ARM is refused while SIDE_SLICES is above RESULT_SLICES */
+#define BCP_SIDE_SLICES 0x0A01Cu
+#define BCP_SIDE_SLICES_RESET 0u
+#define BCP_SIDE_SLICES_MIN 0u
+#define BCP_SIDE_SLICES_MAX 5u
+
+#define BCP_SIDE_PIPE_STATUS 0x0A020u
+#define BCP_SIDE_PIPE_STATUS_RESET 0x0u
+#define BCP_SIDE_PIPE_STATUS_SLICES_MASK 0x00000007u
+
 #define BCP_BUSY_EVENTS 0x0A100u
 #define BCP_BUSY_EVENTS_RESET 2u
 #define BCP_BUSY_EVENTS_MASK 0x0000000Fu
@@ -479,7 +542,7 @@ static inline uint32_t bcp_weight_field(int weight)
 #define BCP_PLAY_ACTIVE 0x10008u
 #define BCP_PLAY_ACTIVE_RESET 0x0u
 #define BCP_PLAY_LINKS_MASK 0x00000FFFu
-#define BCP_PLAY_ALL_LINKS_MASK 0x003FFFFFu
+#define BCP_PLAY_ALL_LINKS_MASK 0x00FFFFFFu
 #define BCP_PLAY_LINK(link) (1u << (link))
 
 #define BCP_PLAY_LENGTH_BASE 0x10040u
@@ -513,6 +576,7 @@ static inline uint32_t bcp_weight_field(int weight)
 #define BCP_SPY_STATUS_ARMED (1u << 0)
 #define BCP_SPY_STATUS_RUNNING (1u << 1)
 #define BCP_SPY_STATUS_DONE (1u << 2)
+#define BCP_SPY_STATUS_SIDE_RUNNING (1u << 3)
 #define BCP_SPY_STATUS_CAPTURED_SHIFT 8u
 #define BCP_SPY_STATUS_CAPTURED_MASK 0x00001F00u
 #define BCP_SPY_STATUS_FIRST_BUNCH_SHIFT 16u
@@ -571,6 +635,33 @@ static inline uint32_t bcp_strip_play_buf_reg(unsigned strip, unsigned word, uin
 static inline uint32_t bcp_strip_spy_buf_reg(unsigned strip, unsigned word, uint32_t half)
 {
     return BCP_STRIP_SPY_BUF_BASE + BCP_BUF_LINK_STRIDE * strip + 8u * word + half;
+}
+
+/* side input k (link 22 + k) has the strip link layout at base 0x30000 */
+#define BCP_SIDE_PLAY_BASE 0x30000u
+#define BCP_SIDE_PLAY_LENGTH_BASE 0x30040u
+#define BCP_SIDE_PLAY_DELAY_BASE 0x30080u
+#define BCP_SIDE_PLAY_BUF_BASE 0x34000u
+#define BCP_SIDE_SPY_BUF_BASE 0x3A000u
+
+static inline uint32_t bcp_side_play_length_reg(unsigned input)
+{
+    return BCP_SIDE_PLAY_LENGTH_BASE + 4u * input;
+}
+
+static inline uint32_t bcp_side_play_delay_reg(unsigned input)
+{
+    return BCP_SIDE_PLAY_DELAY_BASE + 4u * input;
+}
+
+static inline uint32_t bcp_side_play_buf_reg(unsigned input, unsigned word, uint32_t half)
+{
+    return BCP_SIDE_PLAY_BUF_BASE + BCP_BUF_LINK_STRIDE * input + 8u * word + half;
+}
+
+static inline uint32_t bcp_side_spy_buf_reg(unsigned input, unsigned word, uint32_t half)
+{
+    return BCP_SIDE_SPY_BUF_BASE + BCP_BUF_LINK_STRIDE * input + 8u * word + half;
 }
 
 #endif
