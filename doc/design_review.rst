@@ -980,3 +980,201 @@ unit's layout measures both.
      - No design change, because the raw rule is what keeps the chips
        consistent. The Declustering paragraph states the outcome.
      - top-level ``pu_raw_declustering``
+
+Side links review
+-----------------
+
+The plan for cross-chip sorting over side links was reviewed before its
+specification was written, and rows 79 to 83 are its findings with their
+fixes as interface 1.4 states them. Interface 1.4 and the side links part of
+the design document were then reviewed before any side RTL by working these
+concrete cases through the text, which gave rows 84 to 90:
+
+- equal keys, chip IDs and groups on all three inputs, and received lists
+  that are unsorted or hold holes and duplicates
+- SIDE_DELAY 511 to 0 and 0 to 511 in mid-traffic with side slices in
+  readout, and a commit on the crossing of an accept
+- latency changes, timing resyncs and a ``bcr`` inside the orbit at
+  SIDE_DELAY 0 and 511 with the side inputs enabled
+- SIDE_ENABLE changes in mid-traffic, and a CRC error and a lock loss on an
+  enabled input in an accepted crossing
+- side playback at LATENCY 255, SIDE_DELAY 511 and PLAY_DELAY 255, the
+  local list buffer at its limit, and a two-level chain at both ends of the
+  per-hop rule
+- side slices across the pipeline wrap with 3 tower, 5 result, 5 jet and 5
+  side slices, reset in mid-crossing, the register map and the register
+  header, and every side setting at its reset value
+
+The cases that showed no fault are to be checked by the planned top-level
+runs ``side_random_*``, ``side_faults``, ``side_commit_accept``,
+``ro_side_wrap`` and ``ro_side_acceptance``. The fixes of rows 84 to 90 are
+not yet in the interface specification or the design document. No side RTL
+exists yet, so none of the runs named in this section has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 79
+     - A chip and its child both at CHIP_ID 0, the reset value, each with an
+       object of key 100 in group 0. Both objects took rank 0, the slot
+       select ORed the two words into one, and an object was lost.
+     - high
+     - The side order ends with the input (the chip's own list, then A,
+       then B) and the position in the list, so no two objects of a merge
+       are equal. Equal objects on all three inputs go to words 1, 2 and 3
+       in that order.
+     - top-level ``side_equal_keys`` (equal keys, chip IDs and groups on all
+       three inputs, duplicates, holes and unsorted words in received
+       lists, every word against the model). Planned, not yet run.
+   * - 80
+     - With input A enabled and SIDE_DELAY 0 the side release came near
+       R + 35 plus the pile-up stages, the lanes' status came with word 9
+       some 11 cycles later, and merge and format put word 0 near S + 16,
+       after the planned R + 36 + SIDE_DELAY + 8.
+     - high
+     - S(B) = R(B) + 39 + SIDE_DELAY, and word 0 of the side frame leaves in
+       S(B) + 16 for every crossing and setting. A chain meets
+       SIDE_DELAY_C + 19 + d <= SIDE_DELAY_P <= SIDE_DELAY_C + 83 + d,
+       SIDE_DELAY spans 0 to 511 and the local list buffer holds 64
+       crossings, enough for a tree of depth 7 with link delays up to 54
+       cycles.
+     - top-level ``side_latency`` (word 0 of every side frame at SIDE_DELAY
+       0 and 511, inputs enabled and disabled) and ``side_chain`` (two
+       chips in one bench at slack 0 and 64 and one cycle outside each).
+       Planned, not yet run.
+   * - 81
+     - SIDE_DELAY 255 to 0 at token crossing T. Keeping the older frames
+       never sent T, so the commit stayed pending. Keeping the new ones and
+       marking the dropped rows empty wrote side rows out of order, and the
+       readout's gap rule cleared the written flags of up to 256 rows, T's
+       among them.
+     - high
+     - T and every later crossing go on the new delay. An older crossing
+       keeps its side release only when it is at least ten cycles before
+       S(T), and otherwise has no side frame and no side row. Side rows are
+       written in crossing order only, so a dropped crossing reads as empty
+       by the gap rule. The commit completes with word 9 of T's side frame,
+       in R(T) + 64 + SIDE_DELAY.
+     - top-level ``side_delay_change`` (511 to 0 and 0 to 511 in
+       mid-traffic with five side slices, every side frame, row and event
+       checked, shadow writes in C and C + 1). Planned, not yet run.
+   * - 82
+     - Release latency 100 and SIDE_DELAY 240. Side frames played in the
+       tower links' slots arrived 109 cycles ahead of their side release,
+       past the 64-cycle skew limit, and the lane overflowed every few
+       crossings.
+     - low
+     - The side slot is the tower links' slot moved by 39 + SIDE_DELAY, so
+       PLAY_DELAY = L - 11 - s gives a slack of s at every release latency,
+       SIDE_DELAY and playback delay.
+     - top-level ``side_playback`` (LATENCY 255, SIDE_DELAY 511, PLAY_DELAY
+       180, 244 and 255). Planned, not yet run.
+   * - 83
+     - After a ``bcr`` inside the orbit the child's frames with the old
+       count arrived after the tower links' recovery cycle. The side lane
+       released MISSING until it overflowed, and the tree error flag was
+       set up the tree for about ten crossings.
+     - low
+     - Both side inputs are resynced in P0(n) + Ds, with Ds = Ls - 22 found
+       on the side schedule, and are used again from crossing n + Js + 2,
+       the tower links' crossing for the same slack.
+     - top-level ``side_bcr``. Planned, not yet run.
+   * - 84
+     - LATENCY 100 to 40 by a commit with token crossing x at SIDE_DELAY
+       511 gives F = R(x) + 10 and Fs = P0(x) + 660. That commit completes
+       in R(x) + 49, and a second one lowers SIDE_DELAY to 0 with token
+       T = x + 20, so S(T) = P0(x) + 279. The side releases of T to T + 38
+       are made on the new schedule, and the flush in P0(x) + 660 then cuts
+       the side release of T + 38, so both inputs are zeroed from T + 38 to
+       T + 40 with clean frames and the tree error flag set. A timing
+       resync whose first crossing is the target does the same (restarting
+       strobe in phase 8 of T - 1 in cycle Q at LATENCY 40, so the new
+       crossing takes bunch number T, S(T) = Q + 79, and the flush in
+       Q + 552 falls inside the side release of T + 47). In the first case
+       side playback also keeps the slots of x - 38 to x - 33, whose side
+       releases are dropped.
+     - medium
+     - When the token crossing T of a commit that lowers SIDE_DELAY is
+       released in cycle F or later and S(T) comes before that change's
+       Fs, both side lanes are emptied in S(T) instead, words presented
+       before S(T) - 2 are discarded and the side release of T carries
+       RESTART. The flush also removes the frames of the extra kept slots,
+       and the playback text limits its claim to crossings released at one
+       latency.
+     - top-level ``side_schedule_change`` (both cases, with side inputs
+       from the bench and from playback). Planned, not yet run.
+   * - 85
+     - LATENCY 40, SIDE_DELAY 0 and slack 0 give Ls = 79 and Ds = 57. The
+       resync in P0(n) + 57 = S(n - 2) - 2 reaches the side release reads
+       in S(n - 2) + 1, so n - 2 is cut after word 0, and the word 0 of
+       n - 1 (P0(n) + 66) starts the fresh hunt and is never passed on. The
+       inputs are zeroed in n - 2 to n + 1, but the specification names
+       only n and n + 1. SIDE_DELAY 511 (Ds = 568) gives the same four.
+     - low
+     - Crossings n - 2 to n + Js + 1 are zeroed on the side inputs and
+       carry the tree error flag, and the text says why for each.
+     - top-level ``side_bcr`` (SIDE_DELAY 0 and 511, slack 0, 9, 10 and 64,
+       flags of every crossing from n - 3 to n + 10). Planned, not yet run.
+   * - 86
+     - SIDE_DELAY 511 and a commit that enables input A with token crossing
+       x. SIDE_STATUS shows A enabled from R(x) + 3, but its lane keeps
+       words only from S(x) - 1 = R(x) + 549. A CRC error on A found in
+       R(x) + 200 may or may not set STRIP_ERROR_STATUS bit 10, ERROR_STATUS
+       bit 1 and ``irq``, because "enabled" names no crossing. Disabling
+       has the same gap.
+     - medium
+     - A receiver error counts as one of an enabled side input when the
+       receiver finds it while the input's lane keeps words, from S(x) - 1
+       of the enabling token crossing to S(x) - 1 of the disabling one.
+     - top-level ``side_disabled`` (receiver errors before and after
+       S(x) - 1 of both commits at SIDE_DELAY 511). Planned, not yet run.
+   * - 87
+     - Every side setting at reset and a capture of crossings first to
+       last. SPY_STATUS bit 3 stays set to R(last) + 53, so a read in
+       R(last) + 20 shows bits 2 and 3 where interface 1.3 showed bit 2
+       alone, and PLAY_ENABLE and PLAY_RAW now keep bits 23:22. The section
+       promises 1.3's frames, events and cycles but is silent on register
+       reads, and the playback model of the existing runs has no bit 3.
+     - low
+     - The side links section lists the register reads that differ from
+       1.3 at the reset settings, and the playback model gains bit 3 before
+       the side spy lands.
+     - the existing top-level ``pb_*`` runs with bit 3 in the model, and
+       ``side_registers``. Planned, not yet run.
+   * - 88
+     - The register header keeps VERSION reset 0x00010300 beside a second
+       define of 0x00010400 for later, where the register map gives
+       0x00010400. Its BCP_NUM_ALL_LINKS is 24, while the definitions
+       header keeps the same name at 22 and counts 24 links as
+       BCP_NUM_RX_LINKS.
+     - low
+     - One VERSION define, 0x00010400, changed together with the RTL that
+       answers it and with the header check, and the 24-link count named
+       BCP_NUM_RX_LINKS in both headers.
+     - ``make header-check`` against the register map. Planned, not yet run.
+   * - 89
+     - The design document drops the pending side releases "that would fall
+       less than ten cycles before" S(T). At SIDE_DELAY 511 to 0 the old
+       side release of T - 48 is in R(T) + 70, after S(T) = R(T) + 39, and
+       that wording keeps it.
+     - low
+     - The side aligner drops every pending side release that is not at
+       least ten cycles before S(T), as the specification states.
+     - top-level ``side_delay_change``. Planned, not yet run.
+   * - 90
+     - LATENCY 255, SIDE_DELAY 511 and PLAY_DELAY 255 put a side slot in
+       P0(n) + 813, due 805 cycles after its sample. The design document
+       sizes each side lane for 82 pending samples, but a timing resync can
+       end every crossing after seven cycles, so up to 115 samples are
+       pending, and the shared record queue holds 64.
+     - medium
+     - Each side lane keeps its own 115 pending samples with their ages,
+       outside the record queue.
+     - top-level ``side_playback`` (a timing resync on every crossing for
+       1,000 cycles at the largest delays). Planned, not yet run.
