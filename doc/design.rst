@@ -256,8 +256,8 @@ engine and the jet finder switch before column 0 of the token crossing, and
 the output formatter pulses
 ``commit_done`` with word 9 of that crossing's result frame. The side
 aligner copies SIDE_ENABLE, SIDE_DELAY and CHIP_ID when the token crossing's
-aligned word 0 arrives (R + 2), drops in the same cycle the pending side
-releases that would fall less than ten cycles before the token crossing's
+aligned word 0 arrives (R + 2), drops in the same cycle every pending side
+release that would not fall at least ten cycles before the token crossing's
 new side release, and stores the crossing's CHIP_ID and SIDE_ENABLE with its
 list. For a commit that changes SIDE_DELAY, control waits for
 ``side_commit_done``, which the side merge pulses with word 9 of the token
@@ -285,8 +285,10 @@ derandomizer gain side rows and slices. The link receivers of links 22 and
 23 are two more ``bcp_link_rx`` instances, unchanged, and the playback and
 spy lanes of those links are two more lanes in control, whose side slots
 come ``39 + SIDE_DELAY`` cycles after the tower links' slots. A side slot can
-be up to 813 cycles after its sample (8 + 255 + 39 + 511), so each side lane
-keeps up to 82 pending slot samples.
+be up to 813 cycles after phase 0 (8 + 255 + 39 + 511), and its record is due
+805 cycles after its sample. Records are at least seven cycles apart, so each
+side lane keeps up to 115 pending slot samples, outside the 64-entry record
+queue.
 
 *Side aligner* (``bcp_side_align``). Two ``bcp_link_align_lane`` instances,
 the aligner's lane module reused with its overflow threshold fixed at 88

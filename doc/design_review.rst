@@ -1007,8 +1007,9 @@ concrete cases through the text, which gave rows 84 to 90:
 
 The cases that showed no fault are to be checked by the planned top-level
 runs ``side_random_*``, ``side_faults``, ``side_commit_accept``,
-``ro_side_wrap`` and ``ro_side_acceptance``. The fixes of rows 84 to 90 are
-not yet in the interface specification or the design document. No side RTL
+``ro_side_wrap`` and ``ro_side_acceptance``. The fixes of rows 84 to 87, 89
+and 90 are in the interface specification and the design document. The fix
+of row 88 comes with the side RTL, which moves VERSION to 1.4. No side RTL
 exists yet, so none of the runs named in this section has been run.
 
 .. list-table::

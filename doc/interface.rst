@@ -1333,7 +1333,11 @@ With SIDE_ENABLE, SIDE_DELAY, CHIP_ID and SIDE_SLICES at their reset
 values, every result frame, jet frame and event holds exactly what interface
 version 1.3 gave for the same inputs and accept outcomes, every latency and
 completion cycle of this document is that of 1.3, and the side port carries
-the chip's own list in one side frame per released crossing.
+the chip's own list in one side frame per released crossing. Register reads
+differ from 1.3 in VERSION, in the registers that 1.4 adds, and in these
+fields: SPY_STATUS bit 3, which at SIDE_DELAY 0 is set from cycle R(first)
+to cycle R(last) + 53 of every capture, bits 23:22 of PLAY_ENABLE and
+PLAY_RAW, and bits 11:10 of STRIP_IRQ_ENABLE.
 
 Side frame
 ~~~~~~~~~~
@@ -1497,7 +1501,11 @@ clean one.
 
 A receiver or lane error of an enabled side input sets its bit of
 STRIP_ERROR_STATUS (bit 10 for input A, bit 11 for input B) and bit 1 or 2
-of ERROR_STATUS, as a tower link's error sets its ERROR_STATUS bits. The
+of ERROR_STATUS, as a tower link's error sets its ERROR_STATUS bits. A
+receiver error is one of an enabled side input when the receiver finds it in
+a cycle in which the input's lane keeps words, from cycle S(x) - 1 of the
+token crossing x of the commit that enables the input up to cycle S(x) - 1
+of the token crossing of the commit that disables it. The
 lane counts are in the side region and the receiver counts in the receiver
 registers of links 22 and 23 (section Register map).
 
@@ -1650,6 +1658,14 @@ side inputs then serve probation like the tower links. A commit that changes
 LATENCY and SIDE_DELAY together has its token crossing released before F on
 the new SIDE_DELAY, so Fs uses the new value.
 
+When a commit lowers SIDE_DELAY and its token crossing T is released in
+cycle F or later while S(T) comes before Fs, both side lanes are emptied in
+cycle S(T) instead of Fs, words presented at ``s_side_*`` before cycle
+S(T) - 2 are discarded, and the side release of T carries RESTART, except
+that a disabled side input's status byte stays 0. Every kept side release of
+an older crossing is then at least ten cycles before S(T) (section Side
+delay changes), and the side inputs serve probation from T.
+
 A change of SIDE_DELAY alone empties no lane (section Side delay changes).
 
 Side delay changes
@@ -1751,8 +1767,11 @@ and every crossing from n + Js + 2 on is released intact, clean and used on
 that input. For a slack of at most 9 cycles Js is 0, so the side inputs are
 used again from crossing n + 2, the crossing from which the tower links are
 used for L of 28 or more and the same slack. Each further ten cycles of slack
-add one crossing. Crossings n and n + 1 are zeroed on the side inputs and
-carry the tree error flag.
+add one crossing. Crossings n - 2 to n + Js + 1 are zeroed on the side
+inputs and carry the tree error flag. The resync reaches the side release
+reads in cycle S(n - 2) + 1 and cuts the side release of n - 2 after word 0,
+crossings n - 1 to n + Js - 1 find no frame, and crossings n + Js and
+n + Js + 1 serve probation.
 
 Readout
 -------
@@ -2180,9 +2199,13 @@ commit changes SIDE_DELAY with target crossing t, a pending slot of a
 crossing before t is kept only if it is at least ten cycles before the slot
 of t, and is otherwise dropped in the sample cycle of t, ``P0(t) + 6``. The
 slot of t is then at least ten cycles after the last kept slot, and the
-ten-cycle rule above applies to all later slots. A lowered SIDE_DELAY thus
-drops the slots of the crossings whose side releases it drops, and a raised
-one leaves a gap.
+ten-cycle rule above applies to all later slots. While every crossing from the
+first dropped one to t is released at one latency, a lowered SIDE_DELAY thus
+drops the slots of exactly the crossings whose side releases it drops, and a
+raised one leaves a gap. When a LATENCY change or a timing resync comes within
+the 52 crossings before t, a kept slot can carry the frame of a crossing
+whose side release is dropped, and the lane flush of section Side schedule
+changes removes it.
 
 *Samples.* PLAY_ENABLE, PLAY_RAW and PLAY_DELAY are sampled in cycle
 ``P0(n) + 6`` of every local crossing n that issues a record, and the sample
