@@ -398,4 +398,9 @@
 `define BCP_RB_SIDE_ALIGN 11
 `define BCP_RB_UNITS_WITH_SIDE 12
 
+// side merge: order key is the valid bit, key, inverted chip id and inverted group index
+`define BCP_SIDE_ORDER_W 26
+`define BCP_SIDE_RANK_W 5
+`define BCP_SIDE_COUNT_W 4
+
 `endif
