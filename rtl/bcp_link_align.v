@@ -39,6 +39,7 @@ module bcp_link_align #(
     output wire [                   STRIP_LINKS-1:0] m_strip_enable,
     output wire [           (LINKS+STRIP_LINKS)-1:0] error,
     output wire                                      m_release,
+    output wire                                      m_flush,
     output wire [                    `BCP_SEQ_W-1:0] m_release_seq,
     output wire [                               7:0] m_latency,
     output wire [                   STRIP_LINKS-1:0] strip_enable,
@@ -397,6 +398,7 @@ module bcp_link_align #(
   assign m_token = out_token_reg;
   assign m_status = out_status_reg;
   assign m_release = release_go;
+  assign m_flush = flush_now;
   assign m_release_seq = due_seq_reg;
   assign m_latency = latency_active_reg;
 

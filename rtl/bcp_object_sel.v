@@ -21,6 +21,7 @@ module bcp_object_sel (
 
     output wire                         m_valid,
     output wire [   `BCP_OBJECTS_W-1:0] m_objects,
+    output wire [ `BCP_NUM_OBJECTS-1:0] m_keys,
     output wire [     `BCP_MULTS_W-1:0] m_mults,
     output wire                         m_overflow,
     output wire [     `BCP_BUNCH_W-1:0] m_bunch,
@@ -33,6 +34,8 @@ module bcp_object_sel (
   localparam [`BCP_COL_W-1:0] LAST_COL = {`BCP_COL_W{1'b1}};
   localparam SETS = `BCP_NUM_SETS;
   localparam WORD_W = `BCP_WORD_W;
+  localparam SORT_W = WORD_W + 1;
+  localparam SLOTS = `BCP_NUM_OBJECTS;
   localparam ET_W = `BCP_ET_W;
   localparam PHI_FIELD_W = `BCP_OBJ_ETA_LSB - `BCP_OBJ_PHI_LSB;
   localparam ETA_FIELD_W = `BCP_OBJ_HITS_LSB - `BCP_OBJ_ETA_LSB;
@@ -78,8 +81,8 @@ module bcp_object_sel (
     end
   end
 
-  // window object words and keys
-  wire [WINDOWS*WORD_W-1:0] win_word;
+  // window object words with the key flag above them, and keys
+  wire [WINDOWS*SORT_W-1:0] win_word;
   wire [  WINDOWS*ET_W-1:0] win_key;
   wire [       WINDOWS-1:0] win_obj;
 
@@ -91,7 +94,8 @@ module bcp_object_sel (
       wire [ET_W-1:0] tau_et = s_tau_et[p*ET_W+:ET_W];
 
       assign win_obj[p] = s_local_max[p] && (|hits);
-      assign win_word[p*WORD_W+:WORD_W] = {
+      assign win_word[p*SORT_W+:SORT_W] = {
+        s_tau[p],
         s_link_err[p],
         s_sat[p],
         s_roi[p*`BCP_ROI_W+:`BCP_ROI_W],
@@ -107,13 +111,13 @@ module bcp_object_sel (
   endgenerate
 
   // one object per group, ranked by key
-  wire                      select_valid;
-  wire [`BCP_OBJECTS_W-1:0] sorted_words;
-  wire                      overflow;
+  wire                    select_valid;
+  wire [SLOTS*SORT_W-1:0] sorted_words;
+  wire                    overflow;
 
   bcp_rank_sort #(
       .KEY_W (ET_W),
-      .WORD_W(WORD_W)
+      .WORD_W(SORT_W)
   ) u_rank_sort (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -185,9 +189,22 @@ module bcp_object_sel (
     end
   end
 
+  // key flags split off the sorted words
+  reg     [`BCP_OBJECTS_W-1:0] sorted_objects;
+  reg     [         SLOTS-1:0] sorted_keys;
+  integer                      slot;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      sorted_objects[slot*WORD_W+:WORD_W] = sorted_words[slot*SORT_W+:WORD_W];
+      sorted_keys[slot] = sorted_words[slot*SORT_W+WORD_W];
+    end
+  end
+
   // outputs
   reg                         valid_reg;
   reg [   `BCP_OBJECTS_W-1:0] objects_reg;
+  reg [            SLOTS-1:0] keys_reg;
   reg [     `BCP_MULTS_W-1:0] mults_reg;
   reg                         overflow_reg;
   reg [     `BCP_BUNCH_W-1:0] out_bunch_reg;
@@ -205,7 +222,8 @@ module bcp_object_sel (
 
   always @(posedge clk) begin
     if (select_valid) begin
-      objects_reg    <= sorted_words;
+      objects_reg    <= sorted_objects;
+      keys_reg       <= sorted_keys;
       mults_reg      <= mult_reg;
       overflow_reg   <= overflow;
       out_bunch_reg  <= bunch_reg;
@@ -217,6 +235,7 @@ module bcp_object_sel (
 
   assign m_valid    = valid_reg;
   assign m_objects  = objects_reg;
+  assign m_keys     = keys_reg;
   assign m_mults    = mults_reg;
   assign m_overflow = overflow_reg;
   assign m_bunch    = out_bunch_reg;
