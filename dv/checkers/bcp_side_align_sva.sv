@@ -1,0 +1,109 @@
+`include "bcp_defines.vh"
+
+module bcp_side_align_sva #(
+    parameter RECORDS  = 64,
+    parameter RECORD_W = 6
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               release_go,
+    input logic               release_active_reg,
+    input logic [        3:0] release_word_reg,
+    input logic               read_valid_reg,
+    input logic [        3:0] read_index_reg,
+    input logic               m_valid,
+    input logic [        3:0] m_index,
+    input logic [      127:0] m_data,
+    input logic               list_write,
+    input logic               ring_write,
+    input logic               slot_taken,
+    input logic [RECORDS-1:0] valid_vec,
+    input logic               flush,
+    input logic               bypass_go,
+    input logic               head_due
+);
+
+  // cycles since the last side release, and the releases of the last twelve cycles
+  logic [ 4:0] since_release;
+  logic [11:0] release_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_release   <= 5'd31;
+      release_history <= '0;
+    end else begin
+      release_history <= {release_history[10:0], release_go};
+      if (release_go) since_release <= 5'd1;
+      else if (since_release != 5'd31) since_release <= since_release + 5'd1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // side releases at least ten cycles apart
+  a_spacing :
+  assert property (release_go |-> since_release >= 5'd10);
+  a_one_source :
+  assert property (!(bypass_go && head_due));
+
+  // lanes read in order, word 0 to word 9
+  a_word_next :
+  assert property (release_active_reg && release_word_reg != 4'd9 && !release_go
+                                |=> release_active_reg && release_word_reg == $past(
+      release_word_reg
+  ) + 4'd1);
+  a_word_first :
+  assert property (release_go |=> release_active_reg && release_word_reg == 4'd1);
+  a_read_order :
+  assert property (read_valid_reg && read_index_reg != 4'd9 |=> read_valid_reg &&
+                                 read_index_reg == $past(
+      read_index_reg
+  ) + 4'd1);
+  a_out_order :
+  assert property (m_valid && m_index != 4'd9 |=> m_valid && m_index == $past(m_index) + 4'd1);
+  a_out_first :
+  assert property (release_go |-> ##2 m_valid && m_index == 4'd0);
+
+  // never more than 64 crossings in the local list buffer
+  a_no_overwrite :
+  assert property (ring_write |-> !slot_taken);
+  a_not_full :
+  assert property (!(&valid_vec));
+
+  // outputs only in a release window
+  a_valid_window :
+  assert property (m_valid |-> m_index <= 4'd9 && release_history[m_index+1]);
+  a_data_window :
+  assert property (!m_valid |-> m_data == '0);
+
+  c_flush_release :
+  cover property (flush && release_go);
+  c_bypass :
+  cover property (bypass_go);
+
+endmodule
+
+bind bcp_side_align bcp_side_align_sva #(
+    .RECORDS (RECORDS),
+    .RECORD_W(RECORD_W)
+) u_side_align_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .release_go        (release_go),
+    .release_active_reg(release_active_reg),
+    .release_word_reg  (release_word_reg),
+    .read_valid_reg    (read_valid_reg),
+    .read_index_reg    (read_index_reg),
+    .m_valid           (m_valid),
+    .m_index           (m_index),
+    .m_data            (m_data),
+    .list_write        (list_write),
+    .ring_write        (u_sched.ring_write),
+    .slot_taken        (u_sched.rec_valid[u_sched.wr_ptr_reg]),
+    .valid_vec         (u_sched.rec_valid),
+    .flush             (flush),
+    .bypass_go         (u_sched.bypass_go),
+    .head_due          (u_sched.head_due)
+);

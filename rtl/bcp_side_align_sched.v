@@ -1,0 +1,252 @@
+`include "bcp_defines.vh"
+
+module bcp_side_align_sched #(
+    parameter RECORDS  = `BCP_SIDE_LIST_DEPTH,
+    parameter RECORD_W = 6,
+    parameter FLUSHES  = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                         s_list_valid,
+    input wire [     `BCP_BUNCH_W-1:0] s_list_bunch,
+    input wire                         s_list_token,
+    input wire [`BCP_SIDE_DELAY_W-1:0] s_list_delay,
+    input wire [                  1:0] s_list_enable,
+    input wire [                  9:0] s_list_side_latency,
+
+    input wire                         token_load,
+    input wire [`BCP_SIDE_DELAY_W-1:0] token_delay,
+
+    input wire                         s_flush,
+    input wire [`BCP_SIDE_DELAY_W-1:0] flush_delay,
+
+    input wire       s_bcr_recover,
+    input wire       fallback_valid,
+    input wire [9:0] fallback_latency,
+    input wire [9:0] active_latency,
+
+    output wire                    list_write,
+    output wire [    RECORD_W-1:0] list_index,
+    output wire                    release_go,
+    output wire                    release_bypass,
+    output wire [    RECORD_W-1:0] release_index,
+    output wire [`BCP_BUNCH_W-1:0] release_bunch,
+    output wire [             1:0] release_enable,
+    output wire                    flush,
+    output wire                    resync
+);
+
+  localparam TIME_W = 11;
+  localparam LATENCY_W = 10;
+  localparam [TIME_W-1:0] LIMIT_OFFSET = 11'd27;
+  localparam [TIME_W-1:0] FLUSH_OFFSET = `BCP_SIDE_RELEASE_OFFSET;
+  localparam [LATENCY_W-1:0] RECOVERY_FIRST = 10'd6;
+  localparam [LATENCY_W-1:0] RECOVERY_MARGIN = 10'd22;
+  localparam FLUSH_W = $clog2(FLUSHES + 1);
+
+  integer i;
+
+  reg [TIME_W-1:0] now_reg;
+
+  // release records
+  reg [RECORDS-1:0] rec_valid;
+  reg [TIME_W-1:0] rec_time[0:RECORDS-1];
+  reg [`BCP_BUNCH_W-1:0] rec_bunch[0:RECORDS-1];
+  reg [1:0] rec_enable[0:RECORDS-1];
+  reg [LATENCY_W-1:0] rec_latency[0:RECORDS-1];
+  reg [RECORD_W-1:0] wr_ptr_reg;
+  reg [RECORD_W-1:0] rd_ptr_reg;
+
+  // head record, one cycle behind the ring
+  reg head_valid_reg;
+  reg [TIME_W-1:0] head_time_reg;
+  reg [`BCP_BUNCH_W-1:0] head_bunch_reg;
+  reg [1:0] head_enable_reg;
+
+  // drops at a token
+  reg [TIME_W-1:0] limit_reg;
+  reg [TIME_W-1:0] limit_rel_reg;
+  reg limit_active_reg;
+  reg drop_check_reg;
+  reg drop_apply_reg;
+  reg [RECORDS-1:0] drop_vec_reg;
+  reg any_drop_reg;
+  reg jump_pending_reg;
+  reg [RECORD_W-1:0] jump_ptr_reg;
+
+  // flushes at Fs
+  reg [TIME_W-1:0] flush_time[0:FLUSHES-1];
+  reg [FLUSH_W-1:0] flush_count_reg;
+  reg [FLUSH_W-1:0] flush_slot;
+
+  // bcr recovery
+  reg recovery_on_reg;
+  reg [LATENCY_W-1:0] recovery_age_reg;
+  reg [LATENCY_W-1:0] first_latency_reg;
+  reg resync_reg;
+
+  wire [TIME_W-1:0] list_time = now_reg + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay};
+  wire signed [TIME_W-1:0] list_beyond = $signed(
+      {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay}
+  ) - $signed(
+      limit_rel_reg
+  );
+  wire list_dropped = limit_active_reg && !s_list_token && (list_beyond > 0);
+  wire list_kept = s_list_valid && !list_dropped;
+  wire bypass_go = list_kept && (s_list_delay == {`BCP_SIDE_DELAY_W{1'b0}});
+  wire ring_write = list_kept && !bypass_go;
+  wire head_due = head_valid_reg && (head_time_reg == now_reg);
+  wire pop = head_due;
+  wire jump = jump_pending_reg && !rec_valid[rd_ptr_reg];
+  wire write_at_head = ring_write && (wr_ptr_reg == rd_ptr_reg);
+  wire flush_due = (flush_count_reg != {FLUSH_W{1'b0}}) && (flush_time[0] == now_reg);
+  wire [TIME_W-1:0] flush_at = now_reg + FLUSH_OFFSET +
+      {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, flush_delay};
+  wire unused_slot = flush_slot[FLUSH_W-1];
+  wire [LATENCY_W-1:0] first_latency = rec_valid[rd_ptr_reg] ? rec_latency[rd_ptr_reg] :
+      fallback_valid ? fallback_latency : active_latency;
+  wire recovery_fire = recovery_on_reg && (recovery_age_reg + RECOVERY_MARGIN >= first_latency_reg);
+
+  // ring pointers and valid bits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg    <= {TIME_W{1'b0}};
+      wr_ptr_reg <= {RECORD_W{1'b0}};
+      rd_ptr_reg <= {RECORD_W{1'b0}};
+      rec_valid  <= {RECORDS{1'b0}};
+    end else begin
+      now_reg <= now_reg + 1'b1;
+      if (list_kept) wr_ptr_reg <= wr_ptr_reg + 1'b1;
+
+      // a bypassed record is released as it arrives and leaves no entry
+      if (bypass_go) rd_ptr_reg <= wr_ptr_reg + 1'b1;
+      else if (pop) rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      else if (jump) rd_ptr_reg <= jump_ptr_reg;
+
+      if (drop_apply_reg) rec_valid <= rec_valid & ~drop_vec_reg;
+      if (pop) rec_valid[rd_ptr_reg] <= 1'b0;
+      if (ring_write) rec_valid[wr_ptr_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ring_write) begin
+      rec_time[wr_ptr_reg]    <= list_time;
+      rec_bunch[wr_ptr_reg]   <= s_list_bunch;
+      rec_enable[wr_ptr_reg]  <= s_list_enable;
+      rec_latency[wr_ptr_reg] <= s_list_side_latency;
+    end
+  end
+
+  // head
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+    end else begin
+      head_valid_reg <= (rec_valid[rd_ptr_reg] || write_at_head) && !pop && !jump && !drop_apply_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_at_head) begin
+      head_time_reg   <= list_time;
+      head_bunch_reg  <= s_list_bunch;
+      head_enable_reg <= s_list_enable;
+    end else begin
+      head_time_reg   <= rec_time[rd_ptr_reg];
+      head_bunch_reg  <= rec_bunch[rd_ptr_reg];
+      head_enable_reg <= rec_enable[rd_ptr_reg];
+    end
+  end
+
+  // drops of older side releases at a token
+  // Side releases that the new delay would overtake are cleared from the tail of the ring, and
+  // the head jumps over the hole once the kept ones have left. Older lists still on their way
+  // are dropped as they arrive, against the same limit.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      limit_active_reg <= 1'b0;
+      drop_check_reg   <= 1'b0;
+      drop_apply_reg   <= 1'b0;
+      any_drop_reg     <= 1'b0;
+      jump_pending_reg <= 1'b0;
+    end else begin
+      drop_check_reg <= token_load;
+      drop_apply_reg <= drop_check_reg;
+      any_drop_reg   <= drop_apply_reg && (|drop_vec_reg);
+      if (token_load) limit_active_reg <= 1'b1;
+      else if (s_list_valid && s_list_token) limit_active_reg <= 1'b0;
+      if (any_drop_reg) jump_pending_reg <= 1'b1;
+      else if (jump || bypass_go) jump_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (token_load) begin
+      limit_reg <= now_reg + LIMIT_OFFSET + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
+      limit_rel_reg <= LIMIT_OFFSET - 1'b1 + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
+    end else begin
+      limit_rel_reg <= limit_rel_reg - 1'b1;
+    end
+    for (i = 0; i < RECORDS; i = i + 1) begin
+      if (drop_check_reg) drop_vec_reg[i] <= rec_valid[i] && ($signed(rec_time[i] - limit_reg) > 0);
+    end
+    if (any_drop_reg) jump_ptr_reg <= wr_ptr_reg;
+  end
+
+  // flush times, oldest first; a full queue replaces its newest time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_count_reg <= {FLUSH_W{1'b0}};
+    end else if (flush_due && !s_flush) begin
+      flush_count_reg <= flush_count_reg - 1'b1;
+    end else if (s_flush && !flush_due && flush_count_reg != FLUSHES[FLUSH_W-1:0]) begin
+      flush_count_reg <= flush_count_reg + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    flush_slot = flush_count_reg;
+    if (flush_due) flush_slot = flush_count_reg - 1'b1;
+    else if (flush_count_reg == FLUSHES[FLUSH_W-1:0]) flush_slot = FLUSHES[FLUSH_W-1:0] - 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (flush_due) begin
+      for (i = 0; i < FLUSHES - 1; i = i + 1) flush_time[i] <= flush_time[i+1];
+    end
+    if (s_flush) flush_time[flush_slot[FLUSH_W-2:0]] <= flush_at;
+  end
+
+  // bcr recovery on the side schedule
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_on_reg   <= 1'b0;
+      recovery_age_reg  <= {LATENCY_W{1'b0}};
+      first_latency_reg <= {LATENCY_W{1'b0}};
+      resync_reg        <= 1'b0;
+    end else begin
+      first_latency_reg <= first_latency;
+      resync_reg        <= recovery_fire;
+      if (s_bcr_recover) begin
+        recovery_on_reg  <= 1'b1;
+        recovery_age_reg <= RECOVERY_FIRST;
+      end else begin
+        recovery_on_reg <= recovery_on_reg && !recovery_fire;
+        if (recovery_on_reg) recovery_age_reg <= recovery_age_reg + 1'b1;
+      end
+    end
+  end
+
+  assign list_write     = list_kept;
+  assign list_index     = wr_ptr_reg;
+  assign release_go     = head_due || bypass_go;
+  assign release_bypass = bypass_go;
+  assign release_index  = rd_ptr_reg;
+  assign release_bunch  = bypass_go ? s_list_bunch : head_bunch_reg;
+  assign release_enable = bypass_go ? s_list_enable : head_enable_reg;
+  assign flush          = flush_due;
+  assign resync         = resync_reg;
+
+endmodule
