@@ -16,9 +16,7 @@
 #define BCP_ID_RESET 0x42435031u
 
 #define BCP_VERSION 0x00004u
-#define BCP_VERSION_RESET 0x00010300u
-/* interface 1.4 with side links; VERSION reads this once the side units are built */
-#define BCP_VERSION_SIDE_RESET 0x00010400u
+#define BCP_VERSION_RESET 0x00010400u
 
 #define BCP_CONTROL 0x00008u
 #define BCP_CONTROL_RESET 0x0u

@@ -27,28 +27,29 @@ module bcp_control (
     input wire s_timing_ecr,
     input wire s_timing_accept,
 
-    output wire [              `BCP_REG_ADDR_W-1:0] m_reg_addr,
-    output wire [              `BCP_REG_DATA_W-1:0] m_reg_wdata,
-    output wire                                     m_reg_write,
-    output wire                                     m_reg_read,
-    output wire [                `BCP_RB_UNITS-1:0] m_reg_sel,
-    input  wire [`BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] s_reg_rdata,
-    input  wire [                `BCP_RB_UNITS-1:0] s_reg_ack,
-    input  wire [                `BCP_RB_UNITS-1:0] s_reg_err,
+    output wire [                        `BCP_REG_ADDR_W-1:0] m_reg_addr,
+    output wire [                        `BCP_REG_DATA_W-1:0] m_reg_wdata,
+    output wire                                               m_reg_write,
+    output wire                                               m_reg_read,
+    output wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel,
+    input  wire [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] s_reg_rdata,
+    input  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack,
+    input  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err,
 
-    output wire                          m_xing_valid,
-    output wire [      `BCP_BUNCH_W-1:0] m_xing_bunch,
-    output wire [        `BCP_SEQ_W-1:0] m_xing_seq,
-    output wire                          m_xing_accept,
-    output wire [      `BCP_EVENT_W-1:0] m_xing_event,
-    output wire                          m_xing_commit,
-    output wire                          m_timing_resync,
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_link_resync,
+    output wire                         m_xing_valid,
+    output wire [     `BCP_BUNCH_W-1:0] m_xing_bunch,
+    output wire [       `BCP_SEQ_W-1:0] m_xing_seq,
+    output wire                         m_xing_accept,
+    output wire [     `BCP_EVENT_W-1:0] m_xing_event,
+    output wire                         m_xing_commit,
+    output wire                         m_timing_resync,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_link_resync,
+    output wire                         m_bcr_recover,
 
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_select,
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_valid,
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_sof,
-    output wire [`BCP_ALL_LINKS_DATA_W-1:0] m_play_data,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_select,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_valid,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_sof,
+    output wire [`BCP_NUM_RX_LINKS*`BCP_WORD_W-1:0] m_play_data,
 
     input wire                               s_release,
     input wire [             `BCP_SEQ_W-1:0] s_release_seq,
@@ -65,12 +66,27 @@ module bcp_control (
     input wire [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed,
     input wire [     `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version,
 
+    input wire                              s_side_release,
+    input wire [     `BCP_SIDE_DELAY_W-1:0] s_side_delay,
+    input wire [   `BCP_NUM_SIDE_LINKS-1:0] s_side_enable,
+    input wire                              s_side_delay_change,
+    input wire                              s_side_commit_done,
+    input wire                              s_side_aligned_valid,
+    input wire [     `BCP_WORD_INDEX_W-1:0] s_side_aligned_index,
+    input wire [`BCP_SIDE_LINKS_DATA_W-1:0] s_side_aligned_data,
+    input wire [      `BCP_SIDE_LSTS_W-1:0] s_side_aligned_status,
+    input wire [          `BCP_BUNCH_W-1:0] s_side_aligned_bunch,
+    input wire [            `BCP_SEQ_W-1:0] s_side_aligned_seq,
+    input wire [   `BCP_NUM_SIDE_LINKS-1:0] s_side_error,
+    input wire                              s_readout_side_too_many,
+
     output wire m_commit_armed,
     output wire m_commit_pending,
+    output wire m_commit_side_change,
     input  wire s_commit_done,
 
     input  wire [      `BCP_NUM_LINKS-1:0] s_rx_locked,
-    input  wire [  `BCP_NUM_ALL_LINKS-1:0] s_rx_error,
+    input  wire [   `BCP_NUM_RX_LINKS-1:0] s_rx_error,
     input  wire [  `BCP_NUM_ALL_LINKS-1:0] s_align_error,
     input  wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_enable,
     input  wire [                     7:0] s_align_latency,
@@ -80,7 +96,7 @@ module bcp_control (
     output wire                            irq
 );
 
-  localparam [31:0] VERSION_VALUE = `BCP_VERSION_PILEUP_VALUE;
+  localparam [31:0] VERSION_VALUE = `BCP_VERSION_SIDE_VALUE;
   localparam [31:0] ERROR_MASK = 32'h0FFF001F;
   localparam [15:0] TIMING_ERRORS_MAX = 16'hFFFF;
 
@@ -90,6 +106,9 @@ module bcp_control (
   localparam ERR_TRUNCATED = 3;
   localparam ERR_LOST = 4;
   localparam ERR_LINK_LSB = 16;
+  localparam LINK_ERROR_W = `BCP_NUM_STRIP_LINKS + `BCP_NUM_SIDE_LINKS;
+  localparam [`BCP_AXIL_ADDR_W-1:0] SIDE_DELAY_BYTE = `BCP_ADDR_SIDE_DELAY;
+  localparam [`BCP_REG_ADDR_W-1:0] SIDE_DELAY_WORD = SIDE_DELAY_BYTE[`BCP_AXIL_ADDR_W-1:2];
 
   // a moved bcr resyncs the links in P0 + D + 1, D being the first d from 6 on with
   // d + 22 >= the aligner's latency of P0 + d - 1. Up to the release of crossing n - 2 that
@@ -102,65 +121,88 @@ module bcp_control (
   localparam COMMIT_ARM = 0;
   localparam COMMIT_CANCEL = 1;
 
-  wire                            local_write;
-  wire [    `BCP_AXIL_ADDR_W-1:0] local_addr;
-  wire [     `BCP_REG_DATA_W-1:0] local_wdata;
-  reg  [     `BCP_REG_DATA_W-1:0] local_rdata;
-  reg                             local_err;
+  wire                                               local_write;
+  wire [                       `BCP_AXIL_ADDR_W-1:0] local_addr;
+  wire [                        `BCP_REG_DATA_W-1:0] local_wdata;
+  reg  [                        `BCP_REG_DATA_W-1:0] local_rdata;
+  reg                                                local_err;
 
-  wire                            phase_set;
-  wire                            record_fire;
-  wire [        `BCP_BUNCH_W-1:0] record_bunch;
-  wire                            timing_error;
-  wire                            bcr_moved;
-  wire                            bcr_error;
-  wire [        `BCP_EVENT_W-1:0] event_count;
-  wire [                    31:0] accept_count;
-  wire                            record_commit;
-  reg                             resync_request;
+  wire                                               phase_set;
+  wire                                               record_fire;
+  wire [                           `BCP_BUNCH_W-1:0] record_bunch;
+  wire                                               timing_error;
+  wire                                               bcr_moved;
+  wire                                               bcr_error;
+  wire [                           `BCP_EVENT_W-1:0] event_count;
+  wire [                                       31:0] accept_count;
+  wire                                               record_commit;
+  reg                                                resync_request;
 
-  reg  [                    15:0] timing_errors_reg;
-  reg  [                    15:0] timing_errors_next;
-  reg  [        `BCP_BUNCH_W-1:0] target_reg;
-  reg  [        `BCP_BUNCH_W-1:0] target_next;
-  reg                             armed_reg;
-  reg                             armed_next;
-  reg                             pending_reg;
-  reg                             pending_next;
-  reg  [                     7:0] commits_reg;
-  reg  [                     7:0] commits_next;
-  reg  [                    31:0] error_status_reg;
-  reg  [                    31:0] error_status_next;
-  reg  [                    31:0] irq_enable_reg;
-  reg  [                    31:0] irq_enable_next;
-  reg  [                    31:0] scratch_reg;
-  reg  [                    31:0] scratch_next;
-  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_error_status_reg;
-  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_error_status_next;
-  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_irq_enable_reg;
-  reg  [`BCP_NUM_STRIP_LINKS-1:0] strip_irq_enable_next;
-  reg  [  `BCP_NUM_ALL_LINKS-1:0] link_resync_reg;
-  reg  [  `BCP_NUM_ALL_LINKS-1:0] link_resync_next;
-  reg  [                     7:0] latency_reg;
-  reg                             released_valid_reg;
-  reg  [          `BCP_SEQ_W-1:0] released_seq_reg;
-  wire                            released_recent;
-  reg                             recovery_on_reg;
-  reg                             recovery_on_next;
-  reg                             recovery_short_reg;
-  reg                             recovery_short_next;
-  reg  [                     7:0] recovery_age_reg;
-  reg  [                     7:0] recovery_age_next;
-  wire                            recovery_fire;
+  reg  [                                       15:0] timing_errors_reg;
+  reg  [                                       15:0] timing_errors_next;
+  reg  [                           `BCP_BUNCH_W-1:0] target_reg;
+  reg  [                           `BCP_BUNCH_W-1:0] target_next;
+  reg                                                armed_reg;
+  reg                                                armed_next;
+  reg                                                pending_reg;
+  reg                                                pending_next;
+  reg  [                                        7:0] commits_reg;
+  reg  [                                        7:0] commits_next;
+  reg  [                                       31:0] error_status_reg;
+  reg  [                                       31:0] error_status_next;
+  reg  [                                       31:0] irq_enable_reg;
+  reg  [                                       31:0] irq_enable_next;
+  reg  [                                       31:0] scratch_reg;
+  reg  [                                       31:0] scratch_next;
+  reg  [                           LINK_ERROR_W-1:0] strip_error_status_reg;
+  reg  [                           LINK_ERROR_W-1:0] strip_error_status_next;
+  reg  [                           LINK_ERROR_W-1:0] strip_irq_enable_reg;
+  reg  [                           LINK_ERROR_W-1:0] strip_irq_enable_next;
+  reg  [                      `BCP_NUM_RX_LINKS-1:0] link_resync_reg;
+  reg  [                      `BCP_NUM_RX_LINKS-1:0] link_resync_next;
+  reg                                                side_change_reg;
+  reg                                                side_change_next;
+  reg  [                                        7:0] latency_reg;
+  reg                                                released_valid_reg;
+  reg  [                             `BCP_SEQ_W-1:0] released_seq_reg;
+  wire                                               released_recent;
+  reg                                                recovery_on_reg;
+  reg                                                recovery_on_next;
+  reg                                                recovery_short_reg;
+  reg                                                recovery_short_next;
+  reg  [                                        7:0] recovery_age_reg;
+  reg  [                                        7:0] recovery_age_next;
+  wire                                               recovery_fire;
 
-  // playback and spy answer on the last select, which stays inside the unit
-  wire [   `BCP_RB_UNITS_ALL-1:0] reg_sel_all;
-  wire                            reg_write_all;
-  wire                            reg_read_all;
-  wire [     `BCP_REG_DATA_W-1:0] play_reg_rdata;
-  wire                            play_reg_ack;
-  wire                            play_reg_err;
-  wire [  `BCP_NUM_ALL_LINKS-1:0] play_resync;
+  // playback and spy answer on their own select, which stays inside the unit
+  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] reg_sel_all;
+  wire                                               reg_write_all;
+  wire                                               reg_read_all;
+  wire [                        `BCP_REG_DATA_W-1:0] play_reg_rdata;
+  wire                                               play_reg_ack;
+  wire                                               play_reg_err;
+  wire [                      `BCP_NUM_RX_LINKS-1:0] play_resync;
+  wire [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] reg_rdata_all;
+  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] reg_ack_all;
+  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] reg_err_all;
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < `BCP_RB_UNITS_WITH_SIDE; unit = unit + 1) begin : g_unit
+      if (unit == `BCP_RB_PLAY) begin : g_play
+        assign reg_rdata_all[unit*`BCP_REG_DATA_W+:`BCP_REG_DATA_W] = play_reg_rdata;
+        assign reg_ack_all[unit] = play_reg_ack;
+        assign reg_err_all[unit] = play_reg_err;
+        assign m_reg_sel[unit] = 1'b0;
+      end else begin : g_bus
+        assign reg_rdata_all[unit*`BCP_REG_DATA_W+:`BCP_REG_DATA_W] =
+            s_reg_rdata[unit*`BCP_REG_DATA_W+:`BCP_REG_DATA_W];
+        assign reg_ack_all[unit] = s_reg_ack[unit];
+        assign reg_err_all[unit] = s_reg_err[unit];
+        assign m_reg_sel[unit] = reg_sel_all[unit];
+      end
+    end
+  endgenerate
 
   bcp_control_axil u_axil (
       .clk           (clk),
@@ -192,12 +234,11 @@ module bcp_control (
       .m_reg_write   (reg_write_all),
       .m_reg_read    (reg_read_all),
       .m_reg_sel     (reg_sel_all),
-      .s_reg_rdata   ({play_reg_rdata, s_reg_rdata}),
-      .s_reg_ack     ({play_reg_ack, s_reg_ack}),
-      .s_reg_err     ({play_reg_err, s_reg_err})
+      .s_reg_rdata   (reg_rdata_all),
+      .s_reg_ack     (reg_ack_all),
+      .s_reg_err     (reg_err_all)
   );
 
-  assign m_reg_sel   = reg_sel_all[`BCP_RB_UNITS-1:0];
   assign m_reg_write = reg_write_all && !reg_sel_all[`BCP_RB_PLAY];
   assign m_reg_read  = reg_read_all && !reg_sel_all[`BCP_RB_PLAY];
 
@@ -244,7 +285,7 @@ module bcp_control (
 
   assign arm_ok = local_write && (local_addr == `BCP_ADDR_COMMIT_CTRL)
       && (commit_cmd == (2'b01 << COMMIT_ARM))
-      && !pending_reg && phase_set && !s_readout_margin_short
+      && !pending_reg && phase_set && !s_readout_margin_short && !s_readout_side_too_many
       && (target_reg <= `BCP_BUNCH_LAST) && !target_near;
 
   assign cancel_ok = local_write && (local_addr == `BCP_ADDR_COMMIT_CTRL)
@@ -275,8 +316,10 @@ module bcp_control (
       `BCP_ADDR_IRQ_ENABLE: local_rdata = irq_enable_reg;
       `BCP_ADDR_ACCEPT_COUNT: local_rdata = accept_count;
       `BCP_ADDR_SCRATCH: local_rdata = scratch_reg;
-      `BCP_ADDR_STRIP_ERROR_STATUS: local_rdata = {22'd0, strip_error_status_reg};
-      `BCP_ADDR_STRIP_IRQ_ENABLE: local_rdata = {22'd0, strip_irq_enable_reg};
+      `BCP_ADDR_STRIP_ERROR_STATUS:
+      local_rdata = {{(`BCP_REG_DATA_W - LINK_ERROR_W) {1'b0}}, strip_error_status_reg};
+      `BCP_ADDR_STRIP_IRQ_ENABLE:
+      local_rdata = {{(`BCP_REG_DATA_W - LINK_ERROR_W) {1'b0}}, strip_irq_enable_reg};
       default: local_err = 1'b1;
     endcase
 
@@ -313,17 +356,17 @@ module bcp_control (
   assign recovery_fire = recovery_on_reg &&
       (recovery_short_reg || (recovery_age_reg + RECOVERY_MARGIN >= latency_reg));
 
-  // a disabled strip link sets no error bit
-  wire [  `BCP_NUM_ALL_LINKS-1:0] link_enable;
-  wire [  `BCP_NUM_ALL_LINKS-1:0] rx_error;
-  wire [  `BCP_NUM_ALL_LINKS-1:0] align_error;
-  wire [      `BCP_NUM_LINKS-1:0] tower_error;
-  reg  [                    31:0] error_set;
-  wire [`BCP_NUM_STRIP_LINKS-1:0] strip_error_set;
+  // a disabled strip link or side input sets no error bit
+  wire [`BCP_NUM_RX_LINKS-1:0] link_enable;
+  wire [`BCP_NUM_RX_LINKS-1:0] rx_error;
+  wire [`BCP_NUM_RX_LINKS-1:0] align_error;
+  wire [   `BCP_NUM_LINKS-1:0] tower_error;
+  reg  [                 31:0] error_set;
+  wire [     LINK_ERROR_W-1:0] strip_error_set;
 
-  assign link_enable = {s_strip_enable, {`BCP_NUM_LINKS{1'b1}}};
+  assign link_enable = {s_side_enable, s_strip_enable, {`BCP_NUM_LINKS{1'b1}}};
   assign rx_error    = s_rx_error & link_enable;
-  assign align_error = s_align_error & link_enable;
+  assign align_error = {s_side_error, s_align_error} & link_enable;
   assign tower_error = rx_error[`BCP_NUM_LINKS-1:0] | align_error[`BCP_NUM_LINKS-1:0];
 
   always @(*) begin
@@ -336,8 +379,8 @@ module bcp_control (
     error_set[ERR_LINK_LSB+:`BCP_NUM_LINKS] = tower_error;
   end
 
-  assign strip_error_set = rx_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS]
-      | align_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS];
+  assign strip_error_set = rx_error[`BCP_FIRST_STRIP_LINK+:LINK_ERROR_W]
+      | align_error[`BCP_FIRST_STRIP_LINK+:LINK_ERROR_W];
 
   // strip link status
   always @(*) begin
@@ -346,8 +389,8 @@ module bcp_control (
     if (local_write && !local_err) begin
       case (local_addr)
         `BCP_ADDR_STRIP_ERROR_STATUS:
-        strip_error_status_next = strip_error_status_reg & ~local_wdata[`BCP_NUM_STRIP_LINKS-1:0];
-        `BCP_ADDR_STRIP_IRQ_ENABLE: strip_irq_enable_next = local_wdata[`BCP_NUM_STRIP_LINKS-1:0];
+        strip_error_status_next = strip_error_status_reg & ~local_wdata[LINK_ERROR_W-1:0];
+        `BCP_ADDR_STRIP_IRQ_ENABLE: strip_irq_enable_next = local_wdata[LINK_ERROR_W-1:0];
         default: ;
       endcase
     end
@@ -365,7 +408,8 @@ module bcp_control (
     error_status_next   = error_status_reg;
     irq_enable_next     = irq_enable_reg;
     scratch_next        = scratch_reg;
-    link_resync_next    = {`BCP_NUM_ALL_LINKS{1'b0}};
+    link_resync_next    = {`BCP_NUM_RX_LINKS{1'b0}};
+    side_change_next    = side_change_reg;
     recovery_on_next    = recovery_on_reg && !recovery_fire;
     recovery_short_next = recovery_short_reg;
     recovery_age_next   = recovery_age_reg;
@@ -374,7 +418,7 @@ module bcp_control (
       case (local_addr)
         `BCP_ADDR_CONTROL:       resync_request = local_wdata[CTRL_RESYNC];
         `BCP_ADDR_TIMING_ERRORS: timing_errors_next = 16'd0;
-        `BCP_ADDR_LINK_RESYNC:   link_resync_next = local_wdata[`BCP_NUM_ALL_LINKS-1:0];
+        `BCP_ADDR_LINK_RESYNC:   link_resync_next = local_wdata[`BCP_NUM_RX_LINKS-1:0];
         `BCP_ADDR_COMMIT_TARGET: target_next = local_wdata[`BCP_BUNCH_W-1:0];
         `BCP_ADDR_ERROR_STATUS:  error_status_next = error_status_reg & ~local_wdata;
         `BCP_ADDR_IRQ_ENABLE:    irq_enable_next = local_wdata & ERROR_MASK;
@@ -391,12 +435,13 @@ module bcp_control (
       timing_errors_next = timing_errors_next + 1'b1;
     end
 
-    // bcr recovery: resync every link once the old frames are past
+    // bcr recovery: resync links 0 to 21 once the old frames are past, the side aligner
+    // resyncs its own inputs on the side schedule
     if (recovery_on_reg) begin
       recovery_age_next = recovery_age_reg + 1'b1;
     end
     if (recovery_fire) begin
-      link_resync_next = {`BCP_NUM_ALL_LINKS{1'b1}};
+      link_resync_next[`BCP_NUM_ALL_LINKS-1:0] = {`BCP_NUM_ALL_LINKS{1'b1}};
     end
     if (bcr_moved) begin
       recovery_on_next    = 1'b1;
@@ -408,8 +453,9 @@ module bcp_control (
 
     // commit scheduler
     if (arm_ok) begin
-      armed_next   = 1'b1;
-      pending_next = 1'b1;
+      armed_next       = 1'b1;
+      pending_next     = 1'b1;
+      side_change_next = s_side_delay_change;
     end
     if (cancel_ok) begin
       armed_next   = 1'b0;
@@ -418,7 +464,7 @@ module bcp_control (
     if (target_issued) begin
       armed_next = 1'b0;
     end
-    if (s_commit_done && pending_reg && !armed_reg) begin
+    if ((side_change_reg ? s_side_commit_done : s_commit_done) && pending_reg && !armed_reg) begin
       pending_next = 1'b0;
       commits_next = commits_reg + 1'b1;
     end
@@ -434,7 +480,8 @@ module bcp_control (
       error_status_reg   <= 32'd0;
       irq_enable_reg     <= 32'd0;
       scratch_reg        <= 32'd0;
-      link_resync_reg    <= {`BCP_NUM_ALL_LINKS{1'b0}};
+      link_resync_reg    <= {`BCP_NUM_RX_LINKS{1'b0}};
+      side_change_reg    <= 1'b0;
       latency_reg        <= LATENCY_RESET;
       recovery_on_reg    <= 1'b0;
       recovery_short_reg <= 1'b0;
@@ -449,6 +496,7 @@ module bcp_control (
       irq_enable_reg     <= irq_enable_next;
       scratch_reg        <= scratch_next;
       link_resync_reg    <= link_resync_next;
+      side_change_reg    <= side_change_next;
       latency_reg        <= s_align_latency;
       recovery_on_reg    <= recovery_on_next;
       recovery_short_reg <= recovery_short_next;
@@ -458,8 +506,8 @@ module bcp_control (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      strip_error_status_reg <= {`BCP_NUM_STRIP_LINKS{1'b0}};
-      strip_irq_enable_reg   <= {`BCP_NUM_STRIP_LINKS{1'b0}};
+      strip_error_status_reg <= {LINK_ERROR_W{1'b0}};
+      strip_irq_enable_reg   <= {LINK_ERROR_W{1'b0}};
     end else begin
       strip_error_status_reg <= strip_error_status_next;
       strip_irq_enable_reg   <= strip_irq_enable_next;
@@ -475,13 +523,46 @@ module bcp_control (
     if (s_release) released_seq_reg <= s_release_seq;
   end
 
+  // the side delay of each crossing for its side playback slots. The shadow value is taken
+  // from accepted bus writes because the side aligner makes it active only at R + 2 of the
+  // token crossing, after the token's slots are sampled.
+  reg  [`BCP_SIDE_DELAY_W-1:0] side_delay_shadow_reg;
+  reg  [`BCP_SIDE_DELAY_W-1:0] side_delay_record_reg;
+  reg                          side_delay_write_reg;
+  wire [`BCP_SIDE_DELAY_W-1:0] record_side_delay;
+  wire                         record_side_drop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_delay_write_reg  <= 1'b0;
+      side_delay_shadow_reg <= {`BCP_SIDE_DELAY_W{1'b0}};
+      side_delay_record_reg <= {`BCP_SIDE_DELAY_W{1'b0}};
+    end else begin
+      if (reg_write_all || reg_read_all) begin
+        side_delay_write_reg <= reg_write_all && reg_sel_all[`BCP_RB_SIDE_ALIGN]
+            && (m_reg_addr == SIDE_DELAY_WORD);
+      end else if (s_reg_ack[`BCP_RB_SIDE_ALIGN]) begin
+        side_delay_write_reg <= 1'b0;
+      end
+      if (side_delay_write_reg && s_reg_ack[`BCP_RB_SIDE_ALIGN] && !s_reg_err[`BCP_RB_SIDE_ALIGN]) begin
+        side_delay_shadow_reg <= m_reg_wdata[`BCP_SIDE_DELAY_W-1:0];
+      end
+      if (target_issued) side_delay_record_reg <= side_delay_shadow_reg;
+    end
+  end
+
+  assign record_side_delay = target_issued ? side_delay_shadow_reg : side_delay_record_reg;
+  assign record_side_drop  = target_issued && (side_delay_shadow_reg != side_delay_record_reg);
+
   wire strip_irq;
 
-  assign strip_irq        = |(strip_error_status_reg & strip_irq_enable_reg);
-  assign m_link_resync    = link_resync_reg | play_resync;
-  assign m_commit_armed   = armed_reg;
-  assign m_commit_pending = pending_reg;
-  assign irq              = |(error_status_reg & irq_enable_reg) || strip_irq;
+  assign strip_irq            = |(strip_error_status_reg & strip_irq_enable_reg);
+  assign m_link_resync        = link_resync_reg | play_resync;
+  assign m_bcr_recover        = bcr_moved;
+  assign m_commit_armed       = armed_reg;
+  assign m_commit_pending     = pending_reg;
+  assign m_commit_side_change = side_change_reg;
+  assign irq                  = |(error_status_reg & irq_enable_reg) || strip_irq;
 
   bcp_control_playspy u_playspy (
       .clk                    (clk),
@@ -489,6 +570,8 @@ module bcp_control (
       .s_xing_valid           (m_xing_valid),
       .s_xing_bunch           (m_xing_bunch),
       .s_xing_seq             (m_xing_seq),
+      .s_xing_side_delay      (record_side_delay),
+      .s_xing_side_drop       (record_side_drop),
       .s_release              (s_release),
       .s_release_seq          (s_release_seq),
       .s_aligned_valid        (s_aligned_valid),
@@ -503,6 +586,13 @@ module bcp_control (
       .s_strip_row_valid      (s_strip_row_valid),
       .s_strip_row_zeroed     (s_strip_row_zeroed),
       .s_strip_row_map_version(s_strip_row_map_version),
+      .s_side_delay           (s_side_delay),
+      .s_side_aligned_valid   (s_side_aligned_valid),
+      .s_side_aligned_index   (s_side_aligned_index),
+      .s_side_aligned_data    (s_side_aligned_data),
+      .s_side_aligned_status  (s_side_aligned_status),
+      .s_side_aligned_bunch   (s_side_aligned_bunch),
+      .s_side_aligned_seq     (s_side_aligned_seq),
       .s_reg_addr             (m_reg_addr),
       .s_reg_wdata            (m_reg_wdata),
       .s_reg_write            (reg_write_all),
@@ -518,9 +608,18 @@ module bcp_control (
       .m_play_resync          (play_resync)
   );
 
-  // byte strobes are ignored and link lock is not reported here
+  // byte strobes are ignored, link lock is not reported here, the playback select has no
+  // bus slot and the side spy follows the side aligned words rather than the release pulse
   wire unused_inputs;
 
-  assign unused_inputs = &{1'b0, s_axil_wstrb, s_rx_locked};
+  assign unused_inputs = &{
+    1'b0,
+    s_axil_wstrb,
+    s_rx_locked,
+    s_reg_rdata[`BCP_RB_PLAY*`BCP_REG_DATA_W+:`BCP_REG_DATA_W],
+    s_reg_ack[`BCP_RB_PLAY],
+    s_reg_err[`BCP_RB_PLAY],
+    s_side_release
+  };
 
 endmodule

@@ -28,14 +28,14 @@ module bcp_control_axil (
     input  wire                        local_err,
     input  wire                        commit_pending,
 
-    output wire [                  `BCP_REG_ADDR_W-1:0] m_reg_addr,
-    output wire [                  `BCP_REG_DATA_W-1:0] m_reg_wdata,
-    output wire                                         m_reg_write,
-    output wire                                         m_reg_read,
-    output wire [                `BCP_RB_UNITS_ALL-1:0] m_reg_sel,
-    input  wire [`BCP_RB_UNITS_ALL*`BCP_REG_DATA_W-1:0] s_reg_rdata,
-    input  wire [                `BCP_RB_UNITS_ALL-1:0] s_reg_ack,
-    input  wire [                `BCP_RB_UNITS_ALL-1:0] s_reg_err
+    output wire [                        `BCP_REG_ADDR_W-1:0] m_reg_addr,
+    output wire [                        `BCP_REG_DATA_W-1:0] m_reg_wdata,
+    output wire                                               m_reg_write,
+    output wire                                               m_reg_read,
+    output wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel,
+    input  wire [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] s_reg_rdata,
+    input  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack,
+    input  wire [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -54,59 +54,61 @@ module bcp_control_axil (
   localparam [`BCP_AXIL_ADDR_W-1:0] STRIP_GROUP_LAST =
       `BCP_ADDR_STRIP_GROUP_BASE + 4 * (`BCP_NUM_STRIP_GROUPS - 1);
 
-  reg  [                  1:0] state_reg;
-  reg  [                  1:0] state_next;
-  reg                          write_reg;
-  reg                          write_next;
-  reg  [  `BCP_REG_ADDR_W-1:0] addr_reg;
-  reg  [  `BCP_REG_ADDR_W-1:0] addr_next;
-  reg  [  `BCP_REG_DATA_W-1:0] wdata_reg;
-  reg  [  `BCP_REG_DATA_W-1:0] wdata_next;
-  reg                          awready_reg;
-  reg                          awready_next;
-  reg                          wready_reg;
-  reg                          wready_next;
-  reg                          arready_reg;
-  reg                          arready_next;
-  reg                          bvalid_reg;
-  reg                          bvalid_next;
-  reg                          rvalid_reg;
-  reg                          rvalid_next;
-  reg  [                  1:0] resp_reg;
-  reg  [                  1:0] resp_next;
-  reg  [  `BCP_REG_DATA_W-1:0] rdata_reg;
-  reg  [  `BCP_REG_DATA_W-1:0] rdata_next;
-  reg                          reg_write_reg;
-  reg                          reg_write_next;
-  reg                          reg_read_reg;
-  reg                          reg_read_next;
-  reg  [`BCP_RB_UNITS_ALL-1:0] sel_reg;
-  reg  [`BCP_RB_UNITS_ALL-1:0] sel_next;
-  reg  [                  4:0] wait_reg;
-  reg  [                  4:0] wait_next;
+  reg  [                        1:0] state_reg;
+  reg  [                        1:0] state_next;
+  reg                                write_reg;
+  reg                                write_next;
+  reg  [        `BCP_REG_ADDR_W-1:0] addr_reg;
+  reg  [        `BCP_REG_ADDR_W-1:0] addr_next;
+  reg  [        `BCP_REG_DATA_W-1:0] wdata_reg;
+  reg  [        `BCP_REG_DATA_W-1:0] wdata_next;
+  reg                                awready_reg;
+  reg                                awready_next;
+  reg                                wready_reg;
+  reg                                wready_next;
+  reg                                arready_reg;
+  reg                                arready_next;
+  reg                                bvalid_reg;
+  reg                                bvalid_next;
+  reg                                rvalid_reg;
+  reg                                rvalid_next;
+  reg  [                        1:0] resp_reg;
+  reg  [                        1:0] resp_next;
+  reg  [        `BCP_REG_DATA_W-1:0] rdata_reg;
+  reg  [        `BCP_REG_DATA_W-1:0] rdata_next;
+  reg                                reg_write_reg;
+  reg                                reg_write_next;
+  reg                                reg_read_reg;
+  reg                                reg_read_next;
+  reg  [`BCP_RB_UNITS_WITH_SIDE-1:0] sel_reg;
+  reg  [`BCP_RB_UNITS_WITH_SIDE-1:0] sel_next;
+  reg  [                        4:0] wait_reg;
+  reg  [                        4:0] wait_next;
 
   // region decode
-  wire [                  5:0] region;
-  wire [                  5:0] rx_link;
-  wire                         is_local;
-  wire                         play_region;
-  reg  [`BCP_RB_UNITS_ALL-1:0] unit_sel;
-  wire [ `BCP_AXIL_ADDR_W-1:0] byte_addr;
-  wire                         shadowed;
-  wire                         refused;
+  wire [                        5:0] region;
+  wire [                        5:0] rx_link;
+  wire                               is_local;
+  wire                               play_region;
+  reg  [`BCP_RB_UNITS_WITH_SIDE-1:0] unit_sel;
+  wire [       `BCP_AXIL_ADDR_W-1:0] byte_addr;
+  wire                               shadowed;
+  wire                               refused;
 
   assign region = addr_reg[`BCP_REG_ADDR_W-1:10];
   assign rx_link = addr_reg[9:4];
   assign is_local = (region == `BCP_REGION_CTRL);
 
-  // tower links at 0x10000, strip links at 0x20000
-  assign play_region = (region[5:4] == `BCP_REGION_PLAY) || (region[5:4] == `BCP_REGION_STRIP_PLAY);
+  // tower links at 0x10000, strip links at 0x20000, side inputs at 0x30000
+  assign play_region = (region[5:4] == `BCP_REGION_PLAY) || (region[5:4] == `BCP_REGION_STRIP_PLAY)
+      || (region[5:4] == `BCP_REGION_SIDE_PLAY);
 
   always @(*) begin
-    unit_sel = {`BCP_RB_UNITS_ALL{1'b0}};
+    unit_sel = {`BCP_RB_UNITS_WITH_SIDE{1'b0}};
     case (region)
-      `BCP_REGION_RX:        unit_sel[`BCP_RB_RX] = (rx_link < `BCP_NUM_ALL_LINKS);
+      `BCP_REGION_RX:        unit_sel[`BCP_RB_RX] = (rx_link < `BCP_NUM_RX_LINKS);
       `BCP_REGION_ALIGN:     unit_sel[`BCP_RB_ALIGN] = 1'b1;
+      `BCP_REGION_SIDE:      unit_sel[`BCP_RB_SIDE_ALIGN] = 1'b1;
       `BCP_REGION_MAP_LO:    unit_sel[`BCP_RB_MAP] = 1'b1;
       `BCP_REGION_MAP_HI:    unit_sel[`BCP_RB_MAP] = 1'b1;
       `BCP_REGION_STRIP_MAP: unit_sel[`BCP_RB_STRIP_MAP] = 1'b1;
@@ -137,7 +139,11 @@ module bcp_control_axil (
       || (region == `BCP_REGION_ENERGY)
       || ((byte_addr >= `BCP_ADDR_RO_TOWER_OFFSET) && (byte_addr <= `BCP_ADDR_RO_RESULT_SLICES))
       || (byte_addr == `BCP_ADDR_RO_JET_SLICES)
-      || (byte_addr == `BCP_ADDR_RO_FINE_SLICES);
+      || (byte_addr == `BCP_ADDR_RO_FINE_SLICES)
+      || (byte_addr == `BCP_ADDR_SIDE_ENABLE)
+      || (byte_addr == `BCP_ADDR_SIDE_DELAY)
+      || (byte_addr == `BCP_ADDR_CHIP_ID)
+      || (byte_addr == `BCP_ADDR_RO_SIDE_SLICES);
 
   assign refused = write_reg && commit_pending && shadowed;
 
@@ -149,7 +155,7 @@ module bcp_control_axil (
 
   always @(*) begin
     unit_rdata = {`BCP_REG_DATA_W{1'b0}};
-    for (unit = 0; unit < `BCP_RB_UNITS_ALL; unit = unit + 1) begin
+    for (unit = 0; unit < `BCP_RB_UNITS_WITH_SIDE; unit = unit + 1) begin
       if (sel_reg[unit]) begin
         unit_rdata = unit_rdata | s_reg_rdata[unit*`BCP_REG_DATA_W+:`BCP_REG_DATA_W];
       end
@@ -202,7 +208,7 @@ module bcp_control_axil (
           rdata_next  = (local_err || write_reg) ? {`BCP_REG_DATA_W{1'b0}} : local_rdata;
           bvalid_next = write_reg;
           rvalid_next = !write_reg;
-        end else if ((unit_sel != {`BCP_RB_UNITS_ALL{1'b0}}) && !refused) begin
+        end else if ((unit_sel != {`BCP_RB_UNITS_WITH_SIDE{1'b0}}) && !refused) begin
           state_next     = ST_WAIT;
           reg_write_next = write_reg;
           reg_read_next  = !write_reg;
@@ -224,7 +230,7 @@ module bcp_control_axil (
           rdata_next = (unit_ack && !unit_err && !write_reg) ? unit_rdata : {`BCP_REG_DATA_W{1'b0}};
           bvalid_next = write_reg;
           rvalid_next = !write_reg;
-          sel_next = {`BCP_RB_UNITS_ALL{1'b0}};
+          sel_next = {`BCP_RB_UNITS_WITH_SIDE{1'b0}};
         end else begin
           wait_next = wait_reg + 1'b1;
         end
@@ -250,7 +256,7 @@ module bcp_control_axil (
       rvalid_reg    <= 1'b0;
       reg_write_reg <= 1'b0;
       reg_read_reg  <= 1'b0;
-      sel_reg       <= {`BCP_RB_UNITS_ALL{1'b0}};
+      sel_reg       <= {`BCP_RB_UNITS_WITH_SIDE{1'b0}};
     end else begin
       state_reg     <= state_next;
       awready_reg   <= awready_next;

@@ -1,6 +1,8 @@
 `include "bcp_defines.vh"
 
-module bcp_control_play_lane (
+module bcp_control_play_lane #(
+    parameter PENDING_W = 6
+) (
     input wire clk,
     input wire rst_n,
 
@@ -8,6 +10,8 @@ module bcp_control_play_lane (
     input wire                          slot_enable,
     input wire                          slot_raw,
     input wire [      `BCP_BUNCH_W-1:0] slot_bunch,
+    input wire                          slot_drop,
+    input wire [         PENDING_W-1:0] slot_dropped,
     input wire                          record_enable,
     input wire                          discard,
     input wire [`BCP_PLAY_FRAMES_W-1:0] length,
@@ -27,7 +31,7 @@ module bcp_control_play_lane (
 );
 
   localparam SINCE_W = 4;
-  localparam PEND_W = 6;
+  localparam PEND_W = PENDING_W;
   localparam [SINCE_W-1:0] SPACING = `BCP_WORDS_PER_XING;
   localparam [`BCP_WORD_INDEX_W-1:0] LAST_WORD = `BCP_WORDS_PER_XING - 1;
   localparam [`BCP_PLAY_FRAMES_W-1:0] FRAME_SECOND = 1;
@@ -108,7 +112,8 @@ module bcp_control_play_lane (
       else if (since_reg != SPACING) since_reg <= since_reg + 1'b1;
 
       // records whose sample has the bit set and whose slot is still ahead
-      pending_reg <= pending_reg + (record_enable && !discard) - (slot_due && slot_enable);
+      pending_reg <= pending_reg + (record_enable && !discard) - (slot_due && slot_enable)
+          - slot_dropped;
 
       // at delay 0 a dropped slot is decided in its own sample cycle and never counts as
       // pending, but the sample still sets PLAY_ACTIVE for one cycle
@@ -116,7 +121,9 @@ module bcp_control_play_lane (
 
       if (kept) source_reg <= slot_enable;
 
-      if (resync_now) resync_pending_reg <= 1'b0;
+      // slots dropped by a side delay change are decided apart from the slot in hand
+      if (slot_drop && (kept ? slot_enable : source_reg)) resync_pending_reg <= 1'b1;
+      else if (resync_now) resync_pending_reg <= 1'b0;
       else if (slot_due && !kept && source_reg) resync_pending_reg <= 1'b1;
 
       if (frame_start) begin

@@ -4,9 +4,11 @@ module bcp_control_playspy (
     input wire clk,
     input wire rst_n,
 
-    input wire                    s_xing_valid,
-    input wire [`BCP_BUNCH_W-1:0] s_xing_bunch,
-    input wire [  `BCP_SEQ_W-1:0] s_xing_seq,
+    input wire                         s_xing_valid,
+    input wire [     `BCP_BUNCH_W-1:0] s_xing_bunch,
+    input wire [       `BCP_SEQ_W-1:0] s_xing_seq,
+    input wire [`BCP_SIDE_DELAY_W-1:0] s_xing_side_delay,
+    input wire                         s_xing_side_drop,
 
     input wire                  s_release,
     input wire [`BCP_SEQ_W-1:0] s_release_seq,
@@ -25,6 +27,14 @@ module bcp_control_playspy (
     input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed,
     input wire [  `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version,
 
+    input wire [     `BCP_SIDE_DELAY_W-1:0] s_side_delay,
+    input wire                              s_side_aligned_valid,
+    input wire [     `BCP_WORD_INDEX_W-1:0] s_side_aligned_index,
+    input wire [`BCP_SIDE_LINKS_DATA_W-1:0] s_side_aligned_data,
+    input wire [      `BCP_SIDE_LSTS_W-1:0] s_side_aligned_status,
+    input wire [          `BCP_BUNCH_W-1:0] s_side_aligned_bunch,
+    input wire [            `BCP_SEQ_W-1:0] s_side_aligned_seq,
+
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
     input  wire                       s_reg_write,
@@ -34,15 +44,15 @@ module bcp_control_playspy (
     output wire                       m_reg_ack,
     output wire                       m_reg_err,
 
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_select,
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_valid,
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_sof,
-    output wire [`BCP_ALL_LINKS_DATA_W-1:0] m_play_data,
-    output wire [`BCP_NUM_ALL_LINKS-1:0] m_play_resync
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_select,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_valid,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_sof,
+    output wire [`BCP_NUM_RX_LINKS*`BCP_WORD_W-1:0] m_play_data,
+    output wire [`BCP_NUM_RX_LINKS-1:0] m_play_resync
 );
 
   // spy registers at 0x100 to 0x1FF and spy buffers from 0xA000, the rest is playback, in
-  // both regions
+  // every region
   wire                       spy_space;
   wire [`BCP_REG_DATA_W-1:0] play_rdata;
   wire                       play_ack;
@@ -54,23 +64,25 @@ module bcp_control_playspy (
   assign spy_space = (s_reg_addr[13:6] == 8'd1) || (s_reg_addr[13:11] >= 3'd5);
 
   bcp_control_play u_play (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_xing_valid (s_xing_valid),
-      .s_xing_bunch (s_xing_bunch),
-      .s_reg_addr   (s_reg_addr),
-      .s_reg_wdata  (s_reg_wdata),
-      .s_reg_write  (s_reg_write),
-      .s_reg_read   (s_reg_read),
-      .s_reg_sel    (s_reg_sel && !spy_space),
-      .m_reg_rdata  (play_rdata),
-      .m_reg_ack    (play_ack),
-      .m_reg_err    (play_err),
-      .m_play_select(m_play_select),
-      .m_play_valid (m_play_valid),
-      .m_play_sof   (m_play_sof),
-      .m_play_data  (m_play_data),
-      .m_play_resync(m_play_resync)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_xing_valid     (s_xing_valid),
+      .s_xing_bunch     (s_xing_bunch),
+      .s_xing_side_delay(s_xing_side_delay),
+      .s_xing_side_drop (s_xing_side_drop),
+      .s_reg_addr       (s_reg_addr),
+      .s_reg_wdata      (s_reg_wdata),
+      .s_reg_write      (s_reg_write),
+      .s_reg_read       (s_reg_read),
+      .s_reg_sel        (s_reg_sel && !spy_space),
+      .m_reg_rdata      (play_rdata),
+      .m_reg_ack        (play_ack),
+      .m_reg_err        (play_err),
+      .m_play_select    (m_play_select),
+      .m_play_valid     (m_play_valid),
+      .m_play_sof       (m_play_sof),
+      .m_play_data      (m_play_data),
+      .m_play_resync    (m_play_resync)
   );
 
   bcp_control_spy u_spy (
@@ -93,6 +105,13 @@ module bcp_control_playspy (
       .s_strip_row_valid      (s_strip_row_valid),
       .s_strip_row_zeroed     (s_strip_row_zeroed),
       .s_strip_row_map_version(s_strip_row_map_version),
+      .s_side_delay           (s_side_delay),
+      .s_side_aligned_valid   (s_side_aligned_valid),
+      .s_side_aligned_index   (s_side_aligned_index),
+      .s_side_aligned_data    (s_side_aligned_data),
+      .s_side_aligned_status  (s_side_aligned_status),
+      .s_side_aligned_bunch   (s_side_aligned_bunch),
+      .s_side_aligned_seq     (s_side_aligned_seq),
       .s_reg_addr             (s_reg_addr),
       .s_reg_wdata            (s_reg_wdata),
       .s_reg_write            (s_reg_write),

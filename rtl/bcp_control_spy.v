@@ -25,6 +25,14 @@ module bcp_control_spy (
     input wire [`BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed,
     input wire [  `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version,
 
+    input wire [     `BCP_SIDE_DELAY_W-1:0] s_side_delay,
+    input wire                              s_side_aligned_valid,
+    input wire [     `BCP_WORD_INDEX_W-1:0] s_side_aligned_index,
+    input wire [`BCP_SIDE_LINKS_DATA_W-1:0] s_side_aligned_data,
+    input wire [      `BCP_SIDE_LSTS_W-1:0] s_side_aligned_status,
+    input wire [          `BCP_BUNCH_W-1:0] s_side_aligned_bunch,
+    input wire [            `BCP_SEQ_W-1:0] s_side_aligned_seq,
+
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
     input  wire                       s_reg_write,
@@ -35,10 +43,21 @@ module bcp_control_spy (
     output wire                       m_reg_err
 );
 
-  localparam LINKS = `BCP_NUM_ALL_LINKS;
+  localparam LINKS = `BCP_NUM_RX_LINKS;
+  localparam MAIN_LINKS = `BCP_NUM_ALL_LINKS;
+  localparam SIDE_LINKS = `BCP_NUM_SIDE_LINKS;
   localparam TOWER_LINKS = `BCP_NUM_LINKS;
   localparam LANE_W = 5;
   localparam [LANE_W-1:0] FIRST_STRIP = `BCP_FIRST_STRIP_LINK;
+  localparam [LANE_W-1:0] FIRST_SIDE = `BCP_FIRST_SIDE_LINK;
+  localparam [1:0] REGION_STRIP = `BCP_REGION_STRIP_PLAY;
+  localparam [1:0] REGION_SIDE = `BCP_REGION_SIDE_PLAY;
+
+  // stored crossings waiting for their side release, at most 56 at SIDE_DELAY 511
+  localparam WAITING = 64;
+  localparam WAITING_W = 6;
+  localparam SIDE_LEFT_W = 10;
+  localparam [SIDE_LEFT_W-1:0] SIDE_TAIL = `BCP_SIDE_RELEASE_OFFSET + `BCP_WORDS_PER_XING + 1;
   localparam DATA_W = `BCP_REG_DATA_W;
   localparam ADDR_W = `BCP_PLAY_ADDR_W;
   localparam COUNT_W = `BCP_SPY_XINGS_W;
@@ -53,6 +72,7 @@ module bcp_control_spy (
   localparam [4:0] WINDOW_FIRST = 5'd20;
   localparam [4:0] WINDOW_LAST = 5'd31;
   localparam [4:0] STRIP_WINDOW_LAST = WINDOW_FIRST + `BCP_NUM_STRIP_LINKS - 1;
+  localparam [4:0] SIDE_WINDOW_LAST = WINDOW_FIRST + `BCP_NUM_SIDE_LINKS - 1;
 
   localparam [1:0] CMD_ARM = 2'b01;
   localparam [1:0] CMD_STOP = 2'b10;
@@ -75,6 +95,7 @@ module bcp_control_spy (
   // capture path
   reg                              claim_d1_reg;
   reg                              claim_d2_reg;
+  reg                              claim_d3_reg;
   reg                              frame_claimed_reg;
   reg                              word_valid_reg;
   reg  [    `BCP_WORD_INDEX_W-1:0] word_index_reg;
@@ -98,7 +119,9 @@ module bcp_control_spy (
 
   // address decode
   wire                             request;
-  wire                             strip_region;
+  wire [                      1:0] region;
+  wire                             tower_region;
+  wire                             side_window;
   wire [                     13:0] offset;
   wire                             in_block;
   wire [                      4:0] window;
@@ -109,17 +132,21 @@ module bcp_control_spy (
   wire [               ADDR_W-1:0] buffer_addr;
   wire [                      1:0] command;
 
-  assign request      = s_reg_sel && (s_reg_write || s_reg_read);
-  assign strip_region = s_reg_addr[15];
-  assign offset       = s_reg_addr[13:0];
-  assign in_block     = (offset[13:6] == 8'd1) && !strip_region;
-  assign window       = offset[13:9];
-  assign region_first = strip_region ? FIRST_STRIP : {LANE_W{1'b0}};
-  assign region_end   = strip_region ? STRIP_WINDOW_LAST : WINDOW_LAST;
-  assign in_window    = (window >= WINDOW_FIRST) && (window <= region_end);
-  assign window_lane  = window - WINDOW_FIRST + region_first;
-  assign buffer_addr  = offset[8:1];
-  assign command      = s_reg_wdata[1:0];
+  assign request = s_reg_sel && (s_reg_write || s_reg_read);
+  assign region = s_reg_addr[15:14];
+  assign tower_region = (region != REGION_STRIP) && (region != REGION_SIDE);
+  assign side_window = (region == REGION_SIDE);
+  assign offset = s_reg_addr[13:0];
+  assign in_block = (offset[13:6] == 8'd1) && tower_region;
+  assign window = offset[13:9];
+  assign region_first = side_window ? FIRST_SIDE : (region == REGION_STRIP) ? FIRST_STRIP :
+      {LANE_W{1'b0}};
+  assign region_end = side_window ? SIDE_WINDOW_LAST : (region == REGION_STRIP) ? STRIP_WINDOW_LAST :
+      WINDOW_LAST;
+  assign in_window = (window >= WINDOW_FIRST) && (window <= region_end);
+  assign window_lane = window - WINDOW_FIRST + region_first;
+  assign buffer_addr = offset[8:1];
+  assign command = s_reg_wdata[1:0];
 
   // releases of crossings before the start crossing are not captured
   wire [`BCP_SEQ_W-1:0] seq_distance;
@@ -140,6 +167,12 @@ module bcp_control_spy (
   assign claim_now   = start_now || (running_reg && !stop_reg && s_release && (claimed_reg != crossings_reg));
   assign running_now = running_reg || start_now;
   assign busy = armed_reg || running_reg;
+
+  // side buffers are written until 14 cycles after the side release of the last crossing
+  reg  [SIDE_LEFT_W-1:0] side_left_reg;
+  wire                   side_running;
+
+  assign side_running = running_now || (side_left_reg != {SIDE_LEFT_W{1'b0}});
 
   // register access
   reg err_now;
@@ -169,7 +202,8 @@ module bcp_control_spy (
             first_bunch_reg,
             3'd0,
             stored_reg,
-            5'd0,
+            4'd0,
+            side_running,
             done_reg,
             running_now,
             armed_reg && !start_now
@@ -179,7 +213,7 @@ module bcp_control_spy (
         default: err_now = 1'b1;
       endcase
     end else if (in_window) begin
-      err_now       = s_reg_write || running_now;
+      err_now       = s_reg_write || running_now || (side_window && side_running);
       buffer_access = !err_now;
     end else begin
       err_now = 1'b1;
@@ -263,6 +297,7 @@ module bcp_control_spy (
     if (!rst_n) begin
       claim_d1_reg      <= 1'b0;
       claim_d2_reg      <= 1'b0;
+      claim_d3_reg      <= 1'b0;
       frame_claimed_reg <= 1'b0;
       word_valid_reg    <= 1'b0;
       stored_d1_reg     <= 1'b0;
@@ -270,6 +305,7 @@ module bcp_control_spy (
     end else begin
       claim_d1_reg <= claim_now;
       claim_d2_reg <= claim_d1_reg;
+      claim_d3_reg <= claim_d2_reg;
       if (s_aligned_valid && s_aligned_index == 0) frame_claimed_reg <= claim_d2_reg;
       word_valid_reg <= s_aligned_valid && ((s_aligned_index == 0) ? claim_d2_reg : frame_claimed_reg);
       stored_d1_reg <= word_valid_reg && (word_index_reg == LAST_WORD);
@@ -288,15 +324,122 @@ module bcp_control_spy (
     else if (word_valid_reg) write_ptr_reg <= write_ptr_reg + 1'b1;
   end
 
+  // side release of each stored crossing, by sequence number. A crossing whose side release
+  // was dropped is forgotten at the next side release or when the side buffers settle.
+  reg     [        `BCP_SEQ_W-1:0] waiting_seq     [0:WAITING-1];
+  reg     [           COUNT_W-1:0] waiting_slot    [0:WAITING-1];
+  reg     [`BCP_MAP_VERSION_W-1:0] waiting_map     [0:WAITING-1];
+  reg     [           WAITING-1:0] waiting_valid;
+  reg     [         WAITING_W-1:0] waiting_wr_reg;
+  reg     [         WAITING_W-1:0] waiting_map_reg;
+  reg     [           WAITING-1:0] side_match;
+  reg     [           WAITING-1:0] side_passed;
+  reg     [            ADDR_W-1:0] side_match_base;
+  reg     [`BCP_MAP_VERSION_W-1:0] side_match_map;
+  reg     [        `BCP_SEQ_W-1:0] side_distance;
+  wire                             side_first;
+  integer                          entry;
+
+  assign side_first = s_side_aligned_valid && (s_side_aligned_index == 0);
+
+  always @(*) begin
+    side_match      = {WAITING{1'b0}};
+    side_passed     = {WAITING{1'b0}};
+    side_match_base = {ADDR_W{1'b0}};
+    side_match_map  = {`BCP_MAP_VERSION_W{1'b0}};
+    for (entry = 0; entry < WAITING; entry = entry + 1) begin
+      side_distance      = s_side_aligned_seq - waiting_seq[entry];
+      side_match[entry]  = side_first && waiting_valid[entry] && (side_distance == 0);
+      side_passed[entry] = side_first && !side_distance[`BCP_SEQ_W-1];
+      if (side_match[entry]) begin
+        side_match_base = waiting_slot[entry] * `BCP_WORDS_PER_XING;
+        side_match_map  = waiting_map[entry];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_valid   <= {WAITING{1'b0}};
+      waiting_wr_reg  <= {WAITING_W{1'b0}};
+      waiting_map_reg <= {WAITING_W{1'b0}};
+      side_left_reg   <= {SIDE_LEFT_W{1'b0}};
+    end else begin
+      waiting_valid <= waiting_valid & ~side_passed;
+      if (!side_running) waiting_valid <= {WAITING{1'b0}};
+      if (claim_now) begin
+        waiting_valid[waiting_wr_reg] <= 1'b1;
+        waiting_wr_reg                <= waiting_wr_reg + 1'b1;
+      end
+      if (word_valid_reg && word_index_reg == LAST_WORD) waiting_map_reg <= waiting_map_reg + 1'b1;
+
+      // the side delay of a crossing is active from its release + 3
+      if (claim_d3_reg && (SIDE_TAIL + s_side_delay > side_left_reg)) begin
+        side_left_reg <= SIDE_TAIL + s_side_delay;
+      end else if (side_left_reg != {SIDE_LEFT_W{1'b0}}) begin
+        side_left_reg <= side_left_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (claim_now) begin
+      waiting_seq[waiting_wr_reg]  <= s_release_seq;
+      waiting_slot[waiting_wr_reg] <= claimed_reg;
+    end
+    if (word_valid_reg && word_index_reg == LAST_WORD)
+      waiting_map[waiting_map_reg] <= s_row_map_version;
+  end
+
+  // side words one cycle late, as the aligned words
+  reg                               side_frame_reg;
+  reg                               side_valid_reg;
+  reg  [     `BCP_WORD_INDEX_W-1:0] side_index_reg;
+  reg  [                ADDR_W-1:0] side_base_reg;
+  reg  [                ADDR_W-1:0] side_addr_reg;
+  reg  [`BCP_SIDE_LINKS_DATA_W-1:0] side_data_reg;
+  reg  [      `BCP_SIDE_LSTS_W-1:0] side_status_reg;
+  reg  [          `BCP_BUNCH_W-1:0] side_bunch_reg;
+  reg  [    `BCP_MAP_VERSION_W-1:0] side_map_reg;
+  reg  [       `BCP_PLAY_DEPTH-1:0] side_written_reg;
+  wire                              side_hit;
+
+  assign side_hit = |side_match;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_frame_reg   <= 1'b0;
+      side_valid_reg   <= 1'b0;
+      side_written_reg <= {`BCP_PLAY_DEPTH{1'b0}};
+    end else begin
+      if (side_first) side_frame_reg <= side_hit;
+      side_valid_reg <= s_side_aligned_valid && (side_first ? side_hit : side_frame_reg);
+      if (side_valid_reg) side_written_reg[side_addr_reg] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (side_first) begin
+      side_base_reg <= side_match_base;
+      side_map_reg  <= side_match_map;
+    end
+    side_index_reg <= s_side_aligned_index;
+    side_addr_reg <= (side_first ? side_match_base : side_base_reg)
+        + {{(ADDR_W - `BCP_WORD_INDEX_W) {1'b0}}, s_side_aligned_index};
+    side_data_reg <= s_side_aligned_data;
+    side_status_reg <= s_side_aligned_status;
+    side_bunch_reg <= s_side_aligned_bunch;
+  end
+
   // spy buffers
   wire [LINKS*`BCP_WORD_W-1:0] ram_rdata;
-  wire [            LINKS-1:0] row_zeroed;
+  wire [       MAIN_LINKS-1:0] row_zeroed;
 
   assign row_zeroed = {s_strip_row_zeroed, s_row_zeroed};
 
   genvar link;
   generate
-    for (link = 0; link < LINKS; link = link + 1) begin : g_buffer
+    for (link = 0; link < MAIN_LINKS; link = link + 1) begin : g_buffer
       reg  [       `BCP_WORD_W-1:0] write_word;
       wire [`BCP_MAP_VERSION_W-1:0] map_version;
       wire                          read_en;
@@ -334,6 +477,41 @@ module bcp_control_spy (
     end
   endgenerate
 
+  generate
+    for (link = 0; link < SIDE_LINKS; link = link + 1) begin : g_side_buffer
+      reg  [`BCP_WORD_W-1:0] write_word;
+      wire                   read_en;
+
+      always @(*) begin
+        write_word = side_data_reg[link*`BCP_WORD_W+:`BCP_WORD_W];
+        if (side_index_reg == LAST_WORD) begin
+          write_word = {
+            4'd0,
+            side_map_reg,
+            side_bunch_reg,
+            side_status_reg[link*`BCP_LST_W+:`BCP_LST_W],
+            side_data_reg[link*`BCP_WORD_W+:`BCP_CRC_W]
+          };
+        end
+      end
+
+      assign read_en = request && buffer_access && (window_lane == FIRST_SIDE + link);
+
+      bcp_ram_1p #(
+          .WIDTH (`BCP_WORD_W),
+          .DEPTH (`BCP_PLAY_DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (side_valid_reg || read_en),
+          .we   (side_valid_reg),
+          .addr (side_valid_reg ? side_addr_reg : buffer_addr),
+          .wdata(write_word),
+          .rdata(ram_rdata[(MAIN_LINKS+link)*`BCP_WORD_W+:`BCP_WORD_W])
+      );
+    end
+  endgenerate
+
   // register bus answer
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -347,11 +525,12 @@ module bcp_control_spy (
 
   always @(posedge clk) begin
     if (request) begin
-      err_reg            <= err_now;
-      rdata_reg          <= rdata_now;
-      buffer_high_reg    <= offset[0];
-      buffer_link_reg    <= window_lane;
-      buffer_written_reg <= ({1'b0, buffer_addr} < high_water_reg);
+      err_reg <= err_now;
+      rdata_reg <= rdata_now;
+      buffer_high_reg <= offset[0];
+      buffer_link_reg <= window_lane;
+      buffer_written_reg <= side_window ? side_written_reg[buffer_addr] :
+          ({1'b0, buffer_addr} < high_water_reg);
     end
   end
 
@@ -374,11 +553,11 @@ module bcp_control_spy (
       rdata_reg;
 
   // the rows' other fields are not captured, and the aligner's ZEROED bit is always clear
-  wire             unused_row;
-  reg  [LINKS-1:0] word_status_zeroed;
+  wire                  unused_row;
+  reg  [MAIN_LINKS-1:0] word_status_zeroed;
 
   always @(*) begin
-    for (index = 0; index < LINKS; index = index + 1) begin
+    for (index = 0; index < MAIN_LINKS; index = index + 1) begin
       word_status_zeroed[index] = word_status_reg[index*`BCP_LST_W+`BCP_LST_ZEROED];
     end
   end
@@ -386,10 +565,5 @@ module bcp_control_spy (
   assign unused_row = &{
     1'b0, s_row_valid, s_strip_row_valid, seq_distance[`BCP_SEQ_W-2:0], word_status_zeroed
   };
-
-  // the region bits were decoded by the slave
-  wire unused_region;
-
-  assign unused_region = &{1'b0, s_reg_addr[14]};
 
 endmodule

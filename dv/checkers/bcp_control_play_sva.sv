@@ -12,7 +12,7 @@ module bcp_control_play_lane_sva (
     input logic       read_busy_reg,
     input logic       reg_en,
     input logic       play_read,
-    input logic [5:0] pending_reg,
+    input logic [6:0] pending_reg,
     input logic       active,
     input logic       m_select,
     input logic       m_valid,
@@ -70,7 +70,7 @@ module bcp_control_play_lane_sva (
                    slot_due && slot_enable |-> pending_reg != 0 || record_enable);
 
   a_pending_over :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_reg != 6'h3F);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_reg != 7'h7F);
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_select && !m_valid && !m_resync && !active);
@@ -86,26 +86,26 @@ module bcp_control_play_sva #(
     input logic clk,
     input logic rst_n,
 
-    input logic                          s_reg_sel,
-    input logic                          s_reg_write,
-    input logic                          s_reg_read,
-    input logic                          m_reg_ack,
-    input logic                          m_reg_err,
-    input logic [   `BCP_REG_DATA_W-1:0] m_reg_rdata,
-    input logic [   $clog2(RECORDS)-1:0] record_wr_reg,
-    input logic                          s_xing_valid,
-    input logic [`BCP_NUM_ALL_LINKS-1:0] slot_due,
-    input logic [   $clog2(RECORDS)-1:0] record_rd_reg[0:`BCP_NUM_ALL_LINKS-1],
-    input logic [                   9:0] record_time  [           0:RECORDS-1],
-    input logic [                   9:0] now_reg,
-    input logic [ `BCP_PLAY_DELAY_W-1:0] delay_reg    [0:`BCP_NUM_ALL_LINKS-1],
-    input logic [`BCP_NUM_ALL_LINKS-1:0] enable_reg,
-    input logic [`BCP_NUM_ALL_LINKS-1:0] raw_reg,
-    input logic [`BCP_NUM_ALL_LINKS-1:0] lane_reg_en,
-    input logic [`BCP_NUM_ALL_LINKS-1:0] length_write,
-    input logic [`BCP_NUM_ALL_LINKS-1:0] delay_write,
-    input logic                          strip_region,
-    input logic                          request
+    input logic                         s_reg_sel,
+    input logic                         s_reg_write,
+    input logic                         s_reg_read,
+    input logic                         m_reg_ack,
+    input logic                         m_reg_err,
+    input logic [  `BCP_REG_DATA_W-1:0] m_reg_rdata,
+    input logic [  $clog2(RECORDS)-1:0] record_wr_reg,
+    input logic                         s_xing_valid,
+    input logic [`BCP_NUM_RX_LINKS-1:0] slot_due,
+    input logic [  $clog2(RECORDS)-1:0] record_rd_reg[0:`BCP_NUM_ALL_LINKS-1],
+    input logic [                  9:0] record_time  [           0:RECORDS-1],
+    input logic [                  9:0] now_reg,
+    input logic [`BCP_PLAY_DELAY_W-1:0] delay_reg    [ 0:`BCP_NUM_RX_LINKS-1],
+    input logic [`BCP_NUM_RX_LINKS-1:0] enable_reg,
+    input logic [`BCP_NUM_RX_LINKS-1:0] raw_reg,
+    input logic [`BCP_NUM_RX_LINKS-1:0] lane_reg_en,
+    input logic [`BCP_NUM_RX_LINKS-1:0] length_write,
+    input logic [`BCP_NUM_RX_LINKS-1:0] delay_write,
+    input logic [                  1:0] region,
+    input logic                         request
 );
 
   // the unit answers every request in the next cycle, and only then
@@ -121,18 +121,32 @@ module bcp_control_play_sva #(
   a_quiet_rdata :
   assert property (@(posedge clk) disable iff (!rst_n) !m_reg_ack |-> m_reg_rdata == 0 && !m_reg_err);
 
-  // the strip region reaches lanes 12 to 21 only and has no common registers
-  localparam logic [`BCP_NUM_ALL_LINKS-1:0] STRIP_LANES = {
-    {`BCP_NUM_STRIP_LINKS{1'b1}}, {`BCP_NUM_LINKS{1'b0}}
+  // the strip region reaches lanes 12 to 21 only, the side region lanes 22 and 23, and
+  // neither has common registers
+  localparam logic [`BCP_NUM_RX_LINKS-1:0] STRIP_LANES = {
+    2'b00, {`BCP_NUM_STRIP_LINKS{1'b1}}, {`BCP_NUM_LINKS{1'b0}}
   };
+  localparam logic [`BCP_NUM_RX_LINKS-1:0] SIDE_LANES = {2'b11, {`BCP_NUM_ALL_LINKS{1'b0}}};
+  localparam logic [`BCP_NUM_RX_LINKS-1:0] TOWER_LANES = ~(STRIP_LANES | SIDE_LANES);
+
+  logic strip_region;
+  logic side_region;
+
+  assign strip_region = (region == 2'b10);
+  assign side_region  = (region == 2'b11);
 
   a_strip_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
                    request && strip_region |-> ((lane_reg_en | length_write | delay_write) & ~STRIP_LANES) == 0);
 
+  a_side_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request && side_region |-> ((lane_reg_en | length_write | delay_write) & ~SIDE_LANES) == 0);
+
   a_tower_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   request && !strip_region |-> ((lane_reg_en | length_write | delay_write) & STRIP_LANES) == 0);
+                   request && !strip_region && !side_region
+                   |-> ((lane_reg_en | length_write | delay_write) & ~TOWER_LANES) == 0);
 
   a_one_lane :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -142,7 +156,7 @@ module bcp_control_play_sva #(
   ));
 
   a_strip_no_common :
-  assert property (@(posedge clk) disable iff (!rst_n) request && strip_region |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) request && (strip_region || side_region) |=> $stable(
       enable_reg
   ) && $stable(
       raw_reg
@@ -150,6 +164,9 @@ module bcp_control_play_sva #(
 
   c_strip_lane :
   cover property (@(posedge clk) disable iff (!rst_n) request && strip_region && lane_reg_en != 0);
+
+  c_side_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) request && side_region && lane_reg_en != 0);
 
   // no link falls a whole queue behind, and no record is passed over
   genvar link;
@@ -189,10 +206,19 @@ module bcp_control_spy_sva (
     input logic       request,
     input logic       buffer_access,
     input logic [4:0] window_lane,
-    input logic       strip_region,
+    input logic [1:0] region,
+    input logic       side_running,
+    input logic       side_valid_reg,
     input logic       s_reg_write,
     input logic       done_reg
 );
+
+  logic strip_region;
+  logic side_region;
+
+  assign strip_region = (region == 2'b10);
+  assign side_region  = (region == 2'b11);
+
 
   // spy words are written only while running, and reads are refused then
   a_write_running :
@@ -201,11 +227,21 @@ module bcp_control_spy_sva (
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(word_valid_reg && request && buffer_access));
 
-  // a strip window reads lanes 12 to 21, a tower window lanes 0 to 11
+  // a strip window reads lanes 12 to 21, a side window lanes 22 and 23, a tower window
+  // lanes 0 to 11
   a_read_lane :
   assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> window_lane <
-  `BCP_NUM_ALL_LINKS
-  && (window_lane >= `BCP_FIRST_STRIP_LINK) == strip_region);
+  `BCP_NUM_RX_LINKS
+  && (window_lane >= `BCP_FIRST_SIDE_LINK) == side_region &&
+      (window_lane >= `BCP_FIRST_STRIP_LINK && window_lane < `BCP_FIRST_SIDE_LINK) == strip_region);
+
+  // side words are written only while the side buffers are busy, and never read then
+  a_side_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid_reg |-> side_running);
+
+  a_side_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(side_valid_reg && request && buffer_access && side_region));
 
   a_no_buffer_write :
   assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> !s_reg_write);

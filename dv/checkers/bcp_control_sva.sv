@@ -20,12 +20,12 @@ module bcp_control_sva (
 
     input logic s_timing_valid,
 
-    input logic [`BCP_REG_ADDR_W-1:0] m_reg_addr,
-    input logic [`BCP_REG_DATA_W-1:0] m_reg_wdata,
-    input logic                       m_reg_write,
-    input logic                       m_reg_read,
-    input logic [  `BCP_RB_UNITS-1:0] m_reg_sel,
-    input logic [  `BCP_RB_UNITS-1:0] s_reg_ack,
+    input logic [        `BCP_REG_ADDR_W-1:0] m_reg_addr,
+    input logic [        `BCP_REG_DATA_W-1:0] m_reg_wdata,
+    input logic                               m_reg_write,
+    input logic                               m_reg_read,
+    input logic [`BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel,
+    input logic [`BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack,
 
     input logic                    m_xing_valid,
     input logic [`BCP_BUNCH_W-1:0] m_xing_bunch,
@@ -34,37 +34,40 @@ module bcp_control_sva (
     input logic                    m_commit_armed,
     input logic                    m_commit_pending,
 
-    input logic [`BCP_NUM_ALL_LINKS-1:0] m_link_resync,
-    input logic                          s_readout_margin_short,
-    input logic                          bcr_moved,
-    input logic                          bcr_error,
-    input logic [                   7:0] s_align_latency,
-    input logic [                   7:0] latency_reg,
-    input logic                          released_recent,
-    input logic                          recovery_on_reg,
-    input logic                          recovery_short_reg,
-    input logic [                   7:0] recovery_age_reg,
-    input logic                          recovery_fire,
+    input logic [`BCP_NUM_RX_LINKS-1:0] m_link_resync,
+    input logic                         m_bcr_recover,
+    input logic                         s_readout_margin_short,
+    input logic                         bcr_moved,
+    input logic                         bcr_error,
+    input logic [                  7:0] s_align_latency,
+    input logic [                  7:0] latency_reg,
+    input logic                         released_recent,
+    input logic                         recovery_on_reg,
+    input logic                         recovery_short_reg,
+    input logic [                  7:0] recovery_age_reg,
+    input logic                         recovery_fire,
 
     input logic [31:0] error_status_reg,
     input logic [31:0] irq_enable_reg,
     input logic        irq,
 
-    input logic [  `BCP_NUM_ALL_LINKS-1:0] s_rx_error,
+    input logic [   `BCP_NUM_RX_LINKS-1:0] s_rx_error,
     input logic [  `BCP_NUM_ALL_LINKS-1:0] s_align_error,
     input logic [`BCP_NUM_STRIP_LINKS-1:0] s_strip_enable,
-    input logic [`BCP_NUM_STRIP_LINKS-1:0] strip_error_status_reg,
-    input logic [`BCP_NUM_STRIP_LINKS-1:0] strip_irq_enable_reg
+    input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_enable,
+    input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_error,
+    input logic [                    11:0] strip_error_status_reg,
+    input logic [                    11:0] strip_irq_enable_reg
 );
 
-  logic                            unit_answer;
-  logic [`BCP_NUM_STRIP_LINKS-1:0] strip_raw;
-  logic [`BCP_NUM_STRIP_LINKS-1:0] strip_fault;
+  logic        unit_answer;
+  logic [11:0] strip_raw;
+  logic [11:0] strip_fault;
 
   assign unit_answer = |(s_reg_ack & m_reg_sel);
-  assign strip_raw = s_rx_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS]
-      | s_align_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS];
-  assign strip_fault = strip_raw & s_strip_enable;
+  assign strip_raw = s_rx_error[`BCP_FIRST_STRIP_LINK+:12]
+      | {s_side_error, s_align_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS]};
+  assign strip_fault = strip_raw & {s_side_enable, s_strip_enable};
 
   // quiet in reset
   a_reset_handshake :
@@ -235,7 +238,11 @@ module bcp_control_sva (
 
   a_recovery_fire :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && recovery_fire |=> m_link_resync == '1);
+                   rst_n && recovery_fire |=> m_link_resync[`BCP_NUM_ALL_LINKS-1:0] == '1);
+
+  // the side aligner gets the recovery pulse in the closing cycle of every moved bcr
+  a_bcr_recover :
+  assert property (@(posedge clk) disable iff (!rst_n) m_bcr_recover == bcr_moved);
 
   a_recovery_count :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -45,7 +45,7 @@ int main(void)
     check("last PLAY_BUF_HI", bcp_play_buf_reg(11, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET), 0x19FFCu);
     check("first SPY_BUF_LO", bcp_spy_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x1A000u);
     check("last SPY_BUF_HI", bcp_spy_buf_reg(11, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET), 0x1FFFCu);
-    check("VERSION reset", BCP_VERSION_RESET, 0x00010300u);
+    check("VERSION reset", BCP_VERSION_RESET, 0x00010400u);
     check("first PU_TABLE", bcp_pu_table_reg(0, 0), 0x07000u);
     check("PU_TABLE of layer 1 bin 24", bcp_pu_table_reg(1, 24), 0x070E0u);
     check("PU_TABLE fields", bcp_pu_table_value(1023u, 255u, 255u), 0x03FFFFFFu);

@@ -572,10 +572,10 @@ module tb;
   logic [              `BCP_REG_DATA_W-1:0] m_reg_wdata;
   logic                                     m_reg_write;
   logic                                     m_reg_read;
-  logic [                `BCP_RB_UNITS-1:0] m_reg_sel;
-  logic [`BCP_RB_UNITS*`BCP_REG_DATA_W-1:0] s_reg_rdata;
-  logic [                `BCP_RB_UNITS-1:0] s_reg_ack;
-  logic [                `BCP_RB_UNITS-1:0] s_reg_err;
+  logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel;
+  logic [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] s_reg_rdata;
+  logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack;
+  logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err;
   logic                                     m_xing_valid;
   logic [                 `BCP_BUNCH_W-1:0] m_xing_bunch;
   logic [                   `BCP_SEQ_W-1:0] m_xing_seq;
@@ -583,12 +583,19 @@ module tb;
   logic [                 `BCP_EVENT_W-1:0] m_xing_event;
   logic                                     m_xing_commit;
   logic                                     m_timing_resync;
-  logic [           `BCP_NUM_ALL_LINKS-1:0] m_link_resync;
+  logic [            `BCP_NUM_RX_LINKS-1:0] m_link_resync;
+  logic                                     m_bcr_recover;
+  logic                                     m_commit_side_change;
   logic                                     m_commit_armed;
   logic                                     m_commit_pending;
   logic                                     s_commit_done;
   logic [               `BCP_NUM_LINKS-1:0] s_rx_locked;
-  logic [           `BCP_NUM_ALL_LINKS-1:0] s_rx_error;
+  logic [            `BCP_NUM_RX_LINKS-1:0] s_rx_error;
+  logic [          `BCP_NUM_SIDE_LINKS-1:0] s_side_enable;
+  logic [          `BCP_NUM_SIDE_LINKS-1:0] s_side_error;
+  logic                                     s_side_delay_change;
+  logic                                     s_side_commit_done;
+  logic                                     s_readout_side_too_many;
   logic [           `BCP_NUM_ALL_LINKS-1:0] s_align_error;
   logic [         `BCP_NUM_STRIP_LINKS-1:0] s_strip_enable;
   logic [                              7:0] s_align_latency;
@@ -639,8 +646,10 @@ module tb;
       .m_xing_commit          (m_xing_commit),
       .m_timing_resync        (m_timing_resync),
       .m_link_resync          (m_link_resync),
+      .m_bcr_recover          (m_bcr_recover),
       .m_commit_armed         (m_commit_armed),
       .m_commit_pending       (m_commit_pending),
+      .m_commit_side_change   (m_commit_side_change),
       .s_commit_done          (s_commit_done),
       .s_rx_locked            (s_rx_locked),
       .s_rx_error             (s_rx_error),
@@ -668,7 +677,20 @@ module tb;
       .s_row_map_version      ('0),
       .s_strip_row_valid      (1'b0),
       .s_strip_row_zeroed     ('0),
-      .s_strip_row_map_version('0)
+      .s_strip_row_map_version('0),
+      .s_side_release         (1'b0),
+      .s_side_delay           ('0),
+      .s_side_enable          (s_side_enable),
+      .s_side_delay_change    (s_side_delay_change),
+      .s_side_commit_done     (s_side_commit_done),
+      .s_side_aligned_valid   (1'b0),
+      .s_side_aligned_index   ('0),
+      .s_side_aligned_data    ('0),
+      .s_side_aligned_status  ('0),
+      .s_side_aligned_bunch   ('0),
+      .s_side_aligned_seq     ('0),
+      .s_side_error           (s_side_error),
+      .s_readout_side_too_many(s_readout_side_too_many)
   );
 
   // answers of the playback and spy regions after reset, before any write to them; a read
@@ -778,8 +800,8 @@ module tb;
   longint                            unit_ack_cycle;
   bit       [                  31:0] unit_memory        [bit [21:0]];
   int                                last_unit;
-  bit       [     `BCP_RB_UNITS-1:0] last_sel;
-  bit       [`BCP_NUM_ALL_LINKS-1:0] resync_seen;
+  bit       [`BCP_RB_UNITS_WITH_SIDE-1:0] last_sel;
+  bit       [     `BCP_NUM_RX_LINKS-1:0] resync_seen;
   longint                            commit_done_cycle;
 
   // stand-in for the aligner's schedule: crossings are released at P0 + L at least ten cycles
@@ -1106,7 +1128,7 @@ module tb;
         end else begin
           request  = requests.pop_front();
           last_sel = m_reg_sel;
-          if (m_reg_sel != (`BCP_RB_UNITS'(1) << request.unit) || m_reg_addr != request.addr
+          if (m_reg_sel != (`BCP_RB_UNITS_WITH_SIDE'(1) << request.unit) || m_reg_addr != request.addr
               || m_reg_write != request.write || (request.write && m_reg_wdata != request.wdata)) begin
             $error(
                 "cycle %0d: request sel %b addr %04h write %0b data %08h, expected unit %0d addr %04h write %0b data %08h",
@@ -1149,7 +1171,7 @@ module tb;
           answers.push_back(answer);
         end
       end else if (unit_busy) begin
-        if (m_reg_sel != (`BCP_RB_UNITS'(1) << unit_index) || m_reg_addr != unit_addr
+        if (m_reg_sel != (`BCP_RB_UNITS_WITH_SIDE'(1) << unit_index) || m_reg_addr != unit_addr
             || (unit_write && m_reg_wdata != unit_wdata)) begin
           $error("cycle %0d: request to unit %0d changed before its answer (sel %b addr %04h)",
                  cycle, unit_index, m_reg_sel, m_reg_addr);
@@ -1170,10 +1192,10 @@ module tb;
         if (unit_silent && cycle == unit_request_cycle + 16) unit_busy = 0;
       end
       if (unit_busy && !unit_silent && cycle + 1 == unit_ack_cycle) begin
-        s_reg_ack <= `BCP_RB_UNITS'(1) << unit_index;
-        s_reg_err <= unit_fail ? `BCP_RB_UNITS'(1) << unit_index : `BCP_RB_UNITS'(0);
+        s_reg_ack <= `BCP_RB_UNITS_WITH_SIDE'(1) << unit_index;
+        s_reg_err <= unit_fail ? `BCP_RB_UNITS_WITH_SIDE'(1) << unit_index : `BCP_RB_UNITS_WITH_SIDE'(0);
         s_reg_rdata <= (unit_write || unit_fail) ? '0 :
-            (`BCP_RB_UNITS * `BCP_REG_DATA_W)'(unit_data) << (32 * unit_index);
+            (`BCP_RB_UNITS_WITH_SIDE * `BCP_REG_DATA_W)'(unit_data) << (32 * unit_index);
       end else begin
         s_reg_ack   <= '0;
         s_reg_err   <= '0;
@@ -2469,7 +2491,7 @@ module tb;
     foreach (routes[i]) begin
       for (int write = 0; write < 2; write++) begin
         check_route(routes[i], write);
-        if (routes[i].unit == `BCP_RB_STRIP_MAP && last_sel != `BCP_RB_UNITS'(9'h100)) begin
+        if (routes[i].unit == `BCP_RB_STRIP_MAP && last_sel != `BCP_RB_UNITS_WITH_SIDE'(9'h100)) begin
           $error("%s of %05h raised select %b, expected bit 8 only", write ? "write" : "read",
                  routes[i].addr, last_sel);
           mismatches++;
@@ -2545,7 +2567,7 @@ module tb;
     foreach (routes[i]) begin
       for (int write = 0; write < 2; write++) begin
         check_route(routes[i], write);
-        if (routes[i].unit == `BCP_RB_PILEUP && last_sel != `BCP_RB_UNITS'(10'h200)) begin
+        if (routes[i].unit == `BCP_RB_PILEUP && last_sel != `BCP_RB_UNITS_WITH_SIDE'(10'h200)) begin
           $error("%s of %05h raised select %b, expected bit 9 only", write ? "write" : "read",
                  routes[i].addr, last_sel);
           mismatches++;
@@ -2687,6 +2709,11 @@ module tb;
     s_readout_margin_short = 0;
     s_align_latency = 40;
     s_strip_enable = 0;
+    s_side_enable = 0;
+    s_side_error = 0;
+    s_side_delay_change = 0;
+    s_side_commit_done = 0;
+    s_readout_side_too_many = 0;
     s_release = 0;
     s_release_seq = 0;
     s_reg_ack = 0;

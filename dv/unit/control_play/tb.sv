@@ -64,7 +64,7 @@ module tb;
   logic [        `BCP_REG_DATA_W-1:0] m_reg_wdata;
   logic                               m_reg_write;
   logic                               m_reg_read;
-  logic [          `BCP_RB_UNITS-1:0] m_reg_sel;
+  logic [`BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel;
   logic                               m_xing_valid;
   logic [           `BCP_BUNCH_W-1:0] m_xing_bunch;
   logic [             `BCP_SEQ_W-1:0] m_xing_seq;
@@ -72,14 +72,14 @@ module tb;
   logic [           `BCP_EVENT_W-1:0] m_xing_event;
   logic                               m_xing_commit;
   logic                               m_timing_resync;
-  logic [     `BCP_NUM_ALL_LINKS-1:0] m_link_resync;
+  logic [      `BCP_NUM_RX_LINKS-1:0] m_link_resync;
   logic                               m_commit_armed;
   logic                               m_commit_pending;
   logic                               irq;
-  logic [     `BCP_NUM_ALL_LINKS-1:0] m_play_select;
-  logic [     `BCP_NUM_ALL_LINKS-1:0] m_play_valid;
-  logic [     `BCP_NUM_ALL_LINKS-1:0] m_play_sof;
-  logic [  `BCP_ALL_LINKS_DATA_W-1:0] m_play_data;
+  logic [      `BCP_NUM_RX_LINKS-1:0] m_play_select;
+  logic [      `BCP_NUM_RX_LINKS-1:0] m_play_valid;
+  logic [      `BCP_NUM_RX_LINKS-1:0] m_play_sof;
+  logic [`BCP_NUM_RX_LINKS*`BCP_WORD_W-1:0] m_play_data;
   logic                               s_release;
   logic [             `BCP_SEQ_W-1:0] s_release_seq;
   logic                               s_aligned_valid;
@@ -94,6 +94,18 @@ module tb;
   logic                               s_strip_row_valid;
   logic [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed;
   logic [     `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version;
+  logic [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] s_reg_rdata;
+  logic [`BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack;
+  logic [`BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err;
+  logic [      `BCP_SIDE_DELAY_W-1:0] s_side_delay;
+  logic                               s_side_aligned_valid;
+  logic [      `BCP_WORD_INDEX_W-1:0] s_side_aligned_index;
+  logic [ `BCP_SIDE_LINKS_DATA_W-1:0] s_side_aligned_data;
+  logic [       `BCP_SIDE_LSTS_W-1:0] s_side_aligned_status;
+  logic [           `BCP_BUNCH_W-1:0] s_side_aligned_bunch;
+  logic [             `BCP_SEQ_W-1:0] s_side_aligned_seq;
+  logic                               m_bcr_recover;
+  logic                               m_commit_side_change;
 
   bcp_control dut (
       .clk                    (clk),
@@ -124,9 +136,9 @@ module tb;
       .m_reg_write            (m_reg_write),
       .m_reg_read             (m_reg_read),
       .m_reg_sel              (m_reg_sel),
-      .s_reg_rdata            ('0),
-      .s_reg_ack              ('0),
-      .s_reg_err              ('0),
+      .s_reg_rdata            (s_reg_rdata),
+      .s_reg_ack              (s_reg_ack),
+      .s_reg_err              (s_reg_err),
       .m_xing_valid           (m_xing_valid),
       .m_xing_bunch           (m_xing_bunch),
       .m_xing_seq             (m_xing_seq),
@@ -163,8 +175,33 @@ module tb;
       .s_row_map_version      (s_row_map_version),
       .s_strip_row_valid      (s_strip_row_valid),
       .s_strip_row_zeroed     (s_strip_row_zeroed),
-      .s_strip_row_map_version(s_strip_row_map_version)
+      .s_strip_row_map_version(s_strip_row_map_version),
+      .m_bcr_recover          (m_bcr_recover),
+      .m_commit_side_change   (m_commit_side_change),
+      .s_side_release         (1'b0),
+      .s_side_delay           (s_side_delay),
+      .s_side_enable          ('0),
+      .s_side_delay_change    (1'b0),
+      .s_side_commit_done     (1'b0),
+      .s_side_aligned_valid   (s_side_aligned_valid),
+      .s_side_aligned_index   (s_side_aligned_index),
+      .s_side_aligned_data    (s_side_aligned_data),
+      .s_side_aligned_status  (s_side_aligned_status),
+      .s_side_aligned_bunch   (s_side_aligned_bunch),
+      .s_side_aligned_seq     (s_side_aligned_seq),
+      .s_side_error           ('0),
+      .s_readout_side_too_many(1'b0)
   );
+
+  // the side aligner's registers: every request answered OKAY in the next cycle
+  always @(posedge clk) begin
+    s_reg_rdata <= '0;
+    s_reg_err   <= '0;
+    s_reg_ack   <= '0;
+    if (rst_n && (m_reg_write || m_reg_read) && m_reg_sel[`BCP_RB_SIDE_ALIGN]) begin
+      s_reg_ack[`BCP_RB_SIDE_ALIGN] <= 1'b1;
+    end
+  end
 
   // bench state
   tb_rng  bus_rng;
@@ -1739,6 +1776,13 @@ module tb;
     s_strip_row_valid = 0;
     s_strip_row_zeroed = 0;
     s_strip_row_map_version = 0;
+    s_side_delay = 0;
+    s_side_aligned_valid = 0;
+    s_side_aligned_index = 0;
+    s_side_aligned_data = 0;
+    s_side_aligned_status = 0;
+    s_side_aligned_bunch = 0;
+    s_side_aligned_seq = 0;
     strip_disabled = 0;
     model_reset();
     wait_cycles(4);
