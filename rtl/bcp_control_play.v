@@ -292,7 +292,7 @@ module bcp_control_play #(
       wire                    lane_raw;
       wire [`BCP_BUNCH_W-1:0] lane_bunch;
       wire [   PENDING_W-1:0] lane_dropped;
-      wire                    lane_drop;
+      wire                    lane_resync;
 
       if (link < MAIN_LINKS) begin : g_main
         wire                    queued;
@@ -347,17 +347,19 @@ module bcp_control_play #(
         assign lane_raw     = due_reg ? due_raw_reg : raw_reg[link];
         assign lane_bunch   = due_reg ? due_bunch_reg : s_xing_bunch;
         assign lane_dropped = {PENDING_W{1'b0}};
-        assign lane_drop    = 1'b0;
+        assign lane_resync  = 1'b0;
       end else begin : g_side
         reg     [      TIME_W-1:0] queue_due      [0:SIDE_DEPTH-1];
         reg     [`BCP_BUNCH_W-1:0] queue_bunch    [0:SIDE_DEPTH-1];
         reg     [  SIDE_DEPTH-1:0] queue_enable;
         reg     [  SIDE_DEPTH-1:0] queue_raw;
+        reg     [  SIDE_DEPTH-1:0] queue_resync;
         reg     [  SIDE_PTR_W-1:0] head_reg;
         reg     [  SIDE_PTR_W-1:0] tail_reg;
         reg                        due_reg;
         reg                        due_enable_reg;
         reg                        due_raw_reg;
+        reg                        due_resync_reg;
         reg     [`BCP_BUNCH_W-1:0] due_bunch_reg;
         wire    [  SIDE_PTR_W-1:0] head_next;
         wire    [  SIDE_PTR_W-1:0] count_next;
@@ -376,7 +378,8 @@ module bcp_control_play #(
             + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_xing_side_delay};
 
         // a new side delay drops the pending slots closer than ten cycles to the new sample's
-        // slot. Slots are queued in time order, so the dropped ones are the newest.
+        // slot. Slots are queued in time order, so the dropped ones are the newest, and the
+        // new sample's slot resyncs a playing link as after any dropped slot.
         always @(*) begin
           drop         = {SIDE_DEPTH{1'b0}};
           drop_count   = {SIDE_PTR_W{1'b0}};
@@ -421,10 +424,12 @@ module bcp_control_play #(
             queue_bunch[tail_kept]  <= s_xing_bunch;
             queue_enable[tail_kept] <= enable_reg[link];
             queue_raw[tail_kept]    <= raw_reg[link];
+            queue_resync[tail_kept] <= (drop_count != {SIDE_PTR_W{1'b0}});
           end
           if (due_next) begin
             due_enable_reg <= queue_enable[head_next];
             due_raw_reg    <= queue_raw[head_next];
+            due_resync_reg <= queue_resync[head_next];
             due_bunch_reg  <= queue_bunch[head_next];
           end
         end
@@ -433,7 +438,7 @@ module bcp_control_play #(
         assign lane_raw     = due_raw_reg;
         assign lane_bunch   = due_bunch_reg;
         assign lane_dropped = drop_enabled;
-        assign lane_drop    = drop_count != {SIDE_PTR_W{1'b0}};
+        assign lane_resync  = due_resync_reg;
       end
 
       bcp_control_play_lane #(
@@ -445,7 +450,7 @@ module bcp_control_play #(
           .slot_enable  (lane_enable),
           .slot_raw     (lane_raw),
           .slot_bunch   (lane_bunch),
-          .slot_drop    (lane_drop),
+          .slot_resync  (lane_resync),
           .slot_dropped (lane_dropped),
           .record_enable(s_xing_valid && enable_reg[link]),
           .discard      (delay_write[link]),

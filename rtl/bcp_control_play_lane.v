@@ -10,7 +10,7 @@ module bcp_control_play_lane #(
     input wire                          slot_enable,
     input wire                          slot_raw,
     input wire [      `BCP_BUNCH_W-1:0] slot_bunch,
-    input wire                          slot_drop,
+    input wire                          slot_resync,
     input wire [         PENDING_W-1:0] slot_dropped,
     input wire                          record_enable,
     input wire                          discard,
@@ -86,7 +86,7 @@ module bcp_control_play_lane #(
   assign kept        = slot_due && (since_reg >= SPACING);
   assign switch_now  = kept && (slot_enable != source_reg);
   assign frame_start = kept && slot_enable;
-  assign resync_now  = switch_now || (frame_start && resync_pending_reg);
+  assign resync_now  = switch_now || (frame_start && (resync_pending_reg || slot_resync));
   assign frame_base  = source_reg ? base_reg : {`BCP_PLAY_ADDR_W{1'b0}};
   assign frame_last  = source_reg ? (frame_reg == length - 1'b1) : (length == 1);
 
@@ -121,9 +121,7 @@ module bcp_control_play_lane #(
 
       if (kept) source_reg <= slot_enable;
 
-      // slots dropped by a side delay change are decided apart from the slot in hand
-      if (slot_drop && (kept ? slot_enable : source_reg)) resync_pending_reg <= 1'b1;
-      else if (resync_now) resync_pending_reg <= 1'b0;
+      if (resync_now) resync_pending_reg <= 1'b0;
       else if (slot_due && !kept && source_reg) resync_pending_reg <= 1'b1;
 
       if (frame_start) begin

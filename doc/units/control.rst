@@ -7,8 +7,8 @@ timing, the commit scheduler, test-pattern playback and spy capture.
 ``bcp_control_timing`` keeps the local phase and issues the crossing records,
 ``bcp_control_play`` and ``bcp_control_spy`` hold the playback and spy
 buffers, and ``bcp_control`` itself holds the control registers, the commit
-state and the error summary. The 44 buffers, a playback and a spy buffer for
-each of the 22 links, are the only memories of the unit.
+state and the error summary. The 48 buffers, a playback and a spy buffer for
+each of the 24 links, are the only memories of the unit.
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -39,9 +39,12 @@ at its end. The response follows in the next cycle and is held until
      - unlisted offsets answer SLVERR
    * - 0x01000 to 0x01FFF
      - receivers (``reg_sel`` bit 0)
-     - SLVERR without a request when bits 11:6 are 22 or more
+     - SLVERR without a request when bits 11:6 are 24 or more
    * - 0x02000 to 0x02FFF
      - aligner (bit 1)
+     -
+   * - 0x03000 to 0x03FFF
+     - side aligner (bit 11)
      -
    * - 0x04000 to 0x05FFF
      - mapper (bit 2)
@@ -73,6 +76,9 @@ at its end. The response follows in the next cycle and is held until
    * - 0x20000 to 0x2FFFF
      - strip link playback and spy (select 10, inside control)
      - the offsets of 0x10000 for strip link j in place of link i
+   * - 0x30000 to 0x3FFFF
+     - side input playback and spy (select 10, inside control)
+     - the offsets of 0x20000 for side input k in place of strip link j
    * - anything else
      - none
      - SLVERR without a request
@@ -81,8 +87,9 @@ While a commit is pending, a write to a shadowed address is refused with
 SLVERR and no request is made. The shadowed addresses are 0x02000,
 0x02004 and 0x02010, 0x04000 to 0x048FC, 0x05000 to 0x05034, 0x06000 to
 0x0627C, all of 0x07000 to 0x07FFF, all of 0x08000 to 0x09FFF, 0x0A000 to
-0x0A00C, 0x0A014 and 0x0A018, and all of 0x0C000 to 0x0CFFF and 0x0E000 to
-0x0EFFF. Reads of these addresses are always forwarded.
+0x0A00C, 0x0A014, 0x0A018 and 0x0A01C, 0x03000 to 0x03008, and all of
+0x0C000 to 0x0CFFF and 0x0E000 to 0x0EFFF. Reads of these addresses are
+always forwarded.
 
 A forwarded transfer is issued on the register bus in the cycle after the
 handshake, with ``reg_write`` or ``reg_read`` high for that one cycle. The
@@ -142,11 +149,16 @@ specification. A counter holds d, which is 6 in cycle P0(n) + 6 and rises by
 one a cycle. The aligner drives its active latency on ``m_latency``, and the
 control unit registers ``s_align_latency`` in every cycle, so in cycle
 P0(n) + d the register holds the latency of P0(n) + d - 1. The search ends in
-the first cycle in which d + 22 reaches that value. All 22 bits of the
-link resync register are then set, so ``m_link_resync`` is 0x3FFFFF in cycle
-P0(n) + D + 1 as after a LINK_RESYNC handshake in P0(n) + D. The latency is
-at most 255, so d stops by 233. The register resets to 40, as the aligner's
-copy does.
+the first cycle in which d + 22 reaches that value. Bits 21:0 of the link
+resync register are then set, so ``m_link_resync`` holds 0x3FFFFF in cycle
+P0(n) + D + 1 as after a LINK_RESYNC handshake in P0(n) + D. The side inputs
+are left to the side aligner, which finds Ds on its own schedule. The latency
+is at most 255, so d stops by 233. The register resets to 40, as the
+aligner's copy does.
+
+The flag itself leaves the unit as ``m_bcr_recover`` in its cycle P0(n) + 5,
+without a register, for every ``bcr`` that moves the count, commanded or
+not. The side aligner counts its side resync from it.
 
 Until crossing n - 2 is released, the active latency is the one it will be
 released with, because a committed value becomes active only in the cycle
@@ -166,9 +178,11 @@ Commit
 ~~~~~~
 
 ARM is checked in the cycle it is performed against COMMIT_TARGET and BUNCH
-as described above, and against ``s_readout_margin_short``, the
-derandomizer's registered margin check with the larger slice counts. ARM is
-refused while that input is high in the handshake cycle. The target is the
+as described above, against ``s_readout_margin_short``, the
+derandomizer's registered margin check with the larger slice counts, and
+against ``s_readout_side_too_many``, which the readout pipeline raises while
+the shadow SIDE_SLICES is above the shadow RESULT_SLICES. ARM is refused
+while either input is high in the handshake cycle. The target is the
 first crossing whose record is issued after that cycle with a bunch number
 equal to COMMIT_TARGET. Its record has ``m_xing_commit`` set. ``m_commit_armed`` rises with ARM and falls in the
 cycle after the target record, so it is still high in the record cycle itself.
@@ -177,6 +191,15 @@ cycle. ``m_commit_pending`` rises with ARM and falls in the cycle after
 ``s_commit_done``, which also increments the completed-commit count.
 ``s_commit_done`` is ignored while no commit is pending or while it is still
 armed.
+
+A commit that changes SIDE_DELAY completes later, with word 9 of the token
+crossing's side frame. ARM latches ``s_side_delay_change``, the side
+aligner's flag that the shadow SIDE_DELAY differs from the active one, and
+while the latched bit is set the commit completes on ``s_side_commit_done``
+instead of ``s_commit_done``, which is then ignored. The shadow cannot change
+while the commit is pending, so the level at ARM is the commit's own. The
+latched bit also leaves the unit as ``m_commit_side_change`` and tells the
+side merge to pulse ``side_commit_done`` for the token frame.
 
 A CANCEL performed while the commit is armed and the target record has not
 been issued is accepted and clears both states. This includes the cycle in
@@ -188,12 +211,16 @@ with neither bit set does nothing and answers OKAY.
 Errors and interrupt
 ~~~~~~~~~~~~~~~~~~~~
 
-The error inputs ``s_rx_error`` and ``s_align_error`` have 22 bits. Control
+The receiver errors ``s_rx_error`` have 24 bits, the aligner errors
+``s_align_error`` 22 and the side lane errors ``s_side_error`` two. Control
 masks bits 21:12 with the active STRIP_ENABLE (``s_strip_enable`` from the
-aligner) before they set anything, so a disabled strip link sets no bit. An
-enabled strip link j sets STRIP_ERROR_STATUS bit j and ERROR_STATUS bit 1 or
-2. STRIP_IRQ_ENABLE keeps bits 9:0, and ``irq`` also rises for STRIP_ERROR_STATUS
-AND STRIP_IRQ_ENABLE.
+aligner) and the side bits with the active SIDE_ENABLE (``s_side_enable``
+from the side aligner) before they set anything, so a disabled strip link or
+side input sets no bit. An enabled strip link j sets STRIP_ERROR_STATUS bit j
+and an enabled side input k bit 10 + k, and either sets ERROR_STATUS bit 1
+for a receiver error or bit 2 for an aligner or side lane error.
+STRIP_IRQ_ENABLE keeps bits 11:0, and ``irq`` also rises for
+STRIP_ERROR_STATUS AND STRIP_IRQ_ENABLE.
 
 ERROR_STATUS bits are set at the end of any cycle in which their source pulses
 (``s_rx_error`` and ``s_align_error`` per link, ``s_readout_error`` bit 0 for a
@@ -201,7 +228,7 @@ truncated event and bit 1 for a lost accept). A W1C write and a new error in
 the same cycle leave the bit set. ``irq`` is the OR of ERROR_STATUS AND
 IRQ_ENABLE, decoded from the two registers. IRQ_ENABLE keeps only the bits of
 the ERROR_STATUS layout. A TIMING_ERRORS clear in the cycle of a timing error
-leaves 1. LINK_RESYNC drives its bits 21:0 onto ``m_link_resync`` for the one
+leaves 1. LINK_RESYNC drives its bits 23:0 onto ``m_link_resync`` for the one
 cycle after the handshake, and the receivers take it in that cycle together
 with the link word presented in the handshake cycle. ``s_rx_locked`` is not
 used.
@@ -215,9 +242,9 @@ Playback and spy capture sit under ``bcp_control`` in
 up) to ``bcp_control_spy`` and everything else in the region to
 ``bcp_control_play``. Both answer in the cycle after the request, which is
 cycle H + 2 of the handshake. Select bit 10 exists only inside the control
-unit. Its requests are kept off ``m_reg_write`` and ``m_reg_read``, so the
-register bus of the other units keeps ten selects, bit 9 being the pile-up
-unit's. A buffer is either played or captured or open to the register bus,
+unit. Its requests are kept off ``m_reg_write`` and ``m_reg_read`` and its
+bit of ``m_reg_sel`` is always 0, so the other units see selects 0 to 9 and
+11, bit 9 being the pile-up unit's and bit 11 the side aligner's. A buffer is either played or captured or open to the register bus,
 never two at once, which is why those accesses are refused while a link
 plays or a capture runs.
 
@@ -229,11 +256,13 @@ plays or a capture runs.
      - content
    * - ``bcp_control_play``
      - registers, holding register, record queue, one read pointer per link
+       0 to 21, one slot queue per side input
    * - ``bcp_control_play_lane``
      - one link: playback buffer, written flags, slot decision, frame reads,
        bunch number and CRC, source select and resync pulse
    * - ``bcp_control_spy``
-     - spy registers, capture state, 22 spy buffers
+     - spy registers, capture state, 24 spy buffers, the crossings waiting
+       for their side release
 
 *Record queue.* Every crossing record is stored in a queue of 64 entries
 with its time on a free-running 10-bit cycle counter, its bunch number and
@@ -292,9 +321,39 @@ PLAY_LENGTH and PLAY_DELAY offsets of j = 10 to 15, the buffer windows of
 j = 10 and 11, and every other unlisted offset answer SLVERR and change
 nothing. In the region at 0x10000 the PLAY_LENGTH offsets of i = 12 to 15
 answer SLVERR in the same way.
-The record queue and its samples serve all 22 lanes, and the holding
-register is shared by all of them. The spy writes the 22 buffers together
-and refuses reads of all of them while a capture runs.
+The record queue and its samples serve lanes 0 to 21, and the holding
+register is shared by all 24 lanes. The spy writes the 22 buffers of links 0
+to 21 together and refuses reads of all of them while a capture runs.
+
+Lanes 22 and 23 are the side inputs, reached through the region at 0x30000
+with the layout of the region at 0x20000 (PLAY_LENGTH and PLAY_DELAY of
+k = 0 and 1, buffer and spy windows of k = 0 and 1). PLAY_ENABLE, PLAY_RAW
+and PLAY_ACTIVE keep bits 23:0.
+
+*Side slots.* A side slot is 39 + SIDE_DELAY cycles after the slot that the
+same record gives a tower link, and can be up to 805 cycles after its sample,
+so the shared record queue of 64 entries is too short. Each side lane keeps
+its own queue of 128 samples in flops instead, each with the absolute due
+time S - 2 on the 10-bit cycle counter, the bunch number, the enable and raw
+bits and a resync flag. At most 82 are pending at once. The SIDE_DELAY of a
+record is the one of its crossing's tables. The side aligner makes a new
+value active only at R + 2 of the token crossing, after that crossing's
+record, so control takes the shadow value from the register bus itself: a
+write to SIDE_DELAY that the side aligner acknowledges without error loads a
+copy, and the target record of a commit takes the copy as the record side
+delay of it and every later record.
+
+When that target record changes the side delay, each side lane drops in the
+same cycle every queued sample whose slot is less than ten cycles before the
+new sample's slot. The samples are in time order, so the dropped ones are the
+newest, and the tail pointer moves back by their number. The count of
+pending enabled samples falls by the dropped enabled ones at the end of that
+cycle, which is the cycle P0(t) + 6 in which the specification ends their
+pending state. The new sample carries the resync flag when anything was
+dropped, so a link that plays in its slot is resynced there, as after a slot
+dropped by the ten-cycle rule. The lane then applies the ten-cycle rule
+unchanged. A PLAY_DELAY write empties the queue as it moves a tower link's
+read pointer.
 
 PLAY_ACTIVE is the OR of the link's source, a count of queued records whose
 sample had the enable bit, a flag for the cycle after such a sample, and the
@@ -335,6 +394,27 @@ claimed crossing is stored and no more will be claimed. Status reads and the
 refusal of buffer reads use the release decision of their own cycle, so they
 see a capture as running from R(first).
 
+*Side spy.* Each claimed crossing is written, with its sequence number and
+its slot in the capture, to a table of 64 entries, and the tower mapper's map
+version is added when its word 9 is stored. The side aligner's words
+(``s_side_aligned_*``, word w in S + 2 + w, with the crossing's bunch and
+sequence number held through the release) are compared with the table at
+word 0. A match is written, one cycle late, at words 10k to 10k + 9 of both
+side buffers, with the status byte of the side lane in word 9. The match and
+every older entry leave the table, so the entry of a crossing whose side
+release was dropped goes at the next side release that is made. A side word
+reads as zero until it has been written since reset, by a written flag per
+word shared by the two side buffers, because a dropped side release leaves a
+gap in them.
+
+SPY_STATUS bit 3 is the running state ORed with a down counter. In cycle
+R + 3 of every claimed crossing, when ``s_side_delay`` already holds that
+crossing's SIDE_DELAY, the counter is raised to 50 + SIDE_DELAY if that is
+more than it holds, so it reaches 0 after cycle S + 14 of the last crossing,
+whether its side release was made or dropped. The table is cleared whenever
+bit 3 is clear. Reads of the side spy windows are refused while bit 3 is
+set.
+
 Reset
 ~~~~~
 
@@ -363,7 +443,11 @@ never), with random errors and read data, and check that each request holds
 still until its answer. A ready output of the AXI4-Lite port may be high
 only in the cycle after its valid was offered out of reset. The bound checker
 ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes, record
-spacing, the commit flags and the ``bcr`` recovery search.
+spacing, the commit flags, the ``bcr`` recovery search and pulse, and the
+strip and side error bits. The error inputs of the side inputs, their
+enables, ``s_side_delay_change``, ``s_readout_side_too_many`` and a
+``s_side_commit_done`` that follows ``s_commit_done`` by a set number of
+cycles are driven by the bench and modelled with the rest.
 Each directed test lists the cases it must reach and fails if one is not
 reached.
 
@@ -434,19 +518,40 @@ reached.
        STRIP_IRQ_ENABLE alone, W1C in the cycle of a new error and random
        errors on every link
    * - strip_resync
-     - LINK_RESYNC of each strip link alone and of mixed masks, and the
-       ``bcr`` recovery resync of all 22 links at latencies 40, 57 and 8
+     - LINK_RESYNC of each strip link alone, of side inputs A and B alone
+       and together (bits 22 and 23) and of mixed masks, and the ``bcr``
+       recovery resync of links 0 to 21 at latencies 40, 57 and 8
    * - strip_regions
-     - receiver addresses of the strip links, the strip mapper select, the
-       shadowed strip registers, and the answers of the region at 0x20000
+     - receiver addresses of the strip links and side inputs, the strip
+       mapper select, the shadowed strip and side registers (SIDE_ENABLE,
+       SIDE_DELAY, CHIP_ID, SIDE_SLICES), and the answers of the region at
+       0x20000
        after reset (PLAY_LENGTH, PLAY_DELAY, buffer and spy windows, unlisted
        offsets) with no register-bus request
    * - pileup_regions
-     - VERSION 0x00010300, the pile-up region on select bit 9 alone with its
+     - VERSION 0x00010400, the pile-up region on select bit 9 alone with its
        neighbours, an SLVERR of the unit passed on, every write of the
        region (unlisted offsets included) refused without a request while a
        commit is pending and its reads forwarded, writes accepted again after
        completion, and playback and spy addresses answered without a request
+   * - side_errors, side_errors_b
+     - receiver and lane errors of each side input with SIDE_ENABLE 0, 1, 2
+       and 3, STRIP_ERROR_STATUS bits 10 and 11 and ERROR_STATUS bits 1 and
+       2, ``irq`` from STRIP_IRQ_ENABLE bit 10 or 11 alone, W1C in the cycle
+       of a new error and random errors on every link
+   * - side_commit, side_commit_b
+     - commits with ``s_side_delay_change`` high and low at ARM and changed
+       after it, ``s_side_commit_done`` before, with and up to 400 cycles
+       after ``s_commit_done``, COMMIT_STATUS and refused SIDE_DELAY and
+       SIDE_SLICES writes until completion
+   * - side_too_many
+     - ARM with ``s_readout_side_too_many`` and ``s_readout_margin_short`` in
+       every combination, then random toggles of the side input around ARMs
+       and CANCELs
+   * - bcr_recover, bcr_recover_b
+     - the ``bcr_move`` sequence, with a monitor apart from the model that
+       requires ``m_bcr_recover`` in the cycle before every record of bunch 0
+       that follows a record other than 3563, and nowhere else
 
 The bench in ``dv/unit/control_play`` drives the whole control unit with
 regular strobes, timing resyncs and a stand-in for the aligner and the mappers
@@ -460,11 +565,18 @@ interface specification, section Test-pattern playback and spy capture, with
 its own byte-wise CRC-32, which is checked against the check frame before
 every run. It compares ``m_play_select``, ``m_play_valid``, ``m_play_sof``,
 ``m_play_data``, ``m_link_resync`` and the PLAY_ACTIVE bits in every cycle,
-and every response of both regions, and it fails on any request that
-reaches the register bus of the other units. The PLAY_ACTIVE bits are taken
+and every response of the three regions, and it fails on any request that
+reaches the register bus of a unit other than the side aligner. The PLAY_ACTIVE bits are taken
 from the playback block, where a read in the same cycle would take them, and
 the model sets and clears them by the rule of the specification, with a
-dropped slot pending until two cycles before its slot cycle. The bound checkers
+dropped slot pending until two cycles before its slot cycle, or until the
+sample cycle of the target crossing for a side slot dropped by a new
+SIDE_DELAY. The bench answers the side aligner's select on the register
+bus, so that SIDE_DELAY writes reach control's copy, completes each commit
+60 cycles after its target record, and stands in for the side aligner too:
+each released crossing gets a side release at R + 39 + SIDE_DELAY with
+random words and status, unless a lowered side delay drops it, and
+``s_side_delay`` takes the crossing's value at R + 3. The bound checkers
 ``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
 ``bcp_control_spy_sva`` cover the one-port use of the buffers, frame spacing
 and form, the record queue, the register answer, the lanes that each region
@@ -514,8 +626,8 @@ reaches and the capture counts.
      - the content of play for the ten strip links alone, with timing
        resyncs while they play
    * - strip_spy, strip_spy_b
-     - captures of all 22 links with disabled strip links, strip windows read
-       and refused around the start, STOP while armed and running
+     - captures of links 0 to 21 with disabled strip links, strip windows
+       read and refused around the start, STOP while armed and running
    * - mixed_play, mixed_play_b
      - tower and strip links playing together, each at its own delay, with
        raw frames, LINK_RESYNC of all 22 links and timing resyncs
@@ -526,7 +638,25 @@ reaches and the capture counts.
      - reset_mid on strip links, with the first access to the region at
        0x20000
    * - random_strips_1, random_strips_2
-     - random over all 22 links and both regions, lone low halves included
+     - random over links 0 to 21 and both of their regions, lone low halves
+       included
+   * - side_registers
+     - reset value, access type and range of the side input registers at
+       0x30000, its unlisted offsets, PLAY_ENABLE and PLAY_RAW bits 23:22,
+       refusals while side inputs play, and the holding register shared with
+       the tower and strip buffers
+   * - side_play, side_play_b, side_play_c
+     - side inputs playing at playback delays 0 to 255 and release latencies
+       12 to 80 through commits of SIDE_DELAY 0, 1, 3, 19, 20, 37, 255, 256,
+       480, 500 and 511, raised and lowered, with slots dropped by a lowered
+       side delay (enabled ones among them) and the resync of the next kept
+       slot, raw frames, tower link 2 playing beside them, and timing resyncs
+   * - side_spy, side_spy_b
+     - captures of 1 to 25 crossings at release latencies 8 to 80 and
+       SIDE_DELAY 0 to 511, with a lowered side delay committed inside some
+       captures so that side releases are dropped, SPY_STATUS bit 3 polled
+       until it clears, side windows refused while it is set and read after
+       it, and an ARM while bit 3 is still set
 
 The runs are made with ``make unit U=control``, which runs every line of
 ``dv/unit/control/runs`` under the simulator and under Verilator, and with

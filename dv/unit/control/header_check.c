@@ -85,6 +85,41 @@ int main(void)
     check("strip playback beside tower playback",
           bcp_strip_play_buf_reg(3, 17, BCP_BUF_HI_OFFSET) - bcp_play_buf_reg(3, 17, BCP_BUF_HI_OFFSET),
           0x10000u);
+    check("side links", BCP_FIRST_SIDE_LINK + BCP_NUM_SIDE_LINKS, BCP_NUM_ALL_LINKS);
+    check("RX_CLEAR of link 23", bcp_rx_reg(23, BCP_RX_CLEAR_OFFSET), 0x015D0u);
+    check("STRIP_ERROR_STATUS side inputs", BCP_SIDE_ERROR_MASK,
+          BCP_SIDE_ERROR_INPUT(0) | BCP_SIDE_ERROR_INPUT(1));
+    check("STRIP_ERROR_STATUS input B", BCP_SIDE_ERROR_INPUT(1), 0x800u);
+    check("STRIP_ERROR_STATUS strip and side bits", BCP_STRIP_ERROR_MASK | BCP_SIDE_ERROR_MASK,
+          0xFFFu);
+    check("SIDE_ENABLE", BCP_SIDE_ENABLE, 0x03000u);
+    check("SIDE_ENABLE reset", BCP_SIDE_ENABLE_RESET, 0u);
+    check("SIDE_DELAY", BCP_SIDE_DELAY, 0x03004u);
+    check("SIDE_DELAY reset", BCP_SIDE_DELAY_RESET, 0u);
+    check("SIDE_DELAY range", BCP_SIDE_DELAY_MASK, BCP_SIDE_DELAY_MAX);
+    check("CHIP_ID", BCP_CHIP_ID, 0x03008u);
+    check("CHIP_ID reset", BCP_CHIP_ID_RESET, 0u);
+    check("SIDE_STATUS", BCP_SIDE_STATUS, 0x0300Cu);
+    check("SIDE_STATUS reset", BCP_SIDE_STATUS_RESET, 0x0000000Cu);
+    check("SIDE_STATUS fields",
+          BCP_SIDE_STATUS_ENABLE_MASK | BCP_SIDE_STATUS_PROBATION_MASK | BCP_SIDE_STATUS_DELAY_MASK
+              | BCP_SIDE_STATUS_CHIP_ID_MASK,
+          0xFF01FF0Fu);
+    check("TAG_ERRORS of input A", bcp_side_link_reg(0, 0x0u), 0x03100u);
+    check("ALIGN_CLEAR of input B", bcp_side_link_reg(1, BCP_ALIGN_CLEAR_OFFSET), 0x03130u);
+    check("SIDE_SLICES", BCP_SIDE_SLICES, 0x0A01Cu);
+    check("SIDE_SLICES reset", BCP_SIDE_SLICES_RESET, 0u);
+    check("SIDE_PIPE_STATUS", BCP_SIDE_PIPE_STATUS, 0x0A020u);
+    check("SIDE_PIPE_STATUS reset", BCP_SIDE_PIPE_STATUS_RESET, 0u);
+    check("SPY_STATUS side running", BCP_SPY_STATUS_SIDE_RUNNING, 0x8u);
+    check("PLAY_LENGTH of input B", bcp_side_play_length_reg(1), 0x30044u);
+    check("PLAY_DELAY of input B", bcp_side_play_delay_reg(1), 0x30084u);
+    check("first side PLAY_BUF_LO", bcp_side_play_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x34000u);
+    check("last side PLAY_BUF_HI", bcp_side_play_buf_reg(1, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET),
+          0x34FFCu);
+    check("first side SPY_BUF_LO", bcp_side_spy_buf_reg(0, 0, BCP_BUF_LO_OFFSET), 0x3A000u);
+    check("last side SPY_BUF_HI", bcp_side_spy_buf_reg(1, BCP_BUF_WORDS - 1, BCP_BUF_HI_OFFSET),
+          0x3AFFCu);
     check("PIPE_STATUS reset", BCP_PIPE_STATUS_RESET,
           (BCP_TOWER_SLICES_RESET << BCP_PIPE_STATUS_TOWER_SLICES_SHIFT)
               | (BCP_RESULT_SLICES_RESET << BCP_PIPE_STATUS_RESULT_SLICES_SHIFT));

@@ -64,9 +64,11 @@ class control_model;
   bit [31:0] error_status;
   bit [31:0] irq_enable;
   bit [31:0] scratch;
-  bit [9:0] strip_error_status;
-  bit [9:0] strip_irq_enable;
-  bit [21:0] link_resync;
+  bit [11:0] strip_error_status;
+  bit [11:0] strip_irq_enable;
+  bit [23:0] link_resync;
+  bit side_change;
+  bit bcr_recover;
 
   // bunch-counter reset inside the orbit
   longint now;
@@ -116,6 +118,8 @@ class control_model;
     strip_error_status = 0;
     strip_irq_enable = 0;
     link_resync = 0;
+    side_change = 0;
+    bcr_recover = 0;
     now = 0;
     after_restart = 0;
     latency_before = 40;
@@ -152,15 +156,17 @@ class control_model;
         || (a >= 18'h07000 && a <= 18'h07FFC)
         || (a >= 18'h08000 && a <= 18'h09FFC) || (a >= 18'h0A000 && a <= 18'h0A00C)
         || a == 18'h0A014 || a == 18'h0A018 || (a >= 18'h0C000 && a <= 18'h0CFFC)
-        || (a >= 18'h0E000 && a <= 18'h0EFFC);
+        || (a >= 18'h0E000 && a <= 18'h0EFFC) || a == 18'h03000 || a == 18'h03004 || a == 18'h03008
+        || a == 18'h0A01C;
   endfunction
 
   // which unit a transfer goes to, before any refusal
   function int region_unit(bit [17:0] addr);
     case (addr[17:12])
       6'h00: return UNIT_LOCAL;
-      6'h01: return (addr[11:6] < 22) ? `BCP_RB_RX : UNIT_NONE;
+      6'h01: return (addr[11:6] < 24) ? `BCP_RB_RX : UNIT_NONE;
       6'h02: return `BCP_RB_ALIGN;
+      6'h03: return `BCP_RB_SIDE_ALIGN;
       6'h04, 6'h05: return `BCP_RB_MAP;
       6'h06: return `BCP_RB_STRIP_MAP;
       6'h07: return `BCP_RB_PILEUP;
@@ -170,7 +176,8 @@ class control_model;
       6'h0E: return `BCP_RB_ENERGY;
       6'h10, 6'h11, 6'h12, 6'h13, 6'h14, 6'h15, 6'h16, 6'h17, 6'h18, 6'h19, 6'h1A, 6'h1B, 6'h1C,
           6'h1D, 6'h1E, 6'h1F, 6'h20, 6'h21, 6'h22, 6'h23, 6'h24, 6'h25, 6'h26, 6'h27, 6'h28, 6'h29,
-          6'h2A, 6'h2B, 6'h2C, 6'h2D, 6'h2E, 6'h2F:
+          6'h2A, 6'h2B, 6'h2C, 6'h2D, 6'h2E, 6'h2F, 6'h30, 6'h31, 6'h32, 6'h33, 6'h34, 6'h35, 6'h36,
+          6'h37, 6'h38, 6'h39, 6'h3A, 6'h3B, 6'h3C, 6'h3D, 6'h3E, 6'h3F:
       return UNIT_PLAY;
       default: return UNIT_NONE;
     endcase
@@ -183,19 +190,23 @@ class control_model;
       return UNIT_NONE;
     end
     if (unit == UNIT_NONE) hit("unmapped");
-    if (addr[17:12] == 6'h01 && addr[11:6] >= 22) hit("rx_link_refused");
+    if (addr[17:12] == 6'h01 && addr[11:6] >= 24) hit("rx_link_refused");
     if (addr[17:12] == 6'h01 && addr[11:6] >= 12 && addr[11:6] < 22) hit("rx_strip_link");
+    if (addr[17:12] == 6'h01 && (addr[11:6] == 22 || addr[11:6] == 23)) hit("rx_side_link");
+    if (addr[17:12] == 6'h03) hit("side_align");
     if (addr[17:12] == 6'h06) hit("strip_map");
     if (addr[17:12] == 6'h07) hit("pileup");
     return unit;
   endfunction
 
   // one cycle: the inputs and at most one control register access; returns the access answer
-  function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [21:0] rx_error,
+  function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [23:0] rx_error,
                      bit [21:0] align_error, bit [9:0] strip_enable, bit [7:0] align_latency,
                      bit release_now, bit [9:0] release_seq, bit [1:0] readout_error, bit busy,
-                     bit margin_short, bit commit_done, bit access, bit write, bit [17:0] addr_in,
-                     bit [31:0] wdata, output bit err, output bit [31:0] rdata);
+                     bit margin_short, bit commit_done, bit [1:0] side_enable, bit [1:0] side_error,
+                     bit side_delay_change, bit side_commit_done, bit side_too_many, bit access,
+                     bit write, bit [17:0] addr_in, bit [31:0] wdata, output bit err,
+                     output bit [31:0] rdata);
     bit [17:0] addr = {addr_in[17:2], 2'b00};
     bit restart;
     int ph;
@@ -212,19 +223,22 @@ class control_model;
     bit cancel_now;
     bit clear_errors;
     bit resync_now;
-    bit [21:0] resync_links;
+    bit [23:0] resync_links;
     int bunch;
     int next_target;
     bit [31:0] next_scratch;
     bit [31:0] next_status;
     bit [31:0] next_enable;
-    bit [9:0] next_strip_status;
-    bit [9:0] next_strip_enable;
+    bit [11:0] next_strip_status;
+    bit [11:0] next_strip_enable;
     bit begun = target_begun();
     bit [31:0] set_bits;
     // a receiver or aligner error of a disabled strip link sets nothing
     bit [9:0] strip_rx = rx_error[21:12] & strip_enable;
     bit [9:0] strip_align = align_error[21:12] & strip_enable;
+    // and of a disabled side input
+    bit [1:0] side_rx = rx_error[23:22] & side_enable;
+    bit [1:0] side_align = side_error & side_enable;
 
     err = 0;
     rdata = 0;
@@ -248,7 +262,7 @@ class control_model;
           err   = write;
         end
         12'h004: begin
-          rdata = 32'h00010300;
+          rdata = 32'h00010400;
           err   = write;
         end
         12'h008: if (write) resync_now = wdata[0];
@@ -270,8 +284,9 @@ class control_model;
         end
         12'h01C:
         if (write) begin
-          resync_links = wdata[21:0];
+          resync_links = wdata[23:0];
           if (wdata[21:12] != 0) hit("link_resync_strip");
+          if (wdata[23:22] != 0) hit("link_resync_side");
         end
         12'h020: begin
           rdata = target;
@@ -300,6 +315,9 @@ class control_model;
                 end else if (margin_short) begin
                   err = 1;
                   hit("arm_refused_margin");
+                end else if (side_too_many) begin
+                  err = 1;
+                  hit("arm_refused_side_slices");
                 end else begin
                   arm_now = 1;
                   hit("arm");
@@ -347,11 +365,11 @@ class control_model;
         end
         12'h040: begin
           rdata = strip_error_status;
-          if (write) next_strip_status = strip_error_status & ~wdata[9:0];
+          if (write) next_strip_status = strip_error_status & ~wdata[11:0];
         end
         12'h044: begin
           rdata = strip_irq_enable;
-          if (write) next_strip_enable = wdata[9:0];
+          if (write) next_strip_enable = wdata[11:0];
         end
         default: err = 1;
       endcase
@@ -486,15 +504,20 @@ class control_model;
       rx_error[11:0] | align_error[11:0],
       11'd0,
       readout_error,
-      |align_error[11:0] || |strip_align,
-      |rx_error[11:0] || |strip_rx,
+      |align_error[11:0] || |strip_align || |side_align,
+      |rx_error[11:0] || |strip_rx || |side_rx,
       timing_error || bcr_error
     };
     next_status |= set_bits;
-    next_strip_status |= strip_rx | strip_align;
+    next_strip_status |= {side_rx | side_align, strip_rx | strip_align};
     if (access && write && addr[11:0] == 12'h02C && (wdata & set_bits) != 0) hit("clear_and_set");
     if (access && write && addr[11:0] == 12'h040 && (wdata[9:0] & (strip_rx | strip_align)) != 0)
       hit("strip_clear_and_set");
+    if (access && write && addr[11:0] == 12'h040 && (wdata[11:10] & (side_rx | side_align)) != 0)
+      hit("side_clear_and_set");
+    if ((side_rx | side_align) != 0) hit("side_error_enabled");
+    if (({rx_error[23:22], side_error} & ~{side_enable, side_enable}) != 0)
+      hit("side_error_disabled");
     if ((strip_rx | strip_align) != 0) hit("strip_error_enabled");
     if (((rx_error[21:12] | align_error[21:12]) & ~strip_enable) != 0) hit("strip_error_disabled");
     if (|(next_strip_status & next_strip_enable) && !(|(next_status & next_enable)))
@@ -506,8 +529,9 @@ class control_model;
     scratch = next_scratch;
     target = next_target;
     link_resync = resync_links;
+    bcr_recover = bcr_moved;
     if (recovery_fire) begin
-      link_resync = 22'h3FFFFF;
+      link_resync[21:0] = 22'h3FFFFF;
       hit("bcr_recovery_resync");
       if (resync_links != 0) hit("bcr_recovery_with_write");
     end
@@ -521,6 +545,8 @@ class control_model;
       armed = 1;
       pending = 1;
       latency_at_arm = align_latency;
+      side_change = side_delay_change;
+      if (side_delay_change) hit("arm_side_delay_change");
     end
     if (cancel_now) begin
       armed   = 0;
@@ -528,10 +554,13 @@ class control_model;
     end
     // armed stays up through the cycle of the target record
     if (begun) armed = 0;
-    if (commit_done && pending && !armed) begin
+    // a commit that changes SIDE_DELAY completes with its side frame instead
+    if (side_change && commit_done && pending && !armed) hit("commit_done_ignored_for_side");
+    if (!side_change && side_commit_done && pending && !armed) hit("side_done_ignored");
+    if ((side_change ? side_commit_done : commit_done) && pending && !armed) begin
       pending = 0;
       commits = (commits + 1) % 256;
-      hit("commit_done");
+      hit(side_change ? "commit_done_side" : "commit_done");
     end
     latency_before = latency_last;
     latency_last   = align_latency;
@@ -545,66 +574,66 @@ module tb;
   localparam int UNIT_PLAY = -3;
   localparam int WATCHDOG_CYCLES = 400000;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic                                     s_axil_awvalid;
-  logic                                     s_axil_awready;
-  logic [              `BCP_REG_DATA_W-1:0] s_axil_wdata;
-  logic [                              3:0] s_axil_wstrb;
-  logic                                     s_axil_wvalid;
-  logic                                     s_axil_wready;
-  logic [                              1:0] s_axil_bresp;
-  logic                                     s_axil_bvalid;
-  logic                                     s_axil_bready;
-  logic [             `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic                                     s_axil_arvalid;
-  logic                                     s_axil_arready;
-  logic [              `BCP_REG_DATA_W-1:0] s_axil_rdata;
-  logic [                              1:0] s_axil_rresp;
-  logic                                     s_axil_rvalid;
-  logic                                     s_axil_rready;
-  logic                                     s_timing_valid;
-  logic                                     s_timing_bcr;
-  logic                                     s_timing_ecr;
-  logic                                     s_timing_accept;
-  logic [              `BCP_REG_ADDR_W-1:0] m_reg_addr;
-  logic [              `BCP_REG_DATA_W-1:0] m_reg_wdata;
-  logic                                     m_reg_write;
-  logic                                     m_reg_read;
+  logic                                               clk;
+  logic                                               rst_n;
+  logic [                       `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                                               s_axil_awvalid;
+  logic                                               s_axil_awready;
+  logic [                        `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                                        3:0] s_axil_wstrb;
+  logic                                               s_axil_wvalid;
+  logic                                               s_axil_wready;
+  logic [                                        1:0] s_axil_bresp;
+  logic                                               s_axil_bvalid;
+  logic                                               s_axil_bready;
+  logic [                       `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                                               s_axil_arvalid;
+  logic                                               s_axil_arready;
+  logic [                        `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                                        1:0] s_axil_rresp;
+  logic                                               s_axil_rvalid;
+  logic                                               s_axil_rready;
+  logic                                               s_timing_valid;
+  logic                                               s_timing_bcr;
+  logic                                               s_timing_ecr;
+  logic                                               s_timing_accept;
+  logic [                        `BCP_REG_ADDR_W-1:0] m_reg_addr;
+  logic [                        `BCP_REG_DATA_W-1:0] m_reg_wdata;
+  logic                                               m_reg_write;
+  logic                                               m_reg_read;
   logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel;
   logic [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] s_reg_rdata;
   logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack;
   logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err;
-  logic                                     m_xing_valid;
-  logic [                 `BCP_BUNCH_W-1:0] m_xing_bunch;
-  logic [                   `BCP_SEQ_W-1:0] m_xing_seq;
-  logic                                     m_xing_accept;
-  logic [                 `BCP_EVENT_W-1:0] m_xing_event;
-  logic                                     m_xing_commit;
-  logic                                     m_timing_resync;
-  logic [            `BCP_NUM_RX_LINKS-1:0] m_link_resync;
-  logic                                     m_bcr_recover;
-  logic                                     m_commit_side_change;
-  logic                                     m_commit_armed;
-  logic                                     m_commit_pending;
-  logic                                     s_commit_done;
-  logic [               `BCP_NUM_LINKS-1:0] s_rx_locked;
-  logic [            `BCP_NUM_RX_LINKS-1:0] s_rx_error;
-  logic [          `BCP_NUM_SIDE_LINKS-1:0] s_side_enable;
-  logic [          `BCP_NUM_SIDE_LINKS-1:0] s_side_error;
-  logic                                     s_side_delay_change;
-  logic                                     s_side_commit_done;
-  logic                                     s_readout_side_too_many;
-  logic [           `BCP_NUM_ALL_LINKS-1:0] s_align_error;
-  logic [         `BCP_NUM_STRIP_LINKS-1:0] s_strip_enable;
-  logic [                              7:0] s_align_latency;
-  logic                                     s_release;
-  logic [                   `BCP_SEQ_W-1:0] s_release_seq;
-  logic [                              1:0] s_readout_error;
-  logic                                     s_readout_busy;
-  logic                                     s_readout_margin_short;
-  logic                                     irq;
+  logic                                               m_xing_valid;
+  logic [                           `BCP_BUNCH_W-1:0] m_xing_bunch;
+  logic [                             `BCP_SEQ_W-1:0] m_xing_seq;
+  logic                                               m_xing_accept;
+  logic [                           `BCP_EVENT_W-1:0] m_xing_event;
+  logic                                               m_xing_commit;
+  logic                                               m_timing_resync;
+  logic [                      `BCP_NUM_RX_LINKS-1:0] m_link_resync;
+  logic                                               m_bcr_recover;
+  logic                                               m_commit_side_change;
+  logic                                               m_commit_armed;
+  logic                                               m_commit_pending;
+  logic                                               s_commit_done;
+  logic [                         `BCP_NUM_LINKS-1:0] s_rx_locked;
+  logic [                      `BCP_NUM_RX_LINKS-1:0] s_rx_error;
+  logic [                    `BCP_NUM_SIDE_LINKS-1:0] s_side_enable;
+  logic [                    `BCP_NUM_SIDE_LINKS-1:0] s_side_error;
+  logic                                               s_side_delay_change;
+  logic                                               s_side_commit_done;
+  logic                                               s_readout_side_too_many;
+  logic [                     `BCP_NUM_ALL_LINKS-1:0] s_align_error;
+  logic [                   `BCP_NUM_STRIP_LINKS-1:0] s_strip_enable;
+  logic [                                        7:0] s_align_latency;
+  logic                                               s_release;
+  logic [                             `BCP_SEQ_W-1:0] s_release_seq;
+  logic [                                        1:0] s_readout_error;
+  logic                                               s_readout_busy;
+  logic                                               s_readout_margin_short;
+  logic                                               irq;
 
   bcp_control dut (
       .clk                    (clk),
@@ -708,13 +737,21 @@ module tb;
       if (a >= 18'h2A000 && a < 18'h2F000) return write ? 2'b10 : 2'b00;
       return 2'b10;
     end
+    if (a[17:16] == 2'b11) begin
+      if (a >= 18'h30040 && a < 18'h30048)
+        return (write && (wdata == 0 || wdata > 25)) ? 2'b10 : 2'b00;
+      if (a >= 18'h30080 && a < 18'h30088) return (write && wdata > 255) ? 2'b10 : 2'b00;
+      if (a >= 18'h34000 && a < 18'h35000) return 2'b00;
+      if (a >= 18'h3A000 && a < 18'h3B000) return write ? 2'b10 : 2'b00;
+      return 2'b10;
+    end
     $fatal(1, "playback and spy address %05h is not modelled in this bench", a);
     return 2'b10;
   endfunction
 
   function automatic bit [31:0] play_idle_data(bit [17:0] addr);
     bit [17:0] a = {addr[17:2], 2'b00};
-    return (a >= 18'h20040 && a < 18'h20068) ? 32'd1 : 32'd0;
+    return ((a >= 18'h20040 && a < 18'h20068) || (a >= 18'h30040 && a < 18'h30048)) ? 32'd1 : 32'd0;
   endfunction
 
   // bench state
@@ -726,6 +763,7 @@ module tb;
   tb_rng               margin_rng;
   tb_rng               test_rng;
   tb_rng               strip_rng;
+  tb_rng               side_rng;
   string               test_name;
   int unsigned         seed;
   longint              cycle;
@@ -744,16 +782,24 @@ module tb;
   int                  error_per_mille;
   int                  busy_per_mille;
   int                  margin_per_mille;
+  // side inputs: errors of links 22 and 23 ({lane B, lane A, rx B, rx A}), too many side slices,
+  // and the side merge's done pulse some cycles after the formatter's
+  int                  side_error_per_mille;
+  int                  side_many_per_mille;
+  bit           [ 3:0] side_error_plan      [longint];
+  int                  side_done_extra;
+  longint              side_done_cycle;
+  int                  bcr_pulses;
   int                  silent_per_mille;
   int                  unit_err_per_mille;
   int                  late_per_mille;
   int                  done_delay_min;
   int                  done_delay_max;
   bit                  strip_traffic;
-  bit           [ 2:0] strobe_plan         [longint];
-  bit                  strobe_skip         [longint];
+  bit           [ 2:0] strobe_plan          [longint];
+  bit                  strobe_skip          [longint];
   // rx and aligner errors of links 0 to 11, readout errors, rx and aligner errors of links 12 to 21
-  bit           [45:0] error_plan          [longint];
+  bit           [45:0] error_plan           [longint];
 
   // expected answers
   typedef struct {
@@ -784,25 +830,25 @@ module tb;
     int        unit;
   } route_t;
 
-  answer_t                           answers            [$];
-  request_t                          requests           [$];
+  answer_t                                answers            [$];
+  request_t                               requests           [$];
 
   // register-bus units
-  bit                                unit_busy;
-  int                                unit_index;
-  bit                                unit_silent;
-  bit                                unit_fail;
-  bit                                unit_write;
-  bit       [                  15:0] unit_addr;
-  bit       [                  31:0] unit_wdata;
-  bit       [                  31:0] unit_data;
-  longint                            unit_request_cycle;
-  longint                            unit_ack_cycle;
-  bit       [                  31:0] unit_memory        [bit [21:0]];
-  int                                last_unit;
+  bit                                     unit_busy;
+  int                                     unit_index;
+  bit                                     unit_silent;
+  bit                                     unit_fail;
+  bit                                     unit_write;
+  bit       [                       15:0] unit_addr;
+  bit       [                       31:0] unit_wdata;
+  bit       [                       31:0] unit_data;
+  longint                                 unit_request_cycle;
+  longint                                 unit_ack_cycle;
+  bit       [                       31:0] unit_memory        [bit [21:0]];
+  int                                     last_unit;
   bit       [`BCP_RB_UNITS_WITH_SIDE-1:0] last_sel;
-  bit       [     `BCP_NUM_RX_LINKS-1:0] resync_seen;
-  longint                            commit_done_cycle;
+  bit       [      `BCP_NUM_RX_LINKS-1:0] resync_seen;
+  longint                                 commit_done_cycle;
 
   // stand-in for the aligner's schedule: crossings are released at P0 + L at least ten cycles
   // apart, the shadow takes accepted LATENCY writes and becomes active in R(x) + 1 of the
@@ -839,6 +885,32 @@ module tb;
 
   always @(posedge clk) resync_seen <= resync_seen | m_link_resync;
 
+  // the bcr recovery pulse, apart from the model: in the cycle before the record of a crossing
+  // whose bcr moved the count, that is a record of bunch 0 whose previous record was not 3563
+  bit pulse_seen;
+  int previous_bunch;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pulse_seen     <= 0;
+      previous_bunch <= -1;
+    end else begin
+      if (m_xing_valid) begin
+        automatic bit moved = (m_xing_bunch == 0) && previous_bunch >= 0 && previous_bunch != 3563;
+        if (moved != pulse_seen) begin
+          $error("cycle %0d: record of bunch %0d after %0d with bcr recovery pulse %0b", cycle,
+                 m_xing_bunch, previous_bunch, pulse_seen);
+          mismatches++;
+        end
+        previous_bunch <= m_xing_bunch;
+      end else if (pulse_seen) begin
+        $error("cycle %0d: bcr recovery pulse not followed by a record", cycle);
+        mismatches++;
+      end
+      if (m_bcr_recover) bcr_pulses++;
+      pulse_seen <= m_bcr_recover;
+    end
+  end
+
   function automatic bit [31:0] unit_read_value(int unit, bit [15:0] addr);
     bit [21:0] key = {unit[5:0], addr};
     if (unit_memory.exists(key)) return unit_memory[key];
@@ -851,11 +923,13 @@ module tb;
     bit valid;
     bit [2:0] bits;
     bit [45:0] errors;
+    bit [3:0] side_errors;
 
     next_cycle = cycle + 1;
     valid = 0;
     bits = 0;
     errors = 0;
+    side_errors = 0;
 
     if (strobe_auto && ((next_cycle - strobe_offset) % 10 == 0) && !strobe_skip.exists(
             next_cycle
@@ -890,8 +964,15 @@ module tb;
       errors |= error_plan[next_cycle];
       error_plan.delete(next_cycle);
     end
-    s_rx_error      <= {errors[35:26], errors[11:0]};
-    s_align_error   <= {errors[45:36], errors[23:12]};
+    for (int i = 0; i < 4; i++) side_errors[i] = side_rng.chance(side_error_per_mille);
+    if (side_error_plan.exists(next_cycle)) begin
+      side_errors |= side_error_plan[next_cycle];
+      side_error_plan.delete(next_cycle);
+    end
+    s_rx_error    <= {side_errors[1:0], errors[35:26], errors[11:0]};
+    s_side_error  <= side_errors[3:2];
+    s_align_error <= {errors[45:36], errors[23:12]};
+    if (side_rng.chance(side_many_per_mille)) s_readout_side_too_many <= !s_readout_side_too_many;
     s_readout_error <= errors[25:24];
     s_rx_locked     <= 12'(input_rng.next());
     if (input_rng.chance(busy_per_mille)) s_readout_busy <= !s_readout_busy;
@@ -901,10 +982,13 @@ module tb;
     if (rst_n && m_xing_valid && m_xing_commit)
       commit_done_cycle = cycle + input_rng.range(done_delay_min, done_delay_max);
     s_commit_done <= rst_n && (next_cycle == commit_done_cycle);
+    if (rst_n && m_xing_valid && m_xing_commit)
+      side_done_cycle = commit_done_cycle + side_done_extra;
+    s_side_commit_done <= rst_n && (next_cycle == side_done_cycle);
 
     // records are issued in P0 + 6; the release of the next cycle uses this cycle's latency
-    s_release     <= 1'b0;
-    s_release_seq <= '0;
+    s_release          <= 1'b0;
+    s_release_seq      <= '0;
     if (!rst_n) begin
       align_shadow = 40;
       align_active = 40;
@@ -1204,8 +1288,14 @@ module tb;
 
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
                  s_align_error, s_strip_enable, s_align_latency, s_release, s_release_seq,
-                 s_readout_error, s_readout_busy, s_readout_margin_short, s_commit_done, access,
-                 write, addr, wdata, err, rdata);
+                 s_readout_error, s_readout_busy, s_readout_margin_short, s_commit_done,
+                 s_side_enable, s_side_error, s_side_delay_change, s_side_commit_done,
+                 s_readout_side_too_many, access, write, addr, wdata, err, rdata);
+      if (m_bcr_recover !== model.bcr_recover) begin
+        $error("cycle %0d: m_bcr_recover %0b, expected %0b", cycle, m_bcr_recover,
+               model.bcr_recover);
+        mismatches++;
+      end
       if (access) begin
         answer = '{
             write: write,
@@ -1449,7 +1539,7 @@ module tb;
   task automatic test_reset_values();
     reg_t regs[] = '{
         '{18'h000, "ID", "RO", 32'h42435031, 0},
-        '{18'h004, "VERSION", "RO", 32'h00010300, 0},
+        '{18'h004, "VERSION", "RO", 32'h00010400, 0},
         '{18'h008, "CONTROL", "WO", 0, 0},
         '{18'h00C, "STATUS", "RO", 0, 0},
         '{18'h010, "BUNCH", "RO", 0, 0},
@@ -1464,7 +1554,7 @@ module tb;
         '{18'h034, "ACCEPT_COUNT", "RO", 0, 0},
         '{18'h03C, "SCRATCH", "RW", 0, 32'hFFFFFFFF},
         '{18'h040, "STRIP_ERROR_STATUS", "W1C", 0, 0},
-        '{18'h044, "STRIP_IRQ_ENABLE", "RW", 0, 32'h000003FF}
+        '{18'h044, "STRIP_IRQ_ENABLE", "RW", 0, 32'h00000FFF}
     };
     bit [17:0] unlisted[] = '{18'h038, 18'h048, 18'h100, 18'h800, 18'hFFC};
     bit [31:0] data;
@@ -1569,12 +1659,14 @@ module tb;
         '{18'h012C0, `BCP_RB_RX},
         '{18'h01300, `BCP_RB_RX},
         '{18'h0157C, `BCP_RB_RX},
-        '{18'h01580, UNIT_NONE},
+        '{18'h01580, `BCP_RB_RX},
+        '{18'h015FC, `BCP_RB_RX},
+        '{18'h01600, UNIT_NONE},
         '{18'h01FFC, UNIT_NONE},
         '{18'h02000, `BCP_RB_ALIGN},
         '{18'h02FFC, `BCP_RB_ALIGN},
-        '{18'h03000, UNIT_NONE},
-        '{18'h03FFC, UNIT_NONE},
+        '{18'h03000, `BCP_RB_SIDE_ALIGN},
+        '{18'h03FFC, `BCP_RB_SIDE_ALIGN},
         '{18'h04000, `BCP_RB_MAP},
         '{18'h05FFC, `BCP_RB_MAP},
         '{18'h06000, `BCP_RB_STRIP_MAP},
@@ -1595,8 +1687,9 @@ module tb;
         '{18'h1FFFC, UNIT_PLAY},
         '{18'h20000, UNIT_PLAY},
         '{18'h2FFFC, UNIT_PLAY},
-        '{18'h30000, UNIT_NONE},
-        '{18'h3FFFC, UNIT_NONE}
+        '{18'h30000, UNIT_PLAY},
+        '{18'h34000, UNIT_PLAY},
+        '{18'h3FFFC, UNIT_PLAY}
     };
     bit [31:0] data;
     bit [1:0] resp;
@@ -2049,7 +2142,7 @@ module tb;
         mismatches++;
       end
     end
-    if (m_link_resync != 22'h3FFFFF) begin
+    if (m_link_resync != 24'h3FFFFF) begin
       $error("cycle %0d: no link resync %0d cycles after the record of a moved bcr", cycle,
              delay - 5);
       mismatches++;
@@ -2166,7 +2259,7 @@ module tb;
     while (resync < 0) begin
       @(posedge clk);
       if (cycle == p0 + 6) seq_n = int'(m_xing_seq);
-      if (cycle > p0 + 6 && m_link_resync == 22'h3FFFFF) resync = cycle - 1;
+      if (cycle > p0 + 6 && m_link_resync == 24'h3FFFFF) resync = cycle - 1;
       if (++guard > 10 * k + 400) $fatal(1, "no link resync after a bcr");
     end
     seq_old = (seq_n + 1022) % 1024;
@@ -2286,6 +2379,142 @@ module tb;
     require('{"arm_refused_margin", "arm", "cancel", "commit_target", "commit_done"});
   endtask
 
+  // receiver and lane errors of the side inputs in STRIP_ERROR_STATUS 11:10 and ERROR_STATUS
+  task automatic test_side_errors();
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    bit [ 1:0] enables[] = '{2'b00, 2'b01, 2'b10, 2'b11, 2'b00};
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    late_per_mille     = 0;
+    wait_cycles(30);
+    foreach (enables[i]) begin
+      s_side_enable <= enables[i];
+      wait_cycles(3);
+      for (int input_k = 0; input_k < 2; input_k++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          side_error_plan[cycle+2] = 4'h1 << (2 * kind + input_k);
+          wait_cycles(4);
+          axi_read(18'h040, data, resp);
+          axi_read(18'h02C, data, resp);
+          if (data[2:1] != (enables[i][input_k] ? (kind ? 2'b10 : 2'b01) : 2'b00)) begin
+            $error("ERROR_STATUS %08h after a %s error of side input %0d with SIDE_ENABLE %0d",
+                   data, kind ? "lane" : "receiver", input_k, enables[i]);
+            mismatches++;
+          end
+          axi_write(18'h040, 32'hFFF, resp);
+          axi_write(18'h02C, 32'hFFFFFFFF, resp);
+        end
+        // the interrupt from bit 10 or 11 alone
+        axi_write(18'h030, 0, resp);
+        axi_write(18'h044, 32'h400 << input_k, resp);
+        side_error_plan[cycle+2] = 4'h1 << input_k;
+        wait_cycles(4);
+        if (irq !== enables[i][input_k]) begin
+          $error("irq %0b after a receiver error of side input %0d with SIDE_ENABLE %0d", irq,
+                 input_k, enables[i]);
+          mismatches++;
+        end
+        axi_write(18'h044, 32'h3FF, resp);
+        wait_cycles(2);
+        axi_write(18'h040, 32'hFFF, resp);
+        axi_write(18'h02C, 32'hFFFFFFFF, resp);
+      end
+      // W1C in the cycle of new errors, and random errors on everything
+      axi_write(18'h044, 32'hFFFFFFFF, resp);
+      side_error_per_mille = 60;
+      error_per_mille = 20;
+      repeat (40) begin
+        wait_cycles(test_rng.range(1, 9));
+        axi_write(18'h040, 32'(test_rng.next()), resp);
+        axi_read(18'h040, data, resp);
+        axi_read(18'h02C, data, resp);
+      end
+      side_error_per_mille = 0;
+      error_per_mille = 0;
+      wait_cycles(5);
+      axi_write(18'h040, 32'hFFF, resp);
+      axi_write(18'h02C, 32'hFFFFFFFF, resp);
+      axi_write(18'h044, 0, resp);
+    end
+    require('{"side_error_enabled", "side_error_disabled", "side_clear_and_set"});
+  endtask
+
+  // a commit that changes SIDE_DELAY completes on side_commit_done, any other on commit_done
+  task automatic test_side_commit();
+    bit [31:0] data;
+    bit [1:0] resp;
+    int extras[] = '{0, 40, 400, -20, 5, 1};
+
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    late_per_mille     = 0;
+    wait_cycles(30);
+    for (int round = 0; round < 24; round++) begin
+      side_done_extra = extras[round%6];
+      s_side_delay_change <= round[0] ^ round[2];
+      arm_commit(test_rng.range(3, 6), test_rng.range(40, 90));
+      // the level may change after the ARM without effect
+      wait_cycles(test_rng.range(1, 30));
+      s_side_delay_change <= test_rng.chance(500);
+      while (m_commit_pending) begin
+        wait_cycles(test_rng.range(1, 12));
+        axi_read(18'h028, data, resp);
+        // side shadow writes are refused until the commit completes
+        axi_write(test_rng.chance(500) ? 18'h03004 : 18'h0A01C, 32'(test_rng.range(0, 5)), resp);
+      end
+      axi_write(18'h03004, 32'(test_rng.range(0, 511)), resp);
+      axi_read(18'h028, data, resp);
+    end
+    side_done_extra = 0;
+    s_side_delay_change <= 0;
+    require('{"arm_side_delay_change", "commit_done_side", "commit_done",
+            "commit_done_ignored_for_side", "side_done_ignored", "shadow_refused"});
+  endtask
+
+  // ARM refused while the shadow SIDE_SLICES is above the shadow RESULT_SLICES
+  task automatic test_side_too_many();
+    bit [1:0] resp;
+
+    regular_strobes();
+    wait_cycles(40);
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      s_readout_side_too_many <= attempt[0];
+      s_readout_margin_short  <= attempt[2];
+      @(posedge clk iff m_xing_valid);
+      axi_write(18'h020, (int'(model.last_bunch) + 6) % 3564, resp);
+      axi_write(18'h024, 1, resp);
+      expect_resp("ARM against the side slices", resp, (attempt[0] || attempt[2]) ? 2'b10 : 2'b00);
+      if (resp == 2'b00) axi_write(18'h024, 2, resp);
+    end
+    s_readout_margin_short <= 0;
+    side_many_per_mille = 300;
+    repeat (60) begin
+      @(posedge clk iff m_xing_valid);
+      axi_write(18'h020, (int'(model.last_bunch) + test_rng.range(3, 8)) % 3564, resp);
+      axi_write(18'h024, 1, resp);
+      wait_cycles(test_rng.range(0, 30));
+      if (test_rng.chance(500)) axi_write(18'h024, 2, resp);
+      else if (m_commit_pending) @(posedge clk iff !m_commit_pending);
+    end
+    side_many_per_mille = 0;
+    s_readout_side_too_many <= 0;
+    require('{"arm_refused_side_slices", "arm_refused_margin", "arm", "cancel", "commit_done"});
+  endtask
+
+  // the recovery pulse of every moved bcr, commanded or not, checked by the pulse monitor
+  task automatic test_bcr_recover();
+    test_bcr_move();
+    if (bcr_pulses == 0) begin
+      $error("no bcr recovery pulse seen");
+      mismatches++;
+    end
+    require('{"bcr_move", "bcr_move_after_restart", "bcr_first_crossing"});
+  endtask
+
   // STRIP_ENABLE through the stand-in aligner: written, committed, active from R + 1 of the token
   task automatic commit_strip_enable(bit [9:0] value);
     bit [1:0] resp;
@@ -2393,7 +2622,7 @@ module tb;
             "strip_enable_changed", "commit_done"});
   endtask
 
-  // LINK_RESYNC of the strip links and the bcr recovery of all 22 links
+  // LINK_RESYNC of the strip links and side inputs, and the bcr recovery of links 0 to 21
   task automatic resync_once(bit [31:0] value);
     bit [1:0] resp;
     // after the edge, so that the collector's own update of this edge is not lost
@@ -2403,7 +2632,7 @@ module tb;
     expect_resp("LINK_RESYNC write", resp, 2'b00);
     wait_cycles(2);
     expect_word($sformatf("links resynced by LINK_RESYNC %08h", value), 32'(resync_seen),
-                value & 32'h003FFFFF);
+                value & 32'h00FFFFFF);
   endtask
 
   task automatic test_strip_resync();
@@ -2415,6 +2644,9 @@ module tb;
     resync_once(32'hFFFFFFFF);
     resync_once(32'h00000FFF);
     resync_once(32'hFFC00000);
+    resync_once(32'h00400000);
+    resync_once(32'h00800000);
+    resync_once(32'h00C00000);
     repeat (10) resync_once(32'(test_rng.next()));
     wait_cycles(30);
     bcr_next_crossing(40);
@@ -2425,7 +2657,7 @@ module tb;
     commit_latency(8);
     bcr_next_crossing(8);
     wait_cycles(40);
-    require('{"link_resync_strip", "bcr_recovery_resync", "bcr_move"});
+    require('{"link_resync_strip", "link_resync_side", "bcr_recovery_resync", "bcr_move"});
   endtask
 
   // receiver region of the strip links, strip mapper select, shadowed strip registers
@@ -2440,7 +2672,11 @@ module tb;
         18'h0907C,
         18'h09400,
         18'h09BFC,
-        18'h0A018
+        18'h0A018,
+        18'h03000,
+        18'h03004,
+        18'h03008,
+        18'h0A01C
     };
     bit [17:0] plain[] = '{
         18'h06280,
@@ -2449,7 +2685,9 @@ module tb;
         18'h0200C,
         18'h02014,
         18'h0A010,
-        18'h0A01C,
+        18'h0A020,
+        18'h0300C,
+        18'h03100,
         18'h01300,
         18'h0157C
     };
@@ -2460,7 +2698,11 @@ module tb;
       routes.push_back('{18'h01000 + 18'(64 * link), `BCP_RB_RX});
       routes.push_back('{18'h0103C + 18'(64 * link), `BCP_RB_RX});
     end
-    for (int link = 22; link < 64; link++)
+    for (int link = 22; link < 24; link++) begin
+      routes.push_back('{18'h01000 + 18'(64 * link), `BCP_RB_RX});
+      routes.push_back('{18'h0103C + 18'(64 * link), `BCP_RB_RX});
+    end
+    for (int link = 24; link < 64; link++)
       routes.push_back('{18'h01000 + 18'(64 * link) + 18'(4 * (link % 16)), UNIT_NONE});
     foreach (plain[i])
       if (plain[i][17:12] == 6'h06) routes.push_back('{plain[i], `BCP_RB_STRIP_MAP});
@@ -2563,7 +2805,7 @@ module tb;
     unit_err_per_mille = 0;
     late_per_mille     = 0;
     axi_read(18'h004, data, resp);
-    expect_word("VERSION", data, 32'h00010300);
+    expect_word("VERSION", data, 32'h00010400);
     foreach (routes[i]) begin
       for (int write = 0; write < 2; write++) begin
         check_route(routes[i], write);
@@ -2672,6 +2914,7 @@ module tb;
     margin_rng = new(64'(seed) * 5 + 6);
     test_rng   = new(64'(seed) * 5 + 5);
     strip_rng  = new(64'(seed) * 5 + 7);
+    side_rng   = new(64'(seed) * 7 + 5 + 64'h51DE_0000_0000);
     model = new();
     cycle = 0;
     model_ready = 0;
@@ -2719,6 +2962,11 @@ module tb;
     s_reg_ack = 0;
     s_reg_err = 0;
     s_reg_rdata = 0;
+    side_error_per_mille = 0;
+    side_many_per_mille = 0;
+    side_done_extra = 0;
+    side_done_cycle = -1;
+    bcr_pulses = 0;
     wait_cycles(4);
     rst_n <= 1;
     wait_cycles(1);
@@ -2741,6 +2989,10 @@ module tb;
       "bcr_commit":       test_bcr_commit();
       "bcr_latency":      test_bcr_latency();
       "arm_margin":       test_arm_margin();
+      "side_errors":      test_side_errors();
+      "side_commit":      test_side_commit();
+      "side_too_many":    test_side_too_many();
+      "bcr_recover":      test_bcr_recover();
       "strip_errors":     test_strip_errors();
       "strip_resync":     test_strip_resync();
       "strip_regions":    test_strip_regions();

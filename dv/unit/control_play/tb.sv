@@ -31,81 +31,87 @@ endclass
 // Register map and Collisions
 module tb;
   localparam int LINKS = 22;
+  localparam int ALL = 24;
+  localparam int SIDES = 2;
+  localparam int FIRST_SIDE = 22;
   localparam int TOWERS = 12;
   localparam int STRIPS = 10;
   localparam int WORDS = 10;
   localparam longint NEVER = -1000;
   localparam bit [17:0] BASE = 18'h10000;
   localparam bit [17:0] STRIP_BASE = 18'h20000;
+  localparam bit [17:0] SIDE_BASE = 18'h30000;
+  localparam int SIDE_OFFSET = 39;
 
   bit clk = 0;
   always #5 clk = ~clk;
 
-  logic                               rst_n;
-  logic [       `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic                               s_axil_awvalid;
-  logic                               s_axil_awready;
-  logic [        `BCP_REG_DATA_W-1:0] s_axil_wdata;
-  logic [                        3:0] s_axil_wstrb;
-  logic                               s_axil_wvalid;
-  logic                               s_axil_wready;
-  logic [                        1:0] s_axil_bresp;
-  logic                               s_axil_bvalid;
-  logic                               s_axil_bready;
-  logic [       `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic                               s_axil_arvalid;
-  logic                               s_axil_arready;
-  logic [        `BCP_REG_DATA_W-1:0] s_axil_rdata;
-  logic [                        1:0] s_axil_rresp;
-  logic                               s_axil_rvalid;
-  logic                               s_axil_rready;
-  logic                               s_timing_valid;
-  logic [        `BCP_REG_ADDR_W-1:0] m_reg_addr;
-  logic [        `BCP_REG_DATA_W-1:0] m_reg_wdata;
-  logic                               m_reg_write;
-  logic                               m_reg_read;
-  logic [`BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel;
-  logic                               m_xing_valid;
-  logic [           `BCP_BUNCH_W-1:0] m_xing_bunch;
-  logic [             `BCP_SEQ_W-1:0] m_xing_seq;
-  logic                               m_xing_accept;
-  logic [           `BCP_EVENT_W-1:0] m_xing_event;
-  logic                               m_xing_commit;
-  logic                               m_timing_resync;
-  logic [      `BCP_NUM_RX_LINKS-1:0] m_link_resync;
-  logic                               m_commit_armed;
-  logic                               m_commit_pending;
-  logic                               irq;
-  logic [      `BCP_NUM_RX_LINKS-1:0] m_play_select;
-  logic [      `BCP_NUM_RX_LINKS-1:0] m_play_valid;
-  logic [      `BCP_NUM_RX_LINKS-1:0] m_play_sof;
-  logic [`BCP_NUM_RX_LINKS*`BCP_WORD_W-1:0] m_play_data;
-  logic                               s_release;
-  logic [             `BCP_SEQ_W-1:0] s_release_seq;
-  logic                               s_aligned_valid;
-  logic [      `BCP_WORD_INDEX_W-1:0] s_aligned_index;
-  logic [      `BCP_LINKS_DATA_W-1:0] s_aligned_data;
-  logic [           `BCP_BUNCH_W-1:0] s_aligned_bunch;
-  logic [        `BCP_ALL_LSTS_W-1:0] s_aligned_status;
-  logic [`BCP_STRIP_LINKS_DATA_W-1:0] s_aligned_strip_data;
-  logic                               s_row_valid;
-  logic [         `BCP_NUM_LINKS-1:0] s_row_zeroed;
-  logic [     `BCP_MAP_VERSION_W-1:0] s_row_map_version;
-  logic                               s_strip_row_valid;
-  logic [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed;
-  logic [     `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version;
+  logic                                               rst_n;
+  logic [                       `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                                               s_axil_awvalid;
+  logic                                               s_axil_awready;
+  logic [                        `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                                        3:0] s_axil_wstrb;
+  logic                                               s_axil_wvalid;
+  logic                                               s_axil_wready;
+  logic [                                        1:0] s_axil_bresp;
+  logic                                               s_axil_bvalid;
+  logic                                               s_axil_bready;
+  logic [                       `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                                               s_axil_arvalid;
+  logic                                               s_axil_arready;
+  logic [                        `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                                        1:0] s_axil_rresp;
+  logic                                               s_axil_rvalid;
+  logic                                               s_axil_rready;
+  logic                                               s_timing_valid;
+  logic [                        `BCP_REG_ADDR_W-1:0] m_reg_addr;
+  logic [                        `BCP_REG_DATA_W-1:0] m_reg_wdata;
+  logic                                               m_reg_write;
+  logic                                               m_reg_read;
+  logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] m_reg_sel;
+  logic                                               m_xing_valid;
+  logic [                           `BCP_BUNCH_W-1:0] m_xing_bunch;
+  logic [                             `BCP_SEQ_W-1:0] m_xing_seq;
+  logic                                               m_xing_accept;
+  logic [                           `BCP_EVENT_W-1:0] m_xing_event;
+  logic                                               m_xing_commit;
+  logic                                               m_timing_resync;
+  logic [                      `BCP_NUM_RX_LINKS-1:0] m_link_resync;
+  logic                                               m_commit_armed;
+  logic                                               m_commit_pending;
+  logic                                               irq;
+  logic [                      `BCP_NUM_RX_LINKS-1:0] m_play_select;
+  logic [                      `BCP_NUM_RX_LINKS-1:0] m_play_valid;
+  logic [                      `BCP_NUM_RX_LINKS-1:0] m_play_sof;
+  logic [          `BCP_NUM_RX_LINKS*`BCP_WORD_W-1:0] m_play_data;
+  logic                                               s_release;
+  logic [                             `BCP_SEQ_W-1:0] s_release_seq;
+  logic                                               s_aligned_valid;
+  logic [                      `BCP_WORD_INDEX_W-1:0] s_aligned_index;
+  logic [                      `BCP_LINKS_DATA_W-1:0] s_aligned_data;
+  logic [                           `BCP_BUNCH_W-1:0] s_aligned_bunch;
+  logic [                        `BCP_ALL_LSTS_W-1:0] s_aligned_status;
+  logic [                `BCP_STRIP_LINKS_DATA_W-1:0] s_aligned_strip_data;
+  logic                                               s_row_valid;
+  logic [                         `BCP_NUM_LINKS-1:0] s_row_zeroed;
+  logic [                     `BCP_MAP_VERSION_W-1:0] s_row_map_version;
+  logic                                               s_strip_row_valid;
+  logic [                   `BCP_NUM_STRIP_LINKS-1:0] s_strip_row_zeroed;
+  logic [                     `BCP_MAP_VERSION_W-1:0] s_strip_row_map_version;
   logic [`BCP_RB_UNITS_WITH_SIDE*`BCP_REG_DATA_W-1:0] s_reg_rdata;
-  logic [`BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack;
-  logic [`BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err;
-  logic [      `BCP_SIDE_DELAY_W-1:0] s_side_delay;
-  logic                               s_side_aligned_valid;
-  logic [      `BCP_WORD_INDEX_W-1:0] s_side_aligned_index;
-  logic [ `BCP_SIDE_LINKS_DATA_W-1:0] s_side_aligned_data;
-  logic [       `BCP_SIDE_LSTS_W-1:0] s_side_aligned_status;
-  logic [           `BCP_BUNCH_W-1:0] s_side_aligned_bunch;
-  logic [             `BCP_SEQ_W-1:0] s_side_aligned_seq;
-  logic                               m_bcr_recover;
-  logic                               m_commit_side_change;
+  logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_ack;
+  logic [                `BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err;
+  logic [                      `BCP_SIDE_DELAY_W-1:0] s_side_delay;
+  logic                                               s_side_aligned_valid;
+  logic [                      `BCP_WORD_INDEX_W-1:0] s_side_aligned_index;
+  logic [                 `BCP_SIDE_LINKS_DATA_W-1:0] s_side_aligned_data;
+  logic [                       `BCP_SIDE_LSTS_W-1:0] s_side_aligned_status;
+  logic [                           `BCP_BUNCH_W-1:0] s_side_aligned_bunch;
+  logic [                             `BCP_SEQ_W-1:0] s_side_aligned_seq;
+  logic                                               m_bcr_recover;
+  logic                                               s_commit_done;
+  logic                                               m_commit_side_change;
 
   bcp_control dut (
       .clk                    (clk),
@@ -149,12 +155,13 @@ module tb;
       .m_link_resync          (m_link_resync),
       .m_commit_armed         (m_commit_armed),
       .m_commit_pending       (m_commit_pending),
-      .s_commit_done          (1'b0),
+      .s_commit_done          (s_commit_done),
       .s_rx_locked            ('0),
       .s_rx_error             ('0),
       .s_align_error          ('0),
       .s_strip_enable         ('0),
       .s_align_latency        (8'd40),
+      .s_readout_margin_short (1'b0),
       .s_readout_error        ('0),
       .s_readout_busy         (1'b0),
       .irq                    (irq),
@@ -182,7 +189,7 @@ module tb;
       .s_side_delay           (s_side_delay),
       .s_side_enable          ('0),
       .s_side_delay_change    (1'b0),
-      .s_side_commit_done     (1'b0),
+      .s_side_commit_done     (s_commit_done),
       .s_side_aligned_valid   (s_side_aligned_valid),
       .s_side_aligned_index   (s_side_aligned_index),
       .s_side_aligned_data    (s_side_aligned_data),
@@ -208,6 +215,7 @@ module tb;
   tb_rng  test_rng;
   tb_rng  data_rng;
   tb_rng  strip_rng;
+  tb_rng  side_rng;
   int     seed;
   string  test_name;
   longint cycle;
@@ -225,6 +233,8 @@ module tb;
   typedef struct {
     int seq;
     int bunch;
+    int side_delay;
+    bit side_changed;
   } record_t;
   record_t release_plan[longint];
 
@@ -236,6 +246,7 @@ module tb;
     bit [LINKS-1:0] zeroed;
     bit [STRIPS-1:0] disabled;
     bit [7:0] version;
+    int side_delay;
   } release_t;
   release_t              releases       [longint];
   bit       [       7:0] map_version;
@@ -243,13 +254,13 @@ module tb;
   bit       [STRIPS-1:0] strip_disabled;
 
   // playback model
-  bit       [ LINKS-1:0] play_enable;
-  bit       [ LINKS-1:0] play_raw;
-  int                    play_length    [LINKS];
-  int                    play_delay     [LINKS];
+  bit       [   ALL-1:0] play_enable;
+  bit       [   ALL-1:0] play_raw;
+  int                    play_length    [ALL];
+  int                    play_delay     [ALL];
   bit       [      31:0] hold;
-  bit       [      63:0] buffer         [LINKS]   [256];
-  bit                    written        [LINKS]   [256];
+  bit       [      63:0] buffer         [ALL]     [256];
+  bit                    written        [ALL]     [256];
 
   typedef struct {
     longint sample;
@@ -257,46 +268,73 @@ module tb;
     bit enable;
     bit raw;
     int bunch;
+    bit resync;
   } slot_t;
-  slot_t              slots           [LINKS]   [  $];
-  bit                 source          [LINKS];
-  bit                 active          [LINKS];
-  bit                 sampled         [LINKS];
-  longint             last_record;
-  longint             last_delay_write[LINKS];
-  longint             last_kept       [LINKS];
-  bit                 resync_due      [LINKS];
-  int                 frame           [LINKS];
-  bit     [     64:0] expect_word     [LINKS]   [longint];
-  bit     [LINKS-1:0] expect_resync   [longint];
+  slot_t            slots           [ALL]     [$];
+  bit               source          [ALL];
+  bit               active          [ALL];
+  bit               sampled         [ALL];
+  longint           last_record;
+  longint           last_delay_write[ALL];
+  longint           last_kept       [ALL];
+  bit               resync_due      [ALL];
+  int               frame           [ALL];
+  bit     [   64:0] expect_word     [ALL]     [longint];
+  bit     [ALL-1:0] expect_resync   [longint];
+
+  // side delay of the shadow and of the latest record, and the commit completion stand-in
+  int               side_shadow;
+  int               side_record;
+  longint           commit_done_at;
+
+  // side releases of the side aligner stand-in, by side release cycle
+  typedef struct {
+    int seq;
+    int bunch;
+    bit [127:0] words[WORDS];
+    bit [15:0] status;
+  } side_release_t;
+  side_release_t        side_plan       [longint];
+  int                   side_active_at  [longint];
 
   // spy model
-  int                 spy_start;
-  int                 spy_crossings;
-  bit                 spy_armed;
-  bit                 spy_found;
-  int                 spy_start_seq;
-  bit                 spy_running;
-  bit                 spy_stopping;
-  bit                 spy_done;
-  longint             spy_claimed     [    $];
-  int                 spy_stored;
-  int                 spy_first_bunch;
-  int                 spy_high_water;
-  bit     [     63:0] spy_buffer      [LINKS]   [256];
+  int                   spy_start;
+  int                   spy_crossings;
+  bit                   spy_armed;
+  bit                   spy_found;
+  int                   spy_start_seq;
+  bit                   spy_running;
+  bit                   spy_stopping;
+  bit                   spy_done;
+  longint               spy_claimed     [    $];
+  int                   spy_stored;
+  int                   spy_first_bunch;
+  int                   spy_high_water;
+  bit            [63:0] spy_buffer      [LINKS]   [256];
+
+  // side spy: each stored crossing waits for its side release
+  typedef struct {
+    int seq;
+    int slot;
+    bit [7:0] version;
+  } spy_side_t;
+  spy_side_t        spy_side        [    $];
+  longint           spy_side_until;
+  bit        [63:0] spy_side_buffer [SIDES] [256];
+  bit               spy_side_written[  256];
 
   // transfer acting in this cycle (handshake in the previous one)
-  bit                 act_valid;
-  bit                 hold_strip;
-  bit                 act_write;
-  bit     [     17:0] act_addr;
-  bit     [     31:0] act_data;
-  bit     [      1:0] expect_resp;
-  bit     [     31:0] expect_rdata;
-  bit                 expect_known;
+  bit               act_valid;
+  bit               hold_strip;
+  bit               act_write;
+  bit        [17:0] act_addr;
+  bit        [31:0] act_data;
+  bit        [ 1:0] expect_resp;
+  bit        [31:0] expect_rdata;
+  bit               expect_known;
 
   function automatic bit play_region(bit [17:0] addr);
-    return addr[17:16] == 2'b01 || addr[17:16] == 2'b10;
+    return addr[17:16] == 2'b01 || addr[17:16] == 2'b10 || addr[17:16] == 2'b11;
   endfunction
 
   function automatic void hit(string name);
@@ -324,7 +362,7 @@ module tb;
     play_raw = 0;
     hold = 0;
     hold_strip = 0;
-    for (int i = 0; i < LINKS; i++) begin
+    for (int i = 0; i < ALL; i++) begin
       play_length[i] = 1;
       play_delay[i]  = 0;
       slots[i].delete();
@@ -349,6 +387,12 @@ module tb;
     spy_stored = 0;
     spy_first_bunch = 0;
     spy_high_water = 0;
+    spy_side.delete();
+    spy_side_until = NEVER;
+    for (int a = 0; a < 256; a++) spy_side_written[a] = 0;
+    side_shadow = 0;
+    side_record = 0;
+    commit_done_at = NEVER;
   endfunction
 
   // ----------------------------------------------------------------------------------------
@@ -365,7 +409,8 @@ module tb;
       words[9][31:0] = frame_crc(words);
     end
     for (int w = 0; w < WORDS; w++) expect_word[i][slot+w] = {w == 0, words[w]};
-    if (i >= TOWERS) hit(raw ? "strip_raw_frame" : "strip_frame");
+    if (i >= TOWERS && i < FIRST_SIDE) hit(raw ? "strip_raw_frame" : "strip_frame");
+    if (i >= FIRST_SIDE) hit(raw ? "side_raw_frame" : "side_frame");
   endfunction
 
   // a slot is pending from its sample until its slot cycle, or, when the ten-cycle rule drops
@@ -402,10 +447,10 @@ module tb;
         frame[i] = (play_length[i] == 1) ? 0 : 1;
       end
     end else if (s.enable) begin
-      if (resync_due[i]) begin
+      if (resync_due[i] || s.resync) begin
         expect_resync[s.slot+1][i] = 1;
         resync_due[i] = 0;
-        hit("resync_after_drop");
+        hit(s.resync ? "side_resync_after_delay_drop" : "resync_after_drop");
       end
       play_frame(i, frame[i], s.raw, s.bunch, s.slot);
       if (frame[i] == play_length[i] - 1) hit("pattern_wrap");
@@ -422,6 +467,40 @@ module tb;
     return spy_armed || spy_running;
   endfunction
 
+  function automatic bit spy_side_running(longint now);
+    return spy_running || now <= spy_side_until;
+  endfunction
+
+  function automatic void spy_side_claim(longint now);
+    release_t  r = releases[now];
+    spy_side_t e;
+    e.seq = r.seq;
+    e.slot = spy_claimed.size() - 1;
+    e.version = r.version;
+    spy_side.push_back(e);
+    if (now + SIDE_OFFSET + r.side_delay + 14 > spy_side_until)
+      spy_side_until = now + SIDE_OFFSET + r.side_delay + 14;
+  endfunction
+
+  // words of a side release stored for the crossing of the capture that waits for it
+  function automatic void spy_side_store(side_release_t x);
+    foreach (spy_side[k]) begin
+      if (spy_side[k].seq == x.seq) begin
+        for (int i = 0; i < SIDES; i++) begin
+          for (int w = 0; w < 9; w++)
+          spy_side_buffer[i][10*spy_side[k].slot+w] = x.words[w][64*i+:64];
+          spy_side_buffer[i][10*spy_side[k].slot+9] = {
+            4'd0, spy_side[k].version, 12'(x.bunch), x.status[8*i+:8], x.words[9][64*i+:32]
+          };
+        end
+        for (int w = 0; w < 10; w++) spy_side_written[10*spy_side[k].slot+w] = 1;
+        hit("spy_side_stored");
+        spy_side.delete(k);
+        return;
+      end
+    end
+  endfunction
+
   function automatic int spy_count(longint now);
     int count = 0;
     foreach (spy_claimed[k]) if (spy_claimed[k] + 15 <= now) count++;
@@ -434,10 +513,12 @@ module tb;
       spy_armed   = 0;
       spy_running = 1;
       spy_claimed.push_back(now);
+      spy_side_claim(now);
       if (r.seq != spy_start_seq) hit("spy_start_skipped");
       hit("spy_start");
     end else if (spy_running && !spy_stopping && spy_claimed.size() < spy_crossings) begin
       spy_claimed.push_back(now);
+      spy_side_claim(now);
     end
   endfunction
 
@@ -469,28 +550,31 @@ module tb;
 
   function automatic void access (longint now);
     bit strip = act_addr[17:16] == 2'b10;
+    bit side = act_addr[17:16] == 2'b11;
     bit [15:0] offset = {act_addr[15:2], 2'b00};
-    int region_links = strip ? STRIPS : TOWERS;
-    int first = strip ? TOWERS : 0;
+    int region_links = side ? SIDES : strip ? STRIPS : TOWERS;
+    int first = side ? FIRST_SIDE : strip ? TOWERS : 0;
     bit [31:0] data = 0;
     bit err = 0;
     int link;
     int word;
 
     if (strip) hit("strip_access");
+    if (side) hit("side_access");
     if (offset < 16'h0100) begin
       link = first + ((offset >> 2) & 15);
-      case (strip ? 16'hFFFF : offset)
+      case ((strip || side) ? 16'hFFFF : offset)
         16'h000: begin
-          data = {10'd0, play_enable};
-          if (act_write) play_enable = act_data[21:0];
+          data = {8'd0, play_enable};
+          if (act_write) play_enable = act_data[23:0];
+          if (act_write && act_data[23:22] != 0) hit("side_enable");
         end
         16'h004: begin
-          data = {10'd0, play_raw};
-          if (act_write) play_raw = act_data[21:0];
+          data = {8'd0, play_raw};
+          if (act_write) play_raw = act_data[23:0];
         end
         16'h008: begin
-          for (int i = 0; i < LINKS; i++) data[i] = active[i];
+          for (int i = 0; i < ALL; i++) data[i] = active[i];
           err = act_write;
         end
         default: begin
@@ -533,7 +617,7 @@ module tb;
         end
       endcase
     end else if (offset < 16'h0200) begin
-      case (strip ? 16'hFFFF : offset)
+      case ((strip || side) ? 16'hFFFF : offset)
         16'h100: begin
           data = spy_start;
           if (act_write) begin
@@ -594,13 +678,15 @@ module tb;
             12'(count > 0 ? spy_first_bunch : 0),
             3'd0,
             5'(count),
-            5'd0,
+            4'd0,
+            spy_side_running(now),
             spy_done,
             spy_running,
             spy_armed
           };
           err = act_write;
           if (spy_running) hit("spy_status_running");
+          if (!spy_running && spy_side_running(now)) hit("spy_status_side_running");
         end
         default: begin
           err = 1;
@@ -633,7 +719,14 @@ module tb;
         err = 1;
       end else if (spy_running) begin
         err = 1;
-        hit(strip ? "spy_read_refused_strip" : "spy_read_refused");
+        hit(side ? "spy_read_refused_side" : strip ? "spy_read_refused_strip" : "spy_read_refused");
+      end else if (side && spy_side_running(now)) begin
+        err = 1;
+        hit("spy_read_refused_side_running");
+      end else if (side) begin
+        bit [63:0] value = spy_side_written[word] ? spy_side_buffer[link-FIRST_SIDE][word] : 64'd0;
+        data = offset[2] ? value[63:32] : value[31:0];
+        if (spy_side_written[word]) hit("spy_read_side");
       end else begin
         bit [63:0] value = (word < spy_high_water) ? spy_buffer[link][word] : 64'd0;
         data = offset[2] ? value[63:32] : value[31:0];
@@ -655,7 +748,7 @@ module tb;
   // one cycle of the model, in the order the specification gives
 
   bit reset_seen;
-  bit [`BCP_NUM_ALL_LINKS-1:0] link_resync_write;
+  bit [`BCP_NUM_RX_LINKS-1:0] link_resync_write;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -668,27 +761,47 @@ module tb;
       model_reset();
       reset_seen = 1;
       expect_resync.delete();
-      for (int i = 0; i < LINKS; i++) expect_word[i].delete();
+      for (int i = 0; i < ALL; i++) expect_word[i].delete();
     end else begin
-      // playback and spy answer inside control, so nothing reaches the register bus
-      if (m_reg_write || m_reg_read || m_reg_sel != 0) begin
+      // playback and spy answer inside control, so only the side aligner's writes reach the
+      // register bus
+      if ((m_reg_write || m_reg_read || m_reg_sel != 0)
+          && m_reg_sel != (`BCP_RB_UNITS_WITH_SIDE'(1) << `BCP_RB_SIDE_ALIGN)) begin
         $error("cycle %0d: request on the register bus, sel %b addr %04h", cycle, m_reg_sel,
                m_reg_addr);
         mismatches++;
       end
 
       // records sample the enables of this cycle
-      for (int i = 0; i < LINKS; i++) sampled[i] = m_xing_valid && play_enable[i];
+      for (int i = 0; i < ALL; i++) sampled[i] = m_xing_valid && play_enable[i];
       if (m_xing_valid) last_record = cycle;
       if (m_xing_valid) begin
-        for (int i = 0; i < LINKS; i++) begin
+        automatic bit side_changed = m_xing_commit && side_shadow != side_record;
+        if (m_xing_commit) side_record = side_shadow;
+        for (int i = 0; i < ALL; i++) begin
           slot_t s;
           s.sample = cycle;
-          s.slot = cycle + 2 + play_delay[i];
+          s.slot = cycle + 2 + play_delay[i] + ((i >= FIRST_SIDE) ? SIDE_OFFSET + side_record : 0);
           s.enable = play_enable[i];
           s.raw = play_raw[i];
           s.bunch = m_xing_bunch;
+          s.resync = 0;
+          // a new side delay drops the pending side slots less than ten cycles before this one
+          if (i >= FIRST_SIDE && side_changed) begin
+            automatic int kept = 0;
+            while (kept < slots[i].size() && slots[i][kept].slot + 10 <= s.slot) kept++;
+            if (kept < slots[i].size()) begin
+              s.resync = 1;
+              hit("side_slot_delay_drop");
+              if (slots[i][kept].enable) hit("side_slot_delay_drop_enabled");
+            end
+            while (slots[i].size() > kept) void'(slots[i].pop_back());
+          end
           slots[i].push_back(s);
+        end
+        if (m_xing_commit) begin
+          commit_done_at = cycle + 60;
+          if (side_changed) hit(side_record > 0 ? "side_delay_commit" : "side_delay_commit_zero");
         end
         if (spy_armed && !spy_found && m_xing_bunch == spy_start) begin
           spy_found = 1;
@@ -698,12 +811,14 @@ module tb;
           record_t r;
           r.seq = m_xing_seq;
           r.bunch = m_xing_bunch;
+          r.side_delay = side_record;
+          r.side_changed = side_changed;
           release_plan[cycle-6+latency] = r;
         end
       end
 
       // frame slots
-      for (int i = 0; i < LINKS; i++) begin
+      for (int i = 0; i < ALL; i++) begin
         while (slots[i].size() > 0 && slots[i][0].slot == cycle) begin
           play_slot(i, slots[i].pop_front());
         end
@@ -724,7 +839,7 @@ module tb;
       // compare what the unit presents in this cycle; PLAY_ACTIVE is the value a read in this
       // cycle returns
       begin
-        for (int i = 0; i < LINKS; i++) begin
+        for (int i = 0; i < ALL; i++) begin
           if (dut.u_playspy.u_play.active[i] !== active[i]) begin
             $error("cycle %0d: link %0d PLAY_ACTIVE %0b, expected %0b", cycle, i,
                    dut.u_playspy.u_play.active[i], active[i]);
@@ -753,8 +868,9 @@ module tb;
         end
         if (|m_play_valid[TOWERS-1:0] && |m_play_valid[LINKS-1:TOWERS])
           hit("tower_and_strip_words");
+        if (|m_play_valid[ALL-1:LINKS] && |m_play_valid[LINKS-1:0]) hit("side_and_main_words");
         begin
-          automatic bit [`BCP_NUM_ALL_LINKS-1:0] e = link_resync_write;
+          automatic bit [`BCP_NUM_RX_LINKS-1:0] e = link_resync_write;
           if (expect_resync.exists(cycle)) e = e | expect_resync[cycle];
           if (m_link_resync !== e) begin
             $error("cycle %0d: m_link_resync %06h, expected %06h", cycle, m_link_resync, e);
@@ -767,10 +883,11 @@ module tb;
         end
       end
       reset_seen = 0;
+      if (!spy_side_running(cycle)) spy_side.delete();
 
       // PLAY_ACTIVE of the next cycle: set after a sample that sees the bit, cleared after a
       // cycle on the port with no pending slot whose sample saw it
-      for (int i = 0; i < LINKS; i++) begin
+      for (int i = 0; i < ALL; i++) begin
         if (sampled[i]) active[i] = 1;
         else if (!source[i] && !enable_pending(i, cycle)) active[i] = 0;
       end
@@ -790,7 +907,7 @@ module tb;
       act_addr  <= s_axil_araddr;
     end
     if (rst_n && s_axil_awvalid && s_axil_awready && s_axil_awaddr[17:2] == 16'h0007) begin
-      link_resync_write <= s_axil_wdata[`BCP_NUM_ALL_LINKS-1:0];
+      link_resync_write <= s_axil_wdata[`BCP_NUM_RX_LINKS-1:0];
     end
   end
 
@@ -801,10 +918,16 @@ module tb;
     s_timing_valid <= strobe_on && (((cycle + 1) % 10) == strobe_offset);
     s_release <= 0;
     s_aligned_valid <= 0;
+    s_side_aligned_valid <= 0;
+    // the commit completes some cycles after its target record, on either done input
+    s_commit_done <= rst_n && (cycle + 1 == commit_done_at);
     s_row_valid <= 0;
     s_strip_row_valid <= 0;
     if (!rst_n) begin
       release_plan.delete();
+      side_plan.delete();
+      side_active_at.delete();
+      s_side_delay <= 0;
       last_release <= NEVER;
     end else begin
       // a release in the next cycle, at least ten cycles after the previous one
@@ -841,7 +964,27 @@ module tb;
               x.zeroed[TOWERS+j] = 1'b0;
             end
           end
+          x.side_delay = r.side_delay;
           releases[cycle+1] = x;
+          // its side release, which a lowered side delay can drop for older crossings
+          begin
+            automatic longint side_at = cycle + 1 + SIDE_OFFSET + r.side_delay;
+            automatic side_release_t y;
+            if (r.side_changed) begin
+              foreach (side_plan[t]) begin
+                if (t + 10 > side_at) begin
+                  side_plan.delete(t);
+                  hit("side_release_dropped");
+                end
+              end
+            end
+            y.seq   = r.seq;
+            y.bunch = r.bunch;
+            for (int w = 0; w < WORDS; w++) y.words[w] = {side_rng.next(), side_rng.next()};
+            y.status = 16'(side_rng.next());
+            side_plan[side_at] = y;
+            side_active_at[cycle+1+3] = r.side_delay;
+          end
           s_release <= 1;
           s_release_seq <= 10'(r.seq);
           last_release <= cycle + 1;
@@ -873,6 +1016,27 @@ module tb;
         s_strip_row_map_version <= x.version;
       end
       if (releases.exists(cycle - 40)) releases.delete(cycle - 40);
+
+      // the active side delay from R + 3, and the side words from S + 2
+      if (side_active_at.exists(cycle + 1)) begin
+        s_side_delay <= 9'(side_active_at[cycle+1]);
+        side_active_at.delete(cycle + 1);
+      end
+      for (int w = 0; w < WORDS; w++) begin
+        if (side_plan.exists(cycle + 1 - 2 - w)) begin
+          automatic side_release_t y = side_plan[cycle+1-2-w];
+          s_side_aligned_valid <= 1;
+          s_side_aligned_index <= 4'(w);
+          s_side_aligned_data <= y.words[w];
+          s_side_aligned_bunch <= 12'(y.bunch);
+          s_side_aligned_seq <= 10'(y.seq);
+          s_side_aligned_status <= (w == 9) ? y.status : 16'(side_rng.next());
+          if (w == 9) begin
+            spy_side_store(y);
+            side_plan.delete(cycle + 1 - 2 - w);
+          end
+        end
+      end
     end
   end
 
@@ -955,11 +1119,11 @@ module tb;
 
   // link 12 + j is strip link j at base 0x20000
   function automatic bit [17:0] link_base(int link);
-    return (link < TOWERS) ? BASE : STRIP_BASE;
+    return (link < TOWERS) ? BASE : (link < FIRST_SIDE) ? STRIP_BASE : SIDE_BASE;
   endfunction
 
   function automatic int region_link(int link);
-    return (link < TOWERS) ? link : link - TOWERS;
+    return (link < TOWERS) ? link : (link < FIRST_SIDE) ? link - TOWERS : link - FIRST_SIDE;
   endfunction
 
   function automatic bit [17:0] length_addr(int link);
@@ -1663,6 +1827,226 @@ module tb;
             "spy_start_skipped"});
   endtask
 
+  // side inputs: a SIDE_DELAY write to the side aligner and a commit that makes it active
+  task automatic set_side_delay(int value);
+    bit [1:0] resp;
+    int guard = 0;
+    while (m_commit_pending) begin
+      wait_cycles(1);
+      if (++guard > 3000) $fatal(1, "commit never completes");
+    end
+    axi_write(18'h03004, 32'(value), resp);
+    if (resp != 2'b00) begin
+      $error("SIDE_DELAY write answered %0d", resp);
+      mismatches++;
+    end
+    side_shadow = value;
+  endtask
+
+  task automatic commit_side(int ahead = 3);
+    bit [1:0] resp;
+    while (!m_xing_valid) wait_cycles(1);
+    axi_write(18'h020, 32'((m_xing_bunch + ahead) % 3564), resp);
+    axi_write(18'h024, 1, resp);
+    if (resp != 2'b00) begin
+      $error("ARM answered %0d", resp);
+      mismatches++;
+    end
+  endtask
+
+  task automatic side_delay_change(int value, int ahead = 3);
+    set_side_delay(value);
+    commit_side(ahead);
+  endtask
+
+  task automatic test_side_registers();
+    bit [17:0] side_listed[] = '{
+        18'h30040,
+        18'h30044,
+        18'h30080,
+        18'h30084,
+        18'h34000,
+        18'h34004,
+        18'h347FC,
+        18'h34800,
+        18'h34FFC,
+        18'h3A000,
+        18'h3A7FC,
+        18'h3A800,
+        18'h3AFFC
+    };
+    bit [17:0] side_refused[] = '{
+        18'h30000,
+        18'h30004,
+        18'h30008,
+        18'h30048,
+        18'h3004C,
+        18'h30088,
+        18'h300BC,
+        18'h30100,
+        18'h3010C,
+        18'h35000,
+        18'h39FFC,
+        18'h3B000,
+        18'h3FFFC
+    };
+    for (int round = 0; round < 3; round++) begin
+      foreach (side_listed[i]) begin
+        rd(side_listed[i]);
+        wr(side_listed[i], 32'(test_rng.next()) % ((round == 0) ? 32'd300 : 32'd26));
+        rd(side_listed[i]);
+      end
+      foreach (side_refused[i]) begin
+        rd(side_refused[i]);
+        wr(side_refused[i], 32'(test_rng.next()));
+      end
+    end
+    // bits 23:22 of the common registers, and the busy rule of the side lanes
+    wr(BASE + 18'h000, 32'hFFFFFFFF);
+    rd(BASE + 18'h000);
+    wr(BASE + 18'h004, 32'hFFC00000);
+    rd(BASE + 18'h004);
+    wait_cycles(30);
+    rd(BASE + 18'h008);
+    for (int k = 0; k < 8; k++) begin
+      int link = FIRST_SIDE + test_rng.range(0, 1);
+      rd(length_addr(link));
+      wr(delay_addr(link), 4);
+      wr(buffer_addr(link, test_rng.range(0, 255), 1), 32'(test_rng.next()));
+    end
+    wr(BASE + 18'h000, 0);
+    wait_idle(FIRST_SIDE);
+    wait_idle(FIRST_SIDE + 1);
+    rd(BASE + 18'h008);
+    // the holding register is shared with the tower and strip buffers
+    write_read_same_cycle(buffer_addr(3, 7, 0), 32'h1234_5678, buffer_addr(FIRST_SIDE + 1, 7, 1));
+    wr(buffer_addr(FIRST_SIDE + 1, 7, 1), 32'h9ABC_DEF0);
+    rd(buffer_addr(FIRST_SIDE + 1, 7, 0));
+    wr(buffer_addr(FIRST_SIDE, 9, 0), 32'h0BAD_F00D);
+    wr(buffer_addr(TOWERS + 2, 9, 1), 32'h0000_0001);
+    rd(buffer_addr(TOWERS + 2, 9, 0));
+    require('{"side_access", "side_enable", "busy_refused", "buffer_busy_refused", "range_refused",
+            "unlisted", "buffer_write"});
+  endtask
+
+  // side slots at P0 + 8 + D + 39 + SIDE_DELAY, and the slots a new SIDE_DELAY drops
+  task automatic test_side_play();
+    int delays[] = '{0, 511, 37, 0, 255, 256, 3, 480, 20, 19, 500, 1};
+    for (int i = FIRST_SIDE; i < ALL; i++) begin
+      load_pattern(i, (i == FIRST_SIDE) ? 25 : test_rng.range(1, 6));
+      wr(delay_addr(i), (i == FIRST_SIDE) ? 255 : test_rng.range(0, 40));
+    end
+    load_pattern(2, 3);
+    wr(delay_addr(2), 7);
+    wait_cycles(30);
+    foreach (delays[round]) begin
+      bit [23:0] enable = {2'(test_rng.next()) | 2'((round % 3) == 0 ? 3 : 0), 22'd0};
+      if (test_rng.chance(500)) enable[2] = 1;
+      latency = test_rng.range(12, 80);
+      wr(BASE + 18'h004, {2'(test_rng.next()) & 2'(round % 2), 22'd0});
+      wr(BASE + 18'h000, enable);
+      wait_cycles(test_rng.range(200, 900));
+      side_delay_change(delays[round], test_rng.range(3, 5));
+      wait_cycles(test_rng.range(100, 900));
+      rd(BASE + 18'h008);
+      if (round % 4 == 3) begin
+        // new playback delays need idle side lanes
+        wr(BASE + 18'h000, 0);
+        wait_idle(FIRST_SIDE);
+        wait_idle(FIRST_SIDE + 1);
+        wait_idle(2);
+        for (int i = FIRST_SIDE; i < ALL; i++) wr(delay_addr(i), test_rng.range(0, 255));
+      end
+    end
+    // a timing resync while the side inputs play
+    wr(BASE + 18'h000, 24'hC00000);
+    for (int round = 0; round < 4; round++) begin
+      wr(18'h008, 1);
+      strobe_offset = test_rng.range(0, 9);
+      wait_cycles(test_rng.range(15, 60));
+    end
+    wait_cycles(300);
+    wr(BASE + 18'h000, 0);
+    for (int i = FIRST_SIDE; i < ALL; i++) wait_idle(i);
+    rd(BASE + 18'h008);
+    require('{"side_frame", "side_raw_frame", "switch_to_play", "switch_to_port",
+            "side_delay_commit", "side_delay_commit_zero", "side_slot_delay_drop",
+            "side_slot_delay_drop_enabled", "side_resync_after_delay_drop", "side_and_main_words"});
+  endtask
+
+  // side spy words as the side releases arrive, and SPY_STATUS bit 3
+  task automatic test_side_spy();
+    int delays[] = '{0, 200, 511, 0, 45, 300, 120, 7};
+    foreach (delays[round]) begin
+      int count = (round == 2) ? 25 : test_rng.range(1, 12);
+      int ahead = test_rng.range(3, 6);
+      int guard = 0;
+      bit rearmed = 0;
+      latency = test_rng.range(8, 80);
+      skip_per_mille = (round % 3 == 2) ? 300 : 0;
+      side_delay_change(delays[round], 3);
+      wait_cycles(test_rng.range(20, 200));
+      while (!m_xing_valid) wait_cycles(1);
+      wr(BASE + 18'h104, count);
+      wr(BASE + 18'h100, (m_xing_bunch + ahead) % 3564);
+      wr(BASE + 18'h108, 1);
+      // a lowered side delay in the middle of some captures drops side releases in them
+      if (round % 2 == 1) begin
+        wait_cycles(10 * test_rng.range(0, count));
+        set_side_delay(test_rng.range(0, delays[round]));
+        commit_side(3);
+      end
+      while (spy_busy()) begin
+        rd(BASE + 18'h10C);
+        if (test_rng.chance(300)) rd(spy_addr(FIRST_SIDE + test_rng.range(0, 1), 9, 1));
+        if (++guard > 3000)
+          $fatal(
+              1,
+              "capture never done: armed %0b found %0b running %0b claimed %0d stored %0d",
+              spy_armed,
+              spy_found,
+              spy_running,
+              spy_claimed.size(),
+              spy_stored
+          );
+      end
+      // side buffers are refused until the last side release is stored
+      guard = 0;
+      while (spy_side_running(
+          cycle
+      )) begin
+        rd(BASE + 18'h10C);
+        if (test_rng.chance(500)) rd(spy_addr(FIRST_SIDE + test_rng.range(0, 1), 0, 0));
+        if (round == 5 && !rearmed && test_rng.chance(200)) begin
+          rearmed = 1;
+          // a new capture needs no wait for bit 3
+          wr(BASE + 18'h104, 1);
+          wr(BASE + 18'h100, (m_xing_bunch + 4) % 3564);
+          wr(BASE + 18'h108, 1);
+          hit("spy_arm_side_running");
+        end
+        if (++guard > 3000) $fatal(1, "side spy never settles");
+      end
+      spy_wait_done();
+      while (spy_side_running(cycle)) wait_cycles(1);
+      rd(BASE + 18'h10C);
+      for (int k = 0; k < 24; k++) begin
+        int word = test_rng.chance(
+            500
+        ) ? 10 * test_rng.range(
+            0, count
+        ) + 9 : test_rng.range(
+            0, 10 * count + 12
+        );
+        rd(spy_addr(FIRST_SIDE + test_rng.range(0, 1), word, test_rng.chance(500)));
+      end
+      spy_read_all(10 * count + 12, LINKS);
+    end
+    require('{"spy_side_stored", "spy_read_side", "spy_read_refused_side",
+            "spy_read_refused_side_running", "spy_status_side_running", "side_release_dropped",
+            "side_delay_commit", "spy_full_done"});
+  endtask
+
   // everything at once
   // with strips the operations cover all 22 links and both regions
   task automatic test_random(int operations, bit strips);
@@ -1729,6 +2113,7 @@ module tb;
     test_rng = new(64'(seed) * 3 + 2);
     data_rng = new(64'(seed) * 3 + 3);
     strip_rng = new(64'(seed) * 3 + 3 + 64'h5EED_0000_0000);
+    side_rng = new(64'(seed) * 3 + 3 + 64'h51DE_0000_0000);
     cycle = 0;
     mismatches = 0;
     strobe_offset = test_rng.range(0, 9);
@@ -1777,6 +2162,7 @@ module tb;
     s_strip_row_zeroed = 0;
     s_strip_row_map_version = 0;
     s_side_delay = 0;
+    s_commit_done = 0;
     s_side_aligned_valid = 0;
     s_side_aligned_index = 0;
     s_side_aligned_data = 0;
@@ -1804,6 +2190,9 @@ module tb;
       "strip_spy":       test_strip_spy();
       "mixed_play":      test_mixed_play();
       "hold_cross":      test_hold_cross();
+      "side_registers":  test_side_registers();
+      "side_play":       test_side_play();
+      "side_spy":        test_side_spy();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(40);
