@@ -33,6 +33,7 @@ rtl/bcp_rank_sort.v
 rtl/bcp_object_sel.v
 rtl/bcp_jet.v
 rtl/bcp_out_format.v
+rtl/bcp_side_align_sched.v
 rtl/bcp_side_align.v
 rtl/bcp_side_merge.v
 rtl/bcp_readout_pipe_fifo.v
