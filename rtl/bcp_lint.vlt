@@ -9,6 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_col'*"
 // the pile-up unit takes the strip image on the tower mapper's valid; the strip mapper's own valid is checked against it by the bound latency checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'strip_image_valid'*"
-// the side aligner's inputs from the aligner and the object selector are wired when the top gains the side links
-lint_off -rule PINMISSING -file "*rtl/bcp_top.v" -match "*'m_flush'*"
-lint_off -rule PINMISSING -file "*rtl/bcp_top.v" -match "*'m_keys'*"
