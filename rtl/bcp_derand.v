@@ -18,6 +18,7 @@ module bcp_derand #(
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_nstrip,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_nresult,
     input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_njet,
+    input  wire [`BCP_SLICE_CNT_W-1:0] s_acc_nside,
     output wire                        m_acc_resp_valid,
     output wire [      `BCP_EVQ_W-1:0] m_acc_resp_slot,
     output wire                        m_acc_resp_keep,
@@ -42,6 +43,11 @@ module bcp_derand #(
     input wire [     `BCP_SLICE_CNT_W-1:0] s_scopy_index,
     input wire                             s_scopy_empty,
     input wire [`BCP_STRIP_SLICE_BITS-1:0] s_scopy_data,
+    input wire                             s_xcopy_valid,
+    input wire [           `BCP_EVQ_W-1:0] s_xcopy_slot,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_xcopy_index,
+    input wire                             s_xcopy_empty,
+    input wire [   `BCP_SIDE_ROW_BITS-1:0] s_xcopy_data,
     input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_active,
     input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nresult_active,
     input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_ntower_shadow,
@@ -50,6 +56,8 @@ module bcp_derand #(
     input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_njet_shadow,
     input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nstrip_active,
     input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nstrip_shadow,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nside_active,
+    input wire [     `BCP_SLICE_CNT_W-1:0] s_cfg_nside_shadow,
     input wire                             commit_armed,
 
     output wire [`BCP_WORD_W-1:0] m_axis_tdata,
@@ -78,7 +86,7 @@ module bcp_derand #(
   localparam TILES = 2 * `BCP_NUM_LINKS;
   localparam STATUS_BITS = 4 * WORD;
   localparam INFO_BITS = STATUS_BITS + `BCP_NUM_SLOTS;
-  localparam DESC_W = 2 + 4 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam DESC_W = 2 + 5 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
 
   integer                                i;
 
@@ -123,6 +131,7 @@ module bcp_derand #(
   reg     [                 ENTRY_W-1:0] acc_ngroups;
   reg     [                     CNT-1:0] acc_nresult;
   reg     [                     CNT-1:0] acc_njet;
+  reg     [                     CNT-1:0] acc_nside;
   reg     [                 ENTRY_W-1:0] acc_entries;
   reg     [                 ENTRY_W-1:0] acc_nentries;
 
@@ -134,11 +143,13 @@ module bcp_derand #(
   reg     [           TSTORE_ADDR_W-1:0] slot_tower_base_reg [0:EVQ_DEPTH-1];
   reg     [           RSTORE_ADDR_W-1:0] slot_result_base_reg[0:EVQ_DEPTH-1];
   reg     [           RSTORE_ADDR_W-1:0] slot_jet_base_reg   [0:EVQ_DEPTH-1];
+  reg     [           RSTORE_ADDR_W-1:0] slot_side_base_reg  [0:EVQ_DEPTH-1];
   reg     [           TSTORE_ADDR_W-1:0] slot_strip_base_reg [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_towers_due_reg [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_strips_due_reg [0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_results_due_reg[0:EVQ_DEPTH-1];
   reg     [                     CNT-1:0] slot_jets_due_reg   [0:EVQ_DEPTH-1];
+  reg     [                     CNT-1:0] slot_sides_due_reg  [0:EVQ_DEPTH-1];
   reg     [               EVQ_DEPTH-1:0] slot_empty_reg;
 
   // busy thresholds, with the active counts and with the larger counts
@@ -182,6 +193,10 @@ module bcp_derand #(
   wire    [              EVQ_ADDR_W-1:0] jcopy_slot;
   wire    [           RSTORE_ADDR_W-1:0] jcopy_addr;
 
+  // side copy
+  wire    [              EVQ_ADDR_W-1:0] xcopy_slot;
+  wire    [           RSTORE_ADDR_W-1:0] xcopy_addr;
+
   // event queue read
   wire                                   desc_read;
   wire    [                  DESC_W-1:0] desc_rdata;
@@ -206,6 +221,9 @@ module bcp_derand #(
   wire                                   jet_read;
   wire    [           RSTORE_ADDR_W-1:0] slice_jet_addr;
   wire    [     `BCP_JET_SLICE_BITS-1:0] jet_rdata;
+  wire                                   side_read;
+  wire    [           RSTORE_ADDR_W-1:0] slice_side_addr;
+  wire    [      `BCP_SIDE_ROW_BITS-1:0] side_rdata;
 
   // formatter internals, read by the bound checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
@@ -303,7 +321,7 @@ module bcp_derand #(
   // accept decision
   always @(*) begin
     acc_lost = (queued_reg == EVQ_DEPTH);
-    acc_entries = {1'b0, s_acc_nresult} + {1'b0, s_acc_njet};
+    acc_entries = {1'b0, s_acc_nresult} + {1'b0, s_acc_njet} + {1'b0, s_acc_nside};
     acc_groups = {1'b0, s_acc_ntower} + {1'b0, s_acc_nstrip};
     acc_truncated = !acc_lost &&
                     ((tower_free_reg < {{(TSTORE_ADDR_W + 1 - ENTRY_W) {1'b0}}, acc_groups}) ||
@@ -314,6 +332,7 @@ module bcp_derand #(
     acc_ngroups = (acc_alloc && !acc_truncated) ? acc_groups : {ENTRY_W{1'b0}};
     acc_nresult = (acc_alloc && !acc_truncated) ? s_acc_nresult : {CNT{1'b0}};
     acc_njet = (acc_alloc && !acc_truncated) ? s_acc_njet : {CNT{1'b0}};
+    acc_nside = (acc_alloc && !acc_truncated) ? s_acc_nside : {CNT{1'b0}};
     acc_nentries = (acc_alloc && !acc_truncated) ? acc_entries : {ENTRY_W{1'b0}};
 
     queued_next = queued_reg + {{EVQ_ADDR_W{1'b0}}, acc_alloc} - {{EVQ_ADDR_W{1'b0}}, port_free};
@@ -326,8 +345,10 @@ module bcp_derand #(
     active_ngroups = {1'b0, s_cfg_ntower_active} + {1'b0, s_cfg_nstrip_active};
     shadow_ngroups = {1'b0, s_cfg_ntower_shadow} + {1'b0, s_cfg_nstrip_shadow};
     margin_ngroups = (shadow_ngroups > active_ngroups) ? shadow_ngroups : active_ngroups;
-    active_nentries = {1'b0, s_cfg_nresult_active} + {1'b0, s_cfg_njet_active};
-    shadow_nentries = {1'b0, s_cfg_nresult_shadow} + {1'b0, s_cfg_njet_shadow};
+    active_nentries = {1'b0, s_cfg_nresult_active} + {1'b0, s_cfg_njet_active} +
+                      {1'b0, s_cfg_nside_active};
+    shadow_nentries = {1'b0, s_cfg_nresult_shadow} + {1'b0, s_cfg_njet_shadow} +
+                      {1'b0, s_cfg_nside_shadow};
     margin_nentries = (shadow_nentries > active_nentries) ? shadow_nentries : active_nentries;
     busy_tower_need = busy_events_plus * active_ngroups;
     busy_result_need = busy_events_plus * active_nentries;
@@ -351,6 +372,7 @@ module bcp_derand #(
     acc_nresult,
     acc_ntower,
     acc_nstrip,
+    acc_nside,
     s_acc_bunch,
     s_acc_event,
     tower_alloc_reg,
@@ -417,6 +439,7 @@ module bcp_derand #(
         slot_strips_due_reg[i]  <= {CNT{1'b0}};
         slot_results_due_reg[i] <= {CNT{1'b0}};
         slot_jets_due_reg[i]    <= {CNT{1'b0}};
+        slot_sides_due_reg[i]   <= {CNT{1'b0}};
       end
       slot_empty_reg <= {EVQ_DEPTH{1'b0}};
     end else begin
@@ -441,11 +464,18 @@ module bcp_derand #(
           slot_empty_reg[jcopy_slot] <= 1'b1;
         end
       end
+      if (s_xcopy_valid) begin
+        slot_sides_due_reg[xcopy_slot] <= slot_sides_due_reg[xcopy_slot] - 1'b1;
+        if (s_xcopy_empty) begin
+          slot_empty_reg[xcopy_slot] <= 1'b1;
+        end
+      end
       if (acc_alloc) begin
         slot_towers_due_reg[alloc_slot_reg]  <= acc_ntower;
         slot_strips_due_reg[alloc_slot_reg]  <= acc_nstrip;
         slot_results_due_reg[alloc_slot_reg] <= acc_nresult;
         slot_jets_due_reg[alloc_slot_reg]    <= acc_njet;
+        slot_sides_due_reg[alloc_slot_reg]   <= acc_nside;
         slot_empty_reg[alloc_slot_reg]       <= 1'b0;
       end
     end
@@ -459,6 +489,9 @@ module bcp_derand #(
       slot_result_base_reg[alloc_slot_reg] <= result_alloc_reg;
       slot_jet_base_reg[alloc_slot_reg]    <= result_alloc_reg +
                                               {{(RSTORE_ADDR_W - CNT) {1'b0}}, s_acc_nresult};
+      slot_side_base_reg[alloc_slot_reg]   <= result_alloc_reg +
+                                              {{(RSTORE_ADDR_W - ENTRY_W) {1'b0}},
+                                               {1'b0, s_acc_nresult} + {1'b0, s_acc_njet}};
     end
   end
 
@@ -557,12 +590,35 @@ module bcp_derand #(
     end
   endgenerate
 
+  // side store: one ram per side frame word, at the result entries after the jet slices
+  assign xcopy_slot = s_xcopy_slot[EVQ_ADDR_W-1:0];
+  assign xcopy_addr = slot_side_base_reg[xcopy_slot] + {{(RSTORE_ADDR_W - CNT) {1'b0}}, s_xcopy_index};
+
+  genvar xword;
+  generate
+    for (xword = 0; xword < `BCP_SIDE_ROW_WORDS; xword = xword + 1) begin : g_side
+      bcp_ram_1p #(
+          .WIDTH (WORD),
+          .DEPTH (RSTORE_DEPTH),
+          .ADDR_W(RSTORE_ADDR_W)
+      ) u_side_ram (
+          .clk  (clk),
+          .en   (s_xcopy_valid || (side_read && issue_result_word == xword)),
+          .we   (s_xcopy_valid),
+          .addr (s_xcopy_valid ? xcopy_addr : slice_side_addr),
+          .wdata(s_xcopy_empty ? {WORD{1'b0}} : s_xcopy_data[xword*WORD+:WORD]),
+          .rdata(side_rdata[xword*WORD+:WORD])
+      );
+    end
+  endgenerate
+
   // oldest event, ready once every slice is copied
   assign event_waiting = (unstarted_reg != 0);
   assign event_empty = slot_empty_reg[start_slot_reg];
   assign event_copied = (slot_towers_due_reg[start_slot_reg] == 0) &&
       (slot_strips_due_reg[start_slot_reg] == 0) &&
-      (slot_results_due_reg[start_slot_reg] == 0) && (slot_jets_due_reg[start_slot_reg] == 0);
+      (slot_results_due_reg[start_slot_reg] == 0) && (slot_jets_due_reg[start_slot_reg] == 0) &&
+      (slot_sides_due_reg[start_slot_reg] == 0);
 
   // readout formatter
   bcp_derand_format #(
@@ -581,6 +637,7 @@ module bcp_derand #(
       .header_write      (header_valid),
       .result_write      (s_rcopy_valid),
       .jet_write         (s_jcopy_valid),
+      .side_write        (s_xcopy_valid),
       .meta_read         (meta_read),
       .tile_read         (tile_read),
       .issue_tile        (issue_tile),
@@ -595,6 +652,9 @@ module bcp_derand #(
       .jet_read          (jet_read),
       .slice_jet_addr    (slice_jet_addr),
       .jet_rdata         (jet_rdata),
+      .side_read         (side_read),
+      .slice_side_addr   (slice_side_addr),
+      .side_rdata        (side_rdata),
       .m_axis_tdata      (m_axis_tdata),
       .m_axis_tvalid     (m_axis_tvalid),
       .m_axis_tready     (m_axis_tready),

@@ -13,12 +13,13 @@ module bcp_derand_format #(
     output reg  desc_read,
     output wire event_done,
 
-    input wire [2+4*`BCP_SLICE_CNT_W+`BCP_BUNCH_W+`BCP_EVENT_W+TSTORE_ADDR_W+RSTORE_ADDR_W-1:0] desc_rdata,
+    input wire [2+5*`BCP_SLICE_CNT_W+`BCP_BUNCH_W+`BCP_EVENT_W+TSTORE_ADDR_W+RSTORE_ADDR_W-1:0] desc_rdata,
 
     input  wire                     tower_write,
     input  wire                     header_write,
     input  wire                     result_write,
     input  wire                     jet_write,
+    input  wire                     side_write,
     output reg                      meta_read,
     output reg                      tile_read,
     output reg  [              4:0] issue_tile,
@@ -28,12 +29,15 @@ module bcp_derand_format #(
     output wire [RSTORE_ADDR_W-1:0] slice_result_addr,
     output reg                      jet_read,
     output wire [RSTORE_ADDR_W-1:0] slice_jet_addr,
+    output reg                      side_read,
+    output wire [RSTORE_ADDR_W-1:0] slice_side_addr,
 
     input wire [   8*`BCP_NUM_LINKS*`BCP_WORD_W-1:0] tile_rdata,
     input wire [   4*`BCP_WORD_W+`BCP_NUM_SLOTS-1:0] info_rdata,
     input wire [                    `BCP_WORD_W-1:0] header_rdata,
     input wire [`BCP_WORDS_PER_XING*`BCP_WORD_W-1:0] result_rdata,
     input wire [            `BCP_JET_SLICE_BITS-1:0] jet_rdata,
+    input wire [             `BCP_SIDE_ROW_BITS-1:0] side_rdata,
 
     output wire [   `BCP_WORD_W-1:0] m_axis_tdata,
     output wire                      m_axis_tvalid,
@@ -67,7 +71,7 @@ module bcp_derand_format #(
   localparam STATUS_BITS = 4 * WORD;
   localparam ACC_TOWERS = 18;
   localparam ACC_BITS = ACC_TOWERS * `BCP_TOWER_W;
-  localparam DESC_W = 2 + 4 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam DESC_W = 2 + 5 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
   localparam FREE_W = 2 * ENTRY_W;
   localparam ITEM_W = 2 + 1 + FREE_W + 4 + PAIR_BITS;
   localparam OUT_W = WORD + 1 + FREE_W;
@@ -91,6 +95,7 @@ module bcp_derand_format #(
   localparam [3:0] ST_RESULT = 4'd9;
   localparam [3:0] ST_TRAILER = 4'd10;
   localparam [3:0] ST_JET = 4'd11;
+  localparam [3:0] ST_SIDE = 4'd12;
 
   localparam [7:0] HEADER_MARK = 8'hB1;
   localparam [7:0] TRAILER_MARK = 8'hE0;
@@ -121,10 +126,12 @@ module bcp_derand_format #(
   wire [CNT-1:0] desc_nresult;
   wire [CNT-1:0] desc_njet;
   wire [CNT-1:0] desc_nstrip;
+  wire [CNT-1:0] desc_nside;
   wire [ENTRY_W-1:0] desc_ngroups;
   wire [CNT-1:0] phase_slices;
   wire [ENTRY_W-1:0] desc_nentries;
   wire [RSTORE_ADDR_W-1:0] desc_jet_base;
+  wire [RSTORE_ADDR_W-1:0] desc_side_base;
   wire desc_truncated;
   wire desc_lost;
   wire [TSTORE_ADDR_W-1:0] desc_tower_base;
@@ -147,6 +154,7 @@ module bcp_derand_format #(
   reg issue_meta;
   reg issue_result;
   reg issue_jet;
+  reg issue_side;
   reg [1:0] issue_type;
   reg [WORD-1:0] issue_word;
   reg issue_last;
@@ -157,6 +165,7 @@ module bcp_derand_format #(
   reg s1_meta_reg;
   reg s1_result_reg;
   reg s1_jet_reg;
+  reg s1_side_reg;
   reg [1:0] s1_type_reg;
   reg [WORD-1:0] s1_word_reg;
   reg s1_last_reg;
@@ -216,19 +225,22 @@ module bcp_derand_format #(
   assign desc_event        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+:`BCP_EVENT_W];
   assign desc_bunch        = desc_reg[RSTORE_ADDR_W+TSTORE_ADDR_W+`BCP_EVENT_W+:`BCP_BUNCH_W];
   assign desc_nstrip       = desc_reg[DESC_W-2-4*CNT+:CNT];
+  assign desc_nside        = desc_reg[DESC_W-2-5*CNT+:CNT];
   assign desc_ntower       = desc_reg[DESC_W-2-3*CNT+:CNT];
   assign desc_nresult      = desc_reg[DESC_W-2-2*CNT+:CNT];
   assign desc_njet         = desc_reg[DESC_W-2-CNT+:CNT];
-  assign desc_nentries     = {1'b0, desc_nresult} + {1'b0, desc_njet};
+  assign desc_nentries     = {1'b0, desc_nresult} + {1'b0, desc_njet} + {1'b0, desc_nside};
   assign desc_ngroups      = {1'b0, desc_ntower} + {1'b0, desc_nstrip};
   assign phase_slices      = strip_phase_reg ? desc_nstrip : desc_ntower;
   assign desc_jet_base     = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, desc_nresult};
+  assign desc_side_base    = desc_jet_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, desc_njet};
   assign desc_truncated    = desc_reg[DESC_W-2];
   assign desc_lost         = desc_reg[DESC_W-1];
 
   assign slice_tower_addr  = desc_tower_base + {{(TSTORE_ADDR_W - ENTRY_W) {1'b0}}, entry_reg};
   assign slice_result_addr = desc_result_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
   assign slice_jet_addr    = desc_jet_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
+  assign slice_side_addr   = desc_side_base + {{(RSTORE_ADDR_W - CNT) {1'b0}}, slice_reg};
 
   assign meta_words        = meta_header_reg[38:32];
   assign status_pick       = word_reg[1:0] - 2'd1;
@@ -259,6 +271,7 @@ module bcp_derand_format #(
     issue_meta       = 1'b0;
     issue_result     = 1'b0;
     issue_jet        = 1'b0;
+    issue_side       = 1'b0;
     issue_type       = ITEM_WORD;
     issue_word       = {WORD{1'b0}};
     issue_last       = 1'b0;
@@ -276,6 +289,7 @@ module bcp_derand_format #(
     tile_read         = 1'b0;
     result_read       = 1'b0;
     jet_read          = 1'b0;
+    side_read         = 1'b0;
 
     case (state_reg)
       ST_IDLE: begin
@@ -309,7 +323,8 @@ module bcp_derand_format #(
           issue = 1'b1;
           issue_word = {
             HEADER_MARK,
-            5'd0,
+            2'd0,
+            desc_nside,
             desc_nstrip,
             desc_njet,
             event_empty,
@@ -327,6 +342,8 @@ module bcp_derand_format #(
             state_next = ST_RESULT;
           end else if (desc_njet != 0) begin
             state_next = ST_JET;
+          end else if (desc_nside != 0) begin
+            state_next = ST_SIDE;
           end else begin
             state_next = ST_TRAILER;
           end
@@ -380,6 +397,8 @@ module bcp_derand_format #(
               state_next = ST_RESULT;
             end else if (desc_njet != 0) begin
               state_next = ST_JET;
+            end else if (desc_nside != 0) begin
+              state_next = ST_SIDE;
             end else begin
               state_next = ST_TRAILER;
             end
@@ -398,7 +417,13 @@ module bcp_derand_format #(
               slice_next = slice_reg + 1'b1;
             end else begin
               slice_next = {CNT{1'b0}};
-              state_next = (desc_njet != 0) ? ST_JET : ST_TRAILER;
+              if (desc_njet != 0) begin
+                state_next = ST_JET;
+              end else if (desc_nside != 0) begin
+                state_next = ST_SIDE;
+              end else begin
+                state_next = ST_TRAILER;
+              end
             end
           end else begin
             word_next = word_reg + 1'b1;
@@ -415,6 +440,26 @@ module bcp_derand_format #(
           if (word_reg == `BCP_JET_SLICE_WORDS - 1) begin
             word_next = 4'd0;
             if (slice_reg + 1'b1 != desc_njet) begin
+              slice_next = slice_reg + 1'b1;
+            end else begin
+              slice_next = {CNT{1'b0}};
+              state_next = (desc_nside != 0) ? ST_SIDE : ST_TRAILER;
+            end
+          end else begin
+            word_next = word_reg + 1'b1;
+          end
+        end
+      end
+      ST_SIDE: begin
+        if (credit && !side_write) begin
+          issue        = 1'b1;
+          issue_result = 1'b1;
+          issue_side   = 1'b1;
+          side_read    = 1'b1;
+          count_next   = count_reg + 16'd1;
+          if (word_reg == `BCP_SIDE_ROW_WORDS - 1) begin
+            word_next = 4'd0;
+            if (slice_reg + 1'b1 != desc_nside) begin
               slice_next = slice_reg + 1'b1;
             end else begin
               state_next = ST_TRAILER;
@@ -458,6 +503,7 @@ module bcp_derand_format #(
     s1_meta_reg        <= issue_meta;
     s1_result_reg      <= issue_result;
     s1_jet_reg         <= issue_jet;
+    s1_side_reg        <= issue_side;
     s1_type_reg        <= issue_type;
     s1_word_reg        <= issue_word;
     s1_last_reg        <= issue_last;
@@ -527,6 +573,8 @@ module bcp_derand_format #(
       s1_data_word = s1_word_reg;
     end else if (s1_jet_reg) begin
       s1_data_word = jet_rdata[s1_result_word_reg*WORD+:WORD];
+    end else if (s1_side_reg) begin
+      s1_data_word = side_rdata[s1_result_word_reg*WORD+:WORD];
     end else begin
       s1_data_word = result_rdata[s1_result_word_reg*WORD+:WORD];
     end

@@ -40,6 +40,11 @@ module bcp_readout_pipe (
     input wire                   s_jet_valid,
     input wire                   s_jet_sof,
 
+    input wire [`BCP_WORD_W-1:0] s_side_data,
+    input wire                   s_side_valid,
+    input wire                   s_side_sof,
+    input wire [ `BCP_SEQ_W-1:0] s_side_seq,
+
     output wire                        m_acc_valid,
     output wire [    `BCP_EVENT_W-1:0] m_acc_event,
     output wire [    `BCP_BUNCH_W-1:0] m_acc_bunch,
@@ -47,6 +52,7 @@ module bcp_readout_pipe (
     output wire [`BCP_SLICE_CNT_W-1:0] m_acc_nstrip,
     output wire [`BCP_SLICE_CNT_W-1:0] m_acc_nresult,
     output wire [`BCP_SLICE_CNT_W-1:0] m_acc_njet,
+    output wire [`BCP_SLICE_CNT_W-1:0] m_acc_nside,
     input  wire                        s_acc_resp_valid,
     input  wire [      `BCP_EVQ_W-1:0] s_acc_resp_slot,
     input  wire                        s_acc_resp_keep,
@@ -71,6 +77,11 @@ module bcp_readout_pipe (
     output wire [     `BCP_SLICE_CNT_W-1:0] m_jcopy_index,
     output wire                             m_jcopy_empty,
     output wire [  `BCP_JET_SLICE_BITS-1:0] m_jcopy_data,
+    output wire                             m_xcopy_valid,
+    output wire [           `BCP_EVQ_W-1:0] m_xcopy_slot,
+    output wire [     `BCP_SLICE_CNT_W-1:0] m_xcopy_index,
+    output wire                             m_xcopy_empty,
+    output wire [   `BCP_SIDE_ROW_BITS-1:0] m_xcopy_data,
     output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_ntower_active,
     output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_nresult_active,
     output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_ntower_shadow,
@@ -79,6 +90,9 @@ module bcp_readout_pipe (
     output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_njet_shadow,
     output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_nstrip_active,
     output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_nstrip_shadow,
+    output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_nside_active,
+    output wire [     `BCP_SLICE_CNT_W-1:0] m_cfg_nside_shadow,
+    output wire                             m_cfg_side_too_many,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -107,12 +121,14 @@ module bcp_readout_pipe (
   reg     [         `BCP_SLICE_CNT_W-1:0] result_slices_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] jet_slices_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] fine_slices_reg;
+  reg     [         `BCP_SLICE_CNT_W-1:0] side_slices_reg;
   reg     [            `BCP_OFFSET_W-1:0] tower_offset_active_reg;
   reg     [            `BCP_OFFSET_W-1:0] result_offset_active_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] tower_slices_active_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] result_slices_active_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] jet_slices_active_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] fine_slices_active_reg;
+  reg     [         `BCP_SLICE_CNT_W-1:0] side_slices_active_reg;
 
   // register bus
   reg                                     reg_ack_reg;
@@ -136,6 +152,7 @@ module bcp_readout_pipe (
   reg     [         `BCP_SLICE_CNT_W-1:0] acc_nresult_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] acc_njet_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] acc_nstrip_reg;
+  reg     [         `BCP_SLICE_CNT_W-1:0] acc_nside_reg;
   reg     [               `BCP_SEQ_W-1:0] acc_tower_first_reg;
   reg     [               `BCP_SEQ_W-1:0] acc_result_first_reg;
   reg     [         `BCP_SLICE_CNT_W-1:0] acc_tower_void_reg;
@@ -169,6 +186,11 @@ module bcp_readout_pipe (
   reg     [      `BCP_JET_SLICE_BITS-1:0] jet_stage_reg;
   reg     [        `BCP_WORD_INDEX_W-1:0] jet_index_reg;
 
+  // side staging, words 0 to 8 of the side frame
+  reg     [       `BCP_SIDE_ROW_BITS-1:0] side_stage_reg;
+  reg     [        `BCP_WORD_INDEX_W-1:0] side_index_reg;
+  wire                                    side_last;
+
   // pipeline memory ports
   wire    [                          1:0] tower_ram_en;
   wire    [               `BCP_ROW_W-1:0] tower_ram_addr;
@@ -176,6 +198,8 @@ module bcp_readout_pipe (
   wire    [                          1:0] result_ram_en;
   wire    [               `BCP_ROW_W-1:0] result_ram_addr;
   wire    [                          1:0] result_copy_valid;
+  wire                                    side_ram_en;
+  wire    [               `BCP_ROW_W-1:0] side_ram_addr;
 
   integer                                 link;
   integer                                 word;
@@ -218,6 +242,14 @@ module bcp_readout_pipe (
         reg_rdata_next[`BCP_SLICE_CNT_W-1:0] = fine_slices_reg;
         reg_err_next = s_reg_write && !optional_slices_value_ok;
       end
+      `BCP_ADDR_RO_SIDE_SLICES: begin
+        reg_rdata_next[`BCP_SLICE_CNT_W-1:0] = side_slices_reg;
+        reg_err_next = s_reg_write && !optional_slices_value_ok;
+      end
+      `BCP_ADDR_RO_SIDE_PIPE_STATUS: begin
+        reg_rdata_next[`BCP_SLICE_CNT_W-1:0] = side_slices_active_reg;
+        reg_err_next = s_reg_write;
+      end
       default:                    reg_err_next = 1'b1;
     endcase
     if (s_reg_write || reg_err_next) begin
@@ -236,12 +268,14 @@ module bcp_readout_pipe (
       result_slices_reg        <= 3'd1;
       jet_slices_reg           <= 3'd0;
       fine_slices_reg          <= 3'd0;
+      side_slices_reg          <= 3'd0;
       tower_offset_active_reg  <= {`BCP_OFFSET_W{1'b0}};
       result_offset_active_reg <= {`BCP_OFFSET_W{1'b0}};
       tower_slices_active_reg  <= 3'd1;
       result_slices_active_reg <= 3'd1;
       jet_slices_active_reg    <= 3'd0;
       fine_slices_active_reg   <= 3'd0;
+      side_slices_active_reg   <= 3'd0;
     end else begin
       reg_ack_reg   <= reg_request;
       reg_err_reg   <= reg_request && reg_err_next;
@@ -256,6 +290,7 @@ module bcp_readout_pipe (
           `BCP_ADDR_RO_RESULT_SLICES: result_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
           `BCP_ADDR_RO_JET_SLICES: jet_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
           `BCP_ADDR_RO_FINE_SLICES: fine_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
+          `BCP_ADDR_RO_SIDE_SLICES: side_slices_reg <= s_reg_wdata[`BCP_SLICE_CNT_W-1:0];
           default: ;
         endcase
       end
@@ -268,6 +303,7 @@ module bcp_readout_pipe (
         result_slices_active_reg <= result_slices_reg;
         jet_slices_active_reg    <= jet_slices_reg;
         fine_slices_active_reg   <= fine_slices_reg;
+        side_slices_active_reg   <= side_slices_reg;
       end
     end
   end
@@ -284,6 +320,9 @@ module bcp_readout_pipe (
   assign m_cfg_njet_shadow = jet_slices_reg;
   assign m_cfg_nstrip_active = fine_slices_active_reg;
   assign m_cfg_nstrip_shadow = fine_slices_reg;
+  assign m_cfg_nside_active = side_slices_active_reg;
+  assign m_cfg_nside_shadow = side_slices_reg;
+  assign m_cfg_side_too_many = side_slices_reg > result_slices_reg;
 
   // accept decided two cycles after its record, with the settings the record left active
   always @(posedge clk) begin
@@ -351,6 +390,7 @@ module bcp_readout_pipe (
       acc_nresult_reg <= result_slices_active_reg;
       acc_njet_reg <= jet_slices_active_reg;
       acc_nstrip_reg <= fine_slices_active_reg;
+      acc_nside_reg <= side_slices_active_reg;
       acc_tower_first_reg  <= record_seq_reg - {{(`BCP_SEQ_W - `BCP_OFFSET_W) {1'b0}}, tower_offset_active_reg};
       acc_result_first_reg <= record_seq_reg - {{(`BCP_SEQ_W - `BCP_OFFSET_W) {1'b0}}, result_offset_active_reg};
       acc_tower_void_reg <= tower_void;
@@ -365,6 +405,7 @@ module bcp_readout_pipe (
   assign m_acc_nresult = acc_nresult_reg;
   assign m_acc_njet    = acc_njet_reg;
   assign m_acc_nstrip  = acc_nstrip_reg;
+  assign m_acc_nside   = acc_nside_reg;
   assign acc_kept      = s_acc_resp_valid && s_acc_resp_keep;
 
   // tower staging from the aligned words
@@ -511,6 +552,31 @@ module bcp_readout_pipe (
     end
   end
 
+  // side staging from the side frame; the side row is written with word 9
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_index_reg <= {`BCP_WORD_INDEX_W{1'b0}};
+    end else if (s_side_valid) begin
+      side_index_reg <= s_side_sof ? 4'd1 : side_index_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_side_valid) begin
+      if (s_side_sof) begin
+        side_stage_reg[0+:`BCP_WORD_W] <= s_side_data;
+      end else begin
+        for (word = 1; word < `BCP_SIDE_ROW_WORDS; word = word + 1) begin
+          if (side_index_reg == word[`BCP_WORD_INDEX_W-1:0]) begin
+            side_stage_reg[word*`BCP_WORD_W+:`BCP_WORD_W] <= s_side_data;
+          end
+        end
+      end
+    end
+  end
+
+  assign side_last = s_side_valid && !s_side_sof && (side_index_reg == `BCP_WORDS_PER_XING - 1);
+
   // tower slice k and then strip slice k, one copy cycle each
   bcp_readout_pipe_copy #(
       .LANES (2),
@@ -566,7 +632,30 @@ module bcp_readout_pipe (
   assign m_jcopy_index = m_rcopy_index;
   assign m_jcopy_empty = m_rcopy_empty;
 
-  // pipeline memories: one per tower and strip link, the results and the jets
+  // Side slice k belongs to the crossing of result slice k, but its row is
+  // written up to 526 cycles later, so a third engine keeps the side rows'
+  // own written flags and a deferred queue of its own.
+  bcp_readout_pipe_copy #(
+      .LANES(1)
+  ) u_side_copy (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (side_last),
+      .wr_seq      (s_side_seq),
+      .acc_valid   (acc_kept),
+      .acc_slot    (s_acc_resp_slot),
+      .acc_first   (acc_result_first_reg),
+      .acc_count   (acc_nside_reg),
+      .acc_void    (acc_result_void_reg),
+      .ram_en      (side_ram_en),
+      .ram_addr    (side_ram_addr),
+      .m_copy_valid(m_xcopy_valid),
+      .m_copy_slot (m_xcopy_slot),
+      .m_copy_index(m_xcopy_index),
+      .m_copy_empty(m_xcopy_empty)
+  );
+
+  // pipeline memories: one per tower and strip link, the results, the jets and the side frames
   genvar link_mem;
   generate
     for (link_mem = 0; link_mem < `BCP_NUM_LINKS; link_mem = link_mem + 1) begin : g_tower_mem
@@ -624,6 +713,19 @@ module bcp_readout_pipe (
       .addr (result_ram_addr),
       .wdata(jet_stage_reg),
       .rdata(m_jcopy_data)
+  );
+
+  bcp_ram_1p #(
+      .WIDTH (`BCP_SIDE_ROW_BITS),
+      .DEPTH (ROWS),
+      .ADDR_W(`BCP_ROW_W)
+  ) u_side_ram (
+      .clk  (clk),
+      .en   (side_ram_en),
+      .we   (side_last),
+      .addr (side_ram_addr),
+      .wdata(side_stage_reg),
+      .rdata(m_xcopy_data)
   );
 
 endmodule
