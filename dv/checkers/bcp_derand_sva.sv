@@ -15,6 +15,7 @@ module bcp_derand_sva #(
     input logic [ 2:0] s_acc_nstrip,
     input logic [ 2:0] s_acc_nresult,
     input logic [ 2:0] s_acc_njet,
+    input logic [ 2:0] s_acc_nside,
     input logic        m_acc_resp_valid,
     input logic [ 5:0] m_acc_resp_slot,
     input logic        m_acc_resp_keep,
@@ -27,6 +28,9 @@ module bcp_derand_sva #(
     input logic        s_scopy_valid,
     input logic [ 5:0] s_scopy_slot,
     input logic [ 2:0] s_scopy_index,
+    input logic        s_xcopy_valid,
+    input logic [ 5:0] s_xcopy_slot,
+    input logic [ 2:0] s_xcopy_index,
     input logic        acc_lost,
     input logic        acc_alloc,
     input logic [31:0] queued_reg,
@@ -50,7 +54,9 @@ module bcp_derand_sva #(
     input logic [ 2:0] s_cfg_njet_active,
     input logic [ 2:0] s_cfg_njet_shadow,
     input logic [ 2:0] s_cfg_nstrip_active,
-    input logic [ 2:0] s_cfg_nstrip_shadow
+    input logic [ 2:0] s_cfg_nstrip_shadow,
+    input logic [ 2:0] s_cfg_nside_active,
+    input logic [ 2:0] s_cfg_nside_shadow
 );
 
   // busy and the ARM margin from the free counts and the settings of the cycle before
@@ -74,16 +80,18 @@ module bcp_derand_sva #(
   int   result_larger_past;
   logic armed_past;
 
-  // tower entries of one accept, Ng = Nt + Nf, and result entries, Ns = Nr + Nj
+  // tower entries of one accept, Ng = Nt + Nf, and result entries, Ns = Nr + Nj + Nx
   int   active_groups;
   int   shadow_groups;
   int   active_entries;
   int   shadow_entries;
 
-  assign active_groups  = int'(s_cfg_ntower_active) + int'(s_cfg_nstrip_active);
-  assign shadow_groups  = int'(s_cfg_ntower_shadow) + int'(s_cfg_nstrip_shadow);
-  assign active_entries = int'(s_cfg_nresult_active) + int'(s_cfg_njet_active);
-  assign shadow_entries = int'(s_cfg_nresult_shadow) + int'(s_cfg_njet_shadow);
+  assign active_groups = int'(s_cfg_ntower_active) + int'(s_cfg_nstrip_active);
+  assign shadow_groups = int'(s_cfg_ntower_shadow) + int'(s_cfg_nstrip_shadow);
+  assign active_entries = int'(s_cfg_nresult_active) + int'(s_cfg_njet_active) +
+      int'(s_cfg_nside_active);
+  assign shadow_entries = int'(s_cfg_nresult_shadow) + int'(s_cfg_njet_shadow) +
+      int'(s_cfg_nside_shadow);
 
   always @(posedge clk) begin
     settings_known     <= rst_n;
@@ -131,6 +139,7 @@ module bcp_derand_sva #(
   logic [ 2:0] accepted_nresult[0:255];
   logic [ 2:0] accepted_njet   [0:255];
   logic [ 2:0] accepted_nstrip [0:255];
+  logic [ 2:0] accepted_nside  [0:255];
   logic        accepted_lost   [0:255];
   logic        accepted_kept   [0:255];
   logic        lost_pending;
@@ -150,6 +159,7 @@ module bcp_derand_sva #(
         accepted_nresult[tail%256] <= s_acc_nresult;
         accepted_njet[tail%256]    <= s_acc_njet;
         accepted_nstrip[tail%256]  <= s_acc_nstrip;
+        accepted_nside[tail%256]   <= s_acc_nside;
         accepted_lost[tail%256]    <= lost_pending;
         tail                       <= tail + 1;
       end
@@ -186,10 +196,11 @@ module bcp_derand_sva #(
       head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
 
   // the header carries the slice counts and flags of its accept
-  logic [13:0] header_fields;
+  logic [16:0] header_fields;
 
   always @(*) begin
     header_fields = {
+      accepted_kept[head%256] ? accepted_nside[head%256] : 3'd0,
       accepted_kept[head%256] ? accepted_nstrip[head%256] : 3'd0,
       accepted_kept[head%256] ? accepted_njet[head%256] : 3'd0,
       accepted_lost[head%256],
@@ -201,7 +212,7 @@ module bcp_derand_sva #(
 
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && m_axis_tready && !in_event |->
-      {m_axis_tdata[50:45], m_axis_tdata[43:36]} == header_fields);
+      {m_axis_tdata[55:45], m_axis_tdata[43:36]} == {2'b00, header_fields});
 
   // the trailer closes the event that the header opened
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,17 +237,20 @@ module bcp_derand_sva #(
   // progress: once every slice of the oldest event is copied, its trailer
   // leaves within WAIT_LIMIT cycles that have tready high and no copy in
   // flight. The limit is more than twice the longest event (five tower slices
-  // of 101 words, five strip slices of 85, five result and five jet slices,
+  // of 101 words, five strip slices of 85, five result, jet and side slices,
   // header and trailer).
   localparam WAIT_LIMIT = 2048;
 
-  logic       announced    [0:63];
-  logic [2:0] towers_due   [0:63];
-  logic [2:0] results_due  [0:63];
-  logic [2:0] jets_expected[0:63];
-  logic [4:0] jets_copied  [0:63];
+  logic       announced      [0:63];
+  logic [2:0] towers_due     [0:63];
+  logic [2:0] results_due    [0:63];
+  logic [2:0] jets_expected  [0:63];
+  logic [4:0] jets_copied    [0:63];
   logic [2:0] strips_expected[0:63];
   logic [4:0] strips_copied  [0:63];
+  logic [2:0] sides_expected [0:63];
+  logic [4:0] sides_copied   [0:63];
+  logic [2:0] nside_q;
   logic       alloc_q;
   logic [2:0] ntower_q;
   logic [2:0] nresult_q;
@@ -251,9 +265,10 @@ module bcp_derand_sva #(
   assign head_ready = head != tail && announced[head_slot] &&
                       towers_due[head_slot] == 0 && results_due[head_slot] == 0 &&
                       jets_copied[head_slot] == 5'((1 << jets_expected[head_slot]) - 1) &&
-                      strips_copied[head_slot] == 5'((1 << strips_expected[head_slot]) - 1);
+                      strips_copied[head_slot] == 5'((1 << strips_expected[head_slot]) - 1) &&
+                      sides_copied[head_slot] == 5'((1 << sides_expected[head_slot]) - 1);
   assign quiet = m_axis_tready && !s_tcopy_valid && !s_rcopy_valid && !s_jcopy_valid &&
-                 !s_scopy_valid && copy_history == 2'b00;
+                 !s_scopy_valid && !s_xcopy_valid && copy_history == 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -269,6 +284,8 @@ module bcp_derand_sva #(
         jets_copied[slot] <= 5'd0;
         strips_expected[slot] <= 3'd0;
         strips_copied[slot] <= 5'd0;
+        sides_expected[slot] <= 3'd0;
+        sides_copied[slot] <= 5'd0;
       end
     end else begin
       alloc_q   <= acc_alloc;
@@ -276,6 +293,7 @@ module bcp_derand_sva #(
       nresult_q <= s_acc_nresult;
       njet_q    <= s_acc_njet;
       nstrip_q  <= s_acc_nstrip;
+      nside_q   <= s_acc_nside;
       if (m_acc_resp_valid && alloc_q) begin
         announced[m_acc_resp_slot] <= 1'b1;
         towers_due[m_acc_resp_slot] <= m_acc_resp_keep ? ntower_q : 3'd0;
@@ -284,6 +302,8 @@ module bcp_derand_sva #(
         jets_copied[m_acc_resp_slot] <= 5'd0;
         strips_expected[m_acc_resp_slot] <= m_acc_resp_keep ? nstrip_q : 3'd0;
         strips_copied[m_acc_resp_slot] <= 5'd0;
+        sides_expected[m_acc_resp_slot] <= m_acc_resp_keep ? nside_q : 3'd0;
+        sides_copied[m_acc_resp_slot] <= 5'd0;
       end
       if (s_tcopy_valid) begin
         towers_due[s_tcopy_slot] <= towers_due[s_tcopy_slot] - 3'd1;
@@ -297,8 +317,12 @@ module bcp_derand_sva #(
       if (s_scopy_valid) begin
         strips_copied[s_scopy_slot][s_scopy_index] <= 1'b1;
       end
+      if (s_xcopy_valid) begin
+        sides_copied[s_xcopy_slot][s_xcopy_index] <= 1'b1;
+      end
       copy_history <= {
-        copy_history[0], s_tcopy_valid || s_rcopy_valid || s_jcopy_valid || s_scopy_valid
+        copy_history[0],
+        s_tcopy_valid || s_rcopy_valid || s_jcopy_valid || s_scopy_valid || s_xcopy_valid
       };
       if (m_axis_tvalid && m_axis_tready && m_axis_tlast) begin
         announced[head_slot] <= 1'b0;
@@ -335,6 +359,15 @@ module bcp_derand_sva #(
   a_strip_copy_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_scopy_valid |-> !strips_copied[s_scopy_slot][s_scopy_index]);
+
+  // a side copy likewise
+  a_side_copy_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_xcopy_valid |-> announced[s_xcopy_slot] && s_xcopy_index < sides_expected[s_xcopy_slot]);
+
+  a_side_copy_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_xcopy_valid |-> !sides_copied[s_xcopy_slot][s_xcopy_index]);
 
   a_copies_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_tcopy_valid && s_scopy_valid));
@@ -386,6 +419,7 @@ bind bcp_derand bcp_derand_sva #(
     .s_acc_nstrip        (s_acc_nstrip),
     .s_acc_nresult       (s_acc_nresult),
     .s_acc_njet          (s_acc_njet),
+    .s_acc_nside         (s_acc_nside),
     .m_acc_resp_valid    (m_acc_resp_valid),
     .m_acc_resp_slot     (m_acc_resp_slot),
     .m_acc_resp_keep     (m_acc_resp_keep),
@@ -398,6 +432,9 @@ bind bcp_derand bcp_derand_sva #(
     .s_scopy_valid       (s_scopy_valid),
     .s_scopy_slot        (s_scopy_slot),
     .s_scopy_index       (s_scopy_index),
+    .s_xcopy_valid       (s_xcopy_valid),
+    .s_xcopy_slot        (s_xcopy_slot),
+    .s_xcopy_index       (s_xcopy_index),
     .acc_lost            (acc_lost),
     .acc_alloc           (acc_alloc),
     .queued_reg          (32'(queued_reg)),
@@ -421,7 +458,9 @@ bind bcp_derand bcp_derand_sva #(
     .s_cfg_njet_active   (s_cfg_njet_active),
     .s_cfg_njet_shadow   (s_cfg_njet_shadow),
     .s_cfg_nstrip_active (s_cfg_nstrip_active),
-    .s_cfg_nstrip_shadow (s_cfg_nstrip_shadow)
+    .s_cfg_nstrip_shadow (s_cfg_nstrip_shadow),
+    .s_cfg_nside_active  (s_cfg_nside_active),
+    .s_cfg_nside_shadow  (s_cfg_nside_shadow)
 );
 
 module bcp_derand_tower_store_sva #(
@@ -439,7 +478,9 @@ module bcp_derand_tower_store_sva #(
   // a copy writes known bits into every tile, those a strip slice does not use as zeros.
   // empty slices are left out: their data from the pipe may be unknown, and are never read
   assert property (@(posedge clk) disable iff (!rst_n)
-    copy_valid && !(copy_strip ? s_strip_empty : s_tower_empty) |-> !$isunknown(copy_tiles));
+    copy_valid && !(copy_strip ? s_strip_empty : s_tower_empty) |-> !$isunknown(
+      copy_tiles
+  ));
 
 endmodule
 

@@ -6,6 +6,8 @@ module bcp_readout_pipe_sva (
     input logic       s_row_valid,
     input logic       s_strip_row_valid,
     input logic       result_last,
+    input logic       side_last,
+    input logic [9:0] s_side_seq,
     input logic       s_xing_valid,
     input logic       s_xing_commit,
     input logic       s_result_valid,
@@ -16,12 +18,15 @@ module bcp_readout_pipe_sva (
     input logic [2:0] m_acc_nresult,
     input logic [2:0] m_acc_njet,
     input logic [2:0] m_acc_nstrip,
+    input logic [2:0] m_acc_nside,
     input logic [2:0] m_cfg_ntower_active,
     input logic [2:0] m_cfg_nresult_active,
     input logic [2:0] m_cfg_njet_active,
     input logic [2:0] m_cfg_njet_shadow,
     input logic [2:0] m_cfg_nstrip_active,
     input logic [2:0] m_cfg_nstrip_shadow,
+    input logic [2:0] m_cfg_nside_active,
+    input logic [2:0] m_cfg_nside_shadow,
     input logic       acc_kept,
     input logic [5:0] s_acc_resp_slot,
     input logic       m_tcopy_valid,
@@ -39,11 +44,14 @@ module bcp_readout_pipe_sva (
     input logic       m_jcopy_valid,
     input logic [5:0] m_jcopy_slot,
     input logic [2:0] m_jcopy_index,
-    input logic       m_jcopy_empty
+    input logic       m_jcopy_empty,
+    input logic       m_xcopy_valid,
+    input logic [5:0] m_xcopy_slot,
+    input logic [2:0] m_xcopy_index
 );
 
   localparam int SLOTS = 64;
-  localparam int LANES = 4;
+  localparam int LANES = 5;
   localparam int STRIP = 3;
 
   // the commit flag only ever rides a crossing record
@@ -60,6 +68,23 @@ module bcp_readout_pipe_sva (
   // rows of one crossing are at least ten cycles apart
   assert property (@(posedge clk) disable iff (!rst_n) s_row_valid |=> !s_row_valid [* 9]);
   assert property (@(posedge clk) disable iff (!rst_n) result_last |=> !result_last [* 9]);
+  assert property (@(posedge clk) disable iff (!rst_n) side_last |=> !side_last [* 9]);
+
+  // side rows come in increasing crossing order, which the gap rule needs
+  logic       side_written;
+  logic [9:0] side_last_seq;
+  logic [9:0] side_step;
+  assign side_step = s_side_seq - side_last_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) side_written <= 1'b0;
+    else if (side_last) side_written <= 1'b1;
+    if (side_last) side_last_seq <= s_side_seq;
+  end
+
+  a_side_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_last && side_written |-> side_step != 0 && !side_step[9]);
 
   // the jet frame comes in the cycles of the result frame
   a_jet_port_with_result :
@@ -70,7 +95,8 @@ module bcp_readout_pipe_sva (
   a_accept_counts :
   assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |->
       m_acc_ntower == m_cfg_ntower_active && m_acc_nresult == m_cfg_nresult_active
-      && m_acc_njet == m_cfg_njet_active && m_acc_nstrip == m_cfg_nstrip_active);
+      && m_acc_njet == m_cfg_njet_active && m_acc_nstrip == m_cfg_nstrip_active
+      && m_acc_nside == m_cfg_nside_active);
 
   a_jet_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,6 +105,10 @@ module bcp_readout_pipe_sva (
   a_strip_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cfg_nstrip_active <= 5 && m_cfg_nstrip_shadow <= 5);
+
+  a_side_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cfg_nside_active <= 5 && m_cfg_nside_shadow <= 5);
 
   // every kept accept gets each slice of each kind exactly once; a slot is
   // reused only after its event has left, so by then every copy is in
@@ -91,6 +121,7 @@ module bcp_readout_pipe_sva (
   assign kept_count[1] = m_acc_nresult;
   assign kept_count[2] = m_acc_njet;
   assign kept_count[3] = m_acc_nstrip;
+  assign kept_count[4] = m_acc_nside;
 
   function automatic bit complete(int slot);
     for (int lane = 0; lane < LANES; lane++) begin
@@ -126,6 +157,7 @@ module bcp_readout_pipe_sva (
       if (m_tcopy_valid) take_copy(0, m_tcopy_slot, m_tcopy_index);
       if (m_rcopy_valid) take_copy(1, m_rcopy_slot, m_rcopy_index);
       if (m_jcopy_valid) take_copy(2, m_jcopy_slot, m_jcopy_index);
+      if (m_xcopy_valid) take_copy(4, m_xcopy_slot, m_xcopy_index);
       // the tower engine walks crossings in order, tower slice k before strip slice k
       if (m_tcopy_valid) begin
         a_tower_after_strip :
@@ -286,6 +318,8 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .s_row_valid         (s_row_valid),
     .s_strip_row_valid   (s_strip_row_valid),
     .result_last         (result_last),
+    .side_last           (side_last),
+    .s_side_seq          (s_side_seq),
     .s_xing_valid        (s_xing_valid),
     .s_xing_commit       (s_xing_commit),
     .s_result_valid      (s_result_valid),
@@ -296,12 +330,15 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .m_acc_nresult       (m_acc_nresult),
     .m_acc_njet          (m_acc_njet),
     .m_acc_nstrip        (m_acc_nstrip),
+    .m_acc_nside         (m_acc_nside),
     .m_cfg_ntower_active (m_cfg_ntower_active),
     .m_cfg_nresult_active(m_cfg_nresult_active),
     .m_cfg_njet_active   (m_cfg_njet_active),
     .m_cfg_njet_shadow   (m_cfg_njet_shadow),
     .m_cfg_nstrip_active (m_cfg_nstrip_active),
     .m_cfg_nstrip_shadow (m_cfg_nstrip_shadow),
+    .m_cfg_nside_active  (m_cfg_nside_active),
+    .m_cfg_nside_shadow  (m_cfg_nside_shadow),
     .acc_kept            (acc_kept),
     .s_acc_resp_slot     (s_acc_resp_slot),
     .m_tcopy_valid       (m_tcopy_valid),
@@ -319,7 +356,10 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .m_jcopy_valid       (m_jcopy_valid),
     .m_jcopy_slot        (m_jcopy_slot),
     .m_jcopy_index       (m_jcopy_index),
-    .m_jcopy_empty       (m_jcopy_empty)
+    .m_jcopy_empty       (m_jcopy_empty),
+    .m_xcopy_valid       (m_xcopy_valid),
+    .m_xcopy_slot        (m_xcopy_slot),
+    .m_xcopy_index       (m_xcopy_index)
 );
 
 bind bcp_readout_pipe_copy bcp_readout_pipe_copy_sva u_sva (

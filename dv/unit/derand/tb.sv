@@ -29,12 +29,14 @@ class ro_event;
   int     nstrip;
   int     nresult;
   int     njet;
+  int     nside;
   int     crossing;
   int     tower_offset;
   int     result_offset;
   int     epoch_start;
   bit     truncated;
   bit     lost_flag;
+  bit     side_only_empty;
   longint decided;
 endclass
 
@@ -44,6 +46,7 @@ class ro_model;
   ro_strip_row        strip_rows[int];
   bit          [63:0] result_rows[int]    [10];
   bit          [63:0] jet_rows[int]       [ 6];
+  bit          [63:0] side_rows[int]      [ 9];
   ro_event            queue           [$];
   int                 tower_free;
   int                 result_free;
@@ -127,7 +130,8 @@ class ro_model;
     row = strip_rows[crossing];
     for (int link = 0; link < 10; link++) begin
       for (int group = 0; group < 16; group++) begin
-        if (row.enable[link][group]) packed_groups.push_back(row.strips[link][group/2][32*(group%2)+:32]);
+        if (row.enable[link][group])
+          packed_groups.push_back(row.strips[link][group/2][32*(group%2)+:32]);
       end
     end
     n = (packed_groups.size() + 1) / 2;
@@ -224,10 +228,20 @@ class ro_model;
         any_empty |= empty;
         for (int w = 0; w < 6; w++) body.push_back(empty ? 64'd0 : jet_rows[crossing][w]);
       end
+      // side slices too; a crossing whose side frame was dropped has no side row
+      ev.side_only_empty = 0;
+      for (int k = 0; k < ev.nside; k++) begin
+        int crossing = ev.crossing - ev.result_offset + k;
+        empty = (crossing < ev.epoch_start) || !side_rows.exists(crossing);
+        if (empty && !any_empty) ev.side_only_empty = 1;
+        any_empty |= empty;
+        for (int w = 0; w < 9; w++) body.push_back(empty ? 64'd0 : side_rows[crossing][w]);
+      end
     end
     header = {
       8'hB1,
-      5'd0,
+      2'd0,
+      3'(ev.truncated ? 0 : ev.nside),
       3'(ev.truncated ? 0 : ev.nstrip),
       3'(ev.truncated ? 0 : ev.njet),
       any_empty,
@@ -251,14 +265,15 @@ class ro_model;
       lost_pending = 1;
       return;
     end
-    ev.truncated = (tower_free < ev.ntower + ev.nstrip) || (result_free < ev.nresult + ev.njet);
+    ev.truncated = (tower_free < ev.ntower + ev.nstrip) ||
+        (result_free < ev.nresult + ev.njet + ev.nside);
     ev.lost_flag = lost_pending;
     lost_pending = 0;
     if (ev.truncated) begin
       truncated++;
     end else begin
       tower_free -= ev.ntower + ev.nstrip;
-      result_free -= ev.nresult + ev.njet;
+      result_free -= ev.nresult + ev.njet + ev.nside;
     end
     queue.push_back(ev);
   endfunction
@@ -267,7 +282,7 @@ class ro_model;
     ro_event ev = queue.pop_front();
     if (!ev.truncated) begin
       tower_free += ev.ntower + ev.nstrip;
-      result_free += ev.nresult + ev.njet;
+      result_free += ev.nresult + ev.njet + ev.nside;
     end
   endfunction
 
@@ -288,6 +303,7 @@ class ro_release;
   bit          [ 9:0] strip_zeroed;
   bit          [11:0] zeroed;
   bit          [63:0] junk;
+  longint             side_cycle;
 endclass
 
 module tb;
@@ -297,81 +313,94 @@ module tb;
   always #1 clk = ~clk;
 
   // unit inputs
-  logic                           xing_valid = 0;
-  logic [       `BCP_BUNCH_W-1:0] xing_bunch = 0;
-  logic [         `BCP_SEQ_W-1:0] xing_seq = 0;
-  logic                           xing_accept = 0;
-  logic [       `BCP_EVENT_W-1:0] xing_event = 0;
-  logic                           xing_commit = 0;
-  logic                           aligned_valid = 0;
-  logic [                    3:0] aligned_index = 0;
-  logic [  `BCP_LINKS_DATA_W-1:0] aligned_data = 0;
-  logic [       `BCP_BUNCH_W-1:0] aligned_bunch = 0;
-  logic [         `BCP_SEQ_W-1:0] aligned_seq = 0;
-  logic [        `BCP_LSTS_W-1:0] aligned_status = 0;
-  logic                           row_valid = 0;
-  logic [                   11:0] row_zeroed = 0;
-  logic [     `BCP_NUM_SLOTS-1:0] row_enable = 0;
-  logic [                    7:0] row_map_version = 0;
+  logic                               xing_valid = 0;
+  logic [           `BCP_BUNCH_W-1:0] xing_bunch = 0;
+  logic [             `BCP_SEQ_W-1:0] xing_seq = 0;
+  logic                               xing_accept = 0;
+  logic [           `BCP_EVENT_W-1:0] xing_event = 0;
+  logic                               xing_commit = 0;
+  logic                               aligned_valid = 0;
+  logic [                        3:0] aligned_index = 0;
+  logic [      `BCP_LINKS_DATA_W-1:0] aligned_data = 0;
+  logic [           `BCP_BUNCH_W-1:0] aligned_bunch = 0;
+  logic [             `BCP_SEQ_W-1:0] aligned_seq = 0;
+  logic [            `BCP_LSTS_W-1:0] aligned_status = 0;
+  logic                               row_valid = 0;
+  logic [                       11:0] row_zeroed = 0;
+  logic [         `BCP_NUM_SLOTS-1:0] row_enable = 0;
+  logic [                        7:0] row_map_version = 0;
   logic [`BCP_STRIP_LINKS_DATA_W-1:0] aligned_strip_data = 0;
   logic [      `BCP_STRIP_LSTS_W-1:0] aligned_strip_status = 0;
   logic                               strip_row_valid = 0;
   logic [   `BCP_NUM_STRIP_LINKS-1:0] strip_row_zeroed = 0;
   logic [  `BCP_NUM_STRIP_GROUPS-1:0] strip_row_enable = 0;
   logic [     `BCP_MAP_VERSION_W-1:0] strip_row_map_version = 0;
-  logic [                   63:0] result_data = 0;
-  logic                           result_valid = 0;
-  logic                           result_sof = 0;
-  logic [         `BCP_SEQ_W-1:0] result_seq = 0;
-  logic [                   63:0] jet_data = 0;
-  logic                           jet_valid = 0;
-  logic                           jet_sof = 0;
-  logic                           commit_armed = 0;
-  logic                           tready = 0;
-  logic [    `BCP_REG_ADDR_W-1:0] reg_addr = 0;
-  logic [                   31:0] reg_wdata = 0;
-  logic                           reg_write = 0;
-  logic                           reg_read = 0;
-  logic [                    1:0] reg_sel = 0;
+  logic [                       63:0] result_data = 0;
+  logic                               result_valid = 0;
+  logic                               result_sof = 0;
+  logic [             `BCP_SEQ_W-1:0] result_seq = 0;
+  logic [                       63:0] jet_data = 0;
+  logic                               jet_valid = 0;
+  logic                               jet_sof = 0;
+  logic [                       63:0] side_data = 0;
+  logic                               side_valid = 0;
+  logic                               side_sof = 0;
+  logic [             `BCP_SEQ_W-1:0] side_seq = 0;
+  logic                               commit_armed = 0;
+  logic                               tready = 0;
+  logic [        `BCP_REG_ADDR_W-1:0] reg_addr = 0;
+  logic [                       31:0] reg_wdata = 0;
+  logic                               reg_write = 0;
+  logic                               reg_read = 0;
+  logic [                        1:0] reg_sel = 0;
 
   // unit outputs and the internal interface
-  wire                            acc_valid;
-  wire  [       `BCP_EVENT_W-1:0] acc_event;
-  wire  [       `BCP_BUNCH_W-1:0] acc_bunch;
-  wire  [                    2:0] acc_ntower;
-  wire  [                    2:0] acc_nresult;
-  wire  [                    2:0] acc_njet;
-  wire  [                    2:0] acc_nstrip;
-  wire                            acc_resp_valid;
-  wire  [                    5:0] acc_resp_slot;
-  wire                            acc_resp_keep;
-  wire                            tcopy_valid;
-  wire  [                    5:0] tcopy_slot;
-  wire  [                    2:0] tcopy_index;
-  wire                            tcopy_empty;
-  wire  [    `BCP_SLICE_BITS-1:0] tcopy_data;
-  wire                            rcopy_valid;
-  wire  [                    5:0] rcopy_slot;
-  wire  [                    2:0] rcopy_index;
-  wire                            rcopy_empty;
-  wire  [      `BCP_ROW_BITS-1:0] rcopy_data;
-  wire                            pipe_jcopy_valid;
-  wire  [                    5:0] pipe_jcopy_slot;
-  wire  [                    2:0] pipe_jcopy_index;
-  wire                            pipe_jcopy_empty;
-  wire  [`BCP_JET_SLICE_BITS-1:0] pipe_jcopy_data;
-  wire                            jcopy_valid;
-  wire  [                    5:0] jcopy_slot;
-  wire  [                    2:0] jcopy_index;
-  wire                            jcopy_empty;
-  wire  [`BCP_JET_SLICE_BITS-1:0] jcopy_data;
+  wire                                acc_valid;
+  wire  [           `BCP_EVENT_W-1:0] acc_event;
+  wire  [           `BCP_BUNCH_W-1:0] acc_bunch;
+  wire  [                        2:0] acc_ntower;
+  wire  [                        2:0] acc_nresult;
+  wire  [                        2:0] acc_njet;
+  wire  [                        2:0] acc_nstrip;
+  wire  [                        2:0] acc_nside;
+  wire                                xcopy_valid;
+  wire  [                        5:0] xcopy_slot;
+  wire  [                        2:0] xcopy_index;
+  wire                                xcopy_empty;
+  wire  [     `BCP_SIDE_ROW_BITS-1:0] xcopy_data;
+  wire  [                        2:0] cfg_nside_active;
+  wire  [                        2:0] cfg_nside_shadow;
+  wire                                cfg_side_too_many;
+  wire                                acc_resp_valid;
+  wire  [                        5:0] acc_resp_slot;
+  wire                                acc_resp_keep;
+  wire                                tcopy_valid;
+  wire  [                        5:0] tcopy_slot;
+  wire  [                        2:0] tcopy_index;
+  wire                                tcopy_empty;
+  wire  [        `BCP_SLICE_BITS-1:0] tcopy_data;
+  wire                                rcopy_valid;
+  wire  [                        5:0] rcopy_slot;
+  wire  [                        2:0] rcopy_index;
+  wire                                rcopy_empty;
+  wire  [          `BCP_ROW_BITS-1:0] rcopy_data;
+  wire                                pipe_jcopy_valid;
+  wire  [                        5:0] pipe_jcopy_slot;
+  wire  [                        2:0] pipe_jcopy_index;
+  wire                                pipe_jcopy_empty;
+  wire  [    `BCP_JET_SLICE_BITS-1:0] pipe_jcopy_data;
+  wire                                jcopy_valid;
+  wire  [                        5:0] jcopy_slot;
+  wire  [                        2:0] jcopy_index;
+  wire                                jcopy_empty;
+  wire  [    `BCP_JET_SLICE_BITS-1:0] jcopy_data;
   // jet copies made by the bench instead of the pipeline (+bench_jet_copies)
-  bit                             bench_jet_copies = 0;
-  logic                           bench_jcopy_valid = 0;
-  logic [                    5:0] bench_jcopy_slot = 0;
-  logic [                    2:0] bench_jcopy_index = 0;
-  logic                           bench_jcopy_empty = 0;
-  logic [`BCP_JET_SLICE_BITS-1:0] bench_jcopy_data = 0;
+  bit                                 bench_jet_copies = 0;
+  logic                               bench_jcopy_valid = 0;
+  logic [                        5:0] bench_jcopy_slot = 0;
+  logic [                        2:0] bench_jcopy_index = 0;
+  logic                               bench_jcopy_empty = 0;
+  logic [    `BCP_JET_SLICE_BITS-1:0] bench_jcopy_data = 0;
 
   assign jcopy_valid = bench_jet_copies ? bench_jcopy_valid : pipe_jcopy_valid;
   assign jcopy_slot  = bench_jet_copies ? bench_jcopy_slot : pipe_jcopy_slot;
@@ -425,83 +454,96 @@ module tb;
   wire        derand_err;
 
   bcp_readout_pipe u_pipe (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .s_xing_valid        (xing_valid),
-      .s_xing_bunch        (xing_bunch),
-      .s_xing_seq          (xing_seq),
-      .s_xing_accept       (xing_accept),
-      .s_xing_event        (xing_event),
-      .s_xing_commit       (xing_commit),
-      .s_aligned_valid     (aligned_valid),
-      .s_aligned_index     (aligned_index),
-      .s_aligned_data      (aligned_data),
-      .s_aligned_bunch     (aligned_bunch),
-      .s_aligned_seq       (aligned_seq),
-      .s_aligned_status    (aligned_status),
-      .s_row_valid         (row_valid),
-      .s_row_zeroed        (row_zeroed),
-      .s_row_enable        (row_enable),
-      .s_row_map_version   (row_map_version),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_xing_valid           (xing_valid),
+      .s_xing_bunch           (xing_bunch),
+      .s_xing_seq             (xing_seq),
+      .s_xing_accept          (xing_accept),
+      .s_xing_event           (xing_event),
+      .s_xing_commit          (xing_commit),
+      .s_aligned_valid        (aligned_valid),
+      .s_aligned_index        (aligned_index),
+      .s_aligned_data         (aligned_data),
+      .s_aligned_bunch        (aligned_bunch),
+      .s_aligned_seq          (aligned_seq),
+      .s_aligned_status       (aligned_status),
+      .s_row_valid            (row_valid),
+      .s_row_zeroed           (row_zeroed),
+      .s_row_enable           (row_enable),
+      .s_row_map_version      (row_map_version),
       .s_aligned_strip_data   (aligned_strip_data),
       .s_aligned_strip_status (aligned_strip_status),
       .s_strip_row_valid      (strip_row_valid),
       .s_strip_row_zeroed     (strip_row_zeroed),
       .s_strip_row_enable     (strip_row_enable),
       .s_strip_row_map_version(strip_row_map_version),
-      .s_result_data       (result_data),
-      .s_result_valid      (result_valid),
-      .s_result_sof        (result_sof),
-      .s_result_seq        (result_seq),
-      .s_jet_data          (jet_data),
-      .s_jet_valid         (jet_valid),
-      .s_jet_sof           (jet_sof),
-      .m_acc_valid         (acc_valid),
-      .m_acc_event         (acc_event),
-      .m_acc_bunch         (acc_bunch),
-      .m_acc_ntower        (acc_ntower),
-      .m_acc_nresult       (acc_nresult),
-      .m_acc_njet          (acc_njet),
-      .m_acc_nstrip        (acc_nstrip),
-      .s_acc_resp_valid    (acc_resp_valid),
-      .s_acc_resp_slot     (acc_resp_slot),
-      .s_acc_resp_keep     (acc_resp_keep),
-      .m_tcopy_valid       (tcopy_valid),
-      .m_tcopy_slot        (tcopy_slot),
-      .m_tcopy_index       (tcopy_index),
-      .m_tcopy_empty       (tcopy_empty),
-      .m_tcopy_data        (tcopy_data),
-      .m_rcopy_valid       (rcopy_valid),
-      .m_rcopy_slot        (rcopy_slot),
-      .m_rcopy_index       (rcopy_index),
-      .m_rcopy_empty       (rcopy_empty),
-      .m_rcopy_data        (rcopy_data),
-      .m_jcopy_valid       (pipe_jcopy_valid),
-      .m_jcopy_slot        (pipe_jcopy_slot),
-      .m_jcopy_index       (pipe_jcopy_index),
-      .m_jcopy_empty       (pipe_jcopy_empty),
-      .m_jcopy_data        (pipe_jcopy_data),
-      .m_scopy_valid       (pipe_scopy_valid),
-      .m_scopy_slot        (pipe_scopy_slot),
-      .m_scopy_index       (pipe_scopy_index),
-      .m_scopy_empty       (pipe_scopy_empty),
-      .m_scopy_data        (pipe_scopy_data),
-      .m_cfg_ntower_active (cfg_ntower_active),
-      .m_cfg_nresult_active(cfg_nresult_active),
-      .m_cfg_ntower_shadow (cfg_ntower_shadow),
-      .m_cfg_nresult_shadow(cfg_nresult_shadow),
-      .m_cfg_njet_active   (cfg_njet_active),
-      .m_cfg_njet_shadow   (cfg_njet_shadow),
-      .m_cfg_nstrip_active (cfg_nstrip_active),
-      .m_cfg_nstrip_shadow (cfg_nstrip_shadow),
-      .s_reg_addr          (reg_addr),
-      .s_reg_wdata         (reg_wdata),
-      .s_reg_write         (reg_write),
-      .s_reg_read          (reg_read),
-      .s_reg_sel           (reg_sel[0]),
-      .m_reg_rdata         (pipe_rdata),
-      .m_reg_ack           (pipe_ack),
-      .m_reg_err           (pipe_err)
+      .s_result_data          (result_data),
+      .s_result_valid         (result_valid),
+      .s_result_sof           (result_sof),
+      .s_result_seq           (result_seq),
+      .s_jet_data             (jet_data),
+      .s_jet_valid            (jet_valid),
+      .s_jet_sof              (jet_sof),
+      .s_side_data            (side_data),
+      .s_side_valid           (side_valid),
+      .s_side_sof             (side_sof),
+      .s_side_seq             (side_seq),
+      .m_acc_valid            (acc_valid),
+      .m_acc_event            (acc_event),
+      .m_acc_bunch            (acc_bunch),
+      .m_acc_ntower           (acc_ntower),
+      .m_acc_nresult          (acc_nresult),
+      .m_acc_njet             (acc_njet),
+      .m_acc_nstrip           (acc_nstrip),
+      .m_acc_nside            (acc_nside),
+      .s_acc_resp_valid       (acc_resp_valid),
+      .s_acc_resp_slot        (acc_resp_slot),
+      .s_acc_resp_keep        (acc_resp_keep),
+      .m_tcopy_valid          (tcopy_valid),
+      .m_tcopy_slot           (tcopy_slot),
+      .m_tcopy_index          (tcopy_index),
+      .m_tcopy_empty          (tcopy_empty),
+      .m_tcopy_data           (tcopy_data),
+      .m_rcopy_valid          (rcopy_valid),
+      .m_rcopy_slot           (rcopy_slot),
+      .m_rcopy_index          (rcopy_index),
+      .m_rcopy_empty          (rcopy_empty),
+      .m_rcopy_data           (rcopy_data),
+      .m_jcopy_valid          (pipe_jcopy_valid),
+      .m_jcopy_slot           (pipe_jcopy_slot),
+      .m_jcopy_index          (pipe_jcopy_index),
+      .m_jcopy_empty          (pipe_jcopy_empty),
+      .m_jcopy_data           (pipe_jcopy_data),
+      .m_scopy_valid          (pipe_scopy_valid),
+      .m_scopy_slot           (pipe_scopy_slot),
+      .m_scopy_index          (pipe_scopy_index),
+      .m_scopy_empty          (pipe_scopy_empty),
+      .m_scopy_data           (pipe_scopy_data),
+      .m_xcopy_valid          (xcopy_valid),
+      .m_xcopy_slot           (xcopy_slot),
+      .m_xcopy_index          (xcopy_index),
+      .m_xcopy_empty          (xcopy_empty),
+      .m_xcopy_data           (xcopy_data),
+      .m_cfg_ntower_active    (cfg_ntower_active),
+      .m_cfg_nresult_active   (cfg_nresult_active),
+      .m_cfg_ntower_shadow    (cfg_ntower_shadow),
+      .m_cfg_nresult_shadow   (cfg_nresult_shadow),
+      .m_cfg_njet_active      (cfg_njet_active),
+      .m_cfg_njet_shadow      (cfg_njet_shadow),
+      .m_cfg_nstrip_active    (cfg_nstrip_active),
+      .m_cfg_nstrip_shadow    (cfg_nstrip_shadow),
+      .m_cfg_nside_active     (cfg_nside_active),
+      .m_cfg_nside_shadow     (cfg_nside_shadow),
+      .m_cfg_side_too_many    (cfg_side_too_many),
+      .s_reg_addr             (reg_addr),
+      .s_reg_wdata            (reg_wdata),
+      .s_reg_write            (reg_write),
+      .s_reg_read             (reg_read),
+      .s_reg_sel              (reg_sel[0]),
+      .m_reg_rdata            (pipe_rdata),
+      .m_reg_ack              (pipe_ack),
+      .m_reg_err              (pipe_err)
   );
 
   bcp_derand u_derand (
@@ -512,6 +554,7 @@ module tb;
       .s_acc_bunch         (acc_bunch),
       .s_acc_ntower        (acc_ntower),
       .s_acc_nstrip        (acc_nstrip),
+      .s_acc_nside         (acc_nside),
       .s_acc_nresult       (acc_nresult),
       .s_acc_njet          (acc_njet),
       .m_acc_resp_valid    (acc_resp_valid),
@@ -537,6 +580,11 @@ module tb;
       .s_scopy_index       (scopy_index),
       .s_scopy_empty       (scopy_empty),
       .s_scopy_data        (scopy_data),
+      .s_xcopy_valid       (xcopy_valid),
+      .s_xcopy_slot        (xcopy_slot),
+      .s_xcopy_index       (xcopy_index),
+      .s_xcopy_empty       (xcopy_empty),
+      .s_xcopy_data        (xcopy_data),
       .s_cfg_ntower_active (cfg_ntower_active),
       .s_cfg_nresult_active(cfg_nresult_active),
       .s_cfg_ntower_shadow (cfg_ntower_shadow),
@@ -545,6 +593,8 @@ module tb;
       .s_cfg_njet_shadow   (cfg_njet_shadow),
       .s_cfg_nstrip_active (cfg_nstrip_active),
       .s_cfg_nstrip_shadow (cfg_nstrip_shadow),
+      .s_cfg_nside_active  (cfg_nside_active),
+      .s_cfg_nside_shadow  (cfg_nside_shadow),
       .commit_armed        (commit_armed),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -564,58 +614,75 @@ module tb;
   );
 
   // run settings
-  string     test_name;
-  int        seed;
-  int        crossings_to_run;
-  int        accept_permille;
-  int        min_spacing;
-  int        ready_drop_percent;
-  int        stall_percent;
-  bit        obey_busy;
-  int        latency;
-  int        latency_change_percent;
-  int        tower_offset;
-  int        result_offset;
-  int        tower_slices;
-  int        result_slices;
-  int        jet_slices;
-  int        strip_slices;
-  bit        strips;
-  bit        toggle_fine_slices;
-  bit        expect_armed_strip_busy;
-  bit        expect_no_lost;
-  bit        expect_jet_truncation;
-  bit        expect_jet_busy;
-  int        busy_events;
-  int        reset_at_event;
-  int        commit_every;
-  bit        expect_no_loss;
-  bit        keep_busy_events;
+  string            test_name;
+  int               seed;
+  int               crossings_to_run;
+  int               accept_permille;
+  int               min_spacing;
+  int               ready_drop_percent;
+  int               stall_percent;
+  bit               obey_busy;
+  int               latency;
+  int               latency_change_percent;
+  int               tower_offset;
+  int               result_offset;
+  int               tower_slices;
+  int               result_slices;
+  int               jet_slices;
+  int               strip_slices;
+  bit               strips;
+  bit               toggle_fine_slices;
+  bit               expect_armed_strip_busy;
+  bit               expect_no_lost;
+  bit               expect_jet_truncation;
+  bit               expect_jet_busy;
+  int               busy_events;
+  int               reset_at_event;
+  int               commit_every;
+  bit               expect_no_loss;
+  bit               keep_busy_events;
+  int               side_slices;
+
+  // side frames come from a generator of their own, so a run without side
+  // slices draws the same stimulus as before the side rows existed
+  bit        [63:0] side_state;
+  bit               sides;
+  int               side_delay;
+  int               side_delay_percent;
+  bit               side_extremes;
+  ro_release        side_queue              [$];
+  int               side_drops;
+  int               side_truncations;
+  longint           side_busy_cycles;
+  int               side_empty_events;
+  int               side_deferred_events;
+  int               last_side_row;
 
   // state
-  ro_model   model;
-  ro_release releases               [$];
-  longint    cycle;
-  longint    epoch_cycle;
-  int        crossing;
-  int        epoch_start;
-  int        event_counter;
-  int        last_accept;
-  longint    last_release;
-  int        errors;
-  int        events_seen;
-  int        busy_lag;
-  bit        busy_expected;
-  bit        ready_stuck;
-  int        stall_left;
-  bit        resetting;
-  int        reset_done;
-  int        accepts_since_busy;
-  int        busy_limit;
-  bit        busy_at_strobe         [int];
+  ro_model          model;
+  ro_release        releases                [$];
+  longint           cycle;
+  longint           epoch_cycle;
+  int               crossing;
+  int               epoch_start;
+  int               event_counter;
+  int               last_accept;
+  longint           last_release;
+  int               errors;
+  int               events_seen;
+  int               busy_lag;
+  bit               busy_expected;
+  bit               ready_stuck;
+  int               stall_left;
+  bit               resetting;
+  int               reset_done;
+  int               accepts_since_busy;
+  int               busy_limit;
+  bit               busy_at_strobe          [int];
   // settings in force, as the units hold them
   int active_ntower, active_nresult, active_njet, active_nstrip, active_toffset, active_roffset;
   int shadow_ntower, shadow_nresult, shadow_njet, shadow_nstrip, shadow_toffset, shadow_roffset;
+  int active_nside, shadow_nside;
   int             busy_events_now;
   int             commit_target;
   longint         armed_since;
@@ -650,9 +717,9 @@ module tb;
     int epoch_start;
     longint not_before;
   } jet_copy_t;
-  jet_copy_t jet_copies_due   [$];
+  jet_copy_t jet_copies_due     [$];
   int        jet_written_upto;
-  jet_copy_t strip_copies_due [$];
+  jet_copy_t strip_copies_due   [$];
   int        strip_written_upto;
 
   function void fail(string what);
@@ -693,6 +760,7 @@ module tb;
   int shadow_nresult_pending = -1;
   int shadow_njet_pending = -1;
   int shadow_nstrip_pending = -1;
+  int shadow_nside_pending = -1;
 
   task automatic reg_write_check(input bit [17:0] byte_addr, input bit [31:0] data,
                                  input bit expect_err);
@@ -727,8 +795,30 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, result_slices, 0);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 0);
     reg_write_check(`BCP_ADDR_RO_FINE_SLICES, strip_slices, 0);
+    reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, side_slices, 0);
     reg_write_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 0);
   endtask
+
+  function automatic bit [63:0] side_random();
+    side_state ^= side_state << 13;
+    side_state ^= side_state >> 7;
+    side_state ^= side_state << 17;
+    return side_state;
+  endfunction
+
+  // Side word 0 leaves 15 + SIDE_DELAY cycles after result word 0. A side
+  // frame that would start less than ten cycles before the new one is
+  // dropped, the rule of a SIDE_DELAY change.
+  function automatic void schedule_side(ro_release rel);
+    if (side_delay_percent > 0 && side_random() % 100 < side_delay_percent)
+      side_delay = side_extremes ? (side_delay == 0 ? 511 : 0) : int'(side_random() % 512);
+    rel.side_cycle = rel.release_cycle + 34 + 15 + side_delay;
+    while (side_queue.size() > 0 && side_queue[$].side_cycle > rel.side_cycle - 10) begin
+      void'(side_queue.pop_back());
+      side_drops++;
+    end
+    side_queue.push_back(rel);
+  endfunction
 
   // crossing schedule: record at P0+6, release at P0+L
   function automatic void start_crossing();
@@ -814,6 +904,7 @@ module tb;
       for (int w = 0; w < 10; w++) model.result_rows[crossing][w] = {$urandom(), $urandom()};
       for (int w = 0; w < 6; w++) model.jet_rows[crossing][w] = {$urandom(), $urandom()};
       model.jet_rows[crossing][0][63:56] = 8'h1E;
+      schedule_side(rel);
     end
   endfunction
 
@@ -822,6 +913,29 @@ module tb;
     bit any_aligned = 0;
     bit any_row = 0;
     bit any_result = 0;
+    bit any_side = 0;
+    foreach (side_queue[i]) begin
+      ro_release rel = side_queue[i];
+      longint    offset = next_cycle - rel.side_cycle;
+      bit [63:0] word;
+      if (offset >= 0 && offset <= 9) begin
+        word = (offset == 0) ? {52'(rel.crossing), rel.bunch[11:0]} : side_random();
+        any_side = 1;
+        side_valid <= 1;
+        side_sof   <= (offset == 0);
+        side_data  <= word;
+        side_seq   <= rel.seq[9:0];
+        if (offset < 9) model.side_rows[rel.crossing][offset] = word;
+        else last_side_row = rel.crossing;
+      end
+    end
+    if (!any_side) begin
+      side_valid <= 0;
+      side_sof   <= 0;
+      side_data  <= 0;
+    end
+    while (side_queue.size() > 0 && next_cycle >= side_queue[0].side_cycle + 9)
+    void'(side_queue.pop_front());
     foreach (releases[i]) begin
       ro_release rel = releases[i];
       longint    offset = next_cycle - rel.release_cycle;
@@ -866,7 +980,8 @@ module tb;
         row_zeroed      <= rel.zeroed;
         row_enable      <= enable;
         row_map_version <= rel.row.version;
-        for (int link = 0; link < 10; link++) strip_enable[16*link+:16] = rel.strip_row.enable[link];
+        for (int link = 0; link < 10; link++)
+        strip_enable[16*link+:16] = rel.strip_row.enable[link];
         strip_row_valid       <= 1;
         strip_row_zeroed      <= rel.strip_zeroed;
         strip_row_enable      <= strip_enable;
@@ -952,6 +1067,7 @@ module tb;
     end
     if (ev.truncated && !busy_at_strobe[ev.crossing])
       fail($sformatf("event %0d truncated though busy was low at its strobe", ev.event_number));
+    if (ev.side_only_empty) side_empty_events++;
     events_seen++;
   endfunction
 
@@ -1026,12 +1142,14 @@ module tb;
         ev.nresult       = active_nresult;
         ev.njet          = active_njet;
         ev.nstrip        = active_nstrip;
+        ev.nside         = active_nside;
         ev.tower_offset  = active_toffset;
         ev.result_offset = active_roffset;
         ev.decided       = cycle;
         if (acc_event !== ev.event_number[23:0] || acc_bunch !== ev.bunch[11:0] ||
             acc_ntower !== ev.ntower[2:0] || acc_nresult !== ev.nresult[2:0] ||
-            acc_njet !== ev.njet[2:0] || acc_nstrip !== ev.nstrip[2:0])
+            acc_njet !== ev.njet[2:0] || acc_nstrip !== ev.nstrip[2:0] ||
+            acc_nside !== ev.nside[2:0])
           fail($sformatf(
                "accept record of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d/%0d",
                ev.event_number,
@@ -1045,6 +1163,12 @@ module tb;
         if (model.queue.size() < `BCP_EVQ_DEPTH && model.tower_free >= ev.ntower + ev.nstrip &&
             model.result_free >= ev.nresult && model.result_free < ev.nresult + ev.njet)
           jet_truncations++;
+        if (model.queue.size() < `BCP_EVQ_DEPTH && model.tower_free >= ev.ntower + ev.nstrip &&
+            model.result_free >= ev.nresult + ev.njet &&
+            model.result_free < ev.nresult + ev.njet + ev.nside)
+          side_truncations++;
+        if (ev.nside > 0 && ev.crossing - ev.result_offset + ev.nside - 1 > last_side_row)
+          side_deferred_events++;
         model.decide(ev);
         responded = ev;
         if (ev.truncated)
@@ -1078,7 +1202,9 @@ module tb;
       if (shadow_nresult_pending >= 0) shadow_nresult = shadow_nresult_pending;
       if (shadow_njet_pending >= 0) shadow_njet = shadow_njet_pending;
       if (shadow_nstrip_pending >= 0) shadow_nstrip = shadow_nstrip_pending;
+      if (shadow_nside_pending >= 0) shadow_nside = shadow_nside_pending;
       if (commit_seen) begin
+        active_nside   = shadow_nside;
         active_nstrip  = shadow_nstrip;
         active_ntower  = shadow_ntower;
         active_nresult = shadow_nresult;
@@ -1091,6 +1217,7 @@ module tb;
       shadow_nresult_pending = -1;
       shadow_njet_pending = -1;
       shadow_nstrip_pending = -1;
+      shadow_nside_pending = -1;
       commit_seen = xing_valid && xing_commit;
       if (reg_write && |reg_sel) begin
         case ({
@@ -1104,6 +1231,7 @@ module tb;
           if (reg_wdata >= 1 && reg_wdata <= 5) shadow_nresult_pending = reg_wdata;
           `BCP_ADDR_RO_JET_SLICES: if (reg_wdata <= 5) shadow_njet_pending = reg_wdata;
           `BCP_ADDR_RO_FINE_SLICES: if (reg_wdata <= 5) shadow_nstrip_pending = reg_wdata;
+          `BCP_ADDR_RO_SIDE_SLICES: if (reg_wdata <= 5) shadow_nside_pending = reg_wdata;
           `BCP_ADDR_RO_TOWER_OFFSET: shadow_toffset = reg_wdata[7:0];
           `BCP_ADDR_RO_RESULT_OFFSET: shadow_roffset = reg_wdata[7:0];
           default: ;
@@ -1125,9 +1253,15 @@ module tb;
               busy_events_now, active_groups(), active_nresult
           ))
         jet_busy_cycles++;
-      if (busy_expected && commit_armed && shadow_nstrip > active_nstrip &&
-          !model.busy(busy_events_now, shadow_ntower > active_ntower ? shadow_ntower : active_ntower,
-                      shadow_entries() > active_entries() ? shadow_entries() : active_entries()))
+      if (busy_expected && !commit_armed && !model.busy(
+              busy_events_now, active_groups(), active_nresult + active_njet
+          ))
+        side_busy_cycles++;
+      if (busy_expected && commit_armed && shadow_nstrip > active_nstrip && !model.busy(
+              busy_events_now,
+              shadow_ntower > active_ntower ? shadow_ntower : active_ntower,
+              shadow_entries() > active_entries() ? shadow_entries() : active_entries()
+          ))
         armed_strip_busy_cycles++;
     end else if (!rst_n) begin
       if (tvalid) fail("tvalid high in reset");
@@ -1178,6 +1312,8 @@ module tb;
       strip_row_valid   <= 0;
       result_valid      <= 0;
       result_sof        <= 0;
+      side_valid        <= 0;
+      side_sof          <= 0;
       commit_armed      <= 0;
     end
 
@@ -1261,11 +1397,11 @@ module tb;
   endfunction
 
   function int active_entries();
-    return active_nresult + active_njet;
+    return active_nresult + active_njet + active_nside;
   endfunction
 
   function int shadow_entries();
-    return shadow_nresult + shadow_njet;
+    return shadow_nresult + shadow_njet + shadow_nside;
   endfunction
 
   initial begin
@@ -1293,16 +1429,22 @@ module tb;
     strip_slices           = 0;
     strips                 = $test$plusargs("strips");
     if (strips) strip_slices = $urandom_range(1, 5);
-    model.strip_links      = 10'h3ff;
+    model.strip_links = 10'h3ff;
     if ($urandom_range(0, 1) == 1) model.strip_links = 10'($urandom());
-    expect_jet_truncation  = 0;
-    expect_jet_busy        = 0;
-    busy_events            = $urandom_range(1, 4);
-    reset_at_event         = -1;
-    commit_every           = 0;
-    expect_no_loss         = 1;
-    keep_busy_events       = 0;
-    model.enable_mode      = $urandom_range(0, 3);
+    expect_jet_truncation = 0;
+    expect_jet_busy       = 0;
+    busy_events           = $urandom_range(1, 4);
+    reset_at_event        = -1;
+    commit_every          = 0;
+    expect_no_loss        = 1;
+    keep_busy_events      = 0;
+    model.enable_mode     = $urandom_range(0, 3);
+    side_state            = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    sides                 = $test$plusargs("sides");
+    side_slices           = sides ? int'(side_random() % (result_slices + 1)) : 0;
+    void'($value$plusargs("side_delay=%d", side_delay));
+    void'($value$plusargs("side_delay_percent=%d", side_delay_percent));
+    side_extremes = $test$plusargs("side_extremes");
     case (test_name)
       "acceptance": begin
         crossings_to_run  = 40000;
@@ -1393,6 +1535,8 @@ module tb;
     void'($value$plusargs("result_slices=%d", result_slices));
     void'($value$plusargs("jet_slices=%d", jet_slices));
     void'($value$plusargs("strip_slices=%d", strip_slices));
+    void'($value$plusargs("side_slices=%d", side_slices));
+    if (side_slices > result_slices) side_slices = result_slices;
     void'($value$plusargs("strip_links=%h", model.strip_links));
     if ($test$plusargs("bench_strip_copies")) bench_strip_copies = 1;
     if ($test$plusargs("expect_armed_strip_busy")) expect_armed_strip_busy = 1;
@@ -1429,11 +1573,15 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, 6, 1);
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, 32'h100, 1);
     reg_write_check(`BCP_ADDR_RO_FINE_SLICES, 6, 1);
+    reg_read_check(`BCP_ADDR_RO_SIDE_SLICES, 0, 32'hffffffff);
+    reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, 6, 1);
+    reg_write_check(`BCP_ADDR_RO_SIDE_PIPE_STATUS, 0, 1);
     reg_write_check(18'h0A120, 0, 1);
     program_settings();
     reg_read_check(`BCP_ADDR_RO_TOWER_SLICES, tower_slices, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_JET_SLICES, jet_slices, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_FINE_SLICES, strip_slices, 32'hffffffff);
+    reg_read_check(`BCP_ADDR_RO_SIDE_SLICES, side_slices, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_RESULT_OFFSET, result_offset, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_BUSY_EVENTS, busy_events, 32'hffffffff);
     start_traffic();
@@ -1443,7 +1591,8 @@ module tb;
       join_none
 
     watchdog = 0;
-    while (!(crossing - epoch_start >= crossings_to_run && model.queue.size() == 0 && pending_accepts.size() == 0)) begin
+    while (!(crossing - epoch_start >= crossings_to_run && model.queue.size() == 0 && pending_accepts.size() == 0
+             && side_queue.size() == 0)) begin
       @(posedge clk);
       watchdog++;
       if (watchdog > 10 * crossings_to_run + 200_000 && model.queue.size() > 0)
@@ -1487,6 +1636,7 @@ module tb;
                    8'(active_roffset),
                    8'(active_toffset)
                    }, 32'hffffffff);
+    reg_read_check(`BCP_ADDR_RO_SIDE_PIPE_STATUS, active_nside, 32'hffffffff);
     reg_write_check(`BCP_ADDR_RO_CLEAR, 0, 0);
     reg_read_check(`BCP_ADDR_RO_EVENTS, 0, 32'hffffffff);
     reg_read_check(`BCP_ADDR_RO_LOST, 0, 32'hffffffff);
@@ -1504,11 +1654,23 @@ module tb;
       fail("no accept was truncated for want of result entries for its jet slices");
     if (expect_jet_busy && jet_busy_cycles == 0)
       fail("busy never rose for want of result entries for the jet slices");
-    $display("busy while armed for the shadow FINE_SLICES alone %0d cycles; strip copies held back %0d",
-             armed_strip_busy_cycles, strip_copies_held);
+    $display(
+        "busy while armed for the shadow FINE_SLICES alone %0d cycles; strip copies held back %0d",
+        armed_strip_busy_cycles, strip_copies_held);
     if (expect_armed_strip_busy && armed_strip_busy_cycles == 0)
       fail("busy never rose while armed for want of the shadow strip slices");
     if (expect_no_lost && model.lost != 0) fail($sformatf("%0d accepts lost", model.lost));
+    $display(
+        "side: %0d frames dropped, %0d events with a side slice waiting at the accept, %0d with an empty side slice only, truncated for the side slices %0d, busy for them %0d cycles",
+        side_drops, side_deferred_events, side_empty_events, side_truncations, side_busy_cycles);
+    if ($test$plusargs("expect_side_truncation") && side_truncations == 0)
+      fail("no accept was truncated for want of result entries for its side slices");
+    if ($test$plusargs("expect_side_busy") && side_busy_cycles == 0)
+      fail("busy never rose for want of result entries for the side slices");
+    if ($test$plusargs("expect_side_deferred") && side_deferred_events == 0)
+      fail("no accept waited for a side row");
+    if ($test$plusargs("expect_side_empty") && side_empty_events == 0)
+      fail("no event had header bit 44 set by an empty side slice alone");
     $display(
         "arms %0d taken, %0d refused; margin short cycles: %0d with busy low, %0d with a larger shadow, %0d with a smaller shadow",
         arms_taken, arms_refused, margin_only_cycles, margin_larger_shadow_cycles,
@@ -1552,6 +1714,10 @@ module tb;
     shadow_njet = 0;
     active_nstrip = 0;
     shadow_nstrip = 0;
+    active_nside = 0;
+    shadow_nside = 0;
+    shadow_nside_pending = -1;
+    last_side_row = epoch_start - 1;
     shadow_toffset = 0;
     shadow_roffset = 0;
     busy_events_now = 2;
@@ -1590,7 +1756,13 @@ module tb;
           (crossing - epoch_start) % commit_every == 3) begin
         writing_shadow = 1;
         reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, $urandom_range(1, 5), 0);
-        reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, $urandom_range(1, 5), 0);
+        if (sides) begin
+          int count = 1 + int'(side_random() % 5);
+          reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, count, 0);
+          reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, int'(side_random() % (count + 1)), 0);
+        end else begin
+          reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, $urandom_range(1, 5), 0);
+        end
         reg_write_check(`BCP_ADDR_RO_JET_SLICES, $urandom_range(0, 5), 0);
         if (toggle_fine_slices) begin
           reg_write_check(`BCP_ADDR_RO_TOWER_SLICES, 3, 0);
@@ -1622,6 +1794,7 @@ module tb;
     model.reset();
     pending_accepts.delete();
     releases.delete();
+    side_queue.delete();
     events_base = events_seen;
     model.truncated = 0;
     model.lost = 0;

@@ -6,6 +6,7 @@ class rp_rows;
   bit [`BCP_ROW_BITS-1:0] result;
   bit [`BCP_JET_SLICE_BITS-1:0] jet;
   bit [`BCP_STRIP_SLICE_BITS-1:0] strip;
+  bit [`BCP_SIDE_ROW_BITS-1:0] side;
 endclass
 
 // what the units upstream present for one released crossing
@@ -27,6 +28,8 @@ class rp_release;
   bit [9:0] strip_zeroed;
   bit [`BCP_NUM_STRIP_GROUPS-1:0] group_enable;
   bit [7:0] strip_version;
+  bit [63:0] side[10];
+  longint side_cycle;
   rp_rows rows;
 endclass
 
@@ -34,9 +37,9 @@ endclass
 class rp_accept;
   int crossing;
   int event_number;
-  int count[4];
-  int offset[4];
-  bit [4:0] seen[4];
+  int count[5];
+  int offset[5];
+  bit [4:0] seen[5];
   int entries;
   int words;
 endclass
@@ -47,7 +50,8 @@ module tb;
   localparam int RESULT = 1;
   localparam int JET = 2;
   localparam int STRIP = 3;
-  localparam int KINDS = 4;
+  localparam int SIDE = 4;
+  localparam int KINDS = 5;
   localparam int TOWER_STORE = 64;
   localparam int RESULT_WORD0 = 40;
 
@@ -85,6 +89,10 @@ module tb;
   logic [            `BCP_WORD_W-1:0] jet_data = '0;
   logic                               jet_valid = 1'b0;
   logic                               jet_sof = 1'b0;
+  logic [            `BCP_WORD_W-1:0] side_data = '0;
+  logic                               side_valid = 1'b0;
+  logic                               side_sof = 1'b0;
+  logic [             `BCP_SEQ_W-1:0] side_seq = '0;
   logic                               acc_resp_valid = 1'b0;
   logic [             `BCP_EVQ_W-1:0] acc_resp_slot = '0;
   logic                               acc_resp_keep = 1'b0;
@@ -102,6 +110,15 @@ module tb;
   wire  [       `BCP_SLICE_CNT_W-1:0] acc_nresult;
   wire  [       `BCP_SLICE_CNT_W-1:0] acc_njet;
   wire  [       `BCP_SLICE_CNT_W-1:0] acc_nstrip;
+  wire  [       `BCP_SLICE_CNT_W-1:0] acc_nside;
+  wire                                xcopy_valid;
+  wire  [             `BCP_EVQ_W-1:0] xcopy_slot;
+  wire  [       `BCP_SLICE_CNT_W-1:0] xcopy_index;
+  wire                                xcopy_empty;
+  wire  [     `BCP_SIDE_ROW_BITS-1:0] xcopy_data;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_nside_active;
+  wire  [       `BCP_SLICE_CNT_W-1:0] cfg_nside_shadow;
+  wire                                cfg_side_too_many;
   wire                                scopy_valid;
   wire  [             `BCP_EVQ_W-1:0] scopy_slot;
   wire  [       `BCP_SLICE_CNT_W-1:0] scopy_index;
@@ -166,6 +183,10 @@ module tb;
       .s_jet_data             (jet_data),
       .s_jet_valid            (jet_valid),
       .s_jet_sof              (jet_sof),
+      .s_side_data            (side_data),
+      .s_side_valid           (side_valid),
+      .s_side_sof             (side_sof),
+      .s_side_seq             (side_seq),
       .m_acc_valid            (acc_valid),
       .m_acc_event            (acc_event),
       .m_acc_bunch            (acc_bunch),
@@ -173,6 +194,7 @@ module tb;
       .m_acc_nstrip           (acc_nstrip),
       .m_acc_nresult          (acc_nresult),
       .m_acc_njet             (acc_njet),
+      .m_acc_nside            (acc_nside),
       .s_acc_resp_valid       (acc_resp_valid),
       .s_acc_resp_slot        (acc_resp_slot),
       .s_acc_resp_keep        (acc_resp_keep),
@@ -196,6 +218,11 @@ module tb;
       .m_jcopy_index          (jcopy_index),
       .m_jcopy_empty          (jcopy_empty),
       .m_jcopy_data           (jcopy_data),
+      .m_xcopy_valid          (xcopy_valid),
+      .m_xcopy_slot           (xcopy_slot),
+      .m_xcopy_index          (xcopy_index),
+      .m_xcopy_empty          (xcopy_empty),
+      .m_xcopy_data           (xcopy_data),
       .m_cfg_ntower_active    (cfg_ntower_active),
       .m_cfg_nresult_active   (cfg_nresult_active),
       .m_cfg_ntower_shadow    (cfg_ntower_shadow),
@@ -204,6 +231,9 @@ module tb;
       .m_cfg_njet_shadow      (cfg_njet_shadow),
       .m_cfg_nstrip_active    (cfg_nstrip_active),
       .m_cfg_nstrip_shadow    (cfg_nstrip_shadow),
+      .m_cfg_nside_active     (cfg_nside_active),
+      .m_cfg_nside_shadow     (cfg_nside_shadow),
+      .m_cfg_side_too_many    (cfg_side_too_many),
       .s_reg_addr             (reg_addr),
       .s_reg_wdata            (reg_wdata),
       .s_reg_write            (reg_write),
@@ -215,75 +245,91 @@ module tb;
   );
 
   // run settings
-  string     test_name;
-  int        seed;
-  int        crossings_to_run;
-  int        accept_percent;
-  int        keep_percent;
-  int        latency;
-  int        latency_change_percent;
-  int        commit_every;
-  int        reset_at;
-  int        shadow                 [KINDS];
-  int        offset_shadow          [KINDS];
-  bit        strip_commits;
-  bit        accept_on_commit;
-  bit        tower_store;
-  bit        strip_wrap_wanted;
-  int        disable_percent;
-  int        resync_percent;
-  int        resync_every;
-  int        resync_burst;
-  int        resync_left;
+  string                              test_name;
+  int                                 seed;
+  int                                 crossings_to_run;
+  int                                 accept_percent;
+  int                                 keep_percent;
+  int                                 latency;
+  int                                 latency_change_percent;
+  int                                 commit_every;
+  int                                 reset_at;
+  int                                 shadow                 [KINDS];
+  int                                 offset_shadow          [KINDS];
+  bit                                 strip_commits;
+  bit                                 accept_on_commit;
+  bit                                 tower_store;
+  bit                                 strip_wrap_wanted;
+  int                                 disable_percent;
+  int                                 resync_percent;
+  int                                 resync_every;
+  int                                 resync_burst;
+  int                                 resync_left;
 
   // settings in force, as the pipeline holds them
-  int        active                 [KINDS];
-  int        active_offset          [KINDS];
-  bit        commit_seen;
+  int                                 active                 [KINDS];
+  int                                 active_offset          [KINDS];
+  bit                                 commit_seen;
 
   // state
-  longint    cycle;
-  longint    epoch_cycle;
-  longint    next_start;
-  longint    record_cycle;
-  int        crossing;
-  int        epoch_start;
-  int        seq_base;
-  int        event_counter;
-  longint    last_release;
-  int        first_released;
-  bit        resetting;
-  int        errors;
-  rp_release releases               [    $];
-  rp_rows    rows                   [int];
-  rp_accept  waiting                [int];
-  rp_accept  slots                  [int];
-  int        next_slot;
-  bit        skipped                [int];
+  longint                             cycle;
+  longint                             epoch_cycle;
+  longint                             next_start;
+  longint                             record_cycle;
+  int                                 crossing;
+  int                                 epoch_start;
+  int                                 seq_base;
+  int                                 event_counter;
+  longint                             last_release;
+  int                                 first_released;
+  bit                                 resetting;
+  int                                 errors;
+  rp_release                          releases               [    $];
+  rp_rows                             rows                   [int];
+  rp_accept                           waiting                [int];
+  rp_accept                           slots                  [int];
+  int                                 next_slot;
+  bit                                 skipped                [int];
 
   // figures that show the run reached its cases
-  int        accepts;
-  int        kept;
-  int        copies                 [KINDS];
-  int        empty_copies           [KINDS];
-  int        strip_wraps;
-  int        expected_copies        [KINDS];
-  int        strip_commit_accepts;
-  longint    strip_changed_cycle;
-  int        store_refusals;
-  int        both_in_cycle;
-  int        tower_free;
-  rp_accept  port_queue             [    $];
-  longint    port_free_cycle;
-  longint    free_cycle             [    $];
-  int        free_entries           [    $];
-  int        skipped_crossings;
-  int        commits;
-  int        deferred_accepts;
-  int        walk_past_result;
-  int        resyncs;
-  int        resync_accepts;
-  int        cancelled_releases;
+  int                                 accepts;
+  int                                 kept;
+  int                                 copies                 [KINDS];
+  int                                 empty_copies           [KINDS];
+  int                                 strip_wraps;
+  int                                 expected_copies        [KINDS];
+  int                                 strip_commit_accepts;
+  longint                             strip_changed_cycle;
+  int                                 store_refusals;
+  int                                 both_in_cycle;
+  int                                 tower_free;
+  rp_accept                           port_queue             [    $];
+  longint                             port_free_cycle;
+  longint                             free_cycle             [    $];
+  int                                 free_entries           [    $];
+  int                                 skipped_crossings;
+  int                                 commits;
+  int                                 deferred_accepts;
+  int                                 walk_past_result;
+  int                                 resyncs;
+  int                                 resync_accepts;
+  int                                 cancelled_releases;
+
+  // side frames come from a generator of their own, so a run without side
+  // slices draws the same stimulus as before the side rows existed
+  bit        [                  63:0] side_state;
+  bit                                 side_on;
+  int                                 side_delay;
+  int                                 side_delay_percent;
+  bit                                 side_extremes;
+  rp_release                          side_queue             [    $];
+  bit        [`BCP_SIDE_ROW_BITS-1:0] side_rows              [int];
+  int                                 last_side_row;
+  int                                 side_drops;
+  int                                 side_deferred;
+  int                                 side_wraps;
+  int                                 side_lag_max;
+  int                                 last_row_crossing;
 
   function automatic void fail(string what);
     errors++;
@@ -297,6 +343,13 @@ module tb;
 
   function automatic bit [63:0] random_word();
     return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic bit [63:0] side_random();
+    side_state ^= side_state << 13;
+    side_state ^= side_state >> 7;
+    side_state ^= side_state << 17;
+    return side_state;
   endfunction
 
   // a released crossing with random contents; bits the rows do not name are random as well
@@ -354,6 +407,8 @@ module tb;
     end
     for (int word = 0; word < 10; word++) rel.rows.result[64*word+:64] = rel.result[word];
     for (int word = 0; word < 6; word++) rel.rows.jet[64*word+:64] = rel.jet[word];
+    for (int word = 0; word < 10; word++) rel.side[word] = side_random();
+    for (int word = 0; word < 9; word++) rel.rows.side[64*word+:64] = rel.side[word];
     return rel;
   endfunction
 
@@ -425,6 +480,11 @@ module tb;
     reg_write_check(`BCP_ADDR_RO_JET_SLICES, shadow[JET], 0);
     reg_read_check(`BCP_ADDR_RO_JET_SLICES, shadow[JET]);
     write_strip_shadows();
+    reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, shadow[SIDE], 0);
+    reg_read_check(`BCP_ADDR_RO_SIDE_SLICES, shadow[SIDE]);
+    if (cfg_nside_shadow !== shadow[SIDE]) fail("m_cfg_nside_shadow does not follow SIDE_SLICES");
+    if (cfg_side_too_many !== (shadow[SIDE] > shadow[RESULT]))
+      fail("m_cfg_side_too_many does not compare SIDE_SLICES with RESULT_SLICES");
   endtask
 
   task automatic write_strip_shadows();
@@ -437,7 +497,7 @@ module tb;
   // one copy port: the slot must wait for this slice, and the slice must hold its crossing
   function automatic void check_copy(int kind, bit [5:0] slot, bit [2:0] index, bit empty,
                                      bit [`BCP_SLICE_BITS-1:0] data);
-    string names[KINDS] = '{"tower", "result", "jet", "strip"};
+    string names[KINDS] = '{"tower", "result", "jet", "strip", "side"};
     rp_accept acc;
     int slice;
     bit expect_empty;
@@ -462,7 +522,18 @@ module tb;
     acc.seen[kind][index] = 1'b1;
     copies[kind]++;
     slice = acc.crossing - acc.offset[kind] + index;
-    expect_empty = slice < first_released || !rows.exists(slice);
+    if (kind == SIDE) begin
+      expect_empty = slice < first_released || !side_rows.exists(slice);
+      if (slice >= first_released && slice > last_side_row)
+        fail($sformatf(
+             "side copy %0d of event %0d (crossing %0d) before a side row of that crossing or later",
+             index,
+             acc.event_number,
+             slice
+             ));
+    end else begin
+      expect_empty = slice < first_released || !rows.exists(slice);
+    end
     if (expect_empty) empty_copies[kind]++;
     if (empty !== expect_empty) begin
       fail($sformatf(
@@ -481,6 +552,7 @@ module tb;
       TOWER:   expected = rows[slice].tower;
       RESULT:  expected = rows[slice].result;
       JET:     expected = rows[slice].jet;
+      SIDE:    expected = `BCP_SLICE_BITS'(side_rows[slice]);
       default: expected = rows[slice].strip;
     endcase
     if (data !== expected)
@@ -520,6 +592,12 @@ module tb;
   function automatic void cancel_releases(longint strobe_cycle);
     while (releases.size() > 0 && releases[$].release_cycle >= strobe_cycle) begin
       rp_release rel = releases.pop_back();
+      foreach (side_queue[i]) begin
+        if (side_queue[i] == rel) begin
+          side_queue.delete(i);
+          break;
+        end
+      end
       skipped[rel.crossing] = 1'b1;
       skipped_crossings++;
       cancelled_releases++;
@@ -560,6 +638,7 @@ module tb;
     if (p0 + latency >= last_release + 10) begin
       rel = make_release(crossing, p0 + latency);
       releases.push_back(rel);
+      schedule_side(rel);
       last_release = p0 + latency;
       if (first_released < 0) first_released = crossing;
     end else begin
@@ -572,11 +651,50 @@ module tb;
     end
   endfunction
 
+  // Side word 0 leaves 55 + SIDE_DELAY cycles after the release. A side frame
+  // that would start less than ten cycles before the new one is dropped, the
+  // rule of a SIDE_DELAY change, and with an unchanged delay nothing is.
+  function automatic void schedule_side(rp_release rel);
+    if (side_delay_percent > 0 && side_random() % 100 < side_delay_percent)
+      side_delay = side_extremes ? (side_delay == 0 ? 511 : 0) : int'(side_random() % 512);
+    rel.side_cycle = rel.release_cycle + 55 + side_delay;
+    while (side_queue.size() > 0 && side_queue[$].side_cycle > rel.side_cycle - 10) begin
+      void'(side_queue.pop_back());
+      side_drops++;
+    end
+    side_queue.push_back(rel);
+  endfunction
+
   // drive what the release schedule has for the next cycle
   function automatic void drive_releases(longint next_cycle);
     bit any_aligned = 0;
     bit any_row = 0;
     bit any_frame = 0;
+    bit any_side = 0;
+    foreach (side_queue[i]) begin
+      rp_release rel = side_queue[i];
+      longint    offset = next_cycle - rel.side_cycle;
+      if (offset >= 0 && offset <= 9) begin
+        any_side = 1;
+        side_valid <= 1'b1;
+        side_sof   <= offset == 0;
+        side_data  <= rel.side[offset];
+        side_seq   <= rel.seq[9:0];
+      end
+      if (offset == 9) begin
+        side_rows[rel.crossing] = rel.rows.side;
+        last_side_row = rel.crossing;
+        if (last_row_crossing - rel.crossing > side_lag_max)
+          side_lag_max = last_row_crossing - rel.crossing;
+      end
+    end
+    if (!any_side) begin
+      side_valid <= 1'b0;
+      side_sof   <= 1'b0;
+      side_data  <= '0;
+    end
+    while (side_queue.size() > 0 && next_cycle >= side_queue[0].side_cycle + 9)
+    void'(side_queue.pop_front());
     foreach (releases[i]) begin
       rp_release rel = releases[i];
       longint    offset = next_cycle - rel.release_cycle;
@@ -608,6 +726,7 @@ module tb;
         strip_row_enable      <= rel.group_enable;
         strip_row_map_version <= rel.strip_version;
         rows[rel.crossing] = rel.rows;
+        last_row_crossing  = rel.crossing;
       end
       if (offset >= RESULT_WORD0 && offset <= RESULT_WORD0 + 9) begin
         any_frame = 1;
@@ -654,14 +773,15 @@ module tb;
         acc = waiting[cycle];
         for (int kind = 0; kind < KINDS; kind++) begin
           acc.count[kind] = active[kind];
-          acc.offset[kind] = kind == JET ? active_offset[RESULT] :
+          acc.offset[kind] = kind == JET || kind == SIDE ? active_offset[RESULT] :
               kind == STRIP ? active_offset[TOWER] : active_offset[kind];
         end
         acc.entries = acc.count[TOWER] + acc.count[STRIP];
         acc.words   = 2 + 5 * acc.entries + 10 * acc.count[RESULT] + 6 * acc.count[JET];
         if (acc_event !== acc.event_number[23:0] || acc_bunch !== 12'((acc.crossing - epoch_start) % 3564)
             || acc_ntower !== acc.count[TOWER] || acc_nresult !== acc.count[RESULT]
-            || acc_njet !== acc.count[JET] || acc_nstrip !== acc.count[STRIP])
+            || acc_njet !== acc.count[JET] || acc_nstrip !== acc.count[STRIP]
+            || acc_nside !== acc.count[SIDE])
           fail($sformatf(
                "accept of event %0d: seen event %0d bunch %0d slices %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
                acc.event_number,
@@ -707,6 +827,12 @@ module tb;
           if (acc.count[JET] > acc.count[RESULT]) walk_past_result++;
           if (!rows.exists(acc.crossing - acc.offset[RESULT] + acc.count[RESULT] - 1))
             deferred_accepts++;
+          if (acc.count[SIDE] > 0) begin
+            int last;
+            last = acc.crossing - acc.offset[SIDE] + acc.count[SIDE] - 1;
+            if (last >= first_released && last > last_side_row) side_deferred++;
+            if (row_of(acc.crossing - acc.offset[SIDE]) + acc.count[SIDE] - 1 > 255) side_wraps++;
+          end
         end
         next_slot = (next_slot + 1) % 64;
         waiting.delete(cycle);
@@ -716,6 +842,8 @@ module tb;
       if (rcopy_valid) check_copy(RESULT, rcopy_slot, rcopy_index, rcopy_empty, rcopy_data);
       if (jcopy_valid) check_copy(JET, jcopy_slot, jcopy_index, jcopy_empty, jcopy_data);
       if (scopy_valid) check_copy(STRIP, scopy_slot, scopy_index, scopy_empty, scopy_data);
+      if (xcopy_valid)
+        check_copy(SIDE, xcopy_slot, xcopy_index, xcopy_empty, `BCP_SLICE_BITS'(xcopy_data));
       if (tcopy_valid && scopy_valid) begin
         both_in_cycle++;
         fail("tower and strip copy in one cycle");
@@ -744,7 +872,8 @@ module tb;
       end
       commit_seen = xing_valid && xing_commit;
       if (cfg_ntower_active !== active[TOWER] || cfg_nresult_active !== active[RESULT] ||
-          cfg_njet_active !== active[JET] || cfg_nstrip_active !== active[STRIP])
+          cfg_njet_active !== active[JET] || cfg_nstrip_active !== active[STRIP] ||
+          cfg_nside_active !== active[SIDE])
         fail("active slice counts differ from the last commit");
     end else begin
       acc_resp_valid <= 1'b0;
@@ -773,6 +902,8 @@ module tb;
       result_sof    <= 1'b0;
       jet_valid     <= 1'b0;
       jet_sof       <= 1'b0;
+      side_valid    <= 1'b0;
+      side_sof      <= 1'b0;
     end
   end
 
@@ -786,8 +917,9 @@ module tb;
     last_release = -1000;
     first_released = -1;
     commit_seen = 0;
-    active = '{1, 1, 0, 0};
-    active_offset = '{0, 0, 0, 0};
+    active = '{1, 1, 0, 0, 0};
+    active_offset = '{0, 0, 0, 0, 0};
+    last_side_row = -1;
     tower_free = TOWER_STORE;
     port_queue.delete();
     free_cycle.delete();
@@ -806,6 +938,7 @@ module tb;
     shadow[STRIP] = $urandom_range(0, 5);
     offset_shadow[TOWER] = $urandom_range(0, 255);
     offset_shadow[RESULT] = $urandom_range(0, 255);
+    shadow[SIDE] = side_on ? int'(side_random() % (shadow[RESULT] + 1)) : 0;
   endfunction
 
   task automatic shadow_writer();
@@ -861,6 +994,34 @@ module tb;
     if (cfg_nstrip_active !== 0) fail("FINE_SLICES write changed the active count before a commit");
     reg_write_check(`BCP_ADDR_RO_FINE_SLICES, 0, 0);
     reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, 32'h00110000);
+
+    // SIDE_SLICES, checked against the reset RESULT_SLICES of 1
+    reg_read_check(`BCP_ADDR_RO_SIDE_SLICES, 0);
+    reg_read_check(`BCP_ADDR_RO_SIDE_PIPE_STATUS, 0);
+    if (cfg_nside_shadow !== 0 || cfg_nside_active !== 0 || cfg_side_too_many !== 0)
+      fail("side slice counts not 0 after reset");
+    for (int count = 0; count <= 5; count++) begin
+      reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, count, 0);
+      reg_read_check(`BCP_ADDR_RO_SIDE_SLICES, count);
+      if (cfg_nside_shadow !== count) fail("m_cfg_nside_shadow does not follow SIDE_SLICES");
+      if (cfg_side_too_many !== (count > 1))
+        fail("m_cfg_side_too_many wrong against RESULT_SLICES 1");
+    end
+    foreach (refused_fine[i]) begin
+      reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, refused_fine[i], 1);
+      reg_read_check(`BCP_ADDR_RO_SIDE_SLICES, 5);
+    end
+    reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, 5, 0);
+    if (cfg_side_too_many !== 0)
+      fail("m_cfg_side_too_many set with SIDE_SLICES 5, RESULT_SLICES 5");
+    reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, 4, 0);
+    if (cfg_side_too_many !== 1)
+      fail("m_cfg_side_too_many clear with SIDE_SLICES 5, RESULT_SLICES 4");
+    reg_write_check(`BCP_ADDR_RO_RESULT_SLICES, 1, 0);
+    if (cfg_nside_active !== 0) fail("SIDE_SLICES write changed the active count before a commit");
+    reg_write_check(`BCP_ADDR_RO_SIDE_PIPE_STATUS, 0, 1);
+    reg_write_check(`BCP_ADDR_RO_SIDE_SLICES, 0, 0);
+    reg_read_check(`BCP_ADDR_RO_SIDE_PIPE_STATUS, 0);
   endtask
 
   task automatic mid_run_reset();
@@ -875,6 +1036,8 @@ module tb;
     slots.delete();
     releases.delete();
     rows.delete();
+    side_queue.delete();
+    side_rows.delete();
     write_shadows();
     begin_epoch(cycle + 40);
     crossings_to_run = crossings_to_run - reset_at;
@@ -886,6 +1049,11 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    side_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    side_on = $test$plusargs("side");
+    void'($value$plusargs("side_delay=%d", side_delay));
+    void'($value$plusargs("side_delay_percent=%d", side_delay_percent));
+    side_extremes = $test$plusargs("side_extremes");
     crossings_to_run = 2000;
     accept_percent = 20;
     keep_percent = 90;
@@ -940,6 +1108,8 @@ module tb;
     void'($value$plusargs("tower_slices=%d", shadow[TOWER]));
     void'($value$plusargs("result_slices=%d", shadow[RESULT]));
     void'($value$plusargs("jet_slices=%d", shadow[JET]));
+    void'($value$plusargs("side_slices=%d", shadow[SIDE]));
+    if (shadow[SIDE] > shadow[RESULT]) shadow[SIDE] = shadow[RESULT];
     strip_wrap_wanted = $value$plusargs("fine_slices=%d", shadow[STRIP]) && test_name == "wrap";
     void'($value$plusargs("commit_every=%d", commit_every));
     void'($value$plusargs("disable_percent=%d", disable_percent));
@@ -972,7 +1142,7 @@ module tb;
 
     watchdog = 0;
     while (!(crossing - epoch_start >= crossings_to_run && waiting.size() == 0 && slots.size() == 0
-             && releases.size() == 0)) begin
+             && releases.size() == 0 && side_queue.size() == 0)) begin
       @(posedge clk);
       watchdog++;
       if (reset_at >= 0 && crossing - epoch_start == reset_at && !resetting) mid_run_reset();
@@ -987,6 +1157,7 @@ module tb;
     end
     repeat (20) @(posedge clk);
     reg_read_check(`BCP_ADDR_RO_PIPE_STATUS, pipe_status());
+    reg_read_check(`BCP_ADDR_RO_SIDE_PIPE_STATUS, active[SIDE]);
 
     $display("accepts %0d, kept %0d (%0d walk past the result count), commits %0d", accepts, kept,
              walk_past_result, commits);
@@ -1000,6 +1171,11 @@ module tb;
              strip_commit_accepts, store_refusals);
     $display("timing resyncs %0d with %0d accepts, cancelled releases %0d", resyncs,
              resync_accepts, cancelled_releases);
+    $display(
+        "side copies %0d, empty %0d, dropped side frames %0d, side slices deferred %0d, across the wrap %0d",
+        copies[SIDE], empty_copies[SIDE], side_drops, side_deferred, side_wraps);
+    $display("largest distance from the newest tower row to a side row written %0d crossings",
+             side_lag_max);
     for (int kind = 0; kind < KINDS; kind++)
     if (copies[kind] != expected_copies[kind])
       fail($sformatf(
@@ -1010,6 +1186,15 @@ module tb;
       fail("too few accepts on commits that changed FINE_SLICES");
     if (tower_store && store_refusals == 0) fail("the tower store never filled");
     if (kept == 0) fail("no accept kept");
+    if (side_on && copies[SIDE] == 0) fail("no side copy");
+    if ($test$plusargs("expect_side_deferred") && side_deferred == 0)
+      fail("no side slice waited for its side row");
+    if ($test$plusargs("expect_side_drops") && (side_drops == 0 || empty_copies[SIDE] == 0))
+      fail("no dropped side frame read as an empty side slice");
+    if ($test$plusargs("expect_side_late") && side_lag_max < 50)
+      fail("no side row written 50 or more crossings after its crossing's rows");
+    if (side_on && test_name == "wrap" && side_wraps == 0)
+      fail("no side slices across the pipeline wrap");
     if (active[JET] > 0 && copies[JET] == 0) fail("no jet copy");
     if (test_name == "gaps" && skipped_crossings == 0) fail("no crossing skipped");
     if ((resync_every > 0 || resync_percent > 0) && (resync_accepts == 0 || cancelled_releases == 0))
