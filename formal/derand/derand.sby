@@ -29,8 +29,8 @@ flatten
 opt_clean
 techmap t:$shiftx
 setundef -anyseq
-# outside hold, every store read returns zero: slices without enabled towers, zero result and jet words
-~hold: cutpoint -undef w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata w:u_derand.jet_rdata
+# outside hold, every store read returns zero: slices without enabled towers, zero result, jet and side words
+~hold: cutpoint -undef w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata w:u_derand.jet_rdata w:u_derand.side_rdata
 ~hold: setundef -zero
 opt_clean
 prep -top derand_formal

@@ -9,6 +9,7 @@ module derand_formal (
     input wire [2:0] acc_nresult,
     input wire [2:0] acc_njet,
     input wire [2:0] acc_nstrip,
+    input wire [2:0] acc_nside,
     input wire       tcopy_go,
     input wire [1:0] tcopy_pick,
     input wire       tcopy_empty,
@@ -21,6 +22,9 @@ module derand_formal (
     input wire       scopy_go,
     input wire [1:0] scopy_pick,
     input wire       scopy_empty,
+    input wire       xcopy_go,
+    input wire [1:0] xcopy_pick,
+    input wire       xcopy_empty,
     input wire       tready
 );
 
@@ -34,7 +38,9 @@ module derand_formal (
 `endif
 
   // an event of one slice of each kind is 28 words and takes 38 sequencer
-  // cycles and a pipeline of about six, so the limit leaves a margin of four
+  // cycles and a pipeline of about six, so the limit leaves a margin of four.
+  // Short events carry no side slice, because nine more words would need a
+  // limit above the 50-cycle bound of the progress task.
   localparam WAIT_LIMIT = 48;
 
   // One accept, chosen freely, carries 1 in bit 0 of its event number, and
@@ -63,8 +69,9 @@ module derand_formal (
   reg  [ 2:0] marked_nresult_reg;
   reg  [ 2:0] marked_njet_reg;
   reg  [ 2:0] marked_nstrip_reg;
+  reg  [ 2:0] marked_nside_reg;
   wire        marked_truncated;
-  wire [13:0] marked_fields;
+  wire [16:0] marked_fields;
 
   // copy source
   reg         announced            [0:DEPTH-1];
@@ -76,6 +83,8 @@ module derand_formal (
   reg  [ 2:0] jet_index            [0:DEPTH-1];
   reg  [ 2:0] strip_due            [0:DEPTH-1];
   reg  [ 2:0] strip_index          [0:DEPTH-1];
+  reg  [ 2:0] side_due             [0:DEPTH-1];
+  reg  [ 2:0] side_index           [0:DEPTH-1];
 
   // accept seen one cycle ago
   reg         accept_q;
@@ -85,6 +94,7 @@ module derand_formal (
   reg  [ 2:0] nresult_q;
   reg  [ 2:0] njet_q;
   reg  [ 2:0] nstrip_q;
+  reg  [ 2:0] nside_q;
 
   // port
   reg         in_event;
@@ -119,6 +129,7 @@ module derand_formal (
   wire        rcopy_valid;
   wire        jcopy_valid;
   wire        scopy_valid;
+  wire        xcopy_valid;
   wire        lost;
   wire        kept;
   wire        mark;
@@ -134,12 +145,14 @@ module derand_formal (
   assign jcopy_valid = jcopy_go && (jet_due[jcopy_pick] != 0);
   // the pipeline never sends a strip copy in the cycle of a tower copy
   assign scopy_valid = scopy_go && (strip_due[scopy_pick] != 0) && !tcopy_valid;
+  assign xcopy_valid = xcopy_go && (side_due[xcopy_pick] != 0);
   assign lost = (count_reg == DEPTH);
   assign kept = acc_valid && !lost;
   assign mark = pick && !chosen_reg;
   assign marked_head = marked_queued_reg && (ahead_reg == 3'd0);
   assign marked_truncated = marked_q ? !resp_keep : marked_truncated_reg;
   assign marked_fields = {
+    marked_truncated ? 3'd0 : marked_nside_reg,
     marked_truncated ? 3'd0 : marked_nstrip_reg,
     marked_truncated ? 3'd0 : marked_njet_reg,
     marked_lost_reg,
@@ -154,8 +167,10 @@ module derand_formal (
   // the head has been announced and every one of its slices copied
   assign head_ready  = (count_reg != 0) && announced[head_reg] &&
                        (tower_due[head_reg] == 0) && (result_due[head_reg] == 0) &&
-                       (jet_due[head_reg] == 0) && (strip_due[head_reg] == 0);
+                       (jet_due[head_reg] == 0) && (strip_due[head_reg] == 0) &&
+                       (side_due[head_reg] == 0);
   assign quiet = tready && !tcopy_valid && !rcopy_valid && !jcopy_valid && !scopy_valid &&
+      !xcopy_valid &&
       (copy_history == 2'b00);
 
   bcp_derand #(
@@ -175,6 +190,7 @@ module derand_formal (
       .s_acc_nstrip        (acc_nstrip),
       .s_acc_nresult       (acc_nresult),
       .s_acc_njet          (acc_njet),
+      .s_acc_nside         (acc_nside),
       .m_acc_resp_valid    (resp_valid),
       .m_acc_resp_slot     (resp_slot),
       .m_acc_resp_keep     (resp_keep),
@@ -198,6 +214,11 @@ module derand_formal (
       .s_scopy_index       (strip_index[scopy_pick]),
       .s_scopy_empty       (scopy_empty),
       .s_scopy_data        ({`BCP_STRIP_SLICE_BITS{1'b0}}),
+      .s_xcopy_valid       (xcopy_valid),
+      .s_xcopy_slot        ({4'd0, xcopy_pick}),
+      .s_xcopy_index       (side_index[xcopy_pick]),
+      .s_xcopy_empty       (xcopy_empty),
+      .s_xcopy_data        ({`BCP_SIDE_ROW_BITS{1'b0}}),
       .s_cfg_ntower_active (3'd1),
       .s_cfg_nresult_active(3'd1),
       .s_cfg_ntower_shadow (3'd1),
@@ -206,6 +227,8 @@ module derand_formal (
       .s_cfg_njet_shadow   (3'd0),
       .s_cfg_nstrip_active (3'd0),
       .s_cfg_nstrip_shadow (3'd0),
+      .s_cfg_nside_active  (3'd0),
+      .s_cfg_nside_shadow  (3'd0),
       .commit_armed        (1'b0),
       .m_axis_tdata        (tdata),
       .m_axis_tvalid       (tvalid),
@@ -236,6 +259,10 @@ module derand_formal (
     assume (acc_nresult >= 1 && acc_nresult <= MAX_SLICES);
     assume (acc_njet <= MAX_SLICES);
     assume (acc_nstrip <= MAX_SLICES);
+    assume (acc_nside <= MAX_SLICES);
+`ifdef SHORT_EVENTS
+    assume (acc_nside == 3'd0);
+`endif
 
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
@@ -252,7 +279,7 @@ module derand_formal (
         assert (tdata[63:56] == 8'hB1);
         assert (tdata[0] == marked_head);
         if (marked_head) begin
-          assert ({tdata[50:45], tdata[43:36]} == marked_fields);
+          assert ({tdata[53:45], tdata[43:36]} == marked_fields);
         end
       end
 
@@ -305,6 +332,7 @@ module derand_formal (
         result_due[slot] <= 3'd0;
         jet_due[slot]    <= 3'd0;
         strip_due[slot]  <= 3'd0;
+        side_due[slot]   <= 3'd0;
       end
     end else begin
       // queue, and the marked event's place in it
@@ -328,6 +356,7 @@ module derand_formal (
         marked_nresult_reg <= acc_nresult;
         marked_njet_reg    <= acc_njet;
         marked_nstrip_reg  <= acc_nstrip;
+        marked_nside_reg   <= acc_nside;
       end
       if (kept && mark) begin
         chosen_reg        <= 1'b1;
@@ -347,6 +376,7 @@ module derand_formal (
       nresult_q <= acc_nresult;
       njet_q    <= acc_njet;
       nstrip_q  <= acc_nstrip;
+      nside_q   <= acc_nside;
 
       // copies of an announced slot, slices in order, slots in any order
       // the copy source follows the response, so truncated events get no copies
@@ -365,6 +395,8 @@ module derand_formal (
         jet_index[slot_q]    <= 3'd0;
         strip_due[slot_q]    <= nstrip_q;
         strip_index[slot_q]  <= 3'd0;
+        side_due[slot_q]     <= nside_q;
+        side_index[slot_q]   <= 3'd0;
       end
       if (tcopy_valid) begin
         tower_due[tcopy_pick]   <= tower_due[tcopy_pick] - 1'b1;
@@ -382,17 +414,23 @@ module derand_formal (
         strip_due[scopy_pick]   <= strip_due[scopy_pick] - 1'b1;
         strip_index[scopy_pick] <= strip_index[scopy_pick] + 1'b1;
       end
+      if (xcopy_valid) begin
+        side_due[xcopy_pick]   <= side_due[xcopy_pick] - 1'b1;
+        side_index[xcopy_pick] <= side_index[xcopy_pick] + 1'b1;
+      end
 
       // port
       if (transfer) begin
         in_event <= !tlast;
       end
-      stalled      <= tvalid && !tready;
+      stalled <= tvalid && !tready;
       stalled_data <= tdata;
       stalled_last <= tlast;
 
       // quiet cycles spent on a ready head
-      copy_history <= {copy_history[0], tcopy_valid || rcopy_valid || jcopy_valid || scopy_valid};
+      copy_history <= {
+        copy_history[0], tcopy_valid || rcopy_valid || jcopy_valid || scopy_valid || xcopy_valid
+      };
       if (trailer) begin
         wait_reg <= 8'd0;
       end else if (head_ready && quiet && wait_reg != 8'hff) begin
@@ -441,9 +479,10 @@ module derand_formal (
   localparam [3:0] ST_RESULT = 4'd9;
   localparam [3:0] ST_TRAILER = 4'd10;
   localparam [3:0] ST_JET = 4'd11;
+  localparam [3:0] ST_SIDE = 4'd12;
   localparam ITEM_W = 135;
   localparam OUT_W = 73;
-  localparam DESC_W = 58;
+  localparam DESC_W = 61;
   localparam EVENT_BIT = 8;
 
   reg                  pipe_valid    [0:PIPE-1];
@@ -467,13 +506,19 @@ module derand_formal (
     marked_at = marked_queued_reg && ({2'd0, ahead_reg} == index);
   endfunction
 
-  // strip and jet slices, lost, truncated, result and tower slices, as the header orders them
-  function automatic [13:0] desc_fields(input [DESC_W-1:0] entry);
-    desc_fields = {entry[DESC_W-12-:3], entry[DESC_W-3-:3], entry[DESC_W-1-:2], entry[DESC_W-6-:6]};
+  // side, strip and jet slices, lost, truncated, result and tower slices, as the header orders them
+  function automatic [16:0] desc_fields(input [DESC_W-1:0] entry);
+    desc_fields = {
+      entry[DESC_W-15-:3],
+      entry[DESC_W-12-:3],
+      entry[DESC_W-3-:3],
+      entry[DESC_W-1-:2],
+      entry[DESC_W-6-:6]
+    };
   endfunction
 
-  function automatic [13:0] header_fields(input [64:0] word);
-    header_fields = {word[50:45], word[43:36]};
+  function automatic [16:0] header_fields(input [64:0] word);
+    header_fields = {word[53:45], word[43:36]};
   endfunction
 
   always @(*) begin
@@ -550,7 +595,8 @@ module derand_formal (
     // the sequencer continues the last event, or starts the next
     in_progress = (u_derand.u_format.state_reg != ST_IDLE);
     case (u_derand.u_format.state_reg)
-      ST_SLICE_WORDS, ST_PACK, ST_FLUSH, ST_RESULT, ST_JET, ST_TRAILER: header_issued = 1'b1;
+      ST_SLICE_WORDS, ST_PACK, ST_FLUSH, ST_RESULT, ST_JET, ST_SIDE, ST_TRAILER:
+      header_issued = 1'b1;
       ST_META, ST_META_WAIT:
       header_issued = (u_derand.u_format.slice_reg != 0) || u_derand.u_format.strip_phase_reg;
       default: header_issued = 1'b0;
@@ -595,7 +641,7 @@ module derand_formal (
       assert (u_derand.u_format.group_count_reg == 0);
       assert (!u_derand.u_format.s1_valid_reg || !u_derand.u_format.s1_type_reg[0]);
       assert (item_ok);
-      assert (u_derand.u_format.state_reg <= ST_JET);
+      assert (u_derand.u_format.state_reg <= ST_SIDE);
 
       // words in flight, sequencer and queue
       assert (pipe_ok);
@@ -624,7 +670,7 @@ module derand_formal (
           assert (u_derand.u_format.slice_reg == 0);
           assert (!u_derand.u_format.strip_phase_reg);
         end
-        default:   ;
+        default: ;
       endcase
     end
   end
@@ -652,15 +698,17 @@ module derand_formal (
   // strip event is three steps deeper than the others and each step there
   // costs minutes.
   always @(*) begin
-    assume (tcopy_go && rcopy_go && jcopy_go && scopy_go);
+    assume (tcopy_go && rcopy_go && jcopy_go && scopy_go && xcopy_go);
     assume (!started || rst_n);
 `ifdef COVER_STRIPS
-    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd1);
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd1 &&
+            acc_nside == 3'd0);
     assume (acc_valid == (started && cycle_reg == 6'd3));
     assume (pick == (cycle_reg == 6'd3));
     assume (tready);
 `else
-    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet <= 3'd1 && acc_nstrip == 3'd0);
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet <= 3'd1 && acc_nstrip == 3'd0 &&
+            acc_nside == 3'd0);
     assume (acc_valid == (started && cycle_reg >= 6'd3 && cycle_reg <= 6'd7));
     assume (pick == (cycle_reg == 6'd4));
     assume (tready == (cycle_reg < 6'd10 || cycle_reg > 6'd14));

@@ -25,8 +25,8 @@ cover: read_slang --top derand_formal -DCHECK_COVER -I . bcp_ram_1p_model.v bcp_
 cover_strips: read_slang --top derand_formal -DCHECK_COVER -DCOVER_STRIPS -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_tower_store.v bcp_derand_format.v bcp_derand.v derand_formal.sv
 hierarchy -top derand_formal
 proc
-# store reads return zero: slices without enabled towers, zero status, result and jet words
-cutpoint -undef w:u_derand.tile_rdata w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata w:u_derand.jet_rdata
+# store reads return zero: slices without enabled towers, zero status, result, jet and side words
+cutpoint -undef w:u_derand.tile_rdata w:u_derand.info_rdata w:u_derand.header_rdata w:u_derand.result_rdata w:u_derand.jet_rdata w:u_derand.side_rdata
 # loaded from those reads before every use, so they are zero wherever they matter
 cutpoint -undef w:u_derand.u_format.meta_header_reg w:u_derand.u_format.meta_status_reg w:u_derand.u_format.meta_enable_reg w:u_derand.u_format.pairs_left_reg
 # the counts freed at the port are free values, so any accept can be truncated
