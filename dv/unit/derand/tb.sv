@@ -1441,7 +1441,7 @@ module tb;
     model.enable_mode     = $urandom_range(0, 3);
     side_state            = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     sides                 = $test$plusargs("sides");
-    side_slices           = sides ? int'(side_random() % (result_slices + 1)) : 0;
+    side_slices           = sides ? 1 + int'(side_random() % result_slices) : 0;
     void'($value$plusargs("side_delay=%d", side_delay));
     void'($value$plusargs("side_delay_percent=%d", side_delay_percent));
     side_extremes = $test$plusargs("side_extremes");

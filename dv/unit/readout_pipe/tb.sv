@@ -1108,6 +1108,7 @@ module tb;
     void'($value$plusargs("tower_slices=%d", shadow[TOWER]));
     void'($value$plusargs("result_slices=%d", shadow[RESULT]));
     void'($value$plusargs("jet_slices=%d", shadow[JET]));
+    if (side_on) shadow[SIDE] = 1 + int'(side_random() % shadow[RESULT]);
     void'($value$plusargs("side_slices=%d", shadow[SIDE]));
     if (shadow[SIDE] > shadow[RESULT]) shadow[SIDE] = shadow[RESULT];
     strip_wrap_wanted = $value$plusargs("fine_slices=%d", shadow[STRIP]) && test_name == "wrap";
