@@ -260,9 +260,10 @@ module bcp_side_align #(
   reg bypass_reg;
 
   bcp_ram_1r1w #(
-      .WIDTH (LIST_W),
-      .DEPTH (RECORDS),
-      .ADDR_W(RECORD_W)
+      .WIDTH(LIST_W),
+      .DEPTH(RECORDS),
+      .ADDR_W(RECORD_W),
+      .SHALLOW_MACROS(1)
   ) u_list (
       .clk    (clk),
       .wr_en  (list_write && !release_bypass),

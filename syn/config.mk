@@ -8,7 +8,7 @@ export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export SDC_FILE            = $(BCP_ROOT)/syn/bcp.sdc
 
 # sram macros behind the memory wrappers
-MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64
+MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

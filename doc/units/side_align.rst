@@ -142,6 +142,13 @@ at least one cycle before it is read. At SIDE_DELAY 0 the list is released in
 the cycle it arrives: it is taken into a bypass register and not written.
 With releases ten cycles apart and SIDE_DELAY 511 at most 52 crossings wait.
 
+In the macro build the buffer is ten ``fakeregfile_64x64`` register files,
+each holding 64 bits of the entry. The instance sets ``SHALLOW_MACROS``,
+because the wrapper leaves other 64-deep memories in flops. The register file
+gives its read data 218 ps after the clock edge that takes the read, as the
+wrapper's one-cycle read does, and the entry is taken in S + 1 into the
+output register, where the bypass register joins it at SIDE_DELAY 0.
+
 Release scheduler
 ~~~~~~~~~~~~~~~~~
 
