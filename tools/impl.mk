@@ -20,7 +20,7 @@ ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
               SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib) \
               $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
-              fakeram7_256x256.lib fakeram7_64x256.lib fakeram_256x64.lib fakeregfile_128x64.lib)
+              fakeram7_256x256.lib fakeram7_64x256.lib fakeram_256x64.lib fakeregfile_128x64.lib fakeregfile_64x64.lib)
 
 .PHONY: impl-synth impl-pnr
 

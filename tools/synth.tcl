@@ -15,7 +15,7 @@ foreach group {INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_
                SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib} {
   read_liberty $lib_dir/asap7sc7p5t_$group
 }
-foreach macro {fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64} {
+foreach macro {fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64} {
   read_liberty $lib_dir/$macro.lib
 }
 
