@@ -30,6 +30,7 @@ module bcp_side_align #(
 
     input wire                         s_aligned_valid,
     input wire [`BCP_WORD_INDEX_W-1:0] s_aligned_index,
+    input wire [     `BCP_BUNCH_W-1:0] s_aligned_bunch,
     input wire                         s_aligned_token,
     input wire                         s_flush,
     input wire [                  7:0] s_align_latency,
@@ -143,6 +144,7 @@ module bcp_side_align #(
   reg [CHIP_W-1:0] table_chip[0:TABLES-1];
   reg [SIDES-1:0] table_enable[0:TABLES-1];
   reg [SIDE_LATENCY_W-1:0] table_latency[0:TABLES-1];
+  reg [`BCP_BUNCH_W-1:0] table_bunch[0:TABLES-1];
   reg [TABLE_W-1:0] table_wr_reg;
   reg [TABLE_W-1:0] table_rd_reg;
   reg [TABLE_W:0] table_count_reg;
@@ -159,6 +161,15 @@ module bcp_side_align #(
   wire [     SIDE_LATENCY_W-1:0] list_side_latency = table_valid ? table_latency[table_rd_reg] :
       active_side_latency;
   wire table_pop = s_list_valid && table_valid;
+
+  // list delay of the next cycle, for the drop compare
+  wire [TABLE_W-1:0] table_rd_next = table_rd_reg + table_pop;
+  wire [TABLE_W:0] table_count_next = table_count_reg + aligned_first - table_pop;
+  wire [DELAY_W-1:0] delay_active_next = token_load ? delay_shadow_reg : delay_active_reg;
+  wire [DELAY_W-1:0] table_delay_next = (aligned_first && table_wr_reg == table_rd_next) ?
+      push_delay : table_delay[table_rd_next];
+  wire [DELAY_W-1:0] list_delay_next = (table_count_next != {(TABLE_W + 1) {1'b0}}) ?
+      table_delay_next : delay_active_next;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -178,10 +189,13 @@ module bcp_side_align #(
       table_chip[table_wr_reg]    <= s_aligned_token ? chip_shadow_reg : chip_active_reg;
       table_enable[table_wr_reg]  <= s_aligned_token ? enable_shadow_reg : enable_active_reg;
       table_latency[table_wr_reg] <= push_latency;
+      table_bunch[table_wr_reg]   <= s_aligned_bunch;
     end
   end
 
   // side release scheduler
+  // Releases match the lanes against the bunch of aligned word 0, held in the tables, because the
+  // list's own bunch arrives too late for a release in its arrival cycle at SIDE_DELAY 0.
   wire                    list_write;
   wire [    RECORD_W-1:0] list_index;
   wire                    release_go;
@@ -199,9 +213,10 @@ module bcp_side_align #(
       .clk                (clk),
       .rst_n              (rst_n),
       .s_list_valid       (s_list_valid),
-      .s_list_bunch       (s_list_bunch),
+      .s_list_bunch       (table_bunch[table_rd_reg]),
       .s_list_token       (s_list_token),
       .s_list_delay       (list_delay),
+      .s_list_delay_next  (list_delay_next),
       .s_list_enable      (list_enable),
       .s_list_side_latency(list_side_latency),
       .token_load         (token_load),

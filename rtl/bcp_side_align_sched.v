@@ -12,6 +12,7 @@ module bcp_side_align_sched #(
     input wire [     `BCP_BUNCH_W-1:0] s_list_bunch,
     input wire                         s_list_token,
     input wire [`BCP_SIDE_DELAY_W-1:0] s_list_delay,
+    input wire [`BCP_SIDE_DELAY_W-1:0] s_list_delay_next,
     input wire [                  1:0] s_list_enable,
     input wire [                  9:0] s_list_side_latency,
 
@@ -67,6 +68,9 @@ module bcp_side_align_sched #(
   // drops at a token
   reg [TIME_W-1:0] limit_reg;
   reg [TIME_W-1:0] limit_rel_reg;
+  reg [TIME_W-1:0] limit_rel_next;
+  reg list_beyond_reg;
+  reg list_delay_zero_reg;
   reg limit_active_reg;
   reg drop_check_reg;
   reg drop_apply_reg;
@@ -87,14 +91,9 @@ module bcp_side_align_sched #(
   reg resync_reg;
 
   wire [TIME_W-1:0] list_time = now_reg + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay};
-  wire signed [TIME_W-1:0] list_beyond = $signed(
-      {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay}
-  ) - $signed(
-      limit_rel_reg
-  );
-  wire list_dropped = limit_active_reg && !s_list_token && (list_beyond > 0);
+  wire list_dropped = limit_active_reg && !s_list_token && list_beyond_reg;
   wire list_kept = s_list_valid && !list_dropped;
-  wire bypass_go = list_kept && (s_list_delay == {`BCP_SIDE_DELAY_W{1'b0}});
+  wire bypass_go = list_kept && list_delay_zero_reg;
   wire ring_write = list_kept && !bypass_go;
   wire head_due = head_valid_reg && (head_time_reg == now_reg);
   wire pop = head_due;
@@ -107,6 +106,11 @@ module bcp_side_align_sched #(
   wire [LATENCY_W-1:0] first_latency = rec_valid[rd_ptr_reg] ? rec_latency[rd_ptr_reg] :
       fallback_valid ? fallback_latency : active_latency;
   wire recovery_fire = recovery_on_reg && (recovery_age_reg + RECOVERY_MARGIN >= first_latency_reg);
+
+  // The bunch and enables of a release are selected without the arriving list's valid and drop
+  // decision, which are late. A record due in a bypass cycle would be a second release in that
+  // cycle, which the drops rule out, so the head takes precedence only for the select.
+  wire bypass_select = list_delay_zero_reg && !head_due;
 
   // ring pointers and valid bits
   always @(posedge clk) begin
@@ -182,13 +186,33 @@ module bcp_side_align_sched #(
     end
   end
 
+  // The compare of an arriving list with the limit is made a cycle ahead, on the next list
+  // delay and limit, because at SIDE_DELAY 0 the release and the lane tag match follow it in the
+  // arrival cycle.
+  always @(*) begin
+    if (token_load) begin
+      limit_rel_next = LIMIT_OFFSET - 1'b1 + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
+    end else begin
+      limit_rel_next = limit_rel_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_delay_zero_reg <= 1'b1;
+    end else begin
+      list_delay_zero_reg <= (s_list_delay_next == {`BCP_SIDE_DELAY_W{1'b0}});
+    end
+  end
+
   always @(posedge clk) begin
     if (token_load) begin
       limit_reg <= now_reg + LIMIT_OFFSET + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
-      limit_rel_reg <= LIMIT_OFFSET - 1'b1 + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
-    end else begin
-      limit_rel_reg <= limit_rel_reg - 1'b1;
     end
+    limit_rel_reg <= limit_rel_next;
+    list_beyond_reg <= $signed(
+        {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay_next} - limit_rel_next
+    ) > 0;
     for (i = 0; i < RECORDS; i = i + 1) begin
       if (drop_check_reg) drop_vec_reg[i] <= rec_valid[i] && ($signed(rec_time[i] - limit_reg) > 0);
     end
@@ -244,8 +268,8 @@ module bcp_side_align_sched #(
   assign release_go     = head_due || bypass_go;
   assign release_bypass = bypass_go;
   assign release_index  = rd_ptr_reg;
-  assign release_bunch  = bypass_go ? s_list_bunch : head_bunch_reg;
-  assign release_enable = bypass_go ? s_list_enable : head_enable_reg;
+  assign release_bunch  = bypass_select ? s_list_bunch : head_bunch_reg;
+  assign release_enable = bypass_select ? s_list_enable : head_enable_reg;
   assign flush          = flush_due;
   assign resync         = resync_reg;
 

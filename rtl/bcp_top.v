@@ -874,6 +874,7 @@ module bcp_top (
       .s_list_zeroed(obj_zeroed),
       .s_aligned_valid(aligned_valid),
       .s_aligned_index(aligned_index),
+      .s_aligned_bunch(aligned_bunch),
       .s_aligned_token(aligned_token),
       .s_flush(release_flush),
       .s_align_latency(align_latency),

@@ -64,8 +64,9 @@ Ports
      - 1, 512, 8, 48, 1, 12, 10, 1, 22
      - the object selector's list in R + 39 (``m_keys`` of the selector
        gives the key bit of each slot)
-   * - ``s_aligned_valid``, ``s_aligned_index``, ``s_aligned_token``
-     - 1, 4, 1
+   * - ``s_aligned_valid``, ``s_aligned_index``, ``s_aligned_bunch``,
+       ``s_aligned_token``
+     - 1, 4, 12, 1
      - the aligner's output, used at word 0
    * - ``s_flush``
      - 1
@@ -116,6 +117,7 @@ Crossing tables
 
 A crossing's tables are fixed when its aligned word 0 arrives: the token
 crossing takes the shadow values and every other crossing the active ones.
+The bunch number of word 0 is queued with them.
 They wait in a four-entry queue until the list arrives 37 cycles later,
 because up to four crossings are released in that time and the active copy
 may already hold the next commit's values. The side release latency
@@ -158,7 +160,9 @@ SIDE_ENABLE and the side release latency. Records are in crossing order, and
 so in the order of S. A head register holds the record at the read pointer
 and is refilled the cycle after each release, which is enough because side
 releases are at least ten cycles apart. The release is a single compare of
-the head's S with the free-running time. A record written at SIDE_DELAY 1
+the head's S with the free-running time. The lanes match their head tags
+against the bunch number queued with word 0, not the list's own, which
+arrives too late at SIDE_DELAY 0. Both are the crossing's bunch number. A record written at SIDE_DELAY 1
 is due in the next cycle and is loaded into the head register as it is
 written.
 
@@ -168,8 +172,12 @@ subtractor per entry, and in the cycle after that the records beyond it are
 cleared. They form the tail of the ring. The write pointer already points
 past them, so the scheduler notes it, and when the read pointer reaches the
 first cleared entry, after the kept releases, it jumps there in one cycle. A
-list of an older crossing that arrives while the limit is set is compared
-with it on arrival and dropped without being written. The limit is cleared
+list of an older crossing that arrives while the limit is set is dropped
+without being written. That compare is made one cycle ahead, on the
+SIDE_DELAY at the head of the table queue and the limit of the next cycle,
+because at SIDE_DELAY 0 the release and the lanes' tag match follow in the
+arrival cycle. Only the list's valid and token bits then remain before the
+release. The limit is cleared
 when the token's own list arrives. Every dropped release lies at R(T) + 30
 or later, so the two cycles taken by the compare are never seen.
 

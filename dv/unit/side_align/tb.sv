@@ -38,6 +38,7 @@ module tb;
   logic [               21:0] s_list_zeroed = '0;
   logic                       s_aligned_valid = 1'b0;
   logic [                3:0] s_aligned_index = '0;
+  logic [               11:0] s_aligned_bunch = '0;
   logic                       s_aligned_token = 1'b0;
   logic                       s_flush = 1'b0;
   logic [                7:0] s_align_latency = 8'd40;
@@ -97,6 +98,7 @@ module tb;
       .s_list_zeroed      (s_list_zeroed),
       .s_aligned_valid    (s_aligned_valid),
       .s_aligned_index    (s_aligned_index),
+      .s_aligned_bunch    (s_aligned_bunch),
       .s_aligned_token    (s_aligned_token),
       .s_flush            (s_flush),
       .s_align_latency    (s_align_latency),
@@ -649,6 +651,7 @@ module tb;
     s_aligned_valid = 1'b0;
     s_aligned_token = 1'b0;
     s_aligned_index = 4'(gen.next());
+    s_aligned_bunch = 12'(gen.next());
     s_flush         = 1'b0;
     s_bcr_recover   = 1'b0;
     s_list_objects  = {8{gen.next()}};
@@ -661,6 +664,7 @@ module tb;
         s_aligned_valid = 1'b1;
         s_aligned_index = 4'(cycle - xs[i].r - 2);
         s_aligned_token = xs[i].token;
+        s_aligned_bunch = xs[i].bunch;
       end
       if (cycle == xs[i].r + 39) begin
         s_list_valid    = 1'b1;
