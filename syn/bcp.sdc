@@ -74,6 +74,15 @@ set drivers {
     bcp_control      {s_xing_valid s_xing_bunch s_xing_seq s_xing_commit timing_resync
                       s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
+  bcp_side_align {
+    pins             {rst_n}
+    bcp_link_rx      {s_rx_valid s_rx_data s_rx_first s_rx_last s_rx_tag s_rx_crc_ok s_rx_bcn_ok s_rx_abort
+                      s_rx_locked s_rx_lock_lost}
+    bcp_object_sel   {s_list_valid s_list_objects s_list_keys s_list_mults s_list_overflow s_list_bunch
+                      s_list_seq s_list_token s_list_zeroed}
+    bcp_link_align   {s_aligned_valid s_aligned_index s_aligned_bunch s_aligned_token s_flush s_align_latency}
+    bcp_control      {s_bcr_recover commit_pending s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
+  }
   bcp_tower_map {
     pins             {rst_n}
     bcp_link_align   {s_valid s_index s_data s_bunch s_seq s_token s_status}

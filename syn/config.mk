@@ -26,7 +26,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  ?= 40
 
 # units with macros get more room around the macro pins
-ifneq ($(filter $(UNIT),bcp_link_align bcp_decision bcp_readout_pipe bcp_derand),)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align bcp_decision bcp_readout_pipe bcp_derand),)
 export CORE_UTILIZATION = 25
 endif
 
@@ -74,11 +74,11 @@ export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/tools/route_report.tcl
 # band of 4 um between each pin edge and the first row. The automatic placer
 # turned pin edges to the die edge or to a neighbouring macro, which left
 # hundreds of router violations at the aligner's register files.
-ifneq ($(filter $(UNIT),bcp_link_align bcp_readout_pipe bcp_derand),)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align bcp_readout_pipe bcp_derand),)
 export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
 export MACRO_ROWS_HALO_X   = 4
 endif
-ifeq ($(UNIT),bcp_link_align)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align),)
 export MACRO_COLUMN_PAIRS = 1
 endif
 
