@@ -185,9 +185,22 @@ or later, so the two cycles taken by the compare are never seen.
 SIDE_DELAY, with the active SIDE_DELAY, which is that of the last crossing
 released before F because tables are copied at R + 2 and F is at least ten
 cycles after the last release. At Fs both lanes are flushed. The queue holds
-four times. A fifth flush while four are pending replaces the newest, which
-differs from the specification only when side releases fall between those
-flushes.
+four times, oldest first, and a fifth flush while four are pending replaces
+the newest.
+
+The four-entry queue is a limit of the unit. A flush is pending for up to
+550 cycles (39 + 511), and the specification does not bound how often F
+comes, because a timing resync can follow every strobe. Replacing the newest
+time is exact when no crossing was released since the newest pending flush.
+Both flushes then use the same SIDE_DELAY, no side release lies between the
+two times, and the later emptying covers the earlier one. When a crossing
+was released in between, F is at least ten cycles after that release, so
+such flushes are at least ten cycles apart and up to 56 of them can be
+pending at SIDE_DELAY 511. A queue that merged flushes with no release
+between them would need 56 entries to be exact, and the unit keeps four to
+save their 11-bit times and compares. A fifth flush that follows a release
+loses the newest pending time, and the side releases between that time and
+the fifth one read lanes that the specification empties, without RESTART.
 
 *Resync after a bcr.* The search runs as control's does for the tower
 links. From P0(n) + 6 on the age d counts up and the resync fires when
