@@ -101,8 +101,9 @@ endif
 # Large units: the clock port mid-edge and a tree balanced to 30 ps. With the
 # default 10% skew limit the tree ran to nine levels and 430 ps on the
 # aligner, against 230 ps here, and every input paid the difference in hold
-# buffers.
-ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe bcp_pileup),)
+# buffers. The side aligner's first layout, with the default tree, reached
+# 151 to 385 ps at WC.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align bcp_derand bcp_readout_pipe bcp_pileup),)
 export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
@@ -127,8 +128,10 @@ endif
 # with BUFx2 cells too, but with half as many buffers again. Routed wires took
 # about 17 ps of hold at BC from the global-route estimate, hence the wider
 # hold margin. The pile-up unit takes the same hooks, because 16,650 of its
-# endpoints missed hold after the tree of its first layout.
-ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup),)
+# endpoints missed hold after the tree of its first layout. The side aligner
+# takes them too, because the flow's hold repair stopped at its buffer limit
+# there with -192 ps left at WC.
+ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup bcp_side_align),)
 export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1
