@@ -97,6 +97,11 @@ from the route report of the unit's latest layout target
      - 84.7 to 104.8 ps
      - 86.7 ps
      - strip links, 145 ps
+   * - ``bcp_side_align``
+     - 151.3 to 184.5 ps
+     - 88.3 to 117.6 ps
+     - 90.3 ps
+     - side links, by driving unit
    * - ``bcp_jet``
      - 176.3 to 204.6 ps
      - 103.6 to 124.7 ps
@@ -506,7 +511,8 @@ all with the minimum input delays by driving unit, one target at a time. The
 row of the pile-up unit was measured on the RTL with pile-up subtraction and
 the raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
-delays by driving unit.
+delays by driving unit. The row of the side aligner was measured on the RTL
+with the side links, with ``IMPL_CORES=2`` and the delays by driving unit.
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -708,6 +714,18 @@ pass.
      - +24
      - 0
      - 234,605
+     - 0
+     - 0
+   * - ``bcp_side_align``
+     - 19,492
+     - 5,653
+     - +3
+     - +314
+     - +56
+     - +659
+     - +17
+     - 0
+     - 29,106
      - 0
      - 0
 
@@ -1264,6 +1282,63 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 ``product2_reg`` in ring 10, has 317 ps. Hold at BC is met by 23.7 ps, from
 ``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
 
+Side aligner
+------------
+
+The side aligner (19,492 cells, 4,809 registers) is laid out whole by
+``make build/impl/unit/bcp_side_align/result.txt`` and passes at the second
+run, with the figures in the table above. Its macros are the two
+``fakeregfile_128x64`` of the side lanes and the ten ``fakeregfile_64x64``
+of the local list buffer, placed in the aligner's columns at 25%
+utilization, on a core of 22,804 um\ :sup:`2` (151 um). Synthesis meets the
+clock with 3 ps to spare by its estimate, after the drop compare was moved a
+cycle ahead and the release select and lane tag match were taken from
+registers. Before that change the estimate left 0 ps, and the path from
+``s_list_valid`` through the drop compare, the release and the tag match of
+a lane to its ``occupancy_reg`` missed by 12 ps with ideal clocks.
+
+The first run used the flow's clock tree and hold repair. The tree reached
+151 to 385 ps at WC, and the hold repair stopped at its buffer limit after
+the tree and after global routing, with 11,437 buffers in all. The run
+routed clean (36,248 nets) and both netlists were equivalent (exit code 0),
+but hold was missed by 192.0 ps at WC, from ``s_rx_data`` to the write data
+of a lane's register file, and by 123.9 ps at BC. Setup was met by 210.2 ps
+at WC and 633.4 ps at BC.
+
+The second run takes the clock port and tree of the large units and their
+hold repair hooks (Constraints, above). Its figures were measured in a step
+of about seven minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 19,492
+   * - setup slack, WC and BC
+     - +314.0 ps, +659.4 ps
+   * - hold slack, WC and BC
+     - +55.6 ps, +17.0 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 4,317, 4,422
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 29,106, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 151.3 to 184.5 ps, 88.3 to 117.6 ps
+
+After the tree 2,930 endpoints missed hold, by up to 191 ps at the write
+data of a lane's register file. Hold repair added 3,504 buffers there and
+685 after global routing. Global routing left one track of overflow, and
+detailed routing cleared the 1,269 violations of its first pass. The worst
+setup path at WC runs from ``s_list_token`` through the release to a lane's
+``desc_tag``, with 314 ps to spare. Hold at BC is met by 17.0 ps, from a
+lane's read pointer (``rd_ptr_reg``) to the address of its register file.
+
 Sum engine
 ----------
 
@@ -1359,6 +1434,8 @@ Not run
 
 - A layout of the whole mapper (above).
 - ``make pnr`` in one call. Its steps were run one target at a time.
+- ``make synth`` on the RTL with the side links. The full-design figures
+  above do not include the side aligner.
 - Layouts with the minimum input delay by driving unit of every unit but the
   control unit, the derandomizer, the readout pipeline, the pile-up unit and
   the sum engine. Their rows in the table above were laid out with 145 ps on
