@@ -381,6 +381,16 @@ module tb;
     foreach (flush_times[f]) begin
       int last = last_released_before(flush_times[f]);
       int fs = flush_times[f] + 39 + xs[last].delay;
+
+      // a token that lowers SIDE_DELAY, released from F on with S(T) before Fs, empties at S(T)
+      foreach (commits[c]) begin
+        int t = commits[c].token;
+        if (xs[t].r >= flush_times[f] && xs[t].s < fs && xs[t].delay < xs[last].delay) begin
+          fs = xs[t].s;
+          note("flush at a token");
+          break;
+        end
+      end
       flush_at[fs] = 1;
     end
   endfunction
@@ -863,6 +873,7 @@ module tb;
         "q": name = "input disabled";
         "k": name = "tau key";
         "l": name = "latency change";
+        "t": name = "flush at a token";
         default: name = "";
       endcase
       if (name != "" && !seen.exists(name) && !lanes.seen.exists(name))
