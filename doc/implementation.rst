@@ -1307,7 +1307,7 @@ at WC and 633.4 ps at BC.
 
 The second run takes the clock port and tree of the large units and their
 hold repair hooks (Constraints, above). Its figures were measured in a step
-of about seven minutes.
+of 208 s (157 s of layout).
 
 .. list-table::
    :header-rows: 1
@@ -1332,8 +1332,8 @@ of about seven minutes.
      - 151.3 to 184.5 ps, 88.3 to 117.6 ps
 
 After the tree 2,930 endpoints missed hold, by up to 191 ps at the write
-data of a lane's register file. Hold repair added 3,504 buffers there and
-685 after global routing. Global routing left one track of overflow, and
+data of a lane's register file. Hold repair added 3,523 buffers there and
+794 after global routing. Global routing left one track of overflow, and
 detailed routing cleared the 1,269 violations of its first pass. The worst
 setup path at WC runs from ``s_list_token`` through the release to a lane's
 ``desc_tag``, with 314 ps to spare. Hold at BC is met by 17.0 ps, from a
