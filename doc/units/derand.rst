@@ -4,7 +4,7 @@ Derandomizer
 The derandomizer stores the copied slices of accepted events and sends every
 event on the AXI4-Stream readout port in accept order. It contains the event
 queue of 64 descriptors, a tower store of 64 slices, a result store of 256
-entries, which holds both the result and the jet slices, and the readout
+entries, which holds the result, jet and side slices, and the readout
 formatter.
 
 Stores
@@ -60,22 +60,22 @@ they share the write port of every tower memory. Each slot keeps the entry of
 its first strip slice, base + Nt, so the strip copy address is one add.
 
 The result store is built from one-port memories of 256 by 64 bits, ten for
-the result frame words and six for jet frame words 0 to 5. An accept takes
-Ns = Nr + Nj consecutive entries: result slice k is entry ``base + k`` and
-jet slice k is entry ``base + Nr + k``. A result copy writes the ten result
-memories at its entry and a jet copy the six jet memories at its entry, so a
-tower, a result and a jet copy are all written in the same cycle. Each slot
-keeps the entry of its first jet slice, so the jet copy address is one add
-like the others. An empty result slice is stored as ten zero words and an
-empty jet slice as six zero words.
+the result frame words, six for jet frame words 0 to 5 and nine for side
+frame words 0 to 8. An accept takes Ns = Nr + Nj + Nx consecutive entries:
+result slice k is entry ``base + k``, jet slice k is entry ``base + Nr + k``
+and side slice k is entry ``base + Nr + Nj + k``. Each copy writes only the
+memories of its kind at its entry, so a tower, a result, a jet and a side
+copy are all written in the same cycle. Each slot keeps the entries of its
+first jet and side slices, so every copy address is one add. An empty
+result, jet or side slice is stored as ten, six or nine zero words.
 
 Accept decision and busy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The accept is decided in the cycle of ``s_acc_valid`` (P0 + 8) from the
 registered free counts, which include every event whose trailer left in
-P0 + 7 or earlier. It carries the active counts Nt, Nf, Nr and Nj, and the
-queue entry of a kept event holds all four, so the formatter knows how many
+P0 + 7 or earlier. It carries the active counts Nt, Nf, Nr, Nj and Nx, and
+the queue entry of a kept event holds all five, so the formatter knows how many
 strip slices follow the tower slices.
 
 .. list-table::
@@ -95,9 +95,11 @@ strip slices follow the tower slices.
 
 ``readout_busy`` is a register computed from the free counts after the
 allocations and frees of the previous cycle, with the rule of the interface
-specification, Ng = Nt + Nf and Ns = Nr + Nj of the active counts. While
-``commit_armed`` is high the larger of the active and shadow Nt + Nf is used,
-and the larger of the active Nr + Nj and the shadow Nr + Nj. The active counts switch
+specification, Ng = Nt + Nf and Ns = Nr + Nj + Nx of the active counts.
+While ``commit_armed`` is high the larger of the active and shadow Nt + Nf is
+used, and the larger of the active Nr + Nj + Nx and the shadow Nr + Nj + Nx.
+Ns is at most 15, so (BUSY_EVENTS + 1) Ns stays within the eight bits of the
+need and the 256 entries of the store. The active counts switch
 in P0 + 7 of the target crossing, the cycle in which ``commit_armed`` falls,
 so there is no cycle without the larger counts. ``readout_busy`` is also
 forced high while ``rst_n`` is low and falls in the first cycle after reset.
@@ -147,13 +149,17 @@ words, twelve towers). Pairs without enabled slots and links without enabled
 slots are skipped. The packing stage moves the enabled towers of a pair to
 the bottom and appends them to an accumulator of 18 towers, which sends a
 word whenever it holds six. The last word of a slice is padded with zeros.
-The result slices and then the jet slices are read one word a cycle. The
-header carries Nj in bits 47:45 (0 when truncated), and the trailer carries
-the word count kept by the sequencer. The free counts and the queue count are
+The result slices, the jet slices and then the side slices are read one word
+a cycle. The header carries Nj in bits 47:45 and Nx in bits 53:51 (both 0
+when truncated), bits 55:54 are 0, and the trailer carries the word count
+kept by the sequencer. A side slice can be copied long after the other
+slices of its event, so the event waits in the queue until its side copies
+are in, and header bit 44 covers empty side slices. The free counts and the queue count are
 released when the trailer is transferred.
 
 A store read is held off for one cycle when a copy writes the same memory (a
-jet word read when a jet copy is written), and the pairs of a sparse map can
+jet word read when a jet copy is written, a side word read when a side copy
+is written), and the pairs of a sparse map can
 bring fewer than six towers a cycle. In both cases ``tvalid`` can drop inside
 an event for a few cycles. No word is dropped.
 
@@ -281,7 +287,48 @@ jet runs are:
    * - ``acceptance_jets``
      - the acceptance load below with five jet slices
 
-Both simulators pass all 69 runs (``make unit U=derand``).
+The bench also plays a side frame for each released crossing, 15 +
+SIDE_DELAY cycles after its result frame, with words from a generator of its
+own, so the runs without side slices draw the same stimulus as before. A
+SIDE_DELAY change drops a queued side frame that would start less than ten
+cycles before the new one. The model holds the side rows by crossing,
+decides each accept with Ns = Nr + Nj + Nx and builds the side slices after
+the jet slices, with header bits 53:51 and bit 44. ``+sides`` draws
+SIDE_SLICES from 1 to RESULT_SLICES and lets the shadow writes of the commit
+and margin runs draw RESULT_SLICES and then SIDE_SLICES up to it. The side
+runs are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - stimulus
+   * - ``sides_random``, ``sides_d0``
+     - random settings with side slices, and Nr = Nx = 5, at SIDE_DELAY 0
+   * - ``sides_d511``
+     - Nr = Nx = 5 at result offset 0 and SIDE_DELAY 511. It fails unless
+       an accept waits for a side row.
+   * - ``sides_drops``
+     - SIDE_DELAY switched between 0 and 511 about every 20 crossings at
+       result offset 0. It fails unless an event has header bit 44 set by
+       an empty side slice alone.
+   * - ``sides_every``
+     - Nt 1, Nr 5, Nj 0 and Nx 5 (Ns = 10) with an accept on every crossing.
+       It fails unless an accept is truncated for want of the result entries
+       of its side slices.
+   * - ``sides_burst``
+     - Nr, Nj and Nx 5 (Ns = 15) in bursts with a source that obeys busy. It
+       fails unless busy rises in cycles in which Nr + Nj alone would leave
+       it low, and fails on any truncation or loss.
+   * - ``sides_commit``, ``sides_margin``
+     - commits of random counts with side slices, and the ARM margin with
+       Ns = Nr + Nj + Nx at BUSY_EVENTS 15
+   * - ``sides_reset``, ``sides_stall``
+     - reset in mid-event and long stalls with side slices waiting at
+       SIDE_DELAY 400 and 511
+
+Both simulators pass all 79 runs (``make unit U=derand``).
 
 The acceptance load (3 tower and 5 result slices, offsets 1 and 2, accepts
 with a mean spacing of 40 crossings and a minimum of 4, a source that does
@@ -352,13 +399,13 @@ accept arrived while busy was high, and each event left once and in order.
 
 The bound checker also recomputes ``readout_busy`` and ``margin_short``
 from the free counts, queue count, BUSY_EVENTS and slice counts of the
-previous cycle, with Ng = Nt + Nf and Ns = Nr + Nj. It asserts that the
+previous cycle, with Ng = Nt + Nf and Ns = Nr + Nj + Nx. It asserts that the
 stream holds while stalled, that events leave in accept order and once each
 (against its own list of queued event numbers), that each header carries
-the tower, strip, result and jet counts and the flags of its accept, that a
-header is offered only once every slice of its event is copied, that a jet
-or strip copy goes to a queued event with an index below its Nj or Nf and
-each index once, that a strip copy never comes in the cycle of a tower copy,
+the tower, strip, result, jet and side counts and the flags of its accept, that a
+header is offered only once every slice of its event is copied, that a jet,
+strip or side copy goes to a queued event with an index below its Nj, Nf or
+Nx and each index once, that a strip copy never comes in the cycle of a tower copy,
 the queue and store occupancy limits, that neither internal queue overruns
 and that at most one accumulator holds data, and that an accept is lost only
 with the queue full and busy high.
@@ -370,7 +417,9 @@ left at 0, busy and the margin computed without the active or the shadow
 Nf (``random_strips_1``, ``armed_strips``), the tower marker in strip slice
 headers, and empty strip slices left out of header bit 44 (``gaps_strips``,
 while ``wrap_strips_255`` passed it, because there every strip slice reads
-a crossing that a tower slice also reads).
+a crossing that a tower slice also reads). With side slices, a copy whose
+header bits 53:51 were left at 0 failed ``sides_random`` in the bench and in
+the checker.
 
 Formal
 ~~~~~~
@@ -378,10 +427,11 @@ Formal
 ``formal/derand`` checks a derandomizer with a 4-entry queue, a tower store
 of 16 entries and a result store of 16 entries. Events leave in accept
 order, none is skipped or repeated, a lost accept never leaves, and every
-header carries the tower, strip, result and jet slice counts and the
+header carries the tower, strip, result, jet and side slice counts and the
 truncated and lost flags of its accept (unbounded, for stores read as zero,
-with tower, strip, result and jet copies in any cycle, a strip copy never
-beside a tower copy). The port holds while stalled (unbounded), and a
-trailer of an event of one slice of each kind at most leaves within 48 ready
-cycles (bounded at 50 cycles). The formal description lists the assumptions
+with tower, strip, result, jet and side copies in any cycle, a strip copy
+never beside a tower copy). The port holds while stalled (unbounded), and a
+trailer of an event of one slice of each kind but side slices at most leaves
+within 48 ready cycles (bounded at 50 cycles). The progress task leaves side
+slices out, because their nine words would need a limit above its bound. The formal description lists the assumptions
 and what each task leaves out.

@@ -5,12 +5,12 @@ The readout pipeline keeps the last 256 released crossings and copies the
 slices of each accept into the derandomizer. It holds pipeline
 memories of 256 rows, each a one-port ``bcp_ram_1p``: one of 640 bits for
 each tower link, one of 640 bits for the results and one of 384 bits for the
-jets. Ten more of 640 bits, one per strip link, hold the strip rows, so there
-are 24 memories. A crossing is written at row ``seq mod 256`` and slices are read by
+jets. Ten more of 640 bits, one per strip link, hold the strip rows, and one
+of 576 bits holds the side rows, so there are 25 memories. A crossing is written at row ``seq mod 256`` and slices are read by
 crossing, so a distance in rows is a distance in crossings.
 
-With the ASAP7 macros each 640-bit memory takes three ``fakeram7_256x256``
-and the jet memory two, 71 macros in all.
+With the ASAP7 macros each 640-bit memory and the side memory take three
+``fakeram7_256x256`` and the jet memory two, 74 macros in all.
 
 Row writes
 ~~~~~~~~~~
@@ -42,11 +42,20 @@ the status byte. Word 0 bits 63:32 and word 9 bits 63:60 are written as zero.
 A disabled link needs no special case, because the aligner releases zero
 words and a status byte of 0 for it and the mapper clears its enables.
 
+The side row is written in the cycle of side word 9 (S + 25), at
+``s_side_seq mod 256``, from a staging register of words 0 to 8. Word 9 is
+not kept. The side frame comes from the side merge, which sends side frames
+in increasing crossing order and none for a skipped or dropped crossing, so
+the side rows are written in that order and the gap rule below marks the
+rows of the missing crossings empty. The bound checker asserts the order,
+because a write of an older crossing would clear the flags of almost every
+row.
+
 Row validity
 ~~~~~~~~~~~~
 
-Each of the two copy engines (``bcp_readout_pipe_copy``, one for the towers
-and one for the results and jets) keeps a written flag per row and the sequence number of the last crossing written. One cycle after a
+Each of the three copy engines (``bcp_readout_pipe_copy``, one for the
+towers, one for the results and jets and one for the side frames) keeps a written flag per row and the sequence number of the last crossing written. One cycle after a
 row write, the flag of the new row is set and the flags of every sequence
 number skipped since the previous write are cleared. A crossing X is settled
 once X or a later crossing has been written, that is when
@@ -144,6 +153,17 @@ of slice 0 of the sixth accept. The 40 copies of that crossing and the older
 ones are read in 11 to 50, each later crossing is done at least 14 cycles
 before its own row write, and the last of the 60 copies is read in 71.
 
+*Side slices.* Side slice k is the crossing of result slice k, but its row is
+written 15 + SIDE_DELAY cycles after the result row, up to 53 crossings
+later. A third engine with one lane therefore walks the Nx side slices of
+each kept accept, with the written flags and last written crossing of the
+side rows alone, its own ready queue of eight records and its own deferred
+queue of 64. It takes the result engine's first crossing and void count.
+An accept with Nx = 0 pushes no record. Copies leave on ``m_xcopy_*`` and
+may come in any cycle, beside the copies of the other two engines. The
+deferred queue holds at most one record per kept accept, so the 64 entries
+of the event queue bound it.
+
 Ready slices go before deferred ones. The deferred queue cannot block a slice
 near its overwrite, because a deferred slice was not settled when it was
 queued and its row is reused only 256 crossings later. Slices before the
@@ -161,7 +181,7 @@ Interface to the derandomizer
      - cycle
      - meaning
    * - ``acc_valid``, ``acc_event``, ``acc_bunch``, ``acc_ntower``,
-       ``acc_nstrip``, ``acc_nresult``, ``acc_njet``
+       ``acc_nstrip``, ``acc_nresult``, ``acc_njet``, ``acc_nside``
      - P0 + 8
      - accept with its event number, bunch number and active slice counts
    * - ``acc_resp_valid``, ``acc_resp_slot``, ``acc_resp_keep``
@@ -180,13 +200,16 @@ Interface to the derandomizer
      - any
      - strip slice ``scopy_index`` of the event in ``scopy_slot``, ten strip
        rows
-   * - ``cfg_ntower_active`` and the other seven counts
+   * - ``xcopy_valid``, ``xcopy_slot``, ``xcopy_index``, ``xcopy_empty``, ``xcopy_data``
      - any
-     - active and shadow slice counts of towers, strips, results and jets,
-       for the busy rule
+     - side slice, one side row (word w in bits 64w+63:64w)
+   * - ``cfg_ntower_active`` and the other nine counts
+     - any
+     - active and shadow slice counts of towers, strips, results, jets and
+       side frames, for the busy rule
 
 Every kept accept receives exactly Nt tower copies, Nf strip copies, Nr
-result copies and Nj jet copies. The derandomizer accepts a copy of each
+result copies, Nj jet copies and Nx side copies. The derandomizer accepts a copy of each
 kind in every cycle.
 
 *Strip burst.* The tower engine copies up to ten slices per accept. A
@@ -202,14 +225,21 @@ rewritten, and the unit runs ``strips_every_255``, ``strip_resync_255`` and
 every accept kept. A top-level run with an accept on every crossing at
 Nt = Nf = 5 and tower offset 255 must show it as well.
 
+The side frame enters on ``s_side_data``, ``s_side_valid``, ``s_side_sof``
+and ``s_side_seq``, taken from the side merge's ``m_side_*`` as the result
+frame is taken from ``m_result_*``. ``m_cfg_side_too_many`` is high while
+the shadow SIDE_SLICES is above the shadow RESULT_SLICES, and control
+refuses ARM while it is high.
+
 Registers and reset
 ~~~~~~~~~~~~~~~~~~~
 
-TOWER_OFFSET, RESULT_OFFSET, TOWER_SLICES, RESULT_SLICES, JET_SLICES and
-FINE_SLICES are the six shadows, and PIPE_STATUS shows the active copies (the
-strip slice count in bits 30:28). A tower or result slice-count write whose
-32-bit value is not 1 to 5 is refused, as is a JET_SLICES or FINE_SLICES
-write whose value is not 0 to 5, and an offset write keeps bits 7:0. The
+TOWER_OFFSET, RESULT_OFFSET, TOWER_SLICES, RESULT_SLICES, JET_SLICES,
+FINE_SLICES and SIDE_SLICES are the seven shadows. PIPE_STATUS shows the
+active copies of the first six (the strip slice count in bits 30:28) and
+SIDE_PIPE_STATUS the active side slice count in bits 2:0. A tower or result
+slice-count write whose 32-bit value is not 1 to 5 is refused, as is a
+JET_SLICES, FINE_SLICES or SIDE_SLICES write whose value is not 0 to 5, and an offset write keeps bits 7:0. The
 refusal of shadow writes while a commit is pending is made by the control
 unit. Register
 answers come one cycle after the request. Reset clears the written flags,
@@ -240,8 +270,24 @@ copies of each kind must then add up to the counts of the kept accepts. Each
 accept is checked for its cycle, event number, bunch number and active
 counts, and the active counts are checked in every cycle against the last
 commit. The registers are checked at reset, for refused and accepted
-JET_SLICES and FINE_SLICES values (6, 7, 8 and values with high bits set are
-refused) and in PIPE_STATUS at the end.
+JET_SLICES, FINE_SLICES and SIDE_SLICES values (6, 7, 8 and values with high
+bits set are refused), for ``m_cfg_side_too_many`` against RESULT_SLICES
+values of 1, 4 and 5, and in PIPE_STATUS and SIDE_PIPE_STATUS at the end.
+
+Every run also plays a side frame for each released crossing, with word 0
+in R + 55 + SIDE_DELAY relative to the release (15 + SIDE_DELAY cycles after
+result word 0, as in the block, counted from the bench's earlier result
+frame). Its words come from a generator of their own, so the runs without
+side slices draw the same stimulus as before. When SIDE_DELAY changes, a
+queued side frame that would start less than ten cycles before the new one
+is dropped, which is the rule of a SIDE_DELAY change, and a crossing
+cancelled by a timing resync has no side frame. The model holds the side
+rows by crossing from the cycle of word 9. A side copy must be of a
+crossing whose side row, or a later one, is written, and a crossing without
+a side row is empty. ``+side`` draws the first SIDE_SLICES from 1 to
+RESULT_SLICES and later ones from 0, ``+side_delay`` sets SIDE_DELAY, ``+side_delay_percent``
+changes it at that rate of crossings, and ``+side_extremes`` switches it
+between 0 and 511.
 
 With ``+tower_store`` the bench keeps an accept only when the 64-entry tower
 store has Nt + Nf free entries. Events then leave in order once their slices
@@ -307,6 +353,26 @@ each and few accepts between them.
    * - ``strip_resync_random``
      - random runs of crossings shortened to seven to nine cycles by timing
        resyncs, with the same settings and the tower store model
+   * - ``side_random``
+     - random settings with side slices, SIDE_DELAY 0
+   * - ``side_ready_d0``, ``side_deferred_d0``
+     - an accept on every crossing with Nr = Nx = 5 at SIDE_DELAY 0, at
+       result offset 20, where the side rows are written before the accept,
+       and at offset 0, where every side slice is deferred
+   * - ``side_deferred_d511``
+     - the same at SIDE_DELAY 511 and offset 0. It fails unless a side slice
+       is deferred and a side row is written 50 or more crossings after the
+       tower row of its crossing.
+   * - ``side_drops``, ``side_delays_random``
+     - SIDE_DELAY switched between 0 and 511, or to random values, about
+       every 20 or 10 crossings. They fail unless dropped side frames are
+       copied as empty side slices.
+   * - ``side_wrap``
+     - latency 255, result offset 2, five side slices at SIDE_DELAY 511, with
+       side slices across row 255
+   * - ``side_commit``, ``side_gaps``, ``side_reset``
+     - commits with new SIDE_SLICES, release gaps with SIDE_DELAY changes,
+       and reset in mid-run with deferred side slices
 
 The runs pass under the simulator and under Verilator
 (``make unit U=readout_pipe``). The derandomizer bench runs the pipeline
@@ -324,6 +390,12 @@ engine sends a result or jet copy exactly when the index is below that kind's
 count. For the tower engine it asserts that a tower copy and a strip copy
 never leave in the same cycle and that each tower copy k comes after the
 strip copies below k, and each strip copy k after the tower copies up to k.
+It asserts that side rows are written at least ten cycles apart and in
+increasing crossing order, that accepts carry the active side count and that
+every side copy is wanted and new. A copy of the RTL with deliberate bugs,
+whose side engine took each side row for the crossing three after its own,
+failed ``side_deferred_d511`` under the simulator with side copies made
+before their side rows.
 
 In each engine the checker asserts that no row is read after the row write of
 a crossing 256 or more crossings later, counting from the write itself rather
