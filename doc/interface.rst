@@ -1981,8 +1981,9 @@ Crossings before the first local crossing after reset are empty, as are
 crossings skipped by the aligner.
 
 *Side slices.* A side slice waits for its side row, which is written 15 +
-SIDE_DELAY cycles after the result row of its crossing, up to 53 crossings
-later at SIDE_DELAY 511. The event waits in the event queue meanwhile and
+SIDE_DELAY cycles after the result row of its crossing, after the result
+row of the crossing 52 later and before that of the crossing 53 later at
+SIDE_DELAY 511. The event waits in the event queue meanwhile and
 holds its Ns result entries, and no limit other than these two is reached by
 the wait, because every queued event has at most one record of side slices
 waiting and the pipeline keeps 64 such records, one for each queue entry. With Nx at 5, Ns is at
@@ -2036,6 +2037,8 @@ Header:
      - strip slices in this event
    * - 53:51
      - side slices in this event
+   * - 55:54
+     - zero
    * - 63:56
      - 0xB1
 
