@@ -5,6 +5,10 @@ include tools/tools.mk
 BUILD_DIR ?= build
 export BUILD_DIR
 
+# each job of make ci leaves its wall, user and system seconds beside its result, in FILE.time
+SHELL := bash
+export TIMEFORMAT := %R %U %S
+
 RTL_F     := rtl/bcp.f
 TOP       := bcp_top
 BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
@@ -12,7 +16,8 @@ BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
 RUNS_OF    = $(if $(filter top,$(1)),dv/top/runs,dv/unit/$(1)/runs)
 RESULTS   := $(BUILD_DIR)/results
 
-.PHONY: all ci lint test elab unit coverage formal mutants synth pnr clean tools-check header-check
+.PHONY: all ci lint test elab unit coverage formal mutants synth pnr clean tools-check header-check \
+        job-times
 
 all: lint test elab
 
@@ -60,19 +65,21 @@ test: $(VL_BUILDS) $(VL_RESULTS) $(SIM_RESULTS)
 $(RESULTS)/vl-build.%: FORCE
 	@mkdir -p $(RESULTS)
 	-@rm -f $(BUILD_DIR)/vl/$*/Vtb; \
-	VL_BUILD=only $(VL_COVERED) dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; grep '^FAIL' $@ || true
+	{ time VL_BUILD=only $(VL_COVERED) dv/run_suite vl $(call RUNS_OF,$*) >$@ 2>&1; } 2>$@.time; \
+	grep '^FAIL' $@ || true
 
 $(foreach r,$(RUNS),$(eval $(RESULTS)/vl/$(r): $(RESULTS)/vl-build.$(patsubst %/,%,$(dir $(r)))))
 
 $(RESULTS)/vl/%: FORCE
 	@mkdir -p $(@D)
-	-@VL_BUILD=skip RUN_ONLY=$(notdir $*) $(VL_COVERED) dv/run_suite vl \
-	  $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
+	-@{ time VL_BUILD=skip RUN_ONLY=$(notdir $*) $(VL_COVERED) dv/run_suite vl \
+	  $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; } 2>$@.time; \
+	grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
 
 $(RESULTS)/sim/%: FORCE
 	@mkdir -p $(@D)
-	-@RUN_ONLY=$(notdir $*) dv/run_suite sim $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; \
-	grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
+	-@{ time RUN_ONLY=$(notdir $*) dv/run_suite sim $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; } \
+	  2>$@.time; grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
 
 FORCE:
 
@@ -102,7 +109,7 @@ mutants: $(MUTANT_RESULTS)
 
 $(BUILD_DIR)/mutants/%.result: FORCE
 	@mkdir -p $(@D)
-	-@dv/mutants/run $* >$@ 2>$(@:.result=.log); head -1 $@
+	-@{ time dv/mutants/run $* >$@ 2>$(@:.result=.log); } 2>$@.time; head -1 $@
 
 # every task of every formal/*/*.sby, one line each; anything but PASS fails.
 # make -j runs the tasks side by side. sby resolves [files] from its working
@@ -126,8 +133,8 @@ $(BUILD_DIR)/formal/%.result: FORCE
 	work=$(abspath $(BUILD_DIR))/formal/$*; start=$$(date +%s); \
 	first=$$(sed -n '/^\[files\]/{n;p;q}' $$file | awk '{print $$NF}'); \
 	home=.; [ -e "$$(dirname $$file)/$$first" ] && home=$$(dirname $$file); \
-	(cd $$home && timeout 1800 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; \
-	rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
+	{ time { (cd $$home && timeout 1800 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; }; } \
+	  2>$@.time; rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
 	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
 
@@ -135,6 +142,17 @@ $(BUILD_DIR)/formal/%.result: FORCE
 # builds, the formal tasks, the mutant rows and the top-level runs
 ci: $(VL_BUILDS) $(FORMAL_RUNS) $(MUTANT_RESULTS) $(filter $(RESULTS)/vl/top/%,$(VL_RESULTS)) \
     lint test elab coverage formal mutants
+
+# wall and cpu seconds of every job of the last run, longest first
+job-times:
+	@{ echo "# wall and cpu seconds of each job of one make ci run, written by make job-times"; \
+	  find $(RESULTS) $(BUILD_DIR)/mutants/*.time $(BUILD_DIR)/formal/*.time -name '*.time' 2>/dev/null \
+	    -exec awk -v root=$(BUILD_DIR)/ 'NF == 3 { printf "%s %.1f %s\n", $$1, $$2 + $$3, \
+	      substr(FILENAME, length(root) + 1, length(FILENAME) - length(root) - 5) }' {} + | \
+	  sort -k2,2gr; } >$(BUILD_DIR)/job-times.txt
+	@awk '!/^#/ { cpu += $$2; jobs++ } END { printf "job times: %d jobs, %.0f cpu seconds\n", jobs, cpu }' \
+	  $(BUILD_DIR)/job-times.txt
+	@sed -n '2,11p' $(BUILD_DIR)/job-times.txt
 
 # full design with the hierarchy kept per unit, then each unit under 40,000
 # cells through layout and both equivalence checks
