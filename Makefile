@@ -76,6 +76,14 @@ $(RESULTS)/vl/%: FORCE
 	  $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; } 2>$@.time; \
 	grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
 
+# the first run of a bench without a random start fills the simulator's cache for the others
+FIRST_RUN = $(shell awk '$$1 !~ /^\#/ && NF && !/@random_init/ { print ($$1 == "known" ? $$2 : $$1); exit }' \
+              $(call RUNS_OF,$(1)))
+define SIM_AFTER_FIRST
+$(addprefix $(RESULTS)/sim/$(1)/,$(filter-out $(2),$(call RUN_NAMES,$(1)))): $(if $(2),$(RESULTS)/sim/$(1)/$(2))
+endef
+$(foreach b,$(RUN_BENCHES),$(eval $(call SIM_AFTER_FIRST,$(b),$(call FIRST_RUN,$(b)))))
+
 $(RESULTS)/sim/%: FORCE
 	@mkdir -p $(@D)
 	-@{ time RUN_ONLY=$(notdir $*) dv/run_suite sim $(call RUNS_OF,$(patsubst %/,%,$(dir $*))) >$@ 2>&1; } \
@@ -138,10 +146,23 @@ $(BUILD_DIR)/formal/%.result: FORCE
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
 	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
 
-# make -j starts jobs in the order of this list, so the long ones come first: the Verilator
-# builds, the formal tasks, the mutant rows and the top-level runs
-ci: $(VL_BUILDS) $(FORMAL_RUNS) $(MUTANT_RESULTS) $(filter $(RESULTS)/vl/top/%,$(VL_RESULTS)) \
-    lint test elab coverage formal mutants
+# make -j starts jobs in the order of this list. With the records of an earlier run in
+# .ci/job-times.txt (written by make job-times) the jobs go longest first, and jobs the records
+# do not name go ahead of them. Without it the Verilator builds come first, because the runs wait
+# for them, then the formal tasks, the mutant rows with a note (they run their whole bench, and
+# most end in a proof), the top-level runs and the rest.
+JOB_TIMES := .ci/job-times.txt
+TOP_RUNS  := $(filter $(RESULTS)/vl/top/% $(RESULTS)/sim/top/%,$(VL_RESULTS) $(SIM_RESULTS))
+NOTED     := $(filter $(patsubst %,$(BUILD_DIR)/mutants/%.result,$(shell awk -F'\t' \
+               '$$1 !~ /^\#/ && NF > 7 { print $$1 }' dv/mutants/mutants.tsv)),$(MUTANT_RESULTS))
+JOBS      := $(VL_BUILDS) $(FORMAL_RUNS) $(NOTED) $(TOP_RUNS) \
+             $(filter-out $(NOTED) $(TOP_RUNS),$(MUTANT_RESULTS) $(VL_RESULTS) $(SIM_RESULTS))
+ORDERED   := $(if $(wildcard $(JOB_TIMES)),$(shell printf '%s\n' $(JOBS) | awk -v root=$(BUILD_DIR)/ \
+               'NR == FNR { if ($$1 !~ /^\#/) cpu[$$3] = $$2; next } \
+                { job = substr($$0, length(root) + 1); print (job in cpu ? cpu[job] : "inf"), FNR, $$0 }' \
+               $(JOB_TIMES) - | sort -k1,1gr -k2,2n | cut -d' ' -f3),$(JOBS))
+
+ci: $(ORDERED) lint test elab coverage formal mutants
 
 # wall and cpu seconds of every job of the last run, longest first
 job-times:
