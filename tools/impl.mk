@@ -5,7 +5,7 @@ IMPL_ROOT  := $(CURDIR)
 IMPL_CORES ?= 4
 IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engine \
               bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand bcp_strip_map \
-              bcp_shape bcp_pileup
+              bcp_shape bcp_pileup bcp_side_merge
 
 # The control unit, the derandomizer, the readout pipeline, the decision
 # engine, the jet finder, the strip mapper and the pile-up unit are laid out
@@ -14,7 +14,7 @@ IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engin
 include syn/reduced.mk
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
               bcp_energy bcp_jet bcp_derand bcp_readout_pipe bcp_decision bcp_tower_map.pos76 \
-              bcp_shape bcp_strip_map bcp_pileup
+              bcp_shape bcp_strip_map bcp_pileup bcp_side_merge
 
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
