@@ -33,6 +33,10 @@ set insertion {
   bcp_derand        222.3
 }
 
+# The side aligner has no layout yet, so it takes the link receiver's figure,
+# the earliest of every laid-out unit, until its own layout gives one.
+dict set insertion bcp_side_align [dict get $insertion bcp_link_rx]
+
 # Every unit input is driven by a register of another unit on the same chip
 # clock tree, so it cannot change before that unit's earliest clock arrival
 # plus a clock-to-output delay. The minimum input delay of a port is therefore
@@ -153,6 +157,11 @@ set drivers {
                       s_cfg_ntower_active s_cfg_nresult_active s_cfg_ntower_shadow s_cfg_nresult_shadow
                       s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow}
     bcp_control      {commit_armed s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
+  }
+  bcp_side_merge {
+    pins             {rst_n}
+    bcp_side_align   {s_valid s_index s_data s_used s_list_objects s_list_mults s_list_overflow
+                      s_list_tree_error s_list_enable s_bunch s_seq s_token s_delay_change}
   }
 }
 
