@@ -82,6 +82,16 @@ from the route report of the unit's latest layout target
      - 42.8 to 48.0 ps
      - 44.8 ps
      - strip links, laid out again for its tree
+   * - ``bcp_side_align``
+     - 
+     - 
+     - 44.8 ps
+     - no layout, takes the receiver's figure
+   * - ``bcp_side_merge``
+     - 130.2 to 157.5 ps
+     - 77.0 to 96.9 ps
+     - 79.0 ps
+     - side merge, by driving unit
    * - ``bcp_out_format``
      - 79.9 to 95.5 ps
      - 47.6 to 57.8 ps
@@ -187,6 +197,14 @@ for ``s_readout_*`` from 226.3 ps to 224.3 ps, which its layout with
 190.7 ps still covers. The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
+
+The side aligner drives every input of the side merge but ``rst_n``. It has
+no layout yet, so the constraint file gives it the receiver's arrival, the
+earliest of all laid-out units, until its own layout gives a figure. Its
+outputs therefore take 44.8 ps, which errs on the safe side unless the
+aligner's tree starts earlier than the receiver's. No unit in the constraint
+file takes an input from the side merge yet. Its arrival is listed for the
+side rows of the readout pipeline.
 
 The pile-up unit sits between the tower mapper and the sum engine, the shape
 unit and the energy unit, which take their image inputs from it. The
@@ -506,7 +524,9 @@ all with the minimum input delays by driving unit, one target at a time. The
 row of the pile-up unit was measured on the RTL with pile-up subtraction and
 the raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
-delays by driving unit.
+delays by driving unit. The row of the side merge was measured on the RTL
+with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
+aligner at 44.8 ps (Side merge, below).
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -708,6 +728,18 @@ pass.
      - +24
      - 0
      - 234,605
+     - 0
+     - 0
+   * - ``bcp_side_merge``
+     - 23,437
+     - 3,431
+     - +215
+     - +627
+     - +36
+     - +1,210
+     - +12
+     - 0
+     - 32,338
      - 0
      - 0
 
@@ -1264,6 +1296,49 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 ``product2_reg`` in ring 10, has 317 ps. Hold at BC is met by 23.7 ps, from
 ``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
 
+Side merge
+----------
+
+The side merge (23,437 cells, 4,597 registers, no macros) is laid out whole
+by ``make build/impl/unit/bcp_side_merge/result.txt`` and passes at the
+first run, in a step of 4 min 9 s with ``IMPL_CORES=2``, on a machine shared
+with other jobs. Synthesis meets the clock with 215 ps to spare by its
+estimate, on a path of the CRC step from ``data_reg`` to ``crc_reg``. Its
+802 port bits fit the default 40% utilization, on a die of 96.6 um.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 23,437
+   * - setup slack, WC and BC
+     - +626.6 ps, +1,210.4 ps
+   * - hold slack, WC and BC
+     - +35.9 ps, +12.1 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 5,304, 0
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 32,338, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 130.2 to 157.5 ps, 77.0 to 96.9 ps
+
+The tree has 183 buffers in four levels over 4,597 sinks. After the tree
+1,923 endpoints missed hold, by up to 112.6 ps at ``candidate_reg``, which
+copies the stored lane words with no logic between. Hold repair added 4,669
+buffers there and 635 after global routing, and the cell area rose from
+3,431 to 4,056 um\ :sup:`2`. Global routing left one track of overflow, on
+one edge, and detailed routing cleared the 3,273 violations of its first
+pass. The worst setup path at WC runs through the CRC step, from
+``crc_reg`` back to ``crc_reg``, with 627 ps to spare. Hold at BC is met by
+12.1 ps, from the stored lane word 1 of input A
+(``g_store[8].g_lane.word_reg``) to ``candidate_reg``.
+
 Sum engine
 ----------
 
@@ -1373,6 +1448,9 @@ Not run
   alone. The full synthesis estimates 2 ps to spare on the path from the
   tower mapper's token register to the ring sum registers of the pile-up
   unit (Full-design synthesis, above).
+- A layout of the side merge with the side aligner's own clock arrival,
+  which needs a layout of the aligner. Its inputs take the receiver's
+  figure (Constraints, above).
 - A new layout of the control unit with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks

@@ -31,6 +31,7 @@ set insertion {
   bcp_out_format     47.6
   bcp_readout_pipe  290.7
   bcp_derand        222.3
+  bcp_side_merge     77.0
 }
 
 # The side aligner has no layout yet, so it takes the link receiver's figure,
