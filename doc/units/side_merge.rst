@@ -241,3 +241,9 @@ and token frames with and without a SIDE_DELAY change.
 
 All six runs pass under the simulator and under Verilator
 (``make unit U=side_merge``).
+
+The port timing is also proved, for any data, usage and flags, under
+SymbiYosys (Formal proofs, section Fixed latency): word 0 in S + 16 and
+words 1 to 9 after it for every release whose lane words arrive in
+S + 2 to S + 11, zero data between frames, and ``side_commit_done`` with
+word 9 of exactly the token frames whose ``s_delay_change`` was high.
