@@ -4,7 +4,6 @@ rtl/bcp_ram_1p.v
 rtl/bcp_ram_1r1w_model.v
 rtl/bcp_ram_1r1w.v
 rtl/bcp_crc32_d64.v
-rtl/bcp_side_merge.v
 rtl/bcp_reg_merge.v
 rtl/bcp_control_axil.v
 rtl/bcp_control_timing.v
