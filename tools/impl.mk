@@ -7,11 +7,6 @@ IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engin
               bcp_decision bcp_jet bcp_energy bcp_object_sel bcp_out_format bcp_readout_pipe bcp_derand bcp_strip_map \
               bcp_shape bcp_pileup bcp_side_merge
 
-# Synthesis stops on a kept module that the top does not contain, so the full
-# design keeps only the units that bcp_top instantiates. The side merge is
-# laid out alone until it is.
-TOP_UNITS  := $(filter-out bcp_side_merge,$(IMPL_UNITS))
-
 # The control unit, the derandomizer, the readout pipeline, the decision
 # engine, the jet finder, the strip mapper and the pile-up unit are laid out
 # whole, as is every smaller unit. The mapper is laid out at a reduced size (syn/reduced.mk), and
@@ -32,7 +27,7 @@ ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
 impl-synth:
 	@mkdir -p $(IMPL_DIR)/synth
 	SYNTH_THREADS=$(IMPL_CORES) gatesyn tools/synth.tcl $(TOP) $(RTL_F) $(IMPL_DIR)/synth/$(TOP) \
-	  $(TOP_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
+	  $(IMPL_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
 	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(TOP)
 
 # units checked from reset (rst_n low for two cycles) rather than from any
