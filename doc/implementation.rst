@@ -1448,9 +1448,8 @@ Not run
   alone. The full synthesis estimates 2 ps to spare on the path from the
   tower mapper's token register to the ring sum registers of the pile-up
   unit (Full-design synthesis, above).
-- The side merge in the full-design synthesis. The top level does not
-  instantiate it yet, and synthesis stops on a kept unit that the design
-  lacks, so ``make synth`` keeps every unit but the side merge.
+- The full-design synthesis with the side aligner and the side merge in the
+  top level. The figures of Full-design synthesis predate them.
 - A layout of the side merge with the side aligner's own clock arrival,
   which needs a layout of the aligner. Its inputs take the receiver's
   figure (Constraints, above).
