@@ -126,11 +126,11 @@ at a time.
 | the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 77% and 79% of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 truncated, no accept met busy | `make test` (`ro_acceptance_jets`) |
 | unit and top-level runs, under the simulator and Verilator | all pass | 862 runs, 431 under each simulator; 861 passed in the CI run, and `pb_strip_play` under Verilator, whose test window was then corrected, passes under both simulators on its own | `make test` |
 | line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 27 of 27 tasks pass: the fixed-latency proofs on the R + 40 schedule through the pile-up unit, the strip mapper and the shape unit, the pile-up unit's own latency proof, and the order, spacing and progress proofs | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 176 rows: 148 killed, 20 proved equivalent, M19 and M56 waived, 6 no longer apply because their lines changed | `make mutants` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 27 of 27 tasks pass: the fixed-latency proofs on the R + 40 schedule through the pile-up unit, the strip mapper and the shape unit, the pile-up unit's own latency proof, and the order, spacing and progress proofs. The side merge's proof (side frame word 0 in S + 16, zero data between frames, `side_commit_done` on word 9 of a token frame with a SIDE_DELAY change) and its cover were added after that run and pass when run alone by their task targets (`make build/formal/latency.side_merge.prove.result` and `.cover.result`), in 38 s and 15 s | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 176 rows: 148 killed, 20 proved equivalent, M19 and M56 waived, 6 no longer apply because their lines changed. The side merge's rows M178 to M187 were added after that run and run one at a time: 8 killed, M183 and M185 proved equivalent | `make mutants` |
 | CI time (`.ci/run` on a clean clone) | about 30 minutes | 7,426 s on 8 cores that other simulation and proof jobs shared for most of the run, so the aim is not shown to be met; the longest single step is the decision bench's Verilator build | `make ci` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 1,109,737 cells, +2 ps by the synthesis estimate | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 15 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions; the mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction (live flags, corrected RoI cores) | `make pnr` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 15 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions; the mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction (live flags, corrected RoI cores). The side merge (23,437 cells), added after that run, passes its own target (`make build/impl/unit/bcp_side_merge/result.txt`) with +627 ps setup at WC and +12.1 ps hold at BC | `make pnr` |
 | minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
 
@@ -227,4 +227,21 @@ at a time.
   M152 from its start state in about 13 minutes. M167, M169, M171 and M177
   are proved with the shared ring entries and the loop counters left
   unmatched and each net proved whole. M177 takes about 17 minutes of
-  process time.
+  process time. M183 and M185, extra passes of two loops of the side
+  merge, take about 10 minutes of process time each. M185 reads past the
+  end of two vectors, and its proof holds for the way Yosys reads those
+  unknown bits, which drops the extra term.
+- The side merge was laid out with the link receiver's clock arrival on its
+  inputs from the side aligner (44.8 ps), before the aligner had a layout.
+  The aligner's layout gives 90.3 ps, so the side merge's layout has more
+  hold delay there than the rule asks. The side merge's own arrival is in the
+  constraint file, but no unit input takes it yet.
+- Mutant M194 survives: it changes the side aligner's drop decision only
+  after the drop limit has stood for more than 537 cycles, which the
+  interface never allows, and the sequential check takes no input rules.
+  M197, an extra pass of the side aligner's probation loop, is proved with
+  the loop's temporaries left unmatched.
+- The side aligner empties its lanes in Fs where a commit that lowers
+  SIDE_DELAY asks for S(T) instead, and its flush queue holds four times.
+  The unit run ``flush_before_lower`` is a listed known issue for the first,
+  and the second is a limit in the side aligner's document.
