@@ -82,6 +82,9 @@ module bcp_side_align_sched #(
   // flushes at Fs
   reg [TIME_W-1:0] flush_time[0:FLUSHES-1];
   reg [FLUSH_W-1:0] flush_count_reg;
+  reg [FLUSH_W-1:0] flush_count_next;
+  reg [FLUSH_W-1:0] flush_cut_slot;
+  reg [FLUSH_W-1:0] flush_kept;
   reg [FLUSH_W-1:0] flush_slot;
 
   // bcr recovery
@@ -102,7 +105,8 @@ module bcp_side_align_sched #(
   wire flush_due = (flush_count_reg != {FLUSH_W{1'b0}}) && (flush_time[0] == now_reg);
   wire [TIME_W-1:0] flush_at = now_reg + FLUSH_OFFSET +
       {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, flush_delay};
-  wire unused_slot = flush_slot[FLUSH_W-1];
+  wire unused_slot = flush_slot[FLUSH_W-1] | flush_cut_slot[FLUSH_W-1];
+  wire [TIME_W-1:0] token_time = limit_reg + 11'd10;
   wire [LATENCY_W-1:0] first_latency = rec_valid[rd_ptr_reg] ? rec_latency[rd_ptr_reg] :
       fallback_valid ? fallback_latency : active_latency;
   wire recovery_fire = recovery_on_reg && (recovery_age_reg + RECOVERY_MARGIN >= first_latency_reg);
@@ -220,26 +224,40 @@ module bcp_side_align_sched #(
   end
 
   // flush times, oldest first; a full queue replaces its newest time
+  // A token that lowers SIDE_DELAY can fall before pending flushes. The lanes are then emptied in
+  // S(T) instead, so in the cycle after the token's word 0 the pending times later than S(T) are
+  // replaced by S(T) itself, the limit plus ten.
+  always @(*) begin
+    flush_kept = flush_count_reg;
+    for (i = FLUSHES - 1; i >= 0; i = i - 1) begin
+      if (i < flush_count_reg && $signed(flush_time[i] - token_time) > 0)
+        flush_kept = i[FLUSH_W-1:0];
+    end
+
+    flush_count_next = flush_count_reg;
+    if (drop_check_reg && flush_kept != flush_count_reg) flush_count_next = flush_kept + 1'b1;
+    if (flush_due) flush_count_next = flush_count_next - 1'b1;
+    flush_cut_slot = flush_count_next - 1'b1;
+    if (s_flush && flush_count_next != FLUSHES[FLUSH_W-1:0])
+      flush_count_next = flush_count_next + 1'b1;
+    flush_slot = flush_count_next - 1'b1;
+  end
+
+  wire flush_cut = drop_check_reg && (flush_kept != flush_count_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_count_reg <= {FLUSH_W{1'b0}};
-    end else if (flush_due && !s_flush) begin
-      flush_count_reg <= flush_count_reg - 1'b1;
-    end else if (s_flush && !flush_due && flush_count_reg != FLUSHES[FLUSH_W-1:0]) begin
-      flush_count_reg <= flush_count_reg + 1'b1;
+    end else begin
+      flush_count_reg <= flush_count_next;
     end
-  end
-
-  always @(*) begin
-    flush_slot = flush_count_reg;
-    if (flush_due) flush_slot = flush_count_reg - 1'b1;
-    else if (flush_count_reg == FLUSHES[FLUSH_W-1:0]) flush_slot = FLUSHES[FLUSH_W-1:0] - 1'b1;
   end
 
   always @(posedge clk) begin
     if (flush_due) begin
       for (i = 0; i < FLUSHES - 1; i = i + 1) flush_time[i] <= flush_time[i+1];
     end
+    if (flush_cut) flush_time[flush_cut_slot[FLUSH_W-2:0]] <= token_time;
     if (s_flush) flush_time[flush_slot[FLUSH_W-2:0]] <= flush_at;
   end
 
