@@ -203,16 +203,13 @@ loses the newest pending time, and the side releases between that time and
 the fifth one read lanes that the specification empties, without RESTART.
 
 When a commit lowers SIDE_DELAY and its token crossing T is released in a
-flush cycle F or later while S(T) comes before Fs, the specification empties
-both lanes in S(T) instead of Fs. The unit does not move the pending flush.
-It empties the lanes in Fs, so T keeps the frame it should lose and carries
-no RESTART, and the first side release in or after Fs carries RESTART and
-can lose its frame. A later
-flush on the lowered SIDE_DELAY can then also be due before the pending one.
-The queue compares only its oldest time, so such a flush would wait until
-the 11-bit time comes round again, and no run makes that case. The unit run
-``flush_before_lower`` shows the first difference and is listed as a known
-issue.
+flush cycle F or later while S(T) comes before Fs, both lanes are emptied in
+S(T) instead of Fs. In R(T) + 3 every pending time later than S(T) is
+replaced by one flush at S(T), taken as the drop limit plus ten. Every
+flush pending then has its F at or before R(T), because F is at least ten
+cycles after the last release, and a time can be later than S(T) only when
+the token lowers SIDE_DELAY. Flushes queued after T use the new SIDE_DELAY
+and fall at least ten cycles after S(T), so the queue stays in order.
 
 *Resync after a bcr.* The search runs as control's does for the tower
 links. From P0(n) + 6 on the age d counts up and the resync fires when
@@ -257,5 +254,5 @@ list fields, status and used bits, ``m_side_release``, ``m_side_resync``,
 reads and outputs, no overwrite of a waiting list and outputs only in a
 release window. No run queues more than three flushes, so the replacement
 of a pending flush is not exercised. The model empties the lanes in S(T) for a
-token that lowers SIDE_DELAY after a flush, as the specification does, so
-the run with that case fails against the unit.
+token that lowers SIDE_DELAY after a flush, and three runs have one or two
+flushes pending at such a token, one of them due before S(T).

@@ -241,7 +241,6 @@ at a time.
   interface never allows, and the sequential check takes no input rules.
   M197, an extra pass of the side aligner's probation loop, is proved with
   the loop's temporaries left unmatched.
-- The side aligner empties its lanes in Fs where a commit that lowers
-  SIDE_DELAY asks for S(T) instead, and its flush queue holds four times.
-  The unit run ``flush_before_lower`` is a listed known issue for the first,
-  and the second is a limit in the side aligner's document.
+- The side aligner's flush queue holds four times, so a fifth flush within
+  the longest side schedule can lose one. This is a limit in the side
+  aligner's document, and no run queues more than three flushes.
