@@ -103,9 +103,9 @@ from the route report of the unit's latest layout target
      - 86.7 ps
      - strip links, 145 ps
    * - ``bcp_side_align``
-     - 151.3 to 184.5 ps
-     - 88.3 to 117.6 ps
-     - 90.3 ps
+     - 167.4 to 193.5 ps
+     - 98.5 to 122.4 ps
+     - 100.5 ps
      - side links, by driving unit
    * - ``bcp_jet``
      - 176.3 to 204.6 ps
@@ -200,8 +200,8 @@ would be, so it errs early.
 
 The side aligner drives every input of the side merge but ``rst_n``. The
 side merge was laid out before the aligner had a layout, with the receiver's
-arrival for the aligner (44.8 ps). The aligner's layout now gives 88.3 ps at
-BC, so those inputs take 90.3 ps, and the side merge's layout gave them more
+arrival for the aligner (44.8 ps). The aligner's layout now gives 98.5 ps at
+BC, so those inputs take 100.5 ps, and the side merge's layout gave them more
 hold delay than the rule asks, which errs on the safe side. No unit in the
 constraint file takes an input from the side merge yet. Its arrival is listed for the
 side rows of the readout pipeline.
@@ -745,15 +745,15 @@ pass.
      - 0
      - 0
    * - ``bcp_side_align``
-     - 19,492
-     - 5,653
-     - +3
-     - +314
-     - +56
-     - +659
-     - +17
+     - 19,688
+     - 5,673
+     - +4
+     - +425
+     - +64
+     - +779
+     - +19
      - 0
-     - 29,106
+     - 30,113
      - 0
      - 0
 
@@ -1313,17 +1313,17 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 Side aligner
 ------------
 
-The side aligner (19,492 cells, 4,809 registers) is laid out whole by
-``make build/impl/unit/bcp_side_align/result.txt`` and passes at the second
-run, with the figures in the table above. Its macros are the two
-``fakeregfile_128x64`` of the side lanes and the ten ``fakeregfile_64x64``
-of the local list buffer, placed in the aligner's columns at 25%
-utilization, on a core of 22,804 um\ :sup:`2` (151 um). Synthesis meets the
-clock with 3 ps to spare by its estimate, after the drop compare was moved a
-cycle ahead and the release select and lane tag match were taken from
-registers. Before that change the estimate left 0 ps, and the path from
-``s_list_valid`` through the drop compare, the release and the tag match of
-a lane to its ``occupancy_reg`` missed by 12 ps with ideal clocks.
+The side aligner (19,688 cells, 4,809 registers) is laid out whole by
+``make build/impl/unit/bcp_side_align/result.txt`` and passes, with the
+figures in the table above. Its macros are the two ``fakeregfile_128x64`` of
+the side lanes and the ten ``fakeregfile_64x64`` of the local list buffer,
+placed in the aligner's columns at 25% utilization, on a core of
+22,886 um\ :sup:`2` (151 um). Synthesis meets the clock with 4 ps to spare by
+its estimate. The drop compare is made a cycle ahead and the release select
+and lane tag match come from registers. Before that change the estimate left
+0 ps, and the path from ``s_list_valid`` through the drop compare, the
+release and the tag match of a lane to its ``occupancy_reg`` missed by 12 ps
+with ideal clocks.
 
 The first run used the flow's clock tree and hold repair. The tree reached
 151 to 385 ps at WC, and the hold repair stopped at its buffer limit after
@@ -1333,9 +1333,13 @@ but hold was missed by 192.0 ps at WC, from ``s_rx_data`` to the write data
 of a lane's register file, and by 123.9 ps at BC. Setup was met by 210.2 ps
 at WC and 633.4 ps at BC.
 
-The second run takes the clock port and tree of the large units and their
-hold repair hooks (Constraints, above). Its figures were measured in a step
-of 208 s (157 s of layout).
+The second run took the clock port and tree of the large units and their
+hold repair hooks (Constraints, above) and passed, with setup at +314.0 ps
+(WC) and +659.4 ps (BC), hold at +55.6 ps and +17.0 ps, no router violation
+and both netlists equivalent. The side aligner then moved pending flushes to
+S(T) for a token that lowers SIDE_DELAY, which added 196 cells, and a third
+run with the same settings measured the figures below, in a step of 195 s
+(149 s of layout).
 
 .. list-table::
    :header-rows: 1
@@ -1343,28 +1347,29 @@ of 208 s (157 s of layout).
    * - figure
      - value
    * - cells, synthesized alone
-     - 19,492
+     - 19,688
    * - setup slack, WC and BC
-     - +314.0 ps, +659.4 ps
+     - +425.3 ps, +779.1 ps
    * - hold slack, WC and BC
-     - +55.6 ps, +17.0 ps
+     - +63.9 ps, +18.7 ps
    * - buffers from hold repair, cells of the hold buffer types
-     - 4,317, 4,422
+     - 5,148, 5,400
    * - router DRC violations
      - 0
    * - signal nets, of them without a wire
-     - 29,106, 0
+     - 30,113, 0
    * - equivalence, synthesized and routed netlist
      - exit code 0, exit code 0
    * - clock arrival, WC and BC
-     - 151.3 to 184.5 ps, 88.3 to 117.6 ps
+     - 167.4 to 193.5 ps, 98.5 to 122.4 ps
 
-After the tree 2,930 endpoints missed hold, by up to 191 ps at the write
-data of a lane's register file. Hold repair added 3,523 buffers there and
-794 after global routing. Global routing left one track of overflow, and
-detailed routing cleared the 1,269 violations of its first pass. The worst
-setup path at WC runs from ``s_list_token`` through the release to a lane's
-``desc_tag``, with 314 ps to spare. Hold at BC is met by 17.0 ps, from a
+After the tree 2,980 endpoints missed hold, by up to 189 ps at the write
+data of a lane's register file. Hold repair inserted 3,752 buffers there and
+1,533 after global routing, and 5,148 are left in the routed netlist. Global
+routing left seven tracks of overflow, and detailed routing cleared the
+1,339 violations of its first pass. The worst setup path at WC runs from the
+scheduler's time (``u_sched.now_reg``) through the release to a lane's
+``head_tag_reg``, with 425 ps to spare. Hold at BC is met by 18.7 ps, from a
 lane's read pointer (``rd_ptr_reg``) to the address of its register file.
 
 Side merge
@@ -1522,7 +1527,7 @@ Not run
 - The full-design synthesis with the side aligner and the side merge in the
   top level. The figures of Full-design synthesis predate them.
 - A layout of the side merge with the side aligner's clock arrival of
-  88.3 ps at BC. It was laid out with the receiver's 44.8 ps, which gives its
+  98.5 ps at BC. It was laid out with the receiver's 44.8 ps, which gives its
   inputs from the aligner more hold delay than the rule asks (Constraints,
   above).
 - A new layout of the control unit with the derandomizer's latest clock

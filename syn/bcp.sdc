@@ -26,7 +26,7 @@ set insertion {
   bcp_shape         144.0
   bcp_decision      117.2
   bcp_object_sel     84.7
-  bcp_side_align     88.3
+  bcp_side_align     98.5
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6

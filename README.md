@@ -233,7 +233,7 @@ at a time.
   unknown bits, which drops the extra term.
 - The side merge was laid out with the link receiver's clock arrival on its
   inputs from the side aligner (44.8 ps), before the aligner had a layout.
-  The aligner's layout gives 90.3 ps, so the side merge's layout has more
+  The aligner's layout gives 100.5 ps, so the side merge's layout has more
   hold delay there than the rule asks. The side merge's own arrival is in the
   constraint file, but no unit input takes it yet.
 - Mutant M194 survives: it changes the side aligner's drop decision only
