@@ -354,8 +354,8 @@ use the new Ns.
      - 4 x 256 x 64
      - 4 x ``fakeram_256x64``
 
-No RTL of the two units exists yet, and none of the figures above has been
-through synthesis.
+The side lanes and the local list buffer take the listed macros in the side
+aligner's synthesis and layout (Implementation, section Side aligner).
 
 Units
 -----
