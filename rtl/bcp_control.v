@@ -572,6 +572,7 @@ module bcp_control (
       .s_xing_seq             (m_xing_seq),
       .s_xing_side_delay      (record_side_delay),
       .s_xing_side_drop       (record_side_drop),
+      .s_side_delay_shadow    (side_delay_shadow_reg),
       .s_release              (s_release),
       .s_release_seq          (s_release_seq),
       .s_aligned_valid        (s_aligned_valid),

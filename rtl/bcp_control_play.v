@@ -10,6 +10,7 @@ module bcp_control_play #(
     input wire [     `BCP_BUNCH_W-1:0] s_xing_bunch,
     input wire [`BCP_SIDE_DELAY_W-1:0] s_xing_side_delay,
     input wire                         s_xing_side_drop,
+    input wire [`BCP_SIDE_DELAY_W-1:0] s_side_delay_shadow,
 
     input  wire [`BCP_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`BCP_REG_DATA_W-1:0] s_reg_wdata,
@@ -349,8 +350,8 @@ module bcp_control_play #(
         assign lane_dropped = {PENDING_W{1'b0}};
         assign lane_resync  = 1'b0;
       end else begin : g_side
-        reg     [      TIME_W-1:0] queue_due      [0:SIDE_DEPTH-1];
-        reg     [`BCP_BUNCH_W-1:0] queue_bunch    [0:SIDE_DEPTH-1];
+        reg     [      TIME_W-1:0] queue_due       [0:SIDE_DEPTH-1];
+        reg     [`BCP_BUNCH_W-1:0] queue_bunch     [0:SIDE_DEPTH-1];
         reg     [  SIDE_DEPTH-1:0] queue_enable;
         reg     [  SIDE_DEPTH-1:0] queue_raw;
         reg     [  SIDE_DEPTH-1:0] queue_resync;
@@ -365,32 +366,52 @@ module bcp_control_play #(
         wire    [  SIDE_PTR_W-1:0] count_next;
         wire    [  SIDE_PTR_W-1:0] tail_kept;
         wire    [      TIME_W-1:0] wait_new;
+        wire    [      TIME_W-1:0] wait_shadow;
         wire                       due_next;
+        reg     [  SIDE_DEPTH-1:0] late_next;
+        reg     [  SIDE_DEPTH-1:0] late_reg;
         reg     [  SIDE_DEPTH-1:0] drop;
         reg     [  SIDE_PTR_W-1:0] drop_count;
         reg     [   PENDING_W-1:0] drop_enabled;
-        reg     [  SIDE_PTR_W-1:0] entry_offset;
-        reg     [      TIME_W-1:0] entry_wait;
+        reg     [  SIDE_PTR_W-1:0] position_offset;
+        reg     [      TIME_W-1:0] position_wait;
+        integer                    position;
         integer                    entry;
 
         // cycles from this sample to its slot, less the two-cycle read ahead
         assign wait_new = {{(TIME_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[link]} + SIDE_OFFSET
             + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_xing_side_delay};
+        assign wait_shadow = {{(TIME_W - `BCP_PLAY_DELAY_W) {1'b0}}, delay_reg[link]} + SIDE_OFFSET
+            + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_side_delay_shadow};
 
-        // a new side delay drops the pending slots closer than ten cycles to the new sample's
+        // A new side delay drops the pending slots closer than ten cycles to the new sample's
         // slot. Slots are queued in time order, so the dropped ones are the newest, and the
         // new sample's slot resyncs a playing link as after any dropped slot.
+        // Each pending slot is compared one cycle ahead, against the next cycle's time and the
+        // shadow SIDE_DELAY that a drop record carries, so that only the count is left for the
+        // record's cycle. This holds because records are never in consecutive cycles and the
+        // shadow stays unchanged while a commit is pending.
+        always @(*) begin
+          for (position = 0; position < SIDE_DEPTH; position = position + 1) begin
+            position_offset = position[SIDE_PTR_W-1:0] - head_next;
+            position_wait = queue_due[position] - now_reg - 1'b1;
+            late_next[position] = !delay_write[link] && (position_offset < tail_reg - head_next)
+                && ({1'b0, position_wait} + SIDE_SPACING > {1'b0, wait_shadow});
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) late_reg <= {SIDE_DEPTH{1'b0}};
+          else late_reg <= late_next;
+        end
+
         always @(*) begin
           drop         = {SIDE_DEPTH{1'b0}};
           drop_count   = {SIDE_PTR_W{1'b0}};
           drop_enabled = {PENDING_W{1'b0}};
           for (entry = 0; entry < SIDE_DEPTH; entry = entry + 1) begin
-            entry_offset = entry[SIDE_PTR_W-1:0] - head_reg;
-            entry_wait = queue_due[entry] - now_reg;
-            drop[entry]  = s_xing_valid && s_xing_side_drop && !delay_write[link]
-                && (entry_offset < tail_reg - head_reg)
-                && ({1'b0, entry_wait} + SIDE_SPACING > {1'b0, wait_new});
-            drop_count = drop_count + drop[entry];
+            drop[entry]  = s_xing_valid && s_xing_side_drop && late_reg[entry];
+            drop_count   = drop_count + drop[entry];
             drop_enabled = drop_enabled + (drop[entry] && queue_enable[entry]);
           end
         end
@@ -437,7 +458,7 @@ module bcp_control_play #(
         assign lane_enable  = due_enable_reg;
         assign lane_raw     = due_raw_reg;
         assign lane_bunch   = due_bunch_reg;
-        assign lane_dropped = drop_enabled;
+        assign lane_dropped = delay_write[link] ? {PENDING_W{1'b0}} : drop_enabled;
         assign lane_resync  = due_resync_reg;
       end
 

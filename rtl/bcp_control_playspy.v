@@ -9,6 +9,7 @@ module bcp_control_playspy (
     input wire [       `BCP_SEQ_W-1:0] s_xing_seq,
     input wire [`BCP_SIDE_DELAY_W-1:0] s_xing_side_delay,
     input wire                         s_xing_side_drop,
+    input wire [`BCP_SIDE_DELAY_W-1:0] s_side_delay_shadow,
 
     input wire                  s_release,
     input wire [`BCP_SEQ_W-1:0] s_release_seq,
@@ -64,25 +65,26 @@ module bcp_control_playspy (
   assign spy_space = (s_reg_addr[13:6] == 8'd1) || (s_reg_addr[13:11] >= 3'd5);
 
   bcp_control_play u_play (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_xing_valid     (s_xing_valid),
-      .s_xing_bunch     (s_xing_bunch),
-      .s_xing_side_delay(s_xing_side_delay),
-      .s_xing_side_drop (s_xing_side_drop),
-      .s_reg_addr       (s_reg_addr),
-      .s_reg_wdata      (s_reg_wdata),
-      .s_reg_write      (s_reg_write),
-      .s_reg_read       (s_reg_read),
-      .s_reg_sel        (s_reg_sel && !spy_space),
-      .m_reg_rdata      (play_rdata),
-      .m_reg_ack        (play_ack),
-      .m_reg_err        (play_err),
-      .m_play_select    (m_play_select),
-      .m_play_valid     (m_play_valid),
-      .m_play_sof       (m_play_sof),
-      .m_play_data      (m_play_data),
-      .m_play_resync    (m_play_resync)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_xing_valid       (s_xing_valid),
+      .s_xing_bunch       (s_xing_bunch),
+      .s_xing_side_delay  (s_xing_side_delay),
+      .s_xing_side_drop   (s_xing_side_drop),
+      .s_side_delay_shadow(s_side_delay_shadow),
+      .s_reg_addr         (s_reg_addr),
+      .s_reg_wdata        (s_reg_wdata),
+      .s_reg_write        (s_reg_write),
+      .s_reg_read         (s_reg_read),
+      .s_reg_sel          (s_reg_sel && !spy_space),
+      .m_reg_rdata        (play_rdata),
+      .m_reg_ack          (play_ack),
+      .m_reg_err          (play_err),
+      .m_play_select      (m_play_select),
+      .m_play_valid       (m_play_valid),
+      .m_play_sof         (m_play_sof),
+      .m_play_data        (m_play_data),
+      .m_play_resync      (m_play_resync)
   );
 
   bcp_control_spy u_spy (
