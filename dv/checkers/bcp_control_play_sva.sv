@@ -210,7 +210,11 @@ module bcp_control_spy_sva (
     input logic       side_running,
     input logic       side_valid_reg,
     input logic       s_reg_write,
-    input logic       done_reg
+    input logic       done_reg,
+
+    input logic [63:0] waiting_valid,
+    input logic [ 5:0] waiting_wr_reg,
+    input logic [63:0] side_match
 );
 
   logic strip_region;
@@ -276,8 +280,139 @@ module bcp_control_spy_sva (
   c_full_capture :
   cover property (@(posedge clk) disable iff (!rst_n) running_reg && stored_reg == 25);
 
+  // side spy table: a claim takes a free entry, at most 56 crossings wait at SIDE_DELAY 511,
+  // and a side frame meets at most one of them
+  a_waiting_free :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_now |-> !waiting_valid[waiting_wr_reg]);
+
+  a_waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(waiting_valid) <= 56);
+
+  a_side_match_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(side_match));
+
+  c_side_match :
+  cover property (@(posedge clk) disable iff (!rst_n) side_match != 0);
+
+endmodule
+
+// one side playback lane, with the time and delays of its bcp_control_play
+module bcp_control_side_queue_sva (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         s_xing_valid,
+    input logic                         s_xing_side_drop,
+    input logic [`BCP_SIDE_DELAY_W-1:0] s_xing_side_delay,
+    input logic [`BCP_SIDE_DELAY_W-1:0] s_side_delay_shadow,
+    input logic                         delay_write,
+    input logic                         slot_due,
+    input logic [                  9:0] now_reg,
+    input logic [                  9:0] wait_new,
+    input logic [                  9:0] queue_due          [0:127],
+    input logic [                  6:0] head_reg,
+    input logic [                  6:0] tail_reg,
+    input logic [                  6:0] head_next,
+    input logic [                  6:0] tail_kept,
+    input logic [                  6:0] drop_count,
+    input logic [                127:0] drop
+);
+
+  logic [  6:0] pending;
+  logic         push;
+  logic [127:0] expected_drop;
+  logic [127:0] newest;
+
+  assign pending = tail_reg - head_reg;
+  assign push    = s_xing_valid && !delay_write;
+
+  // the rule itself, compared in the record's cycle: a pending slot less than ten cycles
+  // before the new sample's slot is dropped
+  always_comb begin
+    for (int entry = 0; entry < 128; entry++) begin
+      logic [6:0] offset;
+      logic [9:0] wait_entry;
+      offset = 7'(entry) - head_reg;
+      wait_entry = queue_due[entry] - now_reg;
+      expected_drop[entry] = push && s_xing_side_drop && offset < pending
+          && {1'b0, wait_entry} + 11'd10 > {1'b0, wait_new};
+      newest[entry] = 7'(entry) - tail_kept < drop_count;
+    end
+  end
+
+  // the queue never wraps and never pops an empty entry
+  a_side_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> 7'(tail_kept - head_next) < 7'd127);
+
+  a_side_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_due |-> pending != 0);
+
+  a_side_drop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_count <= pending);
+
+  // the drops of a kept sample are exactly those of the rule, and they are the newest slots
+  a_side_drop_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> drop == expected_drop);
+
+  a_side_drop_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> drop == newest);
+
+  // the drop flags are compared a cycle ahead, which needs records two cycles apart or more
+  // and a drop record that carries the shadow SIDE_DELAY of the cycle before
+  a_record_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) s_xing_valid |=> !s_xing_valid);
+
+  a_drop_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_xing_valid && s_xing_side_drop |-> s_xing_side_delay == $past(
+      s_side_delay_shadow
+  ));
+
+  c_side_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_count > 1);
+
 endmodule
 
 bind bcp_control_play_lane bcp_control_play_lane_sva u_play_lane_sva (.*);
 bind bcp_control_play bcp_control_play_sva #(.RECORDS(RECORDS)) u_play_sva (.*);
 bind bcp_control_spy bcp_control_spy_sva u_spy_sva (.*);
+
+bind bcp_control_play bcp_control_side_queue_sva u_side_queue_a_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_xing_valid       (s_xing_valid),
+    .s_xing_side_drop   (s_xing_side_drop),
+    .s_xing_side_delay  (s_xing_side_delay),
+    .s_side_delay_shadow(s_side_delay_shadow),
+    .delay_write        (delay_write[22]),
+    .slot_due           (slot_due[22]),
+    .now_reg            (now_reg),
+    .wait_new           (g_lane[22].g_side.wait_new),
+    .queue_due          (g_lane[22].g_side.queue_due),
+    .head_reg           (g_lane[22].g_side.head_reg),
+    .tail_reg           (g_lane[22].g_side.tail_reg),
+    .head_next          (g_lane[22].g_side.head_next),
+    .tail_kept          (g_lane[22].g_side.tail_kept),
+    .drop_count         (g_lane[22].g_side.drop_count),
+    .drop               (g_lane[22].g_side.drop)
+);
+
+bind bcp_control_play bcp_control_side_queue_sva u_side_queue_b_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .s_xing_valid       (s_xing_valid),
+    .s_xing_side_drop   (s_xing_side_drop),
+    .s_xing_side_delay  (s_xing_side_delay),
+    .s_side_delay_shadow(s_side_delay_shadow),
+    .delay_write        (delay_write[23]),
+    .slot_due           (slot_due[23]),
+    .now_reg            (now_reg),
+    .wait_new           (g_lane[23].g_side.wait_new),
+    .queue_due          (g_lane[23].g_side.queue_due),
+    .head_reg           (g_lane[23].g_side.head_reg),
+    .tail_reg           (g_lane[23].g_side.tail_reg),
+    .head_next          (g_lane[23].g_side.head_next),
+    .tail_kept          (g_lane[23].g_side.tail_kept),
+    .drop_count         (g_lane[23].g_side.drop_count),
+    .drop               (g_lane[23].g_side.drop)
+);

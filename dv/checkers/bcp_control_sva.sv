@@ -57,7 +57,11 @@ module bcp_control_sva (
     input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_enable,
     input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_error,
     input logic [                    11:0] strip_error_status_reg,
-    input logic [                    11:0] strip_irq_enable_reg
+    input logic [                    11:0] strip_irq_enable_reg,
+
+    input logic [`BCP_RB_UNITS_WITH_SIDE-1:0] s_reg_err,
+    input logic [      `BCP_SIDE_DELAY_W-1:0] record_side_delay,
+    input logic                               record_side_drop
 );
 
   logic        unit_answer;
@@ -312,6 +316,45 @@ module bcp_control_sva (
 
   c_commit :
   cover property (@(posedge clk) disable iff (!rst_n) m_xing_valid && m_xing_commit);
+
+  // SIDE_DELAY of every record for the side playback slots: the shadow written through the
+  // side aligner, made active by the commit token, 0 after reset
+  localparam logic [`BCP_AXIL_ADDR_W-1:0] SIDE_DELAY_BYTE = `BCP_ADDR_SIDE_DELAY;
+
+  logic                         side_write_open;
+  logic [`BCP_SIDE_DELAY_W-1:0] side_write_value;
+  logic [`BCP_SIDE_DELAY_W-1:0] side_shadow_model;
+  logic [`BCP_SIDE_DELAY_W-1:0] side_active_model;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_write_open   <= 1'b0;
+      side_shadow_model <= '0;
+      side_active_model <= '0;
+    end else begin
+      if (m_reg_write || m_reg_read) begin
+        side_write_open <= m_reg_write && m_reg_sel[`BCP_RB_SIDE_ALIGN]
+            && (m_reg_addr == SIDE_DELAY_BYTE[`BCP_AXIL_ADDR_W-1:2]);
+        side_write_value <= m_reg_wdata[`BCP_SIDE_DELAY_W-1:0];
+      end else if (s_reg_ack[`BCP_RB_SIDE_ALIGN]) begin
+        side_write_open <= 1'b0;
+        if (side_write_open && !s_reg_err[`BCP_RB_SIDE_ALIGN])
+          side_shadow_model <= side_write_value;
+      end
+      if (m_xing_valid && m_xing_commit) side_active_model <= side_shadow_model;
+    end
+  end
+
+  a_record_side_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_xing_valid |-> record_side_delay == (m_xing_commit ? side_shadow_model : side_active_model));
+
+  a_record_side_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_xing_valid |-> record_side_drop == (m_xing_commit && side_shadow_model != side_active_model));
+
+  c_side_drop_record :
+  cover property (@(posedge clk) disable iff (!rst_n) m_xing_valid && record_side_drop);
 
 endmodule
 
