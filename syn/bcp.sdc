@@ -46,6 +46,12 @@ set skew_margin 30
 set clock_to_output 32
 set chip_pins 145
 
+# The side aligner and the side merge take the link receiver's figure, the
+# earliest of every laid-out unit, where they have no layout of their own.
+foreach unit {bcp_side_align bcp_side_merge} {
+  if {![dict exists $insertion $unit]} { dict set insertion $unit [dict get $insertion bcp_link_rx] }
+}
+
 # driving units of each unit's inputs in bcp_top
 set drivers {
   bcp_control {
@@ -59,8 +65,13 @@ set drivers {
     bcp_out_format   {s_commit_done}
     bcp_link_rx      {s_rx_locked s_rx_error}
     bcp_derand       {s_readout_error s_readout_busy s_readout_margin_short}
+    bcp_readout_pipe {s_readout_side_too_many}
+    bcp_side_align   {s_side_release s_side_delay s_side_enable s_side_delay_change s_side_aligned_valid
+                      s_side_aligned_index s_side_aligned_data s_side_aligned_status s_side_aligned_bunch
+                      s_side_aligned_seq s_side_error}
+    bcp_side_merge   {s_side_commit_done}
     {bcp_link_rx bcp_link_align bcp_tower_map bcp_decision bcp_readout_pipe bcp_derand bcp_jet bcp_energy
-     bcp_strip_map bcp_pileup} {s_reg_rdata s_reg_ack s_reg_err}
+     bcp_strip_map bcp_pileup bcp_side_align} {s_reg_rdata s_reg_ack s_reg_err}
   }
   bcp_link_rx {
     pins             {rst_n}
