@@ -345,8 +345,13 @@ delay of it and every later record.
 
 When that target record changes the side delay, each side lane drops in the
 same cycle every queued sample whose slot is less than ten cycles before the
-new sample's slot. The samples are in time order, so the dropped ones are the
-newest, and the tail pointer moves back by their number. The count of
+new sample's slot. Each queued sample is compared one cycle ahead, against
+the next cycle's time and control's copy of the shadow SIDE_DELAY, into a
+flag per entry, so that the record's cycle only counts the flags. This gives
+the same drops because records are at least two cycles apart and the copy
+cannot change while a commit is pending. The samples are in time order, so
+the dropped ones are the newest, and the tail pointer moves back by their
+number. The count of
 pending enabled samples falls by the dropped enabled ones at the end of that
 cycle, which is the cycle P0(t) + 6 in which the specification ends their
 pending state. The new sample carries the resync flag when anything was
@@ -580,7 +585,17 @@ random words and status, unless a lowered side delay drops it, and
 ``bcp_control_play_lane_sva``, ``bcp_control_play_sva`` and
 ``bcp_control_spy_sva`` cover the one-port use of the buffers, frame spacing
 and form, the record queue, the register answer, the lanes that each region
-reaches and the capture counts.
+reaches and the capture counts. ``bcp_control_spy_sva`` also checks that a
+claimed crossing takes a free entry of the side spy table, that at most 56
+entries are in use and that a side frame meets at most one of them.
+``bcp_control_side_queue_sva``, bound to each side lane, checks that the
+queue never wraps or pops an empty entry, that the drops of a target record
+are exactly those of the ten-cycle rule computed in the record's cycle and
+are the newest samples, and that records are at least two cycles apart and a
+dropping record carries the shadow SIDE_DELAY of the cycle before. In both
+benches ``bcp_control_sva`` checks the side delay of every record against a
+model of the SIDE_DELAY shadow written through the side aligner and made
+active by the commit token.
 
 .. list-table::
    :header-rows: 1
