@@ -244,7 +244,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_readout_*``
      - ``bcp_derand``
-     - 224.3 ps (190.7 ps in its layout)
+     - 224.3 ps
    * - ``bcp_readout_pipe``
      - ``rst_n``
      - chip pin
@@ -499,8 +499,9 @@ Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the strip readout and strip playback, and the rows
-of the readout pipeline and the derandomizer on that RTL with the
+measured on the RTL with the side links, with ``IMPL_CORES=2`` (Control unit
+with the side links, below), and the rows of the readout pipeline and the
+derandomizer on the RTL with the strip readout and strip playback and the
 oldest-crossing-first copy order, which changed the readout pipeline alone,
 all with the minimum input delays by driving unit, one target at a time. The
 row of the pile-up unit was measured on the RTL with pile-up subtraction and
@@ -531,15 +532,15 @@ pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 101,779
-     - 44,188
-     - +14
-     - +317
-     - +73
-     - +690
-     - +13
+     - 157,013
+     - 54,656
+     - +17
+     - +49
+     - +66
+     - +539
+     - +9
      - 0
-     - 138,543
+     - 211,810
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -1157,6 +1158,75 @@ setup path at WC runs between two registers of the tables
 (``u_tables.addr_reg`` to ``u_tables.old_row_reg``), with 1,103 ps to
 spare.
 
+Control unit with the side links
+--------------------------------
+
+The control unit with the side links (side playback lanes, side spy buffers
+and their table, side error bits and the commit completion on
+``s_side_commit_done``) passes at the first run of
+``make build/impl/unit/bcp_control/result.txt`` with ``IMPL_CORES=2`` and
+``BUILD_DIR`` set to a folder of its own, in 22 minutes with the machine
+shared with other jobs. The side inputs from the side aligner and the side
+merge take the receiver's clock arrival, because neither unit had a layout
+(Constraints, above). The figures before are those of the layout with the
+strip playback and spy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - strip playback and spy
+     - side links
+   * - cells, synthesized alone
+     - 101,779
+     - 157,013
+   * - synthesis slack, WC
+     - +14 ps
+     - +17 ps
+   * - setup slack, WC and BC
+     - +316.9 ps, +690.1 ps
+     - +49.0 ps, +539.3 ps
+   * - hold slack, WC and BC
+     - +72.6 ps, +12.6 ps
+     - +66.2 ps, +9.4 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 19,733, 20,028
+     - 30,487, 29,958
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 138,543, 0
+     - 211,810, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 323.4 to 377.6 ps, 184.0 to 224.7 ps
+     - 474.1 to 534.1 ps, 254.6 to 311.8 ps
+
+Its 48 memories of 256x64 are the 24 playback and 24 spy buffers. Each side
+playback lane drops pending samples when a commit changes SIDE_DELAY, and
+that decision over its 128 queued samples was the latest new path of the
+synthesized netlist, at -200 ps with ideal clocks and unbuffered wires. Each
+sample is now compared with the new slot one cycle ahead, so that the
+record's cycle only counts the flags (Control, section Playback and spy), and that path
+no longer appears among the late ones. The side spy's compare of the side
+sequence number with its 64 entries was left as it was, at -26 to +35 ps by
+the same measure with the full input budget of 748.5 ps.
+
+After the tree, hold repair added 24,881 buffers and took the worst setup
+slack from +316 ps to +60 ps, and added 301 after global routing. Setup at
+WC is met by 49.0 ps, on the path from the input ``s_side_aligned_index``
+through eight hold buffers and the side spy's compare to
+``u_spy.side_addr_reg``. Those hold buffers come from the input's minimum
+delay of 44.8 ps. Hold at BC is met by 9.4 ps, below the 10 ps that hold
+repair aims at, from a spy word register (``u_spy.word_data_reg``) to a data
+pin of a spy memory, as before. The clock tree starts 70.6 ps later at BC
+than the figure of 184.0 ps in the constraint file, which the units driven by
+control take, so their inputs from control are given more hold delay than
+the rule asks. The constraint file was not changed for it.
+
 Energy unit
 -----------
 
@@ -1373,10 +1443,12 @@ Not run
   alone. The full synthesis estimates 2 ps to spare on the path from the
   tower mapper's token register to the ring sum registers of the pile-up
   unit (Full-design synthesis, above).
-- A new layout of the control unit with the derandomizer's latest clock
-  arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
-  gives its inputs from the derandomizer more hold delay than the rule asks
-  (Constraints, above).
+- A layout of the control unit with the clock arrivals of the side aligner
+  and the side merge. Its side inputs took the receiver's figure (Control
+  unit with the side links, above).
+- A second synthesis or layout of the control unit with the side spy's
+  sequence-number compare behind a register stage, which would take the
+  input's hold buffers off its latest setup path.
 - A new layout of the readout pipeline with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
   inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay
