@@ -1208,12 +1208,18 @@ strip playback and spy.
 Its 48 memories of 256x64 are the 24 playback and 24 spy buffers. Each side
 playback lane drops pending samples when a commit changes SIDE_DELAY, and
 that decision over its 128 queued samples was the latest new path of the
-synthesized netlist, at -200 ps with ideal clocks and unbuffered wires. Each
-sample is now compared with the new slot one cycle ahead, so that the
-record's cycle only counts the flags (Control, section Playback and spy), and that path
-no longer appears among the late ones. The side spy's compare of the side
-sequence number with its 64 entries was left as it was, at -26 to +35 ps by
-the same measure with the full input budget of 748.5 ps.
+netlist before this change, at -200 ps with ideal clocks and unbuffered
+wires (``report_checks`` on the netlist of the synthesis step). Each sample
+is now compared with the new slot one cycle ahead (Control, section Playback
+and spy). On the netlist of this target the side queue's latest path by the
+same measure is still -224 ps. It runs from control's copy of SIDE_DELAY
+(``side_delay_shadow_reg``) through the record's drop condition, the count
+of the flags and the tail pointer to a resync flag of the queue
+(``queue_resync``), and the layout meets setup on it. Counting the flags
+apart from the record's drop condition would take that compare off the
+path, and was not done. The side spy's compare of the side sequence number
+with its 64 entries was left as it was. By the same measure it has -5 ps,
+with the full input budget of 748.5 ps.
 
 After the tree, hold repair added 24,881 buffers and took the worst setup
 slack from +316 ps to +60 ps, and added 301 after global routing. Setup at
@@ -1448,7 +1454,8 @@ Not run
   unit with the side links, above).
 - A second synthesis or layout of the control unit with the side spy's
   sequence-number compare behind a register stage, which would take the
-  input's hold buffers off its latest setup path.
+  input's hold buffers off its latest setup path, or with the side queue's
+  flags counted apart from the record's drop condition.
 - A new layout of the readout pipeline with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
   inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay
