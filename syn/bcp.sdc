@@ -48,12 +48,6 @@ set skew_margin 30
 set clock_to_output 32
 set chip_pins 145
 
-# The side aligner and the side merge take the link receiver's figure, the
-# earliest of every laid-out unit, where they have no layout of their own.
-foreach unit {bcp_side_align bcp_side_merge} {
-  if {![dict exists $insertion $unit]} { dict set insertion $unit [dict get $insertion bcp_link_rx] }
-}
-
 # driving units of each unit's inputs in bcp_top
 set drivers {
   bcp_control {
