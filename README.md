@@ -222,9 +222,15 @@ at a time.
   reason in the table. M45 and M62 are proved equivalent only from reset,
   because each changes the reset value of a register that is loaded before
   it is read. Rows M10, M23, M44, M65, M70 and M176 no longer apply, because
-  their lines changed. M116 is proved equivalent over about 6,000 partitions
-  of the strip mapper's tables, which takes about 25 minutes of one core, and
-  M152 from its start state in about 13 minutes. M167, M169, M171 and M177
-  are proved with the shared ring entries and the loop counters left
-  unmatched and each net proved whole. M177 takes about 17 minutes of
-  process time.
+  their lines changed. An equivalent row is first tried by Yosys's own
+  equivalence passes, with every register of the unit cut into a state input
+  and a next-state output matched by name, and with undefined values kept
+  undefined. That proof holds from any common start state. Rows whose proof
+  needs start values (M45, M62 and M152) go straight to eqy, and eqy also
+  proves a row whose registers differ in name or whose first proof does not
+  end within three minutes. The report line names the method. An eqy run
+  that crashes, is killed or leaves a partition in error is reported as
+  ERROR. M152 is proved from its start state in about 13 minutes. M167,
+  M169, M171 and M177 are proved with the shared ring entries and the loop
+  counters left unmatched and each net proved whole. M177 takes about 17
+  minutes of process time.
