@@ -87,6 +87,8 @@ module bcp_derand #(
   localparam STATUS_BITS = 4 * WORD;
   localparam INFO_BITS = STATUS_BITS + `BCP_NUM_SLOTS;
   localparam DESC_W = 2 + 5 * CNT + `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam DESC_LOW_W = `BCP_BUNCH_W + `BCP_EVENT_W + TSTORE_ADDR_W + RSTORE_ADDR_W;
+  localparam DESC_MAIN_W = DESC_W - CNT;
 
   integer                                i;
 
@@ -200,7 +202,9 @@ module bcp_derand #(
   // event queue read
   wire                                   desc_read;
   wire    [                  DESC_W-1:0] desc_rdata;
-  wire    [                  DESC_W-1:0] alloc_desc;
+  wire    [             DESC_MAIN_W-1:0] desc_main_rdata;
+  wire    [                     CNT-1:0] desc_side_rdata;
+  wire    [             DESC_MAIN_W-1:0] alloc_desc;
   wire                                   event_done;
   wire                                   event_waiting;
   wire                                   event_copied;
@@ -372,7 +376,6 @@ module bcp_derand #(
     acc_nresult,
     acc_ntower,
     acc_nstrip,
-    acc_nside,
     s_acc_bunch,
     s_acc_event,
     tower_alloc_reg,
@@ -495,8 +498,10 @@ module bcp_derand #(
     end
   end
 
+  // Nx has a queue memory of its own. With it the descriptor is 67 bits, and
+  // 64 of them would pass the 4,096-bit limit on a memory built from flops.
   bcp_ram_1r1w #(
-      .WIDTH (DESC_W),
+      .WIDTH (DESC_MAIN_W),
       .DEPTH (EVQ_DEPTH),
       .ADDR_W(EVQ_ADDR_W)
   ) u_desc_ram (
@@ -506,8 +511,26 @@ module bcp_derand #(
       .wr_data(alloc_desc),
       .rd_en  (desc_read),
       .rd_addr(start_slot_reg),
-      .rd_data(desc_rdata)
+      .rd_data(desc_main_rdata)
   );
+
+  bcp_ram_1r1w #(
+      .WIDTH (CNT),
+      .DEPTH (EVQ_DEPTH),
+      .ADDR_W(EVQ_ADDR_W)
+  ) u_desc_side_ram (
+      .clk    (clk),
+      .wr_en  (acc_alloc),
+      .wr_addr(alloc_slot_reg),
+      .wr_data(acc_nside),
+      .rd_en  (desc_read),
+      .rd_addr(start_slot_reg),
+      .rd_data(desc_side_rdata)
+  );
+
+  assign desc_rdata = {
+    desc_main_rdata[DESC_MAIN_W-1:DESC_LOW_W], desc_side_rdata, desc_main_rdata[DESC_LOW_W-1:0]
+  };
 
   // tower store; a strip slice takes the entries after the event's tower slices
   assign tcopy_slot = s_tcopy_slot[EVQ_ADDR_W-1:0];

@@ -76,7 +76,9 @@ The accept is decided in the cycle of ``s_acc_valid`` (P0 + 8) from the
 registered free counts, which include every event whose trailer left in
 P0 + 7 or earlier. It carries the active counts Nt, Nf, Nr, Nj and Nx, and
 the queue entry of a kept event holds all five, so the formatter knows how many
-strip slices follow the tower slices.
+strip slices follow the tower slices. The entry is 67 bits, so Nx is kept in
+a queue memory of its own (64 by 3 bits) beside the main one (64 by 64 bits),
+because a single memory built from registers may not pass 4,096 bits.
 
 .. list-table::
    :header-rows: 1

@@ -483,24 +483,27 @@ module derand_formal (
   localparam ITEM_W = 135;
   localparam OUT_W = 73;
   localparam DESC_W = 61;
+  localparam DESC_LOW_W = 44;
+  localparam DESC_MAIN_W = DESC_W - 3;
   localparam EVENT_BIT = 8;
 
-  reg                  pipe_valid    [0:PIPE-1];
-  reg     [      64:0] pipe_word     [0:PIPE-1];
-  reg     [ITEM_W-1:0] item_entry;
-  reg     [ OUT_W-1:0] out_entry;
-  reg                  pipe_ok;
-  reg                  item_ok;
-  reg                  scan_open;
-  reg     [       4:0] scan_index;
-  reg                  in_progress;
-  reg                  header_issued;
-  reg     [       4:0] queued_after;
-  reg                  queue_ok;
-  reg     [       1:0] queue_slot;
-  reg     [DESC_W-1:0] queue_entry;
-  reg                  queue_marked;
-  integer              position;
+  reg                       pipe_valid    [0:PIPE-1];
+  reg     [           64:0] pipe_word     [0:PIPE-1];
+  reg     [     ITEM_W-1:0] item_entry;
+  reg     [      OUT_W-1:0] out_entry;
+  reg                       pipe_ok;
+  reg                       item_ok;
+  reg                       scan_open;
+  reg     [            4:0] scan_index;
+  reg                       in_progress;
+  reg                       header_issued;
+  reg     [            4:0] queued_after;
+  reg                       queue_ok;
+  reg     [            1:0] queue_slot;
+  reg     [     DESC_W-1:0] queue_entry;
+  reg     [DESC_MAIN_W-1:0] queue_main;
+  reg                       queue_marked;
+  integer                   position;
 
   function automatic marked_at(input [4:0] index);
     marked_at = marked_queued_reg && ({2'd0, ahead_reg} == index);
@@ -606,8 +609,13 @@ module derand_formal (
     queued_after = {2'd0, count_reg} - scan_index - {4'd0, in_progress};
     queue_ok = 1'b1;
     for (position = 0; position < DEPTH; position = position + 1) begin
-      queue_slot   = u_derand.start_slot_reg + {1'b0, in_progress} + position[1:0];
-      queue_entry  = u_derand.u_desc_ram.g_flops.u_model.mem[queue_slot];
+      queue_slot = u_derand.start_slot_reg + {1'b0, in_progress} + position[1:0];
+      queue_main = u_derand.u_desc_ram.g_flops.u_model.mem[queue_slot];
+      queue_entry = {
+        queue_main[DESC_MAIN_W-1:DESC_LOW_W],
+        u_derand.u_desc_side_ram.g_flops.u_model.mem[queue_slot],
+        queue_main[DESC_LOW_W-1:0]
+      };
       queue_marked = marked_at(scan_index + {4'd0, in_progress} + position[4:0]);
       if (position < u_derand.unstarted_reg &&
           (queue_entry[EVENT_BIT] != queue_marked || (queue_marked && desc_fields(
@@ -649,9 +657,9 @@ module derand_formal (
       assert (scan_index + {4'd0, in_progress} + {2'd0, u_derand.unstarted_reg} == {2'd0, count_reg});
       assert (u_derand.alloc_slot_reg == u_derand.start_slot_reg + {1'b0, in_progress} + queued_after[1:0]);
       if (u_derand.u_format.state_reg == ST_DESC) begin
-        assert (u_derand.u_desc_ram.g_flops.u_model.rd_data[EVENT_BIT] == marked_at(scan_index));
+        assert (u_derand.desc_rdata[EVENT_BIT] == marked_at(scan_index));
         if (marked_at(scan_index)) begin
-          assert (desc_fields(u_derand.u_desc_ram.g_flops.u_model.rd_data) == marked_fields);
+          assert (desc_fields(u_derand.desc_rdata) == marked_fields);
         end
       end else if (in_progress) begin
         assert (u_derand.u_format.desc_reg[EVENT_BIT] == marked_at(scan_index));
