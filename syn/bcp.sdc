@@ -33,6 +33,12 @@ set insertion {
   bcp_derand        222.3
 }
 
+# A unit without a layout yet takes the link receiver's figure, the earliest of
+# every laid-out unit, until its own layout gives one.
+if {![dict exists $insertion bcp_side_merge]} {
+  dict set insertion bcp_side_merge [dict get $insertion bcp_link_rx]
+}
+
 # Every unit input is driven by a register of another unit on the same chip
 # clock tree, so it cannot change before that unit's earliest clock arrival
 # plus a clock-to-output delay. The minimum input delay of a port is therefore
@@ -142,16 +148,19 @@ set drivers {
     bcp_strip_map    {s_strip_row_valid s_strip_row_zeroed s_strip_row_enable s_strip_row_map_version}
     bcp_out_format   {s_result_data s_result_valid s_result_sof s_result_seq s_jet_data s_jet_valid s_jet_sof}
     bcp_derand       {s_acc_resp_valid s_acc_resp_slot s_acc_resp_keep}
+    bcp_side_merge   {s_side_data s_side_valid s_side_sof s_side_seq}
   }
   bcp_derand {
     pins             {rst_n m_axis_tready}
-    bcp_readout_pipe {s_acc_valid s_acc_event s_acc_bunch s_acc_ntower s_acc_nstrip s_acc_nresult s_acc_njet
+    bcp_readout_pipe {s_acc_valid s_acc_event s_acc_bunch s_acc_ntower s_acc_nstrip s_acc_nresult s_acc_njet s_acc_nside
                       s_tcopy_valid s_tcopy_slot s_tcopy_index s_tcopy_empty s_tcopy_data
                       s_rcopy_valid s_rcopy_slot s_rcopy_index s_rcopy_empty s_rcopy_data
                       s_jcopy_valid s_jcopy_slot s_jcopy_index s_jcopy_empty s_jcopy_data
                       s_scopy_valid s_scopy_slot s_scopy_index s_scopy_empty s_scopy_data
+                      s_xcopy_valid s_xcopy_slot s_xcopy_index s_xcopy_empty s_xcopy_data
                       s_cfg_ntower_active s_cfg_nresult_active s_cfg_ntower_shadow s_cfg_nresult_shadow
-                      s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow}
+                      s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow
+                      s_cfg_nside_active s_cfg_nside_shadow}
     bcp_control      {commit_armed s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
 }
