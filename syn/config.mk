@@ -82,20 +82,23 @@ ifeq ($(UNIT),bcp_link_align)
 export MACRO_COLUMN_PAIRS = 1
 endif
 
-# The readout pipeline's 71 macros of 256x256, 30 of them for the strip
-# pipeline memories, take most of its area. At 40% the core is about 710 um
-# high, which holds eight rows of 84 um, so they stand in ten columns.
+# The readout pipeline's 74 macros of 256x256, 30 of them for the strip
+# pipeline memories and 3 for the side pipeline memory, take most of its area.
+# At 40% the core is about 730 um high, which holds eight rows of 84 um, so
+# they stand in ten columns.
 ifeq ($(UNIT),bcp_readout_pipe)
 export CORE_UTILIZATION   = 40
 export MACRO_COLUMN_PAIRS = 4
 endif
 
 # The derandomizer's tree reached 860 ps on a core of about 476 um at 25%.
-# Six columns of seven macros fit a core of 367 um at 42%, where the tree
-# reaches 396 ps.
+# At 42% the core is about 405 um, where the tree reached 396 ps before the
+# side slices. Their nine result memories make 53 macros, and six columns
+# would need nine rows of up to 46.8 um, so they stand in eight columns of
+# seven.
 ifeq ($(UNIT),bcp_derand)
 export CORE_UTILIZATION   = 42
-export MACRO_COLUMN_PAIRS = 2
+export MACRO_COLUMN_PAIRS = 3
 endif
 
 # Large units: the clock port mid-edge and a tree balanced to 30 ps. With the
