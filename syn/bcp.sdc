@@ -29,7 +29,7 @@ set insertion {
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6
-  bcp_readout_pipe  290.7
+  bcp_readout_pipe  299.9
   bcp_derand        222.3
 }
 
