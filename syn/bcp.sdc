@@ -30,7 +30,7 @@ set insertion {
   bcp_energy         78.1
   bcp_out_format     47.6
   bcp_readout_pipe  299.9
-  bcp_derand        222.3
+  bcp_derand        225.7
 }
 
 # A unit without a layout yet takes the link receiver's figure, the earliest of
