@@ -138,10 +138,10 @@ from the route report of the unit's latest layout target
      - 186.0 ps
      - strip playback, by driving unit
    * - ``bcp_derand``
-     - 410.1 to 467.9 ps
-     - 222.3 to 282.2 ps
-     - 224.3 ps
-     - strip readout, by driving unit, with the readout pipeline's latest
+     - 386.2 to 450.7 ps
+     - 225.7 to 254.4 ps
+     - 227.7 ps
+     - side slices, by driving unit, with the readout pipeline's latest
        arrival
    * - ``bcp_pileup``
      - 407.9 to 469.2 ps
@@ -149,10 +149,10 @@ from the route report of the unit's latest layout target
      - 232.9 ps
      - pile-up subtraction, by driving unit
    * - ``bcp_readout_pipe``
-     - 458.7 to 529.7 ps
-     - 290.7 to 334.7 ps
-     - 292.7 ps
-     - oldest-crossing-first copy order, by driving unit
+     - 476.6 to 573.0 ps
+     - 299.9 to 358.0 ps
+     - 301.9 ps
+     - side rows, by driving unit
 
 The figures of the receiver and the units from the output formatter to the
 strip mapper come from layouts on the RTL with the strip links, made with
@@ -173,18 +173,15 @@ the derandomizer was laid out again with 290.7 ps, on the same RTL (Unit
 layouts, below). Its tree now starts at 222.3 ps, 2.0 ps earlier than
 before.
 
-This lowers the minimum input delay of the readout pipeline's inputs from
-the derandomizer (``s_acc_resp_*``) from 226.3 ps, with which the readout
-pipeline was laid out, to 224.3 ps. Those inputs were therefore given 2.0 ps
-less hold delay than the rule now asks, which errs on the unsafe side, and
-the readout pipeline was not laid out again (Not run, below). A path's hold
-slack falls by exactly the amount by which its input delay falls, and the
-readout pipeline's layout met hold with 6.5 ps to spare at BC and 69.0 ps
-at WC over all its paths, so its paths from those inputs keep at least
-4.5 ps at BC and 67.0 ps at WC. This is worked out from the layout's
-figures and was not timed. The same change lowers the control unit's value
-for ``s_readout_*`` from 226.3 ps to 224.3 ps, which its layout with
-190.7 ps still covers. The tower mapper's figure comes
+With the side rows and side slices the readout pipeline was laid out first,
+with the derandomizer's 222.3 ps, and its tree now starts at 299.9 ps at BC.
+The derandomizer was laid out next with that figure, and its tree starts at
+225.7 ps. This raises the minimum input delay of the readout pipeline's
+inputs from the derandomizer (``s_acc_resp_*``) from 224.3 ps, with which it
+was laid out, to 227.7 ps, and the control unit's value for
+``s_readout_*`` to the same 227.7 ps, which its layout with 190.7 ps
+covers. Both units were therefore given more hold delay than the rule asks,
+which errs on the safe side. The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
@@ -244,7 +241,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_readout_*``
      - ``bcp_derand``
-     - 224.3 ps (190.7 ps in its layout)
+     - 227.7 ps (190.7 ps in its layout)
    * - ``bcp_readout_pipe``
      - ``rst_n``
      - chip pin
@@ -272,7 +269,11 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_acc_resp_*``
      - ``bcp_derand``
-     - 224.3 ps (226.3 ps in its layout)
+     - 227.7 ps (224.3 ps in its layout)
+   * - 
+     - ``s_side_*``
+     - ``bcp_side_merge``, with the receiver's arrival until it has a layout
+     - 44.8 ps
    * - ``bcp_derand``
      - ``rst_n``, ``m_axis_tready``
      - chip pins
@@ -282,9 +283,10 @@ The inputs of the three units with the most hold repair take these values.
      - ``bcp_control``
      - 186.0 ps
    * - 
-     - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_cfg_*``
+     - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_xcopy_*``,
+       ``s_cfg_*``
      - ``bcp_readout_pipe``
-     - 292.7 ps
+     - 301.9 ps
 
 The rule assumes that every unit output comes from a register. An output
 that passes an input through logic alone could change as early as the unit
@@ -499,10 +501,11 @@ Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the strip readout and strip playback, and the rows
-of the readout pipeline and the derandomizer on that RTL with the
-oldest-crossing-first copy order, which changed the readout pipeline alone,
-all with the minimum input delays by driving unit, one target at a time. The
+measured on the RTL with the strip readout and strip playback, with the
+minimum input delays by driving unit. The rows of the readout pipeline and
+the derandomizer were measured on the RTL with the side rows and side
+slices, with ``IMPL_CORES=2`` and the delays by driving unit, one target at
+a time and the readout pipeline first. The
 row of the pile-up unit was measured on the RTL with pile-up subtraction and
 the raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
@@ -627,27 +630,27 @@ pass.
      - 0
      - 0
    * - ``bcp_readout_pipe``
-     - 65,431
-     - 204,913
-     - +4
-     - +94
-     - +69
-     - +868
-     - +6.5
+     - 79,030
+     - 215,053
+     - +5
+     - +84
+     - +30
+     - +828
+     - +12
      - 0
-     - 192,407
+     - 217,124
      - 0
      - 0
    * - ``bcp_derand``
-     - 61,212
-     - 62,108
-     - +35
-     - +43
-     - +54
-     - +528
+     - 65,612
+     - 68,892
+     - +91
+     - +108
      - +24
+     - +585
+     - +23
      - 0
-     - 145,853
+     - 143,751
      - 0
      - 0
    * - ``bcp_decision``
@@ -924,14 +927,34 @@ spare. Hold at BC is met by 4 ps only, from a lane's active flag
 (``active_reg``) to its register file, below the 10 ps margin that hold
 repair aims at on the wires of the global route.
 
+The readout pipeline with the side rows (79,030 cells, 74 macros of
+256x256) is laid out whole by
+``make build/impl/unit/bcp_readout_pipe/result.txt`` with ``IMPL_CORES=2``.
+The side pipeline memory of 256x576 bits takes three macros
+(``u_side_ram``), so the macros stand in nine columns of eight and two in
+the column at the east core edge, on a core of about 738 um at 40%
+utilization. The layout passes at the first run, in 15 min 20 s on a machine
+shared with other jobs. Setup is met with 84.3 ps to spare at WC, on the path
+from ``s_jet_valid`` to ``jet_stage_reg``, against 93.7 ps before the side
+rows, and hold at BC by 12.0 ps, from a link row register
+(``stage_link_reg``) to a tower memory, against 6.5 ps. Hold at WC fell from
++69.0 ps to +30.2 ps. The tree reaches 476.6 to 573.0 ps at WC and 299.9 to
+358.0 ps at BC, against 458.7 to 529.7 ps and 290.7 to 334.7 ps. The routed
+netlist carries 79,093 buffers from hold repair and 78,954 cells of the hold
+buffer types, against 71,780 and 75,213. Both equivalence checks end at exit
+code 0, with the 74 macros compared at their pins. The side frame inputs take
+the receiver's arrival (44.8 ps), because the side merge has no layout yet.
+The BC arrival of 299.9 ps went into the constraint file before the
+derandomizer was laid out.
+
 The readout pipeline with its ten strip pipeline memories and the
-oldest-crossing-first copy order (65,431 cells, 71 macros of 256x256) is
-laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``. Each
+oldest-crossing-first copy order (65,431 cells, 71 macros of 256x256) was
+laid out by the same target with ``IMPL_CORES=4``. Each
 strip memory of 256x640 bits takes three macros, like each tower link memory,
-and the jet row memory of 256x384 bits takes two. The macros stand in nine
+and the jet row memory of 256x384 bits takes two. The macros stood in nine
 columns of eight on a core of about 720 um at 40% utilization
 (``MACRO_COLUMN_PAIRS = 4``), because a core of that height holds eight rows
-of 84 um. The column at the east core edge stays empty, since the placement
+of 84 um. The column at the east core edge stayed empty, since the placement
 fills ten columns in name order.
 
 The first run, with setup repair aiming at 80 ps, failed setup at WC by
@@ -991,13 +1014,66 @@ clock one latency for both corners, the soonest arrival (298 ps, which only
 the BC tree reaches), so at WC the inputs still missed hold by up to 219 ps
 against a tree of 491 to 534 ps.
 
+The derandomizer with the side slices (65,612 cells, 53 macros) is laid out
+whole by ``make build/impl/unit/bcp_derand/result.txt`` with
+``IMPL_CORES=2``, after the readout pipeline, with its inputs from there at
+301.9 ps. The nine side-word memories of 256x64 bits (``g_side``) join the
+28 memories of 64x256, ten result memories and six jet-word memories. Six
+columns would need nine rows of up to 46.8 um on a core of about 409 um, so
+the macros stand in eight columns of seven (``MACRO_COLUMN_PAIRS = 3``) at
+42% utilization. The layout passes at the first run, in 18 min 30 s on a
+machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - with side slices
+     - before
+   * - cells, synthesized alone
+     - 65,612
+     - 61,212
+   * - setup slack, WC and BC
+     - +108.4 ps, +584.6 ps
+     - +43.0 ps, +528.0 ps
+   * - hold slack, WC and BC
+     - +24.2 ps, +22.9 ps
+     - +54.4 ps, +23.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 24,908, 24,602
+     - 30,986, 25,408
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 143,751, 0
+     - 145,853, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 386.2 to 450.7 ps, 225.7 to 254.4 ps
+     - 410.1 to 467.9 ps, 222.3 to 282.2 ps
+
+Setup is met with 108.4 ps to spare at WC, on the path from the input
+``s_acc_nresult`` through Ns = Nr + Nj + Nx and the truncation compare to
+``truncated_count_reg``. The busy rule's paths through the same sum and the
+multiply by BUSY_EVENTS + 1 are not among the worst, so they were left as
+they are. Hold at BC is met by 22.9 ps, within the item queue of the
+formatter (``u_format.u_item_fifo.hold_reg``). Detailed routing cleared the
+17,747 violations of its first pass. The BC arrival of 225.7 ps went into
+the constraint file after this layout, which raises the minimum input delay
+of the readout pipeline's ``s_acc_resp_*`` from the 224.3 ps of its layout
+to 227.7 ps, so that layout gives those inputs more hold delay than the rule
+asks.
+
 The derandomizer with the strip slices in its tower store (61,212 cells, 44
-macros, against 46,445 cells before) is laid out whole by
-``make build/impl/unit/bcp_derand/result.txt``. The strip slices share the
+macros, against 46,445 cells before) was laid out whole by the same target
+with ``IMPL_CORES=4``. The strip slices share the
 tower store's tiles, so its 28 memories of 64x256, ten result memories of
-256x64 and six jet-word memories of 256x64 are the same as before. They stand
+256x64 and six jet-word memories of 256x64 are the same as before. They stood
 in six columns of eight on a core of about 388 um at 42% utilization. The
-64x256 memories of a column are 0.7 um apart, and the layout still routes
+64x256 memories of a column were 0.7 um apart, and the layout still routed
 clean.
 
 It was laid out again, on the same RTL and settings, once the readout
@@ -1374,15 +1450,15 @@ Not run
   tower mapper's token register to the ring sum registers of the pile-up
   unit (Full-design synthesis, above).
 - A new layout of the control unit with the derandomizer's latest clock
-  arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
+  arrival (225.7 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks
   (Constraints, above).
 - A new layout of the readout pipeline with the derandomizer's latest clock
-  arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
-  inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay
-  than the rule asks, so its hold at those inputs is not shown by a layout.
-  By the layout's own figures it is at least +4.5 ps at BC, worked out and
-  not timed (Constraints, above).
+  arrival (225.7 ps at BC). It was laid out with the earlier 222.3 ps, which
+  gives its inputs from the derandomizer more hold delay than the rule asks.
+- Layouts of the readout pipeline with the side merge's own clock arrival.
+  Its side frame inputs take the receiver's 44.8 ps until the side merge
+  has a layout.
 - A check that every unit output comes from a register, which the minimum
   input delays assume (Constraints, above).
 - A minimum input delay for chip pins from a timed pad ring. They keep
