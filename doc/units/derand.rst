@@ -433,7 +433,8 @@ header carries the tower, strip, result, jet and side slice counts and the
 truncated and lost flags of its accept (unbounded, for stores read as zero,
 with tower, strip, result, jet and side copies in any cycle, a strip copy
 never beside a tower copy). The port holds while stalled (unbounded), and a
-trailer of an event of one slice of each kind but side slices at most leaves
-within 48 ready cycles (bounded at 50 cycles). The progress task leaves side
-slices out, because their nine words would need a limit above its bound. The formal description lists the assumptions
-and what each task leaves out.
+trailer of an event of at most one slice of each kind leaves within 57 ready
+cycles (bounded at 68 cycles), a limit taken from the length of the longest
+such event. The formal description (Formal proofs, section Derandomizer)
+lists the assumptions, how the limit is derived and what each task leaves
+out.

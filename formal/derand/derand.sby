@@ -4,10 +4,10 @@ progress
 cover
 
 [options]
-# hold is unbounded; progress is a bounded check of 50 cycles
+# hold is unbounded; progress is a bounded check of 68 cycles
 hold: mode prove
 progress: mode bmc
-progress: depth 50
+progress: depth 68
 cover: mode cover
 cover: depth 34
 

@@ -37,11 +37,10 @@ module derand_formal (
   localparam MAX_SLICES = 5;
 `endif
 
-  // an event of one slice of each kind is 28 words and takes 38 sequencer
-  // cycles and a pipeline of about six, so the limit leaves a margin of four.
-  // Short events carry no side slice, because nine more words would need a
-  // limit above the 50-cycle bound of the progress task.
-  localparam WAIT_LIMIT = 48;
+  // An event of one slice of each kind is 37 words, which the sequencer
+  // issues in 47 cycles, and the words need about six more cycles to reach
+  // the port, so the limit leaves a margin of four.
+  localparam WAIT_LIMIT = 57;
 
   // One accept, chosen freely, carries 1 in bit 0 of its event number, and
   // every other event number is 0. When that accept is kept, the harness
@@ -59,6 +58,7 @@ module derand_formal (
   reg         entry_truncated      [0:DEPTH-1];
   reg         entry_jets           [0:DEPTH-1];
   reg         entry_strips         [0:DEPTH-1];
+  reg         entry_sides          [0:DEPTH-1];
 
   // header fields of the marked event, with truncation as responded
   reg         lost_pending_reg;
@@ -260,9 +260,6 @@ module derand_formal (
     assume (acc_njet <= MAX_SLICES);
     assume (acc_nstrip <= MAX_SLICES);
     assume (acc_nside <= MAX_SLICES);
-`ifdef SHORT_EVENTS
-    assume (acc_nside == 3'd0);
-`endif
 
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
@@ -385,6 +382,7 @@ module derand_formal (
         entry_truncated[slot_q] <= !resp_keep;
         entry_jets[slot_q]      <= resp_keep && (njet_q != 0);
         entry_strips[slot_q]    <= resp_keep && (nstrip_q != 0);
+        entry_sides[slot_q]     <= resp_keep && (nside_q != 0);
       end
       if (queued_q && resp_keep) begin
         tower_due[slot_q]    <= ntower_q;
@@ -702,15 +700,22 @@ module derand_formal (
   end
 
   // COVER_STRIPS runs one accept of one tower, one strip and one result
-  // slice in cycle 3 with tready high, in a task of its own, because the
-  // strip event is three steps deeper than the others and each step there
-  // costs minutes.
+  // slice in cycle 3 with tready high, and COVER_SIDES the same with a side
+  // slice in place of the strip slice. Each has a task of its own, because
+  // these events are several steps deeper than the others and each step
+  // there costs minutes.
   always @(*) begin
     assume (tcopy_go && rcopy_go && jcopy_go && scopy_go && xcopy_go);
     assume (!started || rst_n);
 `ifdef COVER_STRIPS
     assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd1 &&
             acc_nside == 3'd0);
+    assume (acc_valid == (started && cycle_reg == 6'd3));
+    assume (pick == (cycle_reg == 6'd3));
+    assume (tready);
+`elsif COVER_SIDES
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd0 &&
+            acc_nside == 3'd1);
     assume (acc_valid == (started && cycle_reg == 6'd3));
     assume (pick == (cycle_reg == 6'd3));
     assume (tready);
@@ -731,6 +736,8 @@ module derand_formal (
     if (started && rst_n) begin
 `ifdef COVER_STRIPS
       cover (trailer && marked_head && entry_strips[head_reg]);
+`elsif COVER_SIDES
+      cover (trailer && marked_head && entry_sides[head_reg]);
 `else
       cover (trailer && trailers_seen == 3'd3 && truncated_left && stall_seen && (marked_left || marked_head));
       cover (trailer && whole_left && entry_truncated[head_reg]);

@@ -2,6 +2,7 @@
 prove
 cover
 cover_strips
+cover_sides
 
 [options]
 # k-induction of depth 3 closes the proof, so it is unbounded
@@ -13,16 +14,21 @@ cover: vcd off
 cover_strips: mode cover
 cover_strips: depth 50
 cover_strips: vcd off
+cover_sides: mode cover
+cover_sides: depth 50
+cover_sides: vcd off
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc bitwuzla
 cover_strips: smtbmc bitwuzla
+cover_sides: smtbmc bitwuzla
 
 [script]
 prove: read_slang --top derand_formal -DCHECK_ORDER -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_tower_store.v bcp_derand_format.v bcp_derand.v derand_formal.sv
 cover: read_slang --top derand_formal -DCHECK_COVER -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_tower_store.v bcp_derand_format.v bcp_derand.v derand_formal.sv
 cover_strips: read_slang --top derand_formal -DCHECK_COVER -DCOVER_STRIPS -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_tower_store.v bcp_derand_format.v bcp_derand.v derand_formal.sv
+cover_sides: read_slang --top derand_formal -DCHECK_COVER -DCOVER_SIDES -I . bcp_ram_1p_model.v bcp_ram_1p.v bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_readout_pipe_fifo.v bcp_derand_tower_store.v bcp_derand_format.v bcp_derand.v derand_formal.sv
 hierarchy -top derand_formal
 proc
 # store reads return zero: slices without enabled towers, zero status, result, jet and side words
