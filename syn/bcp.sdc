@@ -30,8 +30,8 @@ set insertion {
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6
-  bcp_readout_pipe  290.7
-  bcp_derand        222.3
+  bcp_readout_pipe  299.9
+  bcp_derand        225.7
   bcp_side_merge     77.0
 }
 
@@ -158,22 +158,26 @@ set drivers {
     bcp_strip_map    {s_strip_row_valid s_strip_row_zeroed s_strip_row_enable s_strip_row_map_version}
     bcp_out_format   {s_result_data s_result_valid s_result_sof s_result_seq s_jet_data s_jet_valid s_jet_sof}
     bcp_derand       {s_acc_resp_valid s_acc_resp_slot s_acc_resp_keep}
+    bcp_side_merge   {s_side_data s_side_valid s_side_sof s_side_seq}
   }
   bcp_derand {
     pins             {rst_n m_axis_tready}
-    bcp_readout_pipe {s_acc_valid s_acc_event s_acc_bunch s_acc_ntower s_acc_nstrip s_acc_nresult s_acc_njet
+    bcp_readout_pipe {s_acc_valid s_acc_event s_acc_bunch s_acc_ntower s_acc_nstrip s_acc_nresult s_acc_njet s_acc_nside
                       s_tcopy_valid s_tcopy_slot s_tcopy_index s_tcopy_empty s_tcopy_data
                       s_rcopy_valid s_rcopy_slot s_rcopy_index s_rcopy_empty s_rcopy_data
                       s_jcopy_valid s_jcopy_slot s_jcopy_index s_jcopy_empty s_jcopy_data
                       s_scopy_valid s_scopy_slot s_scopy_index s_scopy_empty s_scopy_data
+                      s_xcopy_valid s_xcopy_slot s_xcopy_index s_xcopy_empty s_xcopy_data
                       s_cfg_ntower_active s_cfg_nresult_active s_cfg_ntower_shadow s_cfg_nresult_shadow
-                      s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow}
+                      s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow
+                      s_cfg_nside_active s_cfg_nside_shadow}
     bcp_control      {commit_armed s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
   bcp_side_merge {
     pins             {rst_n}
     bcp_side_align   {s_valid s_index s_data s_used s_list_objects s_list_mults s_list_overflow
-                      s_list_tree_error s_list_enable s_bunch s_seq s_token s_delay_change}
+                      s_list_tree_error s_list_enable s_bunch s_seq s_token}
+    bcp_control      {s_delay_change}
   }
 }
 

@@ -76,7 +76,9 @@ The accept is decided in the cycle of ``s_acc_valid`` (P0 + 8) from the
 registered free counts, which include every event whose trailer left in
 P0 + 7 or earlier. It carries the active counts Nt, Nf, Nr, Nj and Nx, and
 the queue entry of a kept event holds all five, so the formatter knows how many
-strip slices follow the tower slices.
+strip slices follow the tower slices. The entry is 67 bits, so Nx is kept in
+a queue memory of its own (64 by 3 bits) beside the main one (64 by 64 bits),
+because a single memory built from registers may not pass 4,096 bits.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +433,8 @@ header carries the tower, strip, result, jet and side slice counts and the
 truncated and lost flags of its accept (unbounded, for stores read as zero,
 with tower, strip, result, jet and side copies in any cycle, a strip copy
 never beside a tower copy). The port holds while stalled (unbounded), and a
-trailer of an event of one slice of each kind but side slices at most leaves
-within 48 ready cycles (bounded at 50 cycles). The progress task leaves side
-slices out, because their nine words would need a limit above its bound. The formal description lists the assumptions
-and what each task leaves out.
+trailer of an event of at most one slice of each kind leaves within 57 ready
+cycles (bounded at 68 cycles), a limit taken from the length of the longest
+such event. The formal description (Formal proofs, section Derandomizer)
+lists the assumptions, how the limit is derived and what each task leaves
+out.

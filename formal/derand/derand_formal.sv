@@ -37,11 +37,10 @@ module derand_formal (
   localparam MAX_SLICES = 5;
 `endif
 
-  // an event of one slice of each kind is 28 words and takes 38 sequencer
-  // cycles and a pipeline of about six, so the limit leaves a margin of four.
-  // Short events carry no side slice, because nine more words would need a
-  // limit above the 50-cycle bound of the progress task.
-  localparam WAIT_LIMIT = 48;
+  // An event of one slice of each kind is 37 words, which the sequencer
+  // issues in 47 cycles, and the words need about six more cycles to reach
+  // the port, so the limit leaves a margin of four.
+  localparam WAIT_LIMIT = 57;
 
   // One accept, chosen freely, carries 1 in bit 0 of its event number, and
   // every other event number is 0. When that accept is kept, the harness
@@ -59,6 +58,7 @@ module derand_formal (
   reg         entry_truncated      [0:DEPTH-1];
   reg         entry_jets           [0:DEPTH-1];
   reg         entry_strips         [0:DEPTH-1];
+  reg         entry_sides          [0:DEPTH-1];
 
   // header fields of the marked event, with truncation as responded
   reg         lost_pending_reg;
@@ -260,9 +260,6 @@ module derand_formal (
     assume (acc_njet <= MAX_SLICES);
     assume (acc_nstrip <= MAX_SLICES);
     assume (acc_nside <= MAX_SLICES);
-`ifdef SHORT_EVENTS
-    assume (acc_nside == 3'd0);
-`endif
 
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
@@ -385,6 +382,7 @@ module derand_formal (
         entry_truncated[slot_q] <= !resp_keep;
         entry_jets[slot_q]      <= resp_keep && (njet_q != 0);
         entry_strips[slot_q]    <= resp_keep && (nstrip_q != 0);
+        entry_sides[slot_q]     <= resp_keep && (nside_q != 0);
       end
       if (queued_q && resp_keep) begin
         tower_due[slot_q]    <= ntower_q;
@@ -483,24 +481,27 @@ module derand_formal (
   localparam ITEM_W = 135;
   localparam OUT_W = 73;
   localparam DESC_W = 61;
+  localparam DESC_LOW_W = 44;
+  localparam DESC_MAIN_W = DESC_W - 3;
   localparam EVENT_BIT = 8;
 
-  reg                  pipe_valid    [0:PIPE-1];
-  reg     [      64:0] pipe_word     [0:PIPE-1];
-  reg     [ITEM_W-1:0] item_entry;
-  reg     [ OUT_W-1:0] out_entry;
-  reg                  pipe_ok;
-  reg                  item_ok;
-  reg                  scan_open;
-  reg     [       4:0] scan_index;
-  reg                  in_progress;
-  reg                  header_issued;
-  reg     [       4:0] queued_after;
-  reg                  queue_ok;
-  reg     [       1:0] queue_slot;
-  reg     [DESC_W-1:0] queue_entry;
-  reg                  queue_marked;
-  integer              position;
+  reg                       pipe_valid    [0:PIPE-1];
+  reg     [           64:0] pipe_word     [0:PIPE-1];
+  reg     [     ITEM_W-1:0] item_entry;
+  reg     [      OUT_W-1:0] out_entry;
+  reg                       pipe_ok;
+  reg                       item_ok;
+  reg                       scan_open;
+  reg     [            4:0] scan_index;
+  reg                       in_progress;
+  reg                       header_issued;
+  reg     [            4:0] queued_after;
+  reg                       queue_ok;
+  reg     [            1:0] queue_slot;
+  reg     [     DESC_W-1:0] queue_entry;
+  reg     [DESC_MAIN_W-1:0] queue_main;
+  reg                       queue_marked;
+  integer                   position;
 
   function automatic marked_at(input [4:0] index);
     marked_at = marked_queued_reg && ({2'd0, ahead_reg} == index);
@@ -606,8 +607,13 @@ module derand_formal (
     queued_after = {2'd0, count_reg} - scan_index - {4'd0, in_progress};
     queue_ok = 1'b1;
     for (position = 0; position < DEPTH; position = position + 1) begin
-      queue_slot   = u_derand.start_slot_reg + {1'b0, in_progress} + position[1:0];
-      queue_entry  = u_derand.u_desc_ram.g_flops.u_model.mem[queue_slot];
+      queue_slot = u_derand.start_slot_reg + {1'b0, in_progress} + position[1:0];
+      queue_main = u_derand.u_desc_ram.g_flops.u_model.mem[queue_slot];
+      queue_entry = {
+        queue_main[DESC_MAIN_W-1:DESC_LOW_W],
+        u_derand.u_desc_side_ram.g_flops.u_model.mem[queue_slot],
+        queue_main[DESC_LOW_W-1:0]
+      };
       queue_marked = marked_at(scan_index + {4'd0, in_progress} + position[4:0]);
       if (position < u_derand.unstarted_reg &&
           (queue_entry[EVENT_BIT] != queue_marked || (queue_marked && desc_fields(
@@ -649,9 +655,9 @@ module derand_formal (
       assert (scan_index + {4'd0, in_progress} + {2'd0, u_derand.unstarted_reg} == {2'd0, count_reg});
       assert (u_derand.alloc_slot_reg == u_derand.start_slot_reg + {1'b0, in_progress} + queued_after[1:0]);
       if (u_derand.u_format.state_reg == ST_DESC) begin
-        assert (u_derand.u_desc_ram.g_flops.u_model.rd_data[EVENT_BIT] == marked_at(scan_index));
+        assert (u_derand.desc_rdata[EVENT_BIT] == marked_at(scan_index));
         if (marked_at(scan_index)) begin
-          assert (desc_fields(u_derand.u_desc_ram.g_flops.u_model.rd_data) == marked_fields);
+          assert (desc_fields(u_derand.desc_rdata) == marked_fields);
         end
       end else if (in_progress) begin
         assert (u_derand.u_format.desc_reg[EVENT_BIT] == marked_at(scan_index));
@@ -694,15 +700,22 @@ module derand_formal (
   end
 
   // COVER_STRIPS runs one accept of one tower, one strip and one result
-  // slice in cycle 3 with tready high, in a task of its own, because the
-  // strip event is three steps deeper than the others and each step there
-  // costs minutes.
+  // slice in cycle 3 with tready high, and COVER_SIDES the same with a side
+  // slice in place of the strip slice. Each has a task of its own, because
+  // these events are several steps deeper than the others and each step
+  // there costs minutes.
   always @(*) begin
     assume (tcopy_go && rcopy_go && jcopy_go && scopy_go && xcopy_go);
     assume (!started || rst_n);
 `ifdef COVER_STRIPS
     assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd1 &&
             acc_nside == 3'd0);
+    assume (acc_valid == (started && cycle_reg == 6'd3));
+    assume (pick == (cycle_reg == 6'd3));
+    assume (tready);
+`elsif COVER_SIDES
+    assume (acc_ntower == 3'd1 && acc_nresult == 3'd1 && acc_njet == 3'd0 && acc_nstrip == 3'd0 &&
+            acc_nside == 3'd1);
     assume (acc_valid == (started && cycle_reg == 6'd3));
     assume (pick == (cycle_reg == 6'd3));
     assume (tready);
@@ -723,6 +736,8 @@ module derand_formal (
     if (started && rst_n) begin
 `ifdef COVER_STRIPS
       cover (trailer && marked_head && entry_strips[head_reg]);
+`elsif COVER_SIDES
+      cover (trailer && marked_head && entry_sides[head_reg]);
 `else
       cover (trailer && trailers_seen == 3'd3 && truncated_left && stall_seen && (marked_left || marked_head));
       cover (trailer && whole_left && entry_truncated[head_reg]);
