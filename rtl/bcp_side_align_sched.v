@@ -102,6 +102,7 @@ module bcp_side_align_sched #(
   wire pop = head_due;
   wire jump = jump_pending_reg && !rec_valid[rd_ptr_reg];
   wire write_at_head = ring_write && (wr_ptr_reg == rd_ptr_reg);
+  wire head_dropped = drop_apply_reg && drop_vec_reg[rd_ptr_reg];
   wire flush_due = (flush_count_reg != {FLUSH_W{1'b0}}) && (flush_time[0] == now_reg);
   wire [TIME_W-1:0] flush_at = now_reg + FLUSH_OFFSET +
       {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, flush_delay};
@@ -152,7 +153,7 @@ module bcp_side_align_sched #(
     if (!rst_n) begin
       head_valid_reg <= 1'b0;
     end else begin
-      head_valid_reg <= (rec_valid[rd_ptr_reg] || write_at_head) && !pop && !jump && !drop_apply_reg;
+      head_valid_reg <= (rec_valid[rd_ptr_reg] || write_at_head) && !pop && !jump && !head_dropped;
     end
   end
 

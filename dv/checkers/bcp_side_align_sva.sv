@@ -20,7 +20,10 @@ module bcp_side_align_sva #(
     input logic [RECORDS-1:0] valid_vec,
     input logic               flush,
     input logic               bypass_go,
-    input logic               head_due
+    input logic               head_due,
+    input logic               head_record_valid,
+    input logic [       10:0] head_record_time,
+    input logic [       10:0] now
 );
 
   // cycles since the last side release, and the releases of the last twelve cycles
@@ -66,6 +69,10 @@ module bcp_side_align_sva #(
   a_out_first :
   assert property (release_go |-> ##2 m_valid && m_index == 4'd0);
 
+  // no record left behind at the read pointer
+  a_no_missed_release :
+  assert property (!(head_record_valid && head_record_time + 11'd1 == now));
+
   // never more than 64 crossings in the local list buffer
   a_no_overwrite :
   assert property (ring_write |-> !slot_taken);
@@ -105,5 +112,8 @@ bind bcp_side_align bcp_side_align_sva #(
     .valid_vec         (u_sched.rec_valid),
     .flush             (flush),
     .bypass_go         (u_sched.bypass_go),
-    .head_due          (u_sched.head_due)
+    .head_due          (u_sched.head_due),
+    .head_record_valid (u_sched.rec_valid[u_sched.rd_ptr_reg]),
+    .head_record_time  (u_sched.rec_time[u_sched.rd_ptr_reg]),
+    .now               (u_sched.now_reg)
 );
