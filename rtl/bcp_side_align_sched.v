@@ -193,20 +193,25 @@ module bcp_side_align_sched #(
 
   // The compare of an arriving list with the limit is made a cycle ahead, on the next list
   // delay and limit, because at SIDE_DELAY 0 the release and the lane tag match follow it in the
-  // arrival cycle.
+  // arrival cycle. The distance to the limit stops at zero, so it stays within 0 to 537 and the
+  // compare never wraps. Only the token's own list arrives once the limit has passed.
   always @(*) begin
     if (token_load) begin
       limit_rel_next = LIMIT_OFFSET - 1'b1 + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
-    end else begin
+    end else if (limit_rel_reg != {TIME_W{1'b0}}) begin
       limit_rel_next = limit_rel_reg - 1'b1;
+    end else begin
+      limit_rel_next = {TIME_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       list_delay_zero_reg <= 1'b1;
+      limit_rel_reg       <= {TIME_W{1'b0}};
     end else begin
       list_delay_zero_reg <= (s_list_delay_next == {`BCP_SIDE_DELAY_W{1'b0}});
+      limit_rel_reg       <= limit_rel_next;
     end
   end
 
@@ -214,7 +219,6 @@ module bcp_side_align_sched #(
     if (token_load) begin
       limit_reg <= now_reg + LIMIT_OFFSET + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
     end
-    limit_rel_reg <= limit_rel_next;
     list_beyond_reg <= $signed(
         {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay_next} - limit_rel_next
     ) > 0;

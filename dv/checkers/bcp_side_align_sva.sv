@@ -23,7 +23,8 @@ module bcp_side_align_sva #(
     input logic               head_due,
     input logic               head_record_valid,
     input logic [       10:0] head_record_time,
-    input logic [       10:0] now
+    input logic [       10:0] now,
+    input logic [       10:0] limit_distance
 );
 
   // cycles since the last side release, and the releases of the last twelve cycles
@@ -73,6 +74,10 @@ module bcp_side_align_sva #(
   a_no_missed_release :
   assert property (!(head_record_valid && head_record_time + 11'd1 == now));
 
+  // distance to the drop limit, at most 26 + 511
+  a_limit_range :
+  assert property (limit_distance <= 11'd537);
+
   // never more than 64 crossings in the local list buffer
   a_no_overwrite :
   assert property (ring_write |-> !slot_taken);
@@ -115,5 +120,6 @@ bind bcp_side_align bcp_side_align_sva #(
     .head_due          (u_sched.head_due),
     .head_record_valid (u_sched.rec_valid[u_sched.rd_ptr_reg]),
     .head_record_time  (u_sched.rec_time[u_sched.rd_ptr_reg]),
-    .now               (u_sched.now_reg)
+    .now               (u_sched.now_reg),
+    .limit_distance    (u_sched.limit_rel_reg)
 );
