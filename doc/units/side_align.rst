@@ -169,7 +169,10 @@ written.
 *Drops.* At the token's word 0 the scheduler stores the limit S(T) - 10. In
 the next cycle every valid record compares its S with the limit, one
 subtractor per entry, and in the cycle after that the records beyond it are
-cleared. They form the tail of the ring. The write pointer already points
+cleared. They form the tail of the ring. The head register is emptied with
+them only when its own record is among them, because a kept release can be
+due in the next cycle, R(T) + 5, and a head missed there would wait until
+the write pointer came round the ring. The write pointer already points
 past them, so the scheduler notes it, and when the read pointer reaches the
 first cleared entry, after the kept releases, it jumps there in one cycle. A
 list of an older crossing that arrives while the limit is set is dropped
@@ -177,9 +180,12 @@ without being written. That compare is made one cycle ahead, on the
 SIDE_DELAY at the head of the table queue and the limit of the next cycle,
 because at SIDE_DELAY 0 the release and the lanes' tag match follow in the
 arrival cycle. Only the list's valid and token bits then remain before the
-release. The limit is cleared
-when the token's own list arrives. Every dropped release lies at R(T) + 30
-or later, so the two cycles taken by the compare are never seen.
+release. The limit is held as its distance from the current cycle, which is
+26 + SIDE_DELAY (at most 537) in R(T) + 3, counts down and stops at zero, so
+the compare never wraps. Once the limit has passed only the token's own list
+arrives, and that list is never dropped. The limit is cleared when the
+token's own list arrives. Every dropped release lies at R(T) + 30 or later,
+so the two cycles taken by the compare are never seen.
 
 *Flushes.* In the flush cycle F the scheduler queues Fs = F + 39 +
 SIDE_DELAY, with the active SIDE_DELAY, which is that of the last crossing
@@ -252,7 +258,12 @@ list fields, status and used bits, ``m_side_release``, ``m_side_resync``,
 ``m_error``, the active tables and the registers. The bound checker
 (``bcp_side_align_sva``) asserts release spacing, the word order of the
 reads and outputs, no overwrite of a waiting list and outputs only in a
-release window. No run queues more than three flushes, so the replacement
-of a pending flush is not exercised. The model empties the lanes in S(T) for a
+release window. It also asserts that no valid record is passed at the read
+pointer and that the distance to the drop limit stays within 0 to 537. Three
+runs put a kept side release in R(T) + 5 of a token, with an old SIDE_DELAY
+of 16 and a LATENCY change (inputs enabled and disabled) and with SIDE_DELAY
+raised from 66 to 416, and one passes the limit at SIDE_DELAY 0 before the
+token's own list arrives. No run queues more than three flushes, so the
+replacement of a pending flush is not exercised. The model empties the lanes in S(T) for a
 token that lowers SIDE_DELAY after a flush, and three runs have one or two
 flushes pending at such a token, one of them due before S(T).
