@@ -527,8 +527,8 @@ corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
 delays by driving unit. The row of the side merge was measured on the RTL
 with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
 aligner at 44.8 ps (Side merge, below). The row of the side aligner was
-measured on the RTL with the side links, with ``IMPL_CORES=2`` and the delays
-by driving unit.
+measured on the RTL that keeps the head record through a token's drop, with
+``IMPL_CORES=2`` and the delays by driving unit.
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -745,15 +745,15 @@ pass.
      - 0
      - 0
    * - ``bcp_side_align``
-     - 19,688
-     - 5,673
-     - +4
-     - +425
-     - +64
-     - +779
-     - +19
+     - 19,630
+     - 5,678
+     - +23
+     - +405
+     - +56
+     - +752
+     - +20
      - 0
-     - 30,113
+     - 29,392
      - 0
      - 0
 
@@ -1313,14 +1313,14 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 Side aligner
 ------------
 
-The side aligner (19,688 cells, 4,809 registers) is laid out whole by
+The side aligner (19,630 cells, 4,808 registers) is laid out whole by
 ``make build/impl/unit/bcp_side_align/result.txt`` and passes, with the
 figures in the table above. Its macros are the two ``fakeregfile_128x64`` of
 the side lanes and the ten ``fakeregfile_64x64`` of the local list buffer,
 placed in the aligner's columns at 25% utilization, on a core of
-22,886 um\ :sup:`2` (151 um). Synthesis meets the clock with 4 ps to spare by
-its estimate. The drop compare is made a cycle ahead and the release select
-and lane tag match come from registers. Before that change the estimate left
+22,886 um\ :sup:`2` (151 um). Synthesis meets the clock with 23 ps to spare
+by its estimate (4 ps before the fourth run). The drop compare is made a
+cycle ahead and the release select and lane tag match come from registers. Before that change the estimate left
 0 ps, and the path from ``s_list_valid`` through the drop compare, the
 release and the tag match of a lane to its ``occupancy_reg`` missed by 12 ps
 with ideal clocks.
@@ -1338,8 +1338,15 @@ hold repair hooks (Constraints, above) and passed, with setup at +314.0 ps
 (WC) and +659.4 ps (BC), hold at +55.6 ps and +17.0 ps, no router violation
 and both netlists equivalent. The side aligner then moved pending flushes to
 S(T) for a token that lowers SIDE_DELAY, which added 196 cells, and a third
-run with the same settings measured the figures below, in a step of 195 s
-(149 s of layout).
+run with the same settings gave setup at +425.3 ps (WC) and +779.1 ps (BC),
+hold at +63.9 ps and +18.7 ps, 5,148 hold buffers, 30,113 signal nets, no
+router violation and both netlists equivalent. Its clock arrival of 167.4 to
+193.5 ps at WC and 98.5 to 122.4 ps at BC is the one in the arrival table
+above.
+
+The fourth run, with the same settings, is on the RTL that keeps the head
+record through a token's drop and stops the distance to the drop limit at
+zero. It measured the figures below, with 109 s of layout.
 
 .. list-table::
    :header-rows: 1
@@ -1347,30 +1354,27 @@ run with the same settings measured the figures below, in a step of 195 s
    * - figure
      - value
    * - cells, synthesized alone
-     - 19,688
+     - 19,630
    * - setup slack, WC and BC
-     - +425.3 ps, +779.1 ps
+     - +404.7 ps, +752.0 ps
    * - hold slack, WC and BC
-     - +63.9 ps, +18.7 ps
+     - +55.9 ps, +20.0 ps
    * - buffers from hold repair, cells of the hold buffer types
-     - 5,148, 5,400
+     - 4,405, 4,757
    * - router DRC violations
      - 0
    * - signal nets, of them without a wire
-     - 30,113, 0
+     - 29,392, 0
    * - equivalence, synthesized and routed netlist
      - exit code 0, exit code 0
-   * - clock arrival, WC and BC
-     - 167.4 to 193.5 ps, 98.5 to 122.4 ps
+   * - clock arrival at the rising edge, WC and BC
+     - 158.9 to 187.7 ps, 92.0 to 113.0 ps
 
-After the tree 2,980 endpoints missed hold, by up to 189 ps at the write
-data of a lane's register file. Hold repair inserted 3,752 buffers there and
-1,533 after global routing, and 5,148 are left in the routed netlist. Global
-routing left seven tracks of overflow, and detailed routing cleared the
-1,339 violations of its first pass. The worst setup path at WC runs from the
-scheduler's time (``u_sched.now_reg``) through the release to a lane's
-``head_tag_reg``, with 425 ps to spare. Hold at BC is met by 18.7 ps, from a
-lane's read pointer (``rd_ptr_reg``) to the address of its register file.
+Hold repair inserted 3,466 buffers after the tree and 939 after global
+routing. The worst setup path at WC runs from the scheduler's time
+(``u_sched.now_reg``) through the release to a lane's ``head_tag_reg``, with
+405 ps to spare. Hold at BC is met by 20.0 ps, from a lane's ``active_reg``
+to its register file.
 
 Side merge
 ----------
