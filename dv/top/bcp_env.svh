@@ -6,6 +6,7 @@ typedef class bcp_tests_pb;
 typedef class bcp_tests_pb_strip;
 typedef class bcp_tests_jet;
 typedef class bcp_tests_pu;
+typedef class bcp_tests_side;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -23,6 +24,15 @@ class bcp_env;
   bcp_ro_monitor ro_monitor;
   bcp_ro_scoreboard ro_scoreboard;
   bcp_play_model play;
+
+  // side links
+  bcp_side_driver side_driver;
+  bcp_side_model side_model;
+  bcp_side_monitor side_monitor;
+  bcp_side_scoreboard side_scoreboard;
+  bcp_side_coverage side_coverage;
+  longint unsigned release_history_cycle[$];
+  int unsigned release_history_delay[$];
 
   longint unsigned cycle;
   longint unsigned max_cycles = 400000;
@@ -46,6 +56,7 @@ class bcp_env;
   longint unsigned reset_start_cycle;
   longint unsigned quiet_until;
   int unsigned unlisted_checked;
+  int unsigned side_status_reads, side_status_checked;
   longint unsigned target_p0;
   event cycle_done;
 
@@ -71,6 +82,16 @@ class bcp_env;
     ro_scoreboard = new(ro_model, ro_monitor);
     ro_scoreboard.coverage = coverage;
     play = new();
+    begin
+      int unsigned seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      side_driver = new(vif, seed);
+    end
+    side_model = new();
+    side_driver.model = side_model;
+    side_monitor = new(vif);
+    side_coverage = new();
+    side_scoreboard = new(side_model, side_monitor, side_coverage);
   endfunction
 
   // the check frame of the link format, built and sealed by the testbench's own code
@@ -107,11 +128,16 @@ class bcp_env;
     links.trace = rt_scoreboard.trace;
     strips.trace = rt_scoreboard.trace;
     rt_model.trace = rt_scoreboard.trace;
+    side_scoreboard.max_reports = rt_scoreboard.max_reports;
+    side_scoreboard.trace = rt_scoreboard.trace;
+    side_model.trace = rt_scoreboard.trace;
+    side_driver.trace = rt_scoreboard.trace;
     check_crc();
     vif.rst_n <= 1'b0;
     axil.idle();
     links.idle();
     strips.idle();
+    side_driver.idle();
     timing.idle();
     vif.m_readout_tready <= 1'b1;
     in_reset = 1;
@@ -151,6 +177,8 @@ class bcp_env;
       bit [11:0] valid, sof;
       bcp_word_t strip_data[10];
       bit [9:0] strip_valid, strip_sof;
+      bcp_word_t side_data[2];
+      bit [1:0] side_valid, side_sof;
       bit strobe, bcr, ecr, accept;
       bcp_nominal n;
       @(posedge vif.clk);
@@ -164,6 +192,12 @@ class bcp_env;
           // from 0 again at the first crossing the block can see
           links.flush();
           strips.flush();
+          side_driver.flush();
+          side_model.reset();
+          side_monitor.reset();
+          side_scoreboard.reset();
+          release_history_cycle.delete();
+          release_history_delay.delete();
           strip_irq_enable = 0;
           foreach (strip_group_written[g]) strip_group_written[g] = 0;
           quiet_until = cycle + reset_cycles;
@@ -194,6 +228,7 @@ class bcp_env;
       if (n != null && n.p0_cycle >= quiet_until) begin
         links.add_crossing(n);
         strips.add_crossing(n);
+        side_driver.add_crossing(n);
       end
       strobe = timing.drive(cycle, bcr, ecr, accept);
       if (strobe) begin
@@ -202,13 +237,18 @@ class bcp_env;
       end
       links.drive(cycle, data, valid, sof);
       strips.drive(cycle, strip_data, strip_valid, strip_sof);
+      side_driver.drive(cycle, side_data, side_valid, side_sof);
 
       if (!in_reset) begin
         play.begin_cycle(cycle);
         timing.step(cycle, strobe, bcr, ecr, accept);
         if (timing.resync_seen) rt_model.on_resync(cycle);
         while (timing.records.size() > 0) on_record(timing.records.pop_front());
-        while (timing.bcr_moves.size() > 0) rt_model.bcr_resync(timing.bcr_moves.pop_front());
+        while (timing.bcr_moves.size() > 0) begin
+          longint unsigned p0 = timing.bcr_moves.pop_front();
+          rt_model.bcr_resync(p0);
+          side_model.bcr_resync(p0);
+        end
       end
 
       @(negedge vif.clk);
@@ -216,6 +256,7 @@ class bcp_env;
       if (!in_reset) begin
         result_monitor.sample(cycle);
         jet_monitor.sample(cycle);
+        side_monitor.sample(cycle);
       end else if (cycle > reset_start_cycle) check_reset_outputs();
       axil.sample(cycle);
       if (!in_reset && axil.aw_txn != null && axil.aw_done && axil.w_done &&
@@ -235,6 +276,7 @@ class bcp_env;
       while (axil.done_q.size() > 0) on_transfer(axil.done_q.pop_front());
       rt_scoreboard.step(cycle);
       jet_scoreboard.step(cycle);
+      side_scoreboard.step(cycle);
       if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
       ->cycle_done;
     end
@@ -247,13 +289,19 @@ class bcp_env;
     bcp_word_t all_data[BCP_ALL_LINKS];
     bit [BCP_ALL_LINKS-1:0] all_valid = {strip_valid, valid};
     bit [BCP_ALL_LINKS-1:0] all_sof = {strip_sof, sof};
+    int unsigned latency_before;
     foreach (data[i]) all_data[i] = data[i];
     foreach (strip_data[j]) all_data[12+j] = strip_data[j];
     play.drive(cycle, all_data, all_valid, all_sof, resync);
     for (int link = 0; link < BCP_ALL_LINKS; link++) if (resync[link]) rt_model.link_resync(link, cycle);
+    latency_before = rt_model.active.latency;
     rt_model.step(cycle, all_data, all_valid, all_sof);
-    while (rt_model.release_started_q.size() > 0)
-    play.on_release_start(rt_model.release_started_q.pop_front(), cycle);
+    while (rt_model.release_started_q.size() > 0) begin
+      bcp_xing x = rt_model.release_started_q.pop_front();
+      play.on_release_start(x, cycle);
+      side_release_start(x);
+    end
+    if (rt_model.flush_due && rt_model.flush_cycle == cycle) side_flush();
     while (rt_model.skipped_q.size() > 0) begin
       int unsigned seq = rt_model.skipped_q.pop_front();
       play.on_skipped(seq);
@@ -263,12 +311,46 @@ class bcp_env;
       bcp_released r = rt_model.released_q.pop_front();
       play.on_released(r);
       ro_model.on_released(r, rt_model.active);
+      side_model.on_released(r, rt_model.active);
     end
+    side_step(latency_before);
     play.act(cycle);
     while (play.cover_q.size() > 0) coverage.sample_play(play.cover_q.pop_front());
   endfunction
 
+  // side links: the words at the design's side port, whoever drives them
+  function void side_step(int unsigned latency_before);
+    bcp_word_t data[2];
+    bit [1:0] valid = vif.side_port_valid;
+    bit [1:0] sof = vif.side_port_sof;
+    data[0] = vif.side_port_data[63:0];
+    data[1] = vif.side_port_data[127:64];
+    side_model.step(cycle, data, valid, sof, latency_before);
+  endfunction
+
+  // a commit that changes SIDE_DELAY completes with word 9 of its token crossing's side frame
+  function void side_release_start(bcp_xing x);
+    side_model.on_release_start(x, cycle, rt_model.map_version[7:0]);
+    if (side_model.waiting[$].token && side_model.delay_commit)
+      rt_model.commit_done_cycle = side_model.delay_commit_done;
+    release_history_cycle.push_back(cycle);
+    release_history_delay.push_back(side_model.waiting[$].tables.delay);
+    if (release_history_cycle.size() > 4) begin
+      void'(release_history_cycle.pop_front());
+      void'(release_history_delay.pop_front());
+    end
+  endfunction
+
+  // the side lanes are emptied after F on the SIDE_DELAY of the last crossing released before F
+  function void side_flush();
+    side_model.last_release_delay = side_model.active.delay;
+    foreach (release_history_cycle[i])
+    if (release_history_cycle[i] < cycle) side_model.last_release_delay = release_history_delay[i];
+    side_model.on_flush(cycle);
+  endfunction
+
   function void check_reset_outputs();
+    side_monitor.check_reset(cycle);
     if (vif.m_result_valid) bcp_error($sformatf("cycle %0d: result valid during reset", cycle));
     if (vif.m_jet_valid !== 1'b0)
       bcp_error($sformatf("cycle %0d: jet valid %b during reset", cycle, vif.m_jet_valid));
@@ -340,7 +422,7 @@ class bcp_env;
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
         (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
-        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020;
+        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020 || (a >= 18'h03000 && a <= 18'h03008);
   endfunction
 
   // 0 refused, 1 accepted, for a write that is not blocked by a pending commit
@@ -371,6 +453,7 @@ class bcp_env;
     if (a == 18'h0A008 || a == 18'h0A00C) return d >= 1 && d <= 5;
     if (a == 18'h0A014 || a == 18'h0A018) return d <= 5;
     if (a == 18'h0A100) return d >= 1 && d <= 15;
+    if (a >= 18'h03000 && a <= 18'h03008) return bcp_side_model::side_write_allowed(a, d);
     return 1;
   endfunction
 
@@ -430,6 +513,7 @@ class bcp_env;
     end else if (a >= 18'h0E100 && a < 18'h0E140) s.weight_cos[a[5:2]] = $signed(d[11:0]);
     else if (a >= 18'h0E140 && a < 18'h0E180) s.weight_sin[a[5:2]] = $signed(d[11:0]);
     else if (a == 18'h00020) rt_model.commit_target = d[11:0];
+    else if (a >= 18'h03000 && a <= 18'h03008) side_model.apply_shadow(a, d);
   endfunction
 
   function bit [31:0] shadow_value(bit [17:0] a, output bit known);
@@ -498,6 +582,11 @@ class bcp_env;
     end
     if (a == 18'h00000) return 32'h42435031;
     if (a == 18'h00004) return BCP_VERSION_VALUE;
+    if (a >= 18'h03000 && a <= 18'h03008) begin
+      bit [31:0] v;
+      void'(side_model.register_value(a, v, known));
+      return v;
+    end
     if (a == 18'h0003C) return scratch;
     if (a == 18'h00020) return rt_model.commit_target;
     known = 0;
@@ -508,8 +597,16 @@ class bcp_env;
   function void on_handshake(bcp_axil_txn t);
     bit [17:0] a = {t.addr[17:2], 2'b00};
     if (a == 18'h00008 && t.data[0]) timing.arm_resync(t.accept_cycle);
-    if (a == 18'h0001C)
+    if (a == 18'h0001C) begin
       for (int i = 0; i < BCP_ALL_LINKS; i++) if (t.data[i]) rt_model.link_resync(i, t.accept_cycle);
+      for (int k = 0; k < 2; k++)
+      if (t.data[BCP_FIRST_SIDE_LINK+k]) side_model.link_resync(k, t.accept_cycle);
+    end
+    // counters of the side inputs are cleared from the handshake on
+    for (int k = 0; k < 2; k++) begin
+      if (a == bcp_rx_addr(BCP_FIRST_SIDE_LINK + k, 4)) side_model.rx_clear(k);
+      if (a == 18'h03110 + 18'h20 * k) side_model.align_clear(k);
+    end
     // CANCEL acts by its handshake cycle; the target's record, made in its phase 6 before this
     // point of the cycle, ends the armed state
     if (a == 18'h00024 && t.data[1:0] == 2'b10) begin
@@ -587,6 +684,10 @@ class bcp_env;
       check_pipe_status(t);
       return;
     end
+    if (a[17:12] == 6'h03) begin
+      side_register(t);
+      return;
+    end
     if (!t.write) begin
       bit known;
       bit [31:0] v = shadow_value(a, known);
@@ -629,6 +730,52 @@ class bcp_env;
       if (ok) bcp_error($sformatf("write to read-only 0x%05h accepted", a));
       default: ;
     endcase
+  endfunction
+
+  // side region: unlisted addresses answer SLVERR, SIDE_STATUS is checked while it is settled
+  function void side_register(bcp_axil_txn t);
+    bit [17:0] a = {t.addr[17:2], 2'b00};
+    bit ok = t.resp == 2'b00;
+    bit known;
+    bit [31:0] v;
+    if (!bcp_side_model::side_listed(a)) begin
+      unlisted_checked++;
+      if (t.resp != 2'b10)
+        bcp_error($sformatf("%s of unlisted 0x%05h: resp %0d, expected SLVERR",
+                            t.write ? "write" : "read", a, t.resp));
+      return;
+    end
+    if (t.write) begin
+      if (is_shadowed(a)) begin
+        int pending = pending_at(t.accept_cycle);
+        bit allowed = write_allowed(a, t.data);
+        if (ok && (pending == 1 || !allowed))
+          bcp_error($sformatf("write 0x%05h = %08h: accepted, expected SLVERR (%s)", a, t.data,
+                              pending == 1 ? "commit pending" : "value refused"));
+        if (!ok && allowed && pending == 0)
+          bcp_error($sformatf("write 0x%05h = %08h: refused, expected OKAY", a, t.data));
+        if (ok) apply_shadow(a, t.data);
+      end else if ((a - 18'h03100) % 18'h20 == 18'h10 && a >= 18'h03100) begin
+        if (!ok) bcp_error($sformatf("ALIGN_CLEAR write 0x%05h refused", a));
+      end else if (ok) bcp_error($sformatf("write to read-only 0x%05h accepted", a));
+      return;
+    end
+    if (!ok) begin
+      bcp_error($sformatf("read 0x%05h: resp %0d, expected OKAY", a, t.resp));
+      return;
+    end
+    if (a == 18'h0300C) begin
+      side_status_reads++;
+      if (side_model.status_changed + 3 >= t.accept_cycle || side_model.status_update_due) return;
+      side_status_checked++;
+      if (t.data != side_model.status_value)
+        bcp_error($sformatf("read SIDE_STATUS: expected %08h, seen %08h", side_model.status_value,
+                            t.data));
+      return;
+    end
+    void'(side_model.register_value(a, v, known));
+    if (a <= 18'h03008 && check_reads && t.data != v)
+      bcp_error($sformatf("read 0x%05h: expected %08h OKAY, seen %08h", a, v, t.data));
   endfunction
 
   function void on_commit_ctrl(bcp_axil_txn t, bit ok);
@@ -714,6 +861,18 @@ class bcp_env;
     if (jet_scoreboard.checked < min_frames)
       bcp_error($sformatf(
                 "only %0d jet frames checked, test needs %0d", jet_scoreboard.checked, min_frames));
+    begin
+      int unsigned pending_side = side_model.waiting.size() + side_model.releasing.size() +
+          side_model.expected_q.size();
+      if (side_scoreboard.checked + pending_side < min_frames || (min_frames > 0 && side_scoreboard.checked == 0))
+        bcp_error($sformatf("only %0d side frames checked and %0d due, test needs %0d",
+                            side_scoreboard.checked, pending_side, min_frames));
+    end
+    side_coverage.sample_errors(side_model.error_counts);
+    side_coverage.report();
+    $display("summary: %0d side frames checked, %0d dropped, %0d used lists of input A, %0d of input B, %0d words from inputs",
+             side_scoreboard.checked, side_model.dropped_count, side_scoreboard.used_frames[0],
+             side_scoreboard.used_frames[1], side_scoreboard.words_from_inputs);
     ro_scoreboard.report();
     sample_restarts();
     coverage.pileup_report();
@@ -734,7 +893,11 @@ class bcp_env;
     bcp_tests_pb_strip tests_pb_strip;
     bcp_tests_ro_strip tests_ro_strip;
     bcp_tests_pu tests_pu;
-    if (name.substr(0, 2) == "pu_") begin
+    bcp_tests_side tests_side;
+    if (name.substr(0, 4) == "side_") begin
+      tests_side = new(this);
+      tests_side.run(name);
+    end else if (name.substr(0, 2) == "pu_") begin
       tests_pu = new(this);
       tests_pu.run(name);
     end else if (name.substr(0, 8) == "pb_strip_" || name == "spy_strip") begin

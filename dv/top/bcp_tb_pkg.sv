@@ -9,6 +9,10 @@ package bcp_tb_pkg;
   `include "bcp_result_monitor.svh"
   `include "bcp_rt_model.svh"
   `include "bcp_strip_driver.svh"
+  `include "bcp_side_model.svh"
+  `include "bcp_side_driver.svh"
+  `include "bcp_side_monitor.svh"
+  `include "bcp_side_scoreboard.svh"
   `include "bcp_model_check.svh"
   `include "bcp_jet_model.svh"
   `include "bcp_play_model.svh"
@@ -28,5 +32,6 @@ package bcp_tb_pkg;
   `include "bcp_tests_pb_strip.svh"
   `include "bcp_tests_jet.svh"
   `include "bcp_tests_pu.svh"
+  `include "bcp_tests_side.svh"
 
 endpackage

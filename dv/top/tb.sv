@@ -9,6 +9,10 @@ module tb;
 
   bcp_dut_if dut_if (.clk(clk));
 
+  assign dut_if.side_port_data  = dut_if.s_side_data;
+  assign dut_if.side_port_valid = dut_if.s_side_valid;
+  assign dut_if.side_port_sof   = dut_if.s_side_sof;
+
   bcp_top dut (
       .clk             (clk),
       .rst_n           (dut_if.rst_n),
@@ -18,6 +22,9 @@ module tb;
       .s_strip_data    (dut_if.s_strip_data),
       .s_strip_valid   (dut_if.s_strip_valid),
       .s_strip_sof     (dut_if.s_strip_sof),
+      .s_side_data     (dut_if.side_port_data),
+      .s_side_valid    (dut_if.side_port_valid),
+      .s_side_sof      (dut_if.side_port_sof),
       .s_timing_valid  (dut_if.s_timing_valid),
       .s_timing_bcr    (dut_if.s_timing_bcr),
       .s_timing_ecr    (dut_if.s_timing_ecr),
@@ -28,6 +35,9 @@ module tb;
       .m_jet_data      (dut_if.m_jet_data),
       .m_jet_valid     (dut_if.m_jet_valid),
       .m_jet_sof       (dut_if.m_jet_sof),
+      .m_side_data     (dut_if.m_side_data),
+      .m_side_valid    (dut_if.m_side_valid),
+      .m_side_sof      (dut_if.m_side_sof),
       .m_readout_tdata (dut_if.m_readout_tdata),
       .m_readout_tvalid(dut_if.m_readout_tvalid),
       .m_readout_tready(dut_if.m_readout_tready),
