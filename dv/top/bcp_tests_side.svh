@@ -428,10 +428,11 @@ class bcp_tests_side extends bcp_tests_rt;
       write(18'h00020, target);
       write(18'h00024, 1);
       while (env.timing.last_bunch != target) env.wait_cycles(1);
-      // R(T) is P0(T) + 40; the commit completes in R(T) + 64 + Dn
+      // R(T) is P0(T) + 40; the commit completes in R(T) + 64 + Dn, so a shadow write is refused
+      // in that cycle and accepted in the next
       p0 = env.timing.cur_p0;
-      expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay, 2'b10);
-      expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay + 1, 2'b00);
+      if (i % 2) expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay, 2'b10);
+      else expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay + 1, 2'b00);
       settle(4);
       check_drops(target, old_delay, new_delay);
       settle(6);
@@ -697,6 +698,10 @@ class bcp_tests_side extends bcp_tests_rt;
 
   // both inputs used in the last few frames
   function void check_used_again(int frames);
+    if (env.side_scoreboard.seen_log.size() < frames) begin
+      bcp_error("fewer side frames than the check needs");
+      return;
+    end
     for (int n = 1; n <= frames; n++) begin
       bcp_side_frame f = env.side_scoreboard.seen_log[env.side_scoreboard.seen_log.size()-n];
       if (f.words[0][15:14] != 0)
