@@ -8,8 +8,8 @@ export BUILD_DIR
 RTL_F     := rtl/bcp.f
 TOP       := bcp_top
 BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
-             $(if $(wildcard dv/top/runs),top)
-RUNS_OF    = $(if $(filter top,$(1)),dv/top/runs,dv/unit/$(1)/runs)
+             $(if $(wildcard dv/top/runs),top) $(if $(wildcard dv/chain/runs),chain)
+RUNS_OF    = $(if $(filter top chain,$(1)),dv/$(1)/runs,dv/unit/$(1)/runs)
 RESULTS   := $(BUILD_DIR)/results
 
 .PHONY: all ci lint test elab unit coverage formal mutants synth pnr clean tools-check header-check
