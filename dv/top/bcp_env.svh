@@ -296,12 +296,12 @@ class bcp_env;
     for (int link = 0; link < BCP_ALL_LINKS; link++) if (resync[link]) rt_model.link_resync(link, cycle);
     latency_before = rt_model.active.latency;
     rt_model.step(cycle, all_data, all_valid, all_sof);
+    if (rt_model.flush_due && rt_model.flush_cycle == cycle) side_flush();
     while (rt_model.release_started_q.size() > 0) begin
       bcp_xing x = rt_model.release_started_q.pop_front();
       play.on_release_start(x, cycle);
       side_release_start(x);
     end
-    if (rt_model.flush_due && rt_model.flush_cycle == cycle) side_flush();
     while (rt_model.skipped_q.size() > 0) begin
       int unsigned seq = rt_model.skipped_q.pop_front();
       play.on_skipped(seq);

@@ -79,6 +79,8 @@ class bcp_side_model;
   bit side_released_once;
   int unsigned last_release_delay;
   bit side_flush_due;
+  longint unsigned flush_f;
+  longint unsigned current_cycle;
   longint unsigned side_flush_cycle;
   bit drop_due;
   longint unsigned drop_cycle;
@@ -148,11 +150,18 @@ class bcp_side_model;
 
   // receivers of links 22 and 23
 
+  // a receiver error counts while the lane keeps words, from S(x) - 1 of the enabling token x to
+  // S(x) - 1 of the disabling one; lane errors happen only then
+  function bit keeps_words(int k);
+    foreach (waiting[i])
+    if (waiting[i].side_release <= current_cycle + 1) return waiting[i].tables.enable[k];
+    return lane_in[k];
+  endfunction
+
   function void lane_error_seen(int k, int kind);
     error_counts[k][kind]++;
-    if (!active.enable[k]) return;
-    if (kind < 3) rx_error[k] = 1;
-    else lane_error[k] = 1;
+    if (kind >= 3) lane_error[k] = 1;
+    else if (keeps_words(k)) rx_error[k] = 1;
   endfunction
 
   function void trim_out(int k, longint unsigned earliest);
@@ -333,6 +342,13 @@ class bcp_side_model;
     item.tables = active.copy();
     item.side_release = now + BCP_SIDE_AFTER_RELEASE + item.tables.delay;
     if (token && delay_commit) delay_commit_done = item.side_release + 25;
+    // a lowered delay whose token is released from F on, but side released before Fs, moves the
+    // flush to S(T)
+    if (token && item.tables.delay < last_release_delay && side_flush_due && now >= flush_f &&
+        item.side_release < side_flush_cycle) begin
+      side_flush_cycle = item.side_release;
+      if (trace) $display("side model: side lanes emptied at S(T) = %0d instead", side_flush_cycle);
+    end
     last_release_delay = item.tables.delay;
     waiting.push_back(item);
     released_count++;
@@ -387,6 +403,7 @@ class bcp_side_model;
   // flush cycle F of a latency change or timing resync
   function void on_flush(longint unsigned f);
     side_flush_due   = 1;
+    flush_f          = f;
     side_flush_cycle = f + BCP_SIDE_AFTER_RELEASE + last_release_delay;
     if (trace) $display("side model: flush at %0d, side lanes emptied at %0d", f, side_flush_cycle);
   endfunction
@@ -650,6 +667,7 @@ class bcp_side_model;
   // one cycle: side words in, lane emptyings, side releases and their readout
   function void step(longint unsigned now, bcp_word_t data[BCP_SIDE_INPUTS], bit [1:0] valid,
                      bit [1:0] sof, int unsigned latency);
+    current_cycle = now;
     if (bcr_resync_due) bcr_resync_step(now, latency);
     if (drop_due && now >= drop_cycle) apply_drops();
     for (int k = 0; k < BCP_SIDE_INPUTS; k++)

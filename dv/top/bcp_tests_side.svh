@@ -339,6 +339,8 @@ class bcp_tests_side extends bcp_tests_rt;
       env.side_driver.chip_ids[k] = '{8'd0};
     end
     env.side_driver.tie_keys = '{40, 40, 40, 60};
+    env.side_driver.hole_per_mille = 300;
+    env.side_driver.unsorted_per_mille = 300;
     env.links.towers.mode = TOWERS_CLUSTERED;
     env.links.towers.max_value = 30;
     settle(60);
@@ -409,7 +411,7 @@ class bcp_tests_side extends bcp_tests_rt;
 
   // raise and lower the delay in mid-traffic, with the dropped crossings and completion cycles
   task delay_change();
-    int delays[5] = '{0, 200, 37, 511, 0};
+    int delays[5] = '{0, 511, 0, 200, 37};
     int slack[2] = '{3, 9};
     int unsigned target;
     start(100);
@@ -584,6 +586,37 @@ class bcp_tests_side extends bcp_tests_rt;
     check_side_counters();
     check_side_errors(2'b00);
     check_side_status();
+    error_window();
+  endtask
+
+  // receiver errors of input A around S(x) - 1 of the commit that enables it, at SIDE_DELAY 511
+  task error_window();
+    int unsigned target;
+    int slack[2] = '{5, 5};
+    longint unsigned p0;
+    env.side_driver.set_active(2'b11);
+    write(AddrSideDelay, 511);
+    target = bcp_bunch_add(env.timing.last_bunch, 4);
+    drive_from(target, 40 + 39 + 511, slack);
+    side_commit(4, target);
+    settle(4);
+    check_side_errors(2'b00);
+    write(AddrSideEnable, 2'b01);
+    target = bcp_bunch_add(env.timing.last_bunch, 12);
+    write(18'h00020, target);
+    write(18'h00024, 1);
+    while (env.timing.source_bunch != bcp_bunch_add(target, -7)) env.wait_cycles(1);
+    env.side_driver.inject(0, SIDE_FAULT_CRC, 3);
+    while (env.timing.source_bunch != bcp_bunch_add(target, 1)) env.wait_cycles(1);
+    env.side_driver.inject(0, SIDE_FAULT_CRC, 4);
+    while (env.timing.last_bunch != target) env.wait_cycles(1);
+    p0 = env.timing.cur_p0;
+    // the CRC error of crossing x - 6 is found near S(x) - 59, that of x + 2 near S(x) + 21
+    env.wait_until(p0 + 590 - 40);
+    check_side_errors(2'b00);
+    env.wait_until(p0 + 590 + 60);
+    check_side_errors(2'b01);
+    check_side_counters();
   endtask
 
   // every side setting changes on the crossing that carries an accept
@@ -628,32 +661,58 @@ class bcp_tests_side extends bcp_tests_rt;
   task side_bcr();
     int unsigned target;
     longint unsigned p0;
+    int unsigned delay = 25;
+    int slack[2] = '{4, 8};
+    int ls, ds;
+    int first = -1;
+    void'($value$plusargs("side_delay=%d", delay));
+    void'($value$plusargs("slack_a=%d", slack[0]));
+    void'($value$plusargs("slack_b=%d", slack[1]));
+    ls = 40 + 39 + delay;
+    ds = ls - 22;
     start(80);
-    traffic_setup(40, 4, 8, 25);
-    set_side(2'b11, 25, 4);
+    traffic_setup(40, slack[0], slack[1], delay);
+    set_side(2'b11, delay, 4);
     side_commit(4, target);
     settle(12);
     env.timing.request_bcr();
     while (env.side_model.bcr_resyncs == 0) env.wait_cycles(1);
     p0 = env.side_model.bcr_p0;
-    if (env.side_model.bcr_resync_cycle != p0 + 40 + 39 + 25 - 22)
+    if (env.side_model.bcr_resync_cycle != p0 + ds)
       bcp_error($sformatf(
                 "side model: bcr resync in P0(n) + %0d, Ds is %0d",
                 env.side_model.bcr_resync_cycle - p0,
-                40 + 39 + 25 - 22
+                ds
                 ));
-    settle(12);
-    for (int b = 0; b < 6; b++) begin
-      bcp_side_frame f = seen_side(b);
-      bit zeroed = b < 2;
-      if (f == null) bcp_error($sformatf("no side frame of bunch %0d after the bcr", b));
-      else if (f.words[0][15:14] != {zeroed, zeroed} || (zeroed && !f.words[0][13]))
-        bcp_error($sformatf(
-                  "bunch %0d after the bcr: word 0 %016h, inputs zeroed expected %0d",
-                  b,
-                  f.words[0],
-                  zeroed
-                  ));
+    settle(20 + (ls + 9) / 10);
+    // crossings n - 2 to n + Js + 1 zeroed on each input, Js = ceil((s - 19) / 10) + 1
+    foreach (env.side_scoreboard.seen_log[i])
+      if (env.side_scoreboard.seen_log[i].words[0][11:0] == 0 && i >= 3) first = i;
+    if (first < 0) begin
+      bcp_error("no side frame of the crossing that carried the bcr");
+      return;
+    end
+    for (int j = -3; j <= 10; j++) begin
+      bcp_side_frame f;
+      if (first + j >= env.side_scoreboard.seen_log.size()) begin
+        bcp_error($sformatf("no side frame of crossing n%+0d", j));
+        continue;
+      end
+      f = env.side_scoreboard.seen_log[first+j];
+      for (int k = 0; k < 2; k++) begin
+        int js = ceil_tenth(slack[k] - 19) + 1;
+        bit zeroed = j >= -2 && j <= js + 1;
+        if (f.words[0][14+k] != zeroed || (zeroed && !f.words[0][13]))
+          bcp_error($sformatf(
+                    "crossing n%+0d (bunch %0d), input %0d at slack %0d: word 0 %016h, zeroed expected %0d",
+                    j,
+                    f.words[0][11:0],
+                    k,
+                    slack[k],
+                    f.words[0],
+                    zeroed
+                    ));
+      end
     end
     check_side_counters();
   endtask
