@@ -29,6 +29,7 @@ class bcp_chain_test;
     case (name)
       "chain_1": slack = 0;
       "chain_2": if (!$value$plusargs("slack=%d", slack)) slack = $urandom_range(63, 1);
+      "chain_3": slack = 64;
       default: begin
         bcp_error($sformatf("unknown test %s", name));
         return;
@@ -48,6 +49,8 @@ class bcp_chain_test;
     setup(parent_tests, 2'b11, parent_delay, ParentId);
     parent.side_driver.set_active(2'b10);
     parent.side_driver.chip_ids[1] = '{SiblingId};
+    // the sibling's lists carry no flags, so a tree error at the parent has a cause the test can see
+    parent.side_driver.flag_per_mille = 0;
     parent.side_driver.set_slack(1, latency + 39 + parent_delay, $urandom_range(60), 30, 3);
     fork
       begin
@@ -81,6 +84,23 @@ class bcp_chain_test;
                 $sformatf(
                 "slack -1, bunch %0d: input A not zeroed (%016h)", f.words[0][11:0], f.words[0]));
         end
+    end
+    // a word waits s + 2 cycles in the lane, so at slack 87 the lane would hold 89 words, more
+    // than the 88 it keeps, and overflows
+    if (name == "chain_3") begin
+      bit [31:0] data;
+      parent_tests.write(18'h03004, parent_delay + 23);
+      parent_tests.side_commit(4, target);
+      child_tests.settle(30);
+      if (parent.side_model.lanes[0].overflows == 0)
+        bcp_error("slack 87: the parent's model saw no overflow on input A");
+      parent_tests.read(18'h03108, data);
+      if (data != parent.side_model.lanes[0].overflows)
+        bcp_error($sformatf(
+                  "slack 87: OVERFLOWS of input A %0d, expected %0d",
+                  data,
+                  parent.side_model.lanes[0].overflows
+                  ));
     end
     child_tests.settle(2);
     child.finish();

@@ -412,12 +412,13 @@ class bcp_tests_side extends bcp_tests_rt;
   // raise and lower the delay in mid-traffic, with the dropped crossings and completion cycles
   task delay_change();
     int delays[5] = '{0, 511, 0, 200, 37};
-    int slack[2] = '{3, 9};
-    int unsigned target;
+    int slack [2] = '{3, 9};
+    int unsigned target, previous_target;
     start(100);
     traffic_setup(40, 3, 9, 0);
     set_side(2'b11, 0, 9);
     side_commit(4, target);
+    previous_target = target;
     settle(10);
     for (int i = 1; i < 5; i++) begin
       int unsigned old_delay = delays[i-1];
@@ -436,7 +437,8 @@ class bcp_tests_side extends bcp_tests_rt;
       if (i % 2) expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay, 2'b10);
       else expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay + 1, 2'b00);
       settle(4);
-      check_drops(target, old_delay, new_delay);
+      check_drops(target, previous_target, old_delay, new_delay);
+      previous_target = target;
       settle(6);
     end
   endtask
@@ -468,8 +470,11 @@ class bcp_tests_side extends bcp_tests_rt;
   endtask
 
   // crossing T - j keeps its frame exactly when 10 j >= Do - Dn + 10
-  function void check_drops(int unsigned target, int unsigned old_delay, int unsigned new_delay);
-    for (int j = 1; j <= 60; j++) begin
+  function void check_drops(int unsigned target, int unsigned previous_target,
+                            int unsigned old_delay, int unsigned new_delay);
+    // crossings before the previous token belong to the previous change
+    int unsigned span = (target + 3564 - previous_target) % 3564;
+    for (int j = 1; j < span && j <= 60; j++) begin
       int unsigned bunch = bcp_bunch_add(target, -j);
       bit kept = 10 * j + int'(new_delay) >= int'(old_delay) + 10;
       bcp_side_frame f = seen_side(bunch);
