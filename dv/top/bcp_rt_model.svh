@@ -8,7 +8,7 @@ localparam int BCP_STRIP_POSITIONS = 153;
 localparam int unsigned BCP_WORD0_AFTER_RELEASE = 40;
 localparam int unsigned BCP_WORD9_AFTER_RELEASE = BCP_WORD0_AFTER_RELEASE + 9;
 localparam int unsigned BCP_WORD0_AFTER_WORD8 = 35;
-localparam bit [31:0] BCP_VERSION_VALUE = 32'h00010300;
+localparam bit [31:0] BCP_VERSION_VALUE = 32'h00010400;
 
 typedef class bcp_jet_model;
 typedef class bcp_jet_info;
