@@ -700,7 +700,7 @@ class bcp_tests_side extends bcp_tests_rt;
     for (int j = -3; j <= 10; j++) begin
       bcp_side_frame f;
       if (first + j >= env.side_scoreboard.seen_log.size()) begin
-        bcp_error($sformatf("no side frame of crossing n%+0d", j));
+        bcp_error($sformatf("no side frame of crossing n + (%0d)", j));
         continue;
       end
       f = env.side_scoreboard.seen_log[first+j];
@@ -709,7 +709,7 @@ class bcp_tests_side extends bcp_tests_rt;
         bit zeroed = j >= -2 && j <= js + 1;
         if (f.words[0][14+k] != zeroed || (zeroed && !f.words[0][13]))
           bcp_error($sformatf(
-                    "crossing n%+0d (bunch %0d), input %0d at slack %0d: word 0 %016h, zeroed expected %0d",
+                    "crossing n + (%0d) (bunch %0d), input %0d at slack %0d: word 0 %016h, zeroed expected %0d",
                     j,
                     f.words[0][11:0],
                     k,
