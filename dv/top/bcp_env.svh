@@ -40,7 +40,7 @@ class bcp_env;
   bit in_reset;
   int unsigned min_frames = 1;
   bit [31:0] scratch;
-  bit [9:0] strip_irq_enable;
+  bit [11:0] strip_irq_enable;
   bit check_reads = 1;
   longint unsigned arm_end_cycle;
   bit [9:0] strip_group_value[160];
@@ -718,7 +718,7 @@ class bcp_env;
       18'h0003C: if (ok) scratch = t.data;
       18'h00044: begin
         if (!ok) bcp_error("STRIP_IRQ_ENABLE write refused");
-        else strip_irq_enable = t.data[9:0];
+        else strip_irq_enable = t.data[11:0];
       end
       18'h0A100: begin
         bit allowed = write_allowed(a, t.data);
