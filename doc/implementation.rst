@@ -82,6 +82,11 @@ from the route report of the unit's latest layout target
      - 42.8 to 48.0 ps
      - 44.8 ps
      - strip links, laid out again for its tree
+   * - ``bcp_side_merge``
+     - 130.2 to 157.5 ps
+     - 77.0 to 96.9 ps
+     - 79.0 ps
+     - side merge, by driving unit
    * - ``bcp_out_format``
      - 79.9 to 95.5 ps
      - 47.6 to 57.8 ps
@@ -97,6 +102,11 @@ from the route report of the unit's latest layout target
      - 84.7 to 104.8 ps
      - 86.7 ps
      - strip links, 145 ps
+   * - ``bcp_side_align``
+     - 167.4 to 193.5 ps
+     - 98.5 to 122.4 ps
+     - 100.5 ps
+     - side links, by driving unit
    * - ``bcp_jet``
      - 176.3 to 204.6 ps
      - 103.6 to 124.7 ps
@@ -138,10 +148,10 @@ from the route report of the unit's latest layout target
      - 186.0 ps
      - strip playback, by driving unit
    * - ``bcp_derand``
-     - 410.1 to 467.9 ps
-     - 222.3 to 282.2 ps
-     - 224.3 ps
-     - strip readout, by driving unit, with the readout pipeline's latest
+     - 386.2 to 450.7 ps
+     - 225.7 to 254.4 ps
+     - 227.7 ps
+     - side slices, by driving unit, with the readout pipeline's latest
        arrival
    * - ``bcp_pileup``
      - 407.9 to 469.2 ps
@@ -149,10 +159,10 @@ from the route report of the unit's latest layout target
      - 232.9 ps
      - pile-up subtraction, by driving unit
    * - ``bcp_readout_pipe``
-     - 458.7 to 529.7 ps
-     - 290.7 to 334.7 ps
-     - 292.7 ps
-     - oldest-crossing-first copy order, by driving unit
+     - 476.6 to 573.0 ps
+     - 299.9 to 358.0 ps
+     - 301.9 ps
+     - side rows, by driving unit
 
 The figures of the receiver and the units from the output formatter to the
 strip mapper come from layouts on the RTL with the strip links, made with
@@ -173,20 +183,25 @@ the derandomizer was laid out again with 290.7 ps, on the same RTL (Unit
 layouts, below). Its tree now starts at 222.3 ps, 2.0 ps earlier than
 before.
 
-This lowers the minimum input delay of the readout pipeline's inputs from
-the derandomizer (``s_acc_resp_*``) from 226.3 ps, with which the readout
-pipeline was laid out, to 224.3 ps. Those inputs were therefore given 2.0 ps
-less hold delay than the rule now asks, which errs on the unsafe side, and
-the readout pipeline was not laid out again (Not run, below). A path's hold
-slack falls by exactly the amount by which its input delay falls, and the
-readout pipeline's layout met hold with 6.5 ps to spare at BC and 69.0 ps
-at WC over all its paths, so its paths from those inputs keep at least
-4.5 ps at BC and 67.0 ps at WC. This is worked out from the layout's
-figures and was not timed. The same change lowers the control unit's value
-for ``s_readout_*`` from 226.3 ps to 224.3 ps, which its layout with
-190.7 ps still covers. The tower mapper's figure comes
+With the side rows and side slices the readout pipeline was laid out first,
+with the derandomizer's 222.3 ps, and its tree now starts at 299.9 ps at BC.
+The derandomizer was laid out next with that figure, and its tree starts at
+225.7 ps. This raises the minimum input delay of the readout pipeline's
+inputs from the derandomizer (``s_acc_resp_*``) from 224.3 ps, with which it
+was laid out, to 227.7 ps, and the control unit's value for
+``s_readout_*`` to the same 227.7 ps, which its layout with 190.7 ps
+covers. Both units were therefore given more hold delay than the rule asks,
+which errs on the safe side. The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
+
+The side aligner drives every input of the side merge but ``rst_n``. The
+side merge was laid out before the aligner had a layout, with the receiver's
+arrival for the aligner (44.8 ps). The aligner's layout now gives 98.5 ps at
+BC, so those inputs take 100.5 ps, and the side merge's layout gave them more
+hold delay than the rule asks, which errs on the safe side. No unit in the
+constraint file takes an input from the side merge yet. Its arrival is listed for the
+side rows of the readout pipeline.
 
 The pile-up unit sits between the tower mapper and the sum engine, the shape
 unit and the energy unit, which take their image inputs from it. The
@@ -244,7 +259,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_readout_*``
      - ``bcp_derand``
-     - 224.3 ps (190.7 ps in its layout)
+     - 227.7 ps (190.7 ps in its layout)
    * - ``bcp_readout_pipe``
      - ``rst_n``
      - chip pin
@@ -272,7 +287,11 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_acc_resp_*``
      - ``bcp_derand``
-     - 224.3 ps (226.3 ps in its layout)
+     - 227.7 ps (224.3 ps in its layout)
+   * - 
+     - ``s_side_*``
+     - ``bcp_side_merge``, with the receiver's arrival until it has a layout
+     - 44.8 ps
    * - ``bcp_derand``
      - ``rst_n``, ``m_axis_tready``
      - chip pins
@@ -282,9 +301,10 @@ The inputs of the three units with the most hold repair take these values.
      - ``bcp_control``
      - 186.0 ps
    * - 
-     - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_cfg_*``
+     - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_xcopy_*``,
+       ``s_cfg_*``
      - ``bcp_readout_pipe``
-     - 292.7 ps
+     - 301.9 ps
 
 The rule assumes that every unit output comes from a register. An output
 that passes an input through logic alone could change as early as the unit
@@ -499,14 +519,18 @@ Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the strip readout and strip playback, and the rows
-of the readout pipeline and the derandomizer on that RTL with the
-oldest-crossing-first copy order, which changed the readout pipeline alone,
-all with the minimum input delays by driving unit, one target at a time. The
-row of the pile-up unit was measured on the RTL with pile-up subtraction and
+measured on the RTL with the side links, with ``IMPL_CORES=2`` (Control unit
+with the side links, below), and the rows of the readout pipeline and the
+derandomizer on the RTL with the side rows and side slices, with
+``IMPL_CORES=2``, one target at a time and the readout pipeline first, all
+with the minimum input delays by driving unit. The row of the pile-up unit was measured on the RTL with pile-up subtraction and
 the raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
-delays by driving unit.
+delays by driving unit. The row of the side merge was measured on the RTL
+with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
+aligner at 44.8 ps (Side merge, below). The row of the side aligner was
+measured on the RTL that keeps the head record through a token's drop, with
+``IMPL_CORES=2`` and the delays by driving unit.
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -531,15 +555,15 @@ pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 101,779
-     - 44,188
-     - +14
-     - +317
-     - +73
-     - +690
-     - +13
+     - 157,013
+     - 54,656
+     - +17
+     - +49
+     - +66
+     - +539
+     - +9
      - 0
-     - 138,543
+     - 211,810
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -627,27 +651,27 @@ pass.
      - 0
      - 0
    * - ``bcp_readout_pipe``
-     - 65,431
-     - 204,913
-     - +4
-     - +94
-     - +69
-     - +868
-     - +6.5
+     - 79,030
+     - 215,053
+     - +5
+     - +84
+     - +30
+     - +828
+     - +12
      - 0
-     - 192,407
+     - 217,124
      - 0
      - 0
    * - ``bcp_derand``
-     - 61,212
-     - 62,108
-     - +35
-     - +43
-     - +54
-     - +528
+     - 65,612
+     - 68,892
+     - +91
+     - +108
      - +24
+     - +585
+     - +23
      - 0
-     - 145,853
+     - 143,751
      - 0
      - 0
    * - ``bcp_decision``
@@ -708,6 +732,30 @@ pass.
      - +24
      - 0
      - 234,605
+     - 0
+     - 0
+   * - ``bcp_side_merge``
+     - 23,437
+     - 3,431
+     - +215
+     - +627
+     - +36
+     - +1,210
+     - +12
+     - 0
+     - 32,338
+     - 0
+     - 0
+   * - ``bcp_side_align``
+     - 19,630
+     - 5,678
+     - +23
+     - +405
+     - +56
+     - +752
+     - +20
+     - 0
+     - 29,392
      - 0
      - 0
 
@@ -924,14 +972,34 @@ spare. Hold at BC is met by 4 ps only, from a lane's active flag
 (``active_reg``) to its register file, below the 10 ps margin that hold
 repair aims at on the wires of the global route.
 
+The readout pipeline with the side rows (79,030 cells, 74 macros of
+256x256) is laid out whole by
+``make build/impl/unit/bcp_readout_pipe/result.txt`` with ``IMPL_CORES=2``.
+The side pipeline memory of 256x576 bits takes three macros
+(``u_side_ram``), so the macros stand in nine columns of eight and two in
+the column at the east core edge, on a core of about 738 um at 40%
+utilization. The layout passes at the first run, in 15 min 20 s on a machine
+shared with other jobs. Setup is met with 84.3 ps to spare at WC, on the path
+from ``s_jet_valid`` to ``jet_stage_reg``, against 93.7 ps before the side
+rows, and hold at BC by 12.0 ps, from a link row register
+(``stage_link_reg``) to a tower memory, against 6.5 ps. Hold at WC fell from
++69.0 ps to +30.2 ps. The tree reaches 476.6 to 573.0 ps at WC and 299.9 to
+358.0 ps at BC, against 458.7 to 529.7 ps and 290.7 to 334.7 ps. The routed
+netlist carries 79,093 buffers from hold repair and 78,954 cells of the hold
+buffer types, against 71,780 and 75,213. Both equivalence checks end at exit
+code 0, with the 74 macros compared at their pins. The side frame inputs take
+the receiver's arrival (44.8 ps), because the side merge has no layout yet.
+The BC arrival of 299.9 ps went into the constraint file before the
+derandomizer was laid out.
+
 The readout pipeline with its ten strip pipeline memories and the
-oldest-crossing-first copy order (65,431 cells, 71 macros of 256x256) is
-laid out whole by ``make build/impl/unit/bcp_readout_pipe/result.txt``. Each
+oldest-crossing-first copy order (65,431 cells, 71 macros of 256x256) was
+laid out by the same target with ``IMPL_CORES=4``. Each
 strip memory of 256x640 bits takes three macros, like each tower link memory,
-and the jet row memory of 256x384 bits takes two. The macros stand in nine
+and the jet row memory of 256x384 bits takes two. The macros stood in nine
 columns of eight on a core of about 720 um at 40% utilization
 (``MACRO_COLUMN_PAIRS = 4``), because a core of that height holds eight rows
-of 84 um. The column at the east core edge stays empty, since the placement
+of 84 um. The column at the east core edge stayed empty, since the placement
 fills ten columns in name order.
 
 The first run, with setup repair aiming at 80 ps, failed setup at WC by
@@ -991,13 +1059,66 @@ clock one latency for both corners, the soonest arrival (298 ps, which only
 the BC tree reaches), so at WC the inputs still missed hold by up to 219 ps
 against a tree of 491 to 534 ps.
 
+The derandomizer with the side slices (65,612 cells, 53 macros) is laid out
+whole by ``make build/impl/unit/bcp_derand/result.txt`` with
+``IMPL_CORES=2``, after the readout pipeline, with its inputs from there at
+301.9 ps. The nine side-word memories of 256x64 bits (``g_side``) join the
+28 memories of 64x256, ten result memories and six jet-word memories. Six
+columns would need nine rows of up to 46.8 um on a core of about 409 um, so
+the macros stand in eight columns of seven (``MACRO_COLUMN_PAIRS = 3``) at
+42% utilization. The layout passes at the first run, in 18 min 30 s on a
+machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - with side slices
+     - before
+   * - cells, synthesized alone
+     - 65,612
+     - 61,212
+   * - setup slack, WC and BC
+     - +108.4 ps, +584.6 ps
+     - +43.0 ps, +528.0 ps
+   * - hold slack, WC and BC
+     - +24.2 ps, +22.9 ps
+     - +54.4 ps, +23.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 24,908, 24,602
+     - 30,986, 25,408
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 143,751, 0
+     - 145,853, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 386.2 to 450.7 ps, 225.7 to 254.4 ps
+     - 410.1 to 467.9 ps, 222.3 to 282.2 ps
+
+Setup is met with 108.4 ps to spare at WC, on the path from the input
+``s_acc_nresult`` through Ns = Nr + Nj + Nx and the truncation compare to
+``truncated_count_reg``. The busy rule's paths through the same sum and the
+multiply by BUSY_EVENTS + 1 are not among the worst, so they were left as
+they are. Hold at BC is met by 22.9 ps, within the item queue of the
+formatter (``u_format.u_item_fifo.hold_reg``). Detailed routing cleared the
+17,747 violations of its first pass. The BC arrival of 225.7 ps went into
+the constraint file after this layout, which raises the minimum input delay
+of the readout pipeline's ``s_acc_resp_*`` from the 224.3 ps of its layout
+to 227.7 ps, so that layout gives those inputs more hold delay than the rule
+asks.
+
 The derandomizer with the strip slices in its tower store (61,212 cells, 44
-macros, against 46,445 cells before) is laid out whole by
-``make build/impl/unit/bcp_derand/result.txt``. The strip slices share the
+macros, against 46,445 cells before) was laid out whole by the same target
+with ``IMPL_CORES=4``. The strip slices share the
 tower store's tiles, so its 28 memories of 64x256, ten result memories of
-256x64 and six jet-word memories of 256x64 are the same as before. They stand
+256x64 and six jet-word memories of 256x64 are the same as before. They stood
 in six columns of eight on a core of about 388 um at 42% utilization. The
-64x256 memories of a column are 0.7 um apart, and the layout still routes
+64x256 memories of a column were 0.7 um apart, and the layout still routed
 clean.
 
 It was laid out again, on the same RTL and settings, once the readout
@@ -1157,6 +1278,81 @@ setup path at WC runs between two registers of the tables
 (``u_tables.addr_reg`` to ``u_tables.old_row_reg``), with 1,103 ps to
 spare.
 
+Control unit with the side links
+--------------------------------
+
+The control unit with the side links (side playback lanes, side spy buffers
+and their table, side error bits and the commit completion on
+``s_side_commit_done``) passes at the first run of
+``make build/impl/unit/bcp_control/result.txt`` with ``IMPL_CORES=2`` and
+``BUILD_DIR`` set to a folder of its own, in 22 minutes with the machine
+shared with other jobs. The side inputs from the side aligner and the side
+merge take the receiver's clock arrival, because neither unit had a layout
+(Constraints, above). The figures before are those of the layout with the
+strip playback and spy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - strip playback and spy
+     - side links
+   * - cells, synthesized alone
+     - 101,779
+     - 157,013
+   * - synthesis slack, WC
+     - +14 ps
+     - +17 ps
+   * - setup slack, WC and BC
+     - +316.9 ps, +690.1 ps
+     - +49.0 ps, +539.3 ps
+   * - hold slack, WC and BC
+     - +72.6 ps, +12.6 ps
+     - +66.2 ps, +9.4 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 19,733, 20,028
+     - 30,487, 29,958
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 138,543, 0
+     - 211,810, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 323.4 to 377.6 ps, 184.0 to 224.7 ps
+     - 474.1 to 534.1 ps, 254.6 to 311.8 ps
+
+Its 48 memories of 256x64 are the 24 playback and 24 spy buffers. Each side
+playback lane drops pending samples when a commit changes SIDE_DELAY, and
+that decision over its 128 queued samples was the latest new path of the
+netlist before this change, at -200 ps with ideal clocks and unbuffered
+wires (``report_checks`` on the netlist of the synthesis step). Each sample
+is now compared with the new slot one cycle ahead (Control, section Playback
+and spy). On the netlist of this target the side queue's latest path by the
+same measure is still -224 ps. It runs from control's copy of SIDE_DELAY
+(``side_delay_shadow_reg``) through the record's drop condition, the count
+of the flags and the tail pointer to a resync flag of the queue
+(``queue_resync``), and the layout meets setup on it. Counting the flags
+apart from the record's drop condition would take that compare off the
+path, and was not done. The side spy's compare of the side sequence number
+with its 64 entries was left as it was. By the same measure it has -5 ps,
+with the full input budget of 748.5 ps.
+
+After the tree, hold repair added 24,881 buffers and took the worst setup
+slack from +316 ps to +60 ps, and added 301 after global routing. Setup at
+WC is met by 49.0 ps, on the path from the input ``s_side_aligned_index``
+through eight hold buffers and the side spy's compare to
+``u_spy.side_addr_reg``. Those hold buffers come from the input's minimum
+delay of 44.8 ps. Hold at BC is met by 9.4 ps, below the 10 ps that hold
+repair aims at, from a spy word register (``u_spy.word_data_reg``) to a data
+pin of a spy memory, as before. The clock tree starts 70.6 ps later at BC
+than the figure of 184.0 ps in the constraint file, which the units driven by
+control take, so their inputs from control are given more hold delay than
+the rule asks. The constraint file was not changed for it.
+
 Energy unit
 -----------
 
@@ -1263,6 +1459,115 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 80 ps in hand. The worst path between registers, from ``sum1_reg`` to
 ``product2_reg`` in ring 10, has 317 ps. Hold at BC is met by 23.7 ps, from
 ``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
+
+Side aligner
+------------
+
+The side aligner (19,630 cells, 4,808 registers) is laid out whole by
+``make build/impl/unit/bcp_side_align/result.txt`` and passes, with the
+figures in the table above. Its macros are the two ``fakeregfile_128x64`` of
+the side lanes and the ten ``fakeregfile_64x64`` of the local list buffer,
+placed in the aligner's columns at 25% utilization, on a core of
+22,886 um\ :sup:`2` (151 um). Synthesis meets the clock with 23 ps to spare
+by its estimate (4 ps before the fourth run). The drop compare is made a
+cycle ahead and the release select and lane tag match come from registers. Before that change the estimate left
+0 ps, and the path from ``s_list_valid`` through the drop compare, the
+release and the tag match of a lane to its ``occupancy_reg`` missed by 12 ps
+with ideal clocks.
+
+The first run used the flow's clock tree and hold repair. The tree reached
+151 to 385 ps at WC, and the hold repair stopped at its buffer limit after
+the tree and after global routing, with 11,437 buffers in all. The run
+routed clean (36,248 nets) and both netlists were equivalent (exit code 0),
+but hold was missed by 192.0 ps at WC, from ``s_rx_data`` to the write data
+of a lane's register file, and by 123.9 ps at BC. Setup was met by 210.2 ps
+at WC and 633.4 ps at BC.
+
+The second run took the clock port and tree of the large units and their
+hold repair hooks (Constraints, above) and passed, with setup at +314.0 ps
+(WC) and +659.4 ps (BC), hold at +55.6 ps and +17.0 ps, no router violation
+and both netlists equivalent. The side aligner then moved pending flushes to
+S(T) for a token that lowers SIDE_DELAY, which added 196 cells, and a third
+run with the same settings gave setup at +425.3 ps (WC) and +779.1 ps (BC),
+hold at +63.9 ps and +18.7 ps, 5,148 hold buffers, 30,113 signal nets, no
+router violation and both netlists equivalent. Its clock arrival of 167.4 to
+193.5 ps at WC and 98.5 to 122.4 ps at BC is the one in the arrival table
+above.
+
+The fourth run, with the same settings, is on the RTL that keeps the head
+record through a token's drop and stops the distance to the drop limit at
+zero. It measured the figures below, with 109 s of layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 19,630
+   * - setup slack, WC and BC
+     - +404.7 ps, +752.0 ps
+   * - hold slack, WC and BC
+     - +55.9 ps, +20.0 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 4,405, 4,757
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 29,392, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival at the rising edge, WC and BC
+     - 158.9 to 187.7 ps, 92.0 to 113.0 ps
+
+Hold repair inserted 3,466 buffers after the tree and 939 after global
+routing. The worst setup path at WC runs from the scheduler's time
+(``u_sched.now_reg``) through the release to a lane's ``head_tag_reg``, with
+405 ps to spare. Hold at BC is met by 20.0 ps, from a lane's ``active_reg``
+to its register file.
+
+Side merge
+----------
+
+The side merge (23,437 cells, 4,597 registers, no macros) is laid out whole
+by ``make build/impl/unit/bcp_side_merge/result.txt`` and passes at the
+first run, in a step of 4 min 9 s with ``IMPL_CORES=2``, on a machine shared
+with other jobs. Synthesis meets the clock with 215 ps to spare by its
+estimate, on a path of the CRC step from ``data_reg`` to ``crc_reg``. Its
+802 port bits fit the default 40% utilization, on a die of 96.6 um.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 23,437
+   * - setup slack, WC and BC
+     - +626.6 ps, +1,210.4 ps
+   * - hold slack, WC and BC
+     - +35.9 ps, +12.1 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 5,304, 0
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 32,338, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 130.2 to 157.5 ps, 77.0 to 96.9 ps
+
+The tree has 183 buffers in four levels over 4,597 sinks. After the tree
+1,923 endpoints missed hold, by up to 112.6 ps at ``candidate_reg``, which
+copies the stored lane words with no logic between. Hold repair added 4,669
+buffers there and 635 after global routing, and the cell area rose from
+3,431 to 4,056 um\ :sup:`2`. Global routing left one track of overflow, on
+one edge, and detailed routing cleared the 3,273 violations of its first
+pass. The worst setup path at WC runs through the CRC step, from
+``crc_reg`` back to ``crc_reg``, with 627 ps to spare. Hold at BC is met by
+12.1 ps, from the stored lane word 1 of input A
+(``g_store[8].g_lane.word_reg``) to ``candidate_reg``.
 
 Sum engine
 ----------
@@ -1373,16 +1678,29 @@ Not run
   alone. The full synthesis estimates 2 ps to spare on the path from the
   tower mapper's token register to the ring sum registers of the pile-up
   unit (Full-design synthesis, above).
+- The full-design synthesis with the side aligner and the side merge in the
+  top level. The figures of Full-design synthesis predate them.
+- A layout of the side merge with the side aligner's clock arrival of
+  98.5 ps at BC. It was laid out with the receiver's 44.8 ps, which gives its
+  inputs from the aligner more hold delay than the rule asks (Constraints,
+  above).
 - A new layout of the control unit with the derandomizer's latest clock
-  arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
+  arrival (225.7 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks
   (Constraints, above).
+- A layout of the control unit with the clock arrivals of the side aligner
+  and the side merge. Its side inputs took the receiver's figure (Control
+  unit with the side links, above).
+- A second synthesis or layout of the control unit with the side spy's
+  sequence-number compare behind a register stage, which would take the
+  input's hold buffers off its latest setup path, or with the side queue's
+  flags counted apart from the record's drop condition.
 - A new layout of the readout pipeline with the derandomizer's latest clock
-  arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
-  inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay
-  than the rule asks, so its hold at those inputs is not shown by a layout.
-  By the layout's own figures it is at least +4.5 ps at BC, worked out and
-  not timed (Constraints, above).
+  arrival (225.7 ps at BC). It was laid out with the earlier 222.3 ps, which
+  gives its inputs from the derandomizer more hold delay than the rule asks.
+- Layouts of the readout pipeline with the side merge's own clock arrival.
+  Its side frame inputs take the receiver's 44.8 ps until the side merge
+  has a layout.
 - A check that every unit output comes from a register, which the minimum
   input delays assume (Constraints, above).
 - A minimum input delay for chip pins from a timed pad ring. They keep

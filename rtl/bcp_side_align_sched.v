@@ -12,6 +12,7 @@ module bcp_side_align_sched #(
     input wire [     `BCP_BUNCH_W-1:0] s_list_bunch,
     input wire                         s_list_token,
     input wire [`BCP_SIDE_DELAY_W-1:0] s_list_delay,
+    input wire [`BCP_SIDE_DELAY_W-1:0] s_list_delay_next,
     input wire [                  1:0] s_list_enable,
     input wire [                  9:0] s_list_side_latency,
 
@@ -67,6 +68,9 @@ module bcp_side_align_sched #(
   // drops at a token
   reg [TIME_W-1:0] limit_reg;
   reg [TIME_W-1:0] limit_rel_reg;
+  reg [TIME_W-1:0] limit_rel_next;
+  reg list_beyond_reg;
+  reg list_delay_zero_reg;
   reg limit_active_reg;
   reg drop_check_reg;
   reg drop_apply_reg;
@@ -78,6 +82,9 @@ module bcp_side_align_sched #(
   // flushes at Fs
   reg [TIME_W-1:0] flush_time[0:FLUSHES-1];
   reg [FLUSH_W-1:0] flush_count_reg;
+  reg [FLUSH_W-1:0] flush_count_next;
+  reg [FLUSH_W-1:0] flush_cut_slot;
+  reg [FLUSH_W-1:0] flush_kept;
   reg [FLUSH_W-1:0] flush_slot;
 
   // bcr recovery
@@ -87,26 +94,28 @@ module bcp_side_align_sched #(
   reg resync_reg;
 
   wire [TIME_W-1:0] list_time = now_reg + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay};
-  wire signed [TIME_W-1:0] list_beyond = $signed(
-      {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay}
-  ) - $signed(
-      limit_rel_reg
-  );
-  wire list_dropped = limit_active_reg && !s_list_token && (list_beyond > 0);
+  wire list_dropped = limit_active_reg && !s_list_token && list_beyond_reg;
   wire list_kept = s_list_valid && !list_dropped;
-  wire bypass_go = list_kept && (s_list_delay == {`BCP_SIDE_DELAY_W{1'b0}});
+  wire bypass_go = list_kept && list_delay_zero_reg;
   wire ring_write = list_kept && !bypass_go;
   wire head_due = head_valid_reg && (head_time_reg == now_reg);
   wire pop = head_due;
   wire jump = jump_pending_reg && !rec_valid[rd_ptr_reg];
   wire write_at_head = ring_write && (wr_ptr_reg == rd_ptr_reg);
+  wire head_dropped = drop_apply_reg && drop_vec_reg[rd_ptr_reg];
   wire flush_due = (flush_count_reg != {FLUSH_W{1'b0}}) && (flush_time[0] == now_reg);
   wire [TIME_W-1:0] flush_at = now_reg + FLUSH_OFFSET +
       {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, flush_delay};
-  wire unused_slot = flush_slot[FLUSH_W-1];
+  wire unused_slot = flush_slot[FLUSH_W-1] | flush_cut_slot[FLUSH_W-1];
+  wire [TIME_W-1:0] token_time = limit_reg + 11'd10;
   wire [LATENCY_W-1:0] first_latency = rec_valid[rd_ptr_reg] ? rec_latency[rd_ptr_reg] :
       fallback_valid ? fallback_latency : active_latency;
   wire recovery_fire = recovery_on_reg && (recovery_age_reg + RECOVERY_MARGIN >= first_latency_reg);
+
+  // The bunch and enables of a release are selected without the arriving list's valid and drop
+  // decision, which are late. A record due in a bypass cycle would be a second release in that
+  // cycle, which the drops rule out, so the head takes precedence only for the select.
+  wire bypass_select = list_delay_zero_reg && !head_due;
 
   // ring pointers and valid bits
   always @(posedge clk) begin
@@ -144,7 +153,7 @@ module bcp_side_align_sched #(
     if (!rst_n) begin
       head_valid_reg <= 1'b0;
     end else begin
-      head_valid_reg <= (rec_valid[rd_ptr_reg] || write_at_head) && !pop && !jump && !drop_apply_reg;
+      head_valid_reg <= (rec_valid[rd_ptr_reg] || write_at_head) && !pop && !jump && !head_dropped;
     end
   end
 
@@ -182,13 +191,37 @@ module bcp_side_align_sched #(
     end
   end
 
+  // The compare of an arriving list with the limit is made a cycle ahead, on the next list
+  // delay and limit, because at SIDE_DELAY 0 the release and the lane tag match follow it in the
+  // arrival cycle. The distance to the limit stops at zero, so it stays within 0 to 537 and the
+  // compare never wraps. Only the token's own list arrives once the limit has passed.
+  always @(*) begin
+    if (token_load) begin
+      limit_rel_next = LIMIT_OFFSET - 1'b1 + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
+    end else if (limit_rel_reg != {TIME_W{1'b0}}) begin
+      limit_rel_next = limit_rel_reg - 1'b1;
+    end else begin
+      limit_rel_next = {TIME_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_delay_zero_reg <= 1'b1;
+      limit_rel_reg       <= {TIME_W{1'b0}};
+    end else begin
+      list_delay_zero_reg <= (s_list_delay_next == {`BCP_SIDE_DELAY_W{1'b0}});
+      limit_rel_reg       <= limit_rel_next;
+    end
+  end
+
   always @(posedge clk) begin
     if (token_load) begin
       limit_reg <= now_reg + LIMIT_OFFSET + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
-      limit_rel_reg <= LIMIT_OFFSET - 1'b1 + {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, token_delay};
-    end else begin
-      limit_rel_reg <= limit_rel_reg - 1'b1;
     end
+    list_beyond_reg <= $signed(
+        {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, s_list_delay_next} - limit_rel_next
+    ) > 0;
     for (i = 0; i < RECORDS; i = i + 1) begin
       if (drop_check_reg) drop_vec_reg[i] <= rec_valid[i] && ($signed(rec_time[i] - limit_reg) > 0);
     end
@@ -196,26 +229,40 @@ module bcp_side_align_sched #(
   end
 
   // flush times, oldest first; a full queue replaces its newest time
+  // A token that lowers SIDE_DELAY can fall before pending flushes. The lanes are then emptied in
+  // S(T) instead, so in the cycle after the token's word 0 the pending times later than S(T) are
+  // replaced by S(T) itself, the limit plus ten.
+  always @(*) begin
+    flush_kept = flush_count_reg;
+    for (i = FLUSHES - 1; i >= 0; i = i - 1) begin
+      if (i < flush_count_reg && $signed(flush_time[i] - token_time) > 0)
+        flush_kept = i[FLUSH_W-1:0];
+    end
+
+    flush_count_next = flush_count_reg;
+    if (drop_check_reg && flush_kept != flush_count_reg) flush_count_next = flush_kept + 1'b1;
+    if (flush_due) flush_count_next = flush_count_next - 1'b1;
+    flush_cut_slot = flush_count_next - 1'b1;
+    if (s_flush && flush_count_next != FLUSHES[FLUSH_W-1:0])
+      flush_count_next = flush_count_next + 1'b1;
+    flush_slot = flush_count_next - 1'b1;
+  end
+
+  wire flush_cut = drop_check_reg && (flush_kept != flush_count_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_count_reg <= {FLUSH_W{1'b0}};
-    end else if (flush_due && !s_flush) begin
-      flush_count_reg <= flush_count_reg - 1'b1;
-    end else if (s_flush && !flush_due && flush_count_reg != FLUSHES[FLUSH_W-1:0]) begin
-      flush_count_reg <= flush_count_reg + 1'b1;
+    end else begin
+      flush_count_reg <= flush_count_next;
     end
-  end
-
-  always @(*) begin
-    flush_slot = flush_count_reg;
-    if (flush_due) flush_slot = flush_count_reg - 1'b1;
-    else if (flush_count_reg == FLUSHES[FLUSH_W-1:0]) flush_slot = FLUSHES[FLUSH_W-1:0] - 1'b1;
   end
 
   always @(posedge clk) begin
     if (flush_due) begin
       for (i = 0; i < FLUSHES - 1; i = i + 1) flush_time[i] <= flush_time[i+1];
     end
+    if (flush_cut) flush_time[flush_cut_slot[FLUSH_W-2:0]] <= token_time;
     if (s_flush) flush_time[flush_slot[FLUSH_W-2:0]] <= flush_at;
   end
 
@@ -244,8 +291,8 @@ module bcp_side_align_sched #(
   assign release_go     = head_due || bypass_go;
   assign release_bypass = bypass_go;
   assign release_index  = rd_ptr_reg;
-  assign release_bunch  = bypass_go ? s_list_bunch : head_bunch_reg;
-  assign release_enable = bypass_go ? s_list_enable : head_enable_reg;
+  assign release_bunch  = bypass_select ? s_list_bunch : head_bunch_reg;
+  assign release_enable = bypass_select ? s_list_enable : head_enable_reg;
   assign flush          = flush_due;
   assign resync         = resync_reg;
 
