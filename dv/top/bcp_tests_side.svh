@@ -413,8 +413,12 @@ class bcp_tests_side extends bcp_tests_rt;
   // raise and lower the delay in mid-traffic, with the dropped crossings and completion cycles
   task delay_change();
     int delays[5] = '{0, 511, 0, 200, 37};
+    int order = 1;
     int slack [2] = '{3, 9};
     int unsigned target, previous_target;
+    // delays of 6 modulo 10 put a kept side release in R(T) + 5
+    void'($value$plusargs("order=%d", order));
+    if (order == 2) delays = '{0, 16, 56, 416, 26};
     start(100);
     traffic_setup(40, 3, 9, 0);
     set_side(2'b11, 0, 9);
