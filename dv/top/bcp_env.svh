@@ -49,6 +49,13 @@ class bcp_env;
   longint unsigned target_p0;
   event cycle_done;
 
+  // side inputs: the port words of this cycle, and what the receivers of links 22 and 23 see after
+  // playback, with the playback resyncs
+  bcp_word_t side_port_data[2];
+  bit [1:0] side_port_valid, side_port_sof;
+  bcp_word_t side_rx_data[2];
+  bit [1:0] side_rx_valid, side_rx_sof, side_rx_resync;
+
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
     axil = new(vif);
@@ -71,6 +78,7 @@ class bcp_env;
     ro_scoreboard = new(ro_model, ro_monitor);
     ro_scoreboard.coverage = coverage;
     play = new();
+    play.ro = ro_model;
   endfunction
 
   // the check frame of the link format, built and sealed by the testbench's own code
@@ -243,13 +251,25 @@ class bcp_env;
   // playing links replace their port words before the receivers see them
   function void step_models(bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof,
                             bcp_word_t strip_data[10], bit [9:0] strip_valid, bit [9:0] strip_sof);
-    bit [BCP_ALL_LINKS-1:0] resync;
+    bit [BCP_PLAY_LINKS-1:0] resync;
+    bcp_word_t play_data[BCP_PLAY_LINKS];
+    bit [BCP_PLAY_LINKS-1:0] play_valid, play_sof;
     bcp_word_t all_data[BCP_ALL_LINKS];
-    bit [BCP_ALL_LINKS-1:0] all_valid = {strip_valid, valid};
-    bit [BCP_ALL_LINKS-1:0] all_sof = {strip_sof, sof};
-    foreach (data[i]) all_data[i] = data[i];
-    foreach (strip_data[j]) all_data[12+j] = strip_data[j];
-    play.drive(cycle, all_data, all_valid, all_sof, resync);
+    bit [BCP_ALL_LINKS-1:0] all_valid;
+    bit [BCP_ALL_LINKS-1:0] all_sof;
+    play_valid = {side_port_valid, strip_valid, valid};
+    play_sof = {side_port_sof, strip_sof, sof};
+    foreach (data[i]) play_data[i] = data[i];
+    foreach (strip_data[j]) play_data[12+j] = strip_data[j];
+    foreach (side_port_data[k]) play_data[BCP_FIRST_SIDE_INPUT+k] = side_port_data[k];
+    play.drive(cycle, play_data, play_valid, play_sof, resync);
+    foreach (all_data[i]) all_data[i] = play_data[i];
+    all_valid = play_valid[BCP_ALL_LINKS-1:0];
+    all_sof = play_sof[BCP_ALL_LINKS-1:0];
+    foreach (side_rx_data[k]) side_rx_data[k] = play_data[BCP_FIRST_SIDE_INPUT+k];
+    side_rx_valid  = play_valid[BCP_PLAY_LINKS-1-:2];
+    side_rx_sof    = play_sof[BCP_PLAY_LINKS-1-:2];
+    side_rx_resync = resync[BCP_PLAY_LINKS-1-:2];
     for (int link = 0; link < BCP_ALL_LINKS; link++) if (resync[link]) rt_model.link_resync(link, cycle);
     rt_model.step(cycle, all_data, all_valid, all_sof);
     while (rt_model.release_started_q.size() > 0)
@@ -286,6 +306,8 @@ class bcp_env;
     s.result_slices = rt_model.shadow.result_slices;
     s.jet_slices    = rt_model.shadow.jet_slices;
     s.strip_slices  = ro_model.strip_shadow;
+    s.side_slices   = ro_model.side_shadow;
+    s.side_delay    = ro_model.side_delay_shadow;
     return s;
   endfunction
 
@@ -323,7 +345,7 @@ class bcp_env;
   endfunction
 
   static function bit in_play_regions(bit [17:0] a);
-    return a >= 18'h10000 && a < 18'h30000;
+    return a >= 18'h10000;
   endfunction
 
   static function bit in_jet_regions(bit [17:0] a);
@@ -340,7 +362,7 @@ class bcp_env;
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
         (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
-        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020;
+        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020 || a == 18'h0A01C;
   endfunction
 
   // 0 refused, 1 accepted, for a write that is not blocked by a pending commit
@@ -369,7 +391,7 @@ class bcp_env;
     if (a == 18'h02000) return d >= 8 && d <= 255;
     if (a == 18'h02004) return d <= 64;
     if (a == 18'h0A008 || a == 18'h0A00C) return d >= 1 && d <= 5;
-    if (a == 18'h0A014 || a == 18'h0A018) return d <= 5;
+    if (a == 18'h0A014 || a == 18'h0A018 || a == 18'h0A01C) return d <= 5;
     if (a == 18'h0A100) return d >= 1 && d <= 15;
     return 1;
   endfunction
@@ -422,6 +444,7 @@ class bcp_env;
     else if (a == 18'h0A00C) s.result_slices = d[2:0];
     else if (a == 18'h0A014) s.jet_slices = d[2:0];
     else if (a == 18'h0A018) ro_model.strip_shadow = d[2:0];
+    else if (a == 18'h0A01C) ro_model.side_shadow = d[2:0];
     else if (a >= 18'h0C000 && a < 18'h0C400) s.jet_thr[a[9:7]][a[6:2]] = d[14:0];
     else if (a == 18'h0C400) s.jet_size = d[7:0];
     else if (a >= 18'h0E000 && a < 18'h0E100) begin
@@ -489,6 +512,7 @@ class bcp_env;
     if (a == 18'h0A00C) return s.result_slices;
     if (a == 18'h0A014) return s.jet_slices;
     if (a == 18'h0A018) return ro_model.strip_shadow;
+    if (a == 18'h0A01C) return ro_model.side_shadow;
     if (jet_listed(a)) begin
       if (a < 18'h0C400) return s.jet_thr[a[9:7]][a[6:2]];
       if (a == 18'h0C400) return s.jet_size;
@@ -564,6 +588,16 @@ class bcp_env;
                 "read PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
   endfunction
 
+  function void check_side_pipe_status(bcp_axil_txn t);
+    bit [31:0] v = ro_model.active.side_slices;
+    if (rt_model.commit_pending || rt_model.commit_armed) return;
+    close_window();
+    if (window_end.size() > 0 && t.accept_cycle <= window_end[window_end.size()-1] + 1) return;
+    if (t.resp != 2'b00 || t.data != v)
+      bcp_error($sformatf(
+                "read SIDE_PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
+  endfunction
+
   function void on_transfer(bcp_axil_txn t);
     bit [17:0] a = {t.addr[17:2], 2'b00};
     bit ok = t.resp == 2'b00;
@@ -587,6 +621,11 @@ class bcp_env;
       check_pipe_status(t);
       return;
     end
+    if (!t.write && a == 18'h0A020) begin
+      check_side_pipe_status(t);
+      return;
+    end
+    if (t.write && ok && a == 18'h03004) ro_model.side_delay_shadow = t.data[8:0];
     if (!t.write) begin
       bit known;
       bit [31:0] v = shadow_value(a, known);
@@ -625,7 +664,7 @@ class bcp_env;
         if (ok) ro_scoreboard.busy_events_write(t.data[3:0], t.accept_cycle, t.end_cycle);
       end
       18'h00000, 18'h00004, 18'h0000C, 18'h00010, 18'h00014, 18'h00028, 18'h00034, 18'h02008, 18'h05100,
-          18'h05104, 18'h0A010, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114, 18'h06400:
+          18'h05104, 18'h0A010, 18'h0A020, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114, 18'h06400:
       if (ok) bcp_error($sformatf("write to read-only 0x%05h accepted", a));
       default: ;
     endcase
@@ -641,16 +680,20 @@ class bcp_env;
     if (arm) begin
       int unsigned ahead = (rt_model.commit_target + 3564 - timing.last_bunch) % 3564;
       int pending = pending_at(t.accept_cycle);
-      bit refuse = pending == 1 || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
+      bit side_above = ro_model.side_shadow > rt_model.shadow.result_slices;
+      bit refuse = pending == 1 || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2 ||
+          side_above;
       bit boundary = ahead == 2 || ahead == 3 || ahead == 3563 || pending < 0;
-      bit short = pending == 0 && ro_scoreboard.stores_short(t.accept_cycle, shadow_ro_settings());
+      bit short = pending == 0 && !side_above &&
+          ro_scoreboard.stores_short(t.accept_cycle, shadow_ro_settings());
       refuse |= short;
       if (ok && refuse)
         bcp_error($sformatf(
                   "ARM for bunch %0d at bunch %0d accepted, expected SLVERR%s",
                   rt_model.commit_target,
                   timing.last_bunch,
-                  short ? " (stores short of the margin)" : ""
+                  side_above ? " (SIDE_SLICES above RESULT_SLICES)" :
+                      short ? " (stores short of the margin)" : ""
                   ));
       ro_scoreboard.arm_outcome(short, ok);
       if (!ok && !refuse && !boundary)

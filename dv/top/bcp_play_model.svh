@@ -1,3 +1,8 @@
+typedef class bcp_ro_model;
+
+localparam int BCP_PLAY_LINKS = 24;
+localparam int BCP_FIRST_SIDE_INPUT = 22;
+
 class bcp_play_slot;
   longint unsigned cycle;
   int unsigned bunch;
@@ -52,7 +57,13 @@ typedef enum int {
 class bcp_play_model;
   localparam bit [17:0] Base = 18'h10000;
   localparam bit [17:0] StripBase = 18'h20000;
-  localparam int Links = BCP_ALL_LINKS;
+  localparam bit [17:0] SideBase = 18'h30000;
+  localparam int Links = BCP_PLAY_LINKS;
+  localparam int SideInputs = 2;
+  localparam int unsigned SideReleaseOffset = 39;
+
+  // side delay of each crossing, from the readout model
+  bcp_ro_model ro;
 
   // playback registers and buffers
   bcp_word_t buffer[Links][256];
@@ -66,6 +77,9 @@ class bcp_play_model;
   bcp_play_slot slots[Links][$];
   longint unsigned last_kept[Links];
   bit have_kept[Links];
+  longint unsigned last_played[Links];
+  bit have_played[Links];
+  int unsigned sampled_side_delay;
   bit resync_due[Links];
   int unsigned next_frame[Links];
   bcp_word_t frame[Links][10];
@@ -92,6 +106,10 @@ class bcp_play_model;
   longint unsigned spy_release[$];
   bit spy_stopped;
   bit spy_start_skipped;
+  bit [7:0] spy_version[$];
+  longint unsigned side_spy_until;
+  bit side_spy_hold;
+  int unsigned side_spy_stored, side_spy_unmatched;
 
   // what happened, for the tests and coverage
   bcp_play_switch switch_log[$];
@@ -103,6 +121,7 @@ class bcp_play_model;
   bit [Links-1:0] active_change_value[$];
   int unsigned raw_bunches[Links][$];
   int unsigned spy_strip_crossings;
+  int unsigned side_delay_drops[Links];
   int unsigned refusals, unchecked;
   longint unsigned p0_of_bunch[int unsigned];
   int unsigned cover_q[$];
@@ -117,15 +136,17 @@ class bcp_play_model;
     foreach (spy_buffer[i, a]) spy_buffer[i][a] = 0;
     foreach (length[i]) begin
       length[i] = 1;
-      delay[i] = 0;
+      delay[i]  = 0;
       source[i] = 0;
       slots[i].delete();
       have_kept[i] = 0;
+      have_played[i] = 0;
       resync_due[i] = 0;
       next_frame[i] = 0;
       position[i] = 10;
     end
     holding = 0;
+    sampled_side_delay = 0;
     enable = 0;
     raw = 0;
     active = 0;
@@ -145,6 +166,8 @@ class bcp_play_model;
     spy_seq.delete();
     spy_bunch.delete();
     spy_release.delete();
+    spy_version.delete();
+    side_spy_hold = 0;
   endfunction
 
   function void on_handshake(bcp_axil_txn t);
@@ -170,15 +193,19 @@ class bcp_play_model;
     active = next;
     active_set = 0;
     active_clear = 0;
-    while (writing.size() > 0 && writing[0].accept_cycle + 2 <= now) apply_write(writing.pop_front());
+    while (writing.size() > 0 && writing[0].accept_cycle + 2 <= now)
+    apply_write(writing.pop_front());
   endfunction
 
-  // strip link j has the per-link registers of a tower link at base 0x20000, as link 12 + j
+  // strip link j has the per-link registers of a tower link at base 0x20000, as link 12 + j, and
+  // side input k those at base 0x30000, as link 22 + k
   static function bcp_play_reg_e locate(bit [17:0] addr, output int link, output int word);
-    bit strip = addr >= StripBase;
-    bit [17:0] a = {addr[17:2], 2'b00} - (strip ? StripBase : Base);
-    int count = strip ? BCP_STRIP_LINKS : BCP_TOWER_LINKS;
-    int first = strip ? BCP_TOWER_LINKS : 0;
+    bit side = addr >= SideBase;
+    bit strip = addr >= StripBase && !side;
+    bit [17:0] a = {addr[17:2], 2'b00} - (side ? SideBase : strip ? StripBase : Base);
+    int count = side ? SideInputs : strip ? BCP_STRIP_LINKS : BCP_TOWER_LINKS;
+    int first = side ? BCP_FIRST_SIDE_INPUT : strip ? BCP_TOWER_LINKS : 0;
+    strip |= side;
     link = 0;
     word = 0;
     if (!strip && a == 18'h000) return PLAY_REG_ENABLE;
@@ -212,7 +239,9 @@ class bcp_play_model;
   function void apply_write(bcp_axil_txn t);
     int link, word;
     bit [31:0] d = t.data;
-    case (locate(t.addr, link, word))
+    case (locate(
+        t.addr, link, word
+    ))
       PLAY_REG_ENABLE: enable = d[Links-1:0];
       PLAY_REG_RAW: raw = d[Links-1:0];
       PLAY_REG_LENGTH: length[link] = d[4:0];
@@ -240,7 +269,8 @@ class bcp_play_model;
   function void discard_slots(int link);
     discards[link] += slots[link].size();
     slots[link].delete();
-    have_kept[link] = 0;
+    have_kept[link]   = 0;
+    have_played[link] = 0;
   endfunction
 
   function void play_frame(int link, bcp_play_slot s);
@@ -251,7 +281,8 @@ class bcp_play_model;
     if (s.raw) begin
       raw_frames[link]++;
       raw_bunches[link].push_back(s.bunch);
-      cover_q.push_back(link < BCP_TOWER_LINKS ? PLAY_COVER_RAW_FRAME : PLAY_COVER_STRIP_RAW);
+      if (link < BCP_TOWER_LINKS) cover_q.push_back(PLAY_COVER_RAW_FRAME);
+      else if (link < BCP_FIRST_SIDE_INPUT) cover_q.push_back(PLAY_COVER_STRIP_RAW);
     end else begin
       words[0][11:0] = s.bunch;
       words[9][31:0] = bcp_crc9(words);
@@ -259,7 +290,8 @@ class bcp_play_model;
     frame[link] = words;
     position[link] = 0;
     played[link]++;
-    if (link >= BCP_TOWER_LINKS) cover_q.push_back(PLAY_COVER_STRIP_PLAYED);
+    if (link >= BCP_TOWER_LINKS && link < BCP_FIRST_SIDE_INPUT)
+      cover_q.push_back(PLAY_COVER_STRIP_PLAYED);
     frame_index[link][s.bunch] = f;
   endfunction
 
@@ -272,16 +304,23 @@ class bcp_play_model;
     e.cycle = s.cycle;
     switch_log.push_back(e);
     cover_q.push_back(source[link] ? PLAY_COVER_SWITCH_ON : PLAY_COVER_SWITCH_OFF);
-    if (link >= BCP_TOWER_LINKS && !source[link]) cover_q.push_back(PLAY_COVER_STRIP_SWITCH_OFF);
+    if (link >= BCP_TOWER_LINKS && link < BCP_FIRST_SIDE_INPUT && !source[link])
+      cover_q.push_back(PLAY_COVER_STRIP_SWITCH_OFF);
     if (trace)
-      $display("play: link %0d to %s in slot of bunch %0d, cycle %0d", link, source[link] ? "playback" : "port",
-               s.bunch, s.cycle);
+      $display(
+          "play: link %0d to %s in slot of bunch %0d, cycle %0d",
+          link,
+          source[link] ? "playback" : "port",
+          s.bunch,
+          s.cycle
+      );
   endfunction
 
   // slots of this cycle, then the samples, then the words each playing link sends; resync lists the
   // links whose receiver restarts with the word of this cycle
-  function void drive(longint unsigned now, inout bcp_word_t data[Links], inout bit [Links-1:0] valid,
-                      inout bit [Links-1:0] sof, output bit [Links-1:0] resync);
+  function void drive(longint unsigned now, inout bcp_word_t data[Links],
+                      inout bit [Links-1:0] valid, inout bit [Links-1:0] sof,
+                      output bit [Links-1:0] resync);
     resync = 0;
     for (int link = 0; link < Links; link++) begin
       while (slots[link].size() > 0 && slots[link][0].cycle <= now) begin
@@ -294,6 +333,8 @@ class bcp_play_model;
           if (source[link]) resync_due[link] = 1;
           continue;
         end
+        last_played[link] = s.cycle;
+        have_played[link] = 1;
         if (s.enable != source[link]) begin
           source[link] = s.enable;
           resync[link] = 1;
@@ -315,28 +356,65 @@ class bcp_play_model;
       end
     end
 
-    while (records.size() > 0) sample(records.pop_front());
+    while (records.size() > 0) sample (records.pop_front());
 
     for (int link = 0; link < Links; link++) begin
       if (!source[link] && !pending_enable_slot(link, now)) active_clear[link] = 1;
       if (!source[link]) continue;
       if (position[link] < 10) begin
-        data[link] = frame[link][position[link]];
+        data[link]  = frame[link][position[link]];
         valid[link] = 1;
-        sof[link] = position[link] == 0;
+        sof[link]   = position[link] == 0;
         position[link]++;
       end else begin
-        data[link] = 0;
+        data[link]  = 0;
         valid[link] = 0;
-        sof[link] = 0;
+        sof[link]   = 0;
       end
     end
   endfunction
 
-  function void sample(bcp_xing x);
+  function int unsigned side_delay_of(int unsigned seq);
+    return ro == null ? 0 : ro.side_delay_of(seq);
+  endfunction
+
+  // a lowered SIDE_DELAY drops the pending side slots less than ten cycles before the new one in
+  // the sample cycle; they leave the queue at once, because they lie after the slots that follow
+  function void drop_side_slots(int link, longint unsigned slot);
+    int keep = slots[link].size();
+    while (keep > 0 && slots[link][keep-1].cycle + 10 > slot) keep--;
+    while (slots[link].size() > keep) begin
+      bcp_play_slot s = slots[link].pop_back();
+      side_delay_drops[link]++;
+      if (s.dropped) continue;
+      drops[link]++;
+      if (source[link]) drops_playing[link]++;
+      if (s.enable != source[link]) drops_switching[link]++;
+      cover_q.push_back(PLAY_COVER_DROP);
+      if (source[link]) resync_due[link] = 1;
+    end
+    have_kept[link] = 0;
+    foreach (slots[link][k])
+    if (!slots[link][k].dropped) begin
+      last_kept[link] = slots[link][k].cycle;
+      have_kept[link] = 1;
+    end
+    if (!have_kept[link] && have_played[link]) begin
+      last_kept[link] = last_played[link];
+      have_kept[link] = 1;
+    end
+  endfunction
+
+  function void sample (bcp_xing x);
+    bit side_delay_changed = side_delay_of(x.seq) != sampled_side_delay;
+    sampled_side_delay = side_delay_of(x.seq);
     for (int link = 0; link < Links; link++) begin
       bcp_play_slot s = new();
       s.cycle = x.p0_cycle + 8 + delay[link];
+      if (link >= BCP_FIRST_SIDE_INPUT) begin
+        s.cycle += SideReleaseOffset + side_delay_of(x.seq);
+        if (side_delay_changed) drop_side_slots(link, s.cycle);
+      end
       s.bunch = x.bunch;
       s.seq = x.seq;
       s.enable = enable[link];
@@ -361,6 +439,18 @@ class bcp_play_model;
     return !spy_finished || now <= spy_release[$] + 14;
   endfunction
 
+  // side release cycle of a captured crossing, the one it had before any drop
+  function longint unsigned spy_side_release(int k);
+    return spy_release[k] + SideReleaseOffset + side_delay_of(spy_seq[k]);
+  endfunction
+
+  // the side buffers are written up to the side release of the last crossing plus 14
+  function bit side_spy_running(longint unsigned now);
+    if (side_spy_hold && now <= side_spy_until) return 1;
+    if (spy_release.size() == 0 || now < spy_release[0]) return 0;
+    return !spy_finished || now <= spy_side_release(spy_release.size() - 1) + 14;
+  endfunction
+
   function bit [31:0] spy_status(longint unsigned now);
     bit [31:0] v = 0;
     int unsigned count = 0;
@@ -368,6 +458,7 @@ class bcp_play_model;
     v[0] = spy_armed;
     v[1] = spy_running(now);
     v[2] = spy_finished && spy_release.size() > 0 && now >= spy_release[$] + 15;
+    v[3] = side_spy_running(now);
     v[12:8] = count;
     if (spy_release.size() > 0 && now >= spy_release[0] + 15) v[27:16] = spy_bunch[0];
     return v;
@@ -392,8 +483,9 @@ class bcp_play_model;
     spy_seq.push_back(x.seq);
     spy_bunch.push_back(x.bunch);
     spy_release.push_back(now);
+    spy_version.push_back(0);
     if (spy_seq.size() == spy_crossings) begin
-      spy_finished = 1;
+      spy_finished  = 1;
       spy_capturing = 0;
       cover_q.push_back(PLAY_COVER_SPY_COMPLETE);
     end
@@ -403,9 +495,12 @@ class bcp_play_model;
   function void on_released(bcp_released r);
     foreach (spy_seq[k])
     if (spy_seq[k] == r.seq && spy_release[k] == r.release_cycle) begin
+      spy_version[k] = r.map_version;
       for (int link = 0; link < BCP_TOWER_LINKS; link++) begin
         for (int w = 0; w < 9; w++) spy_buffer[link][10*k+w] = r.frame[link][w];
-        spy_buffer[link][10*k+9] = {4'h0, r.map_version, r.bunch[11:0], r.status[link], r.frame[link][9][31:0]};
+        spy_buffer[link][10*k+9] = {
+          4'h0, r.map_version, r.bunch[11:0], r.status[link], r.frame[link][9][31:0]
+        };
       end
       for (int j = 0; j < BCP_STRIP_LINKS; j++) begin
         int link = BCP_TOWER_LINKS + j;
@@ -420,6 +515,39 @@ class bcp_play_model;
         cover_q.push_back(PLAY_COVER_SPY_STRIPS);
         break;
       end
+    end
+  endfunction
+
+  // a side release of lane words as the side model gives them, word 9 holding the received crc; a
+  // disabled side input comes as zero words with a status byte of 0
+  function void on_side_release(int unsigned seq, longint unsigned cycle,
+                                bcp_word_t words[SideInputs][10], bit [7:0] status[SideInputs]);
+    foreach (spy_seq[k])
+    if (spy_seq[k] == seq) begin
+      if (cycle != spy_side_release(k)) begin
+        side_spy_unmatched++;
+        bcp_error($sformatf(
+                  "testbench: side release of captured crossing %0d in cycle %0d, expected %0d",
+                  seq,
+                  cycle,
+                  spy_side_release(
+                      k
+                  )
+                  ));
+        continue;
+      end
+      for (int i = 0; i < SideInputs; i++) begin
+        int link = BCP_FIRST_SIDE_INPUT + i;
+        for (int w = 0; w < 9; w++) spy_buffer[link][10*k+w] = words[i][w];
+        spy_buffer[link][10*k+9] = {
+          4'h0,
+          spy_version.size() > k ? spy_version[k] : 8'h00,
+          spy_bunch[k][11:0],
+          status[i],
+          words[i][9][31:0]
+        };
+      end
+      side_spy_stored++;
     end
   endfunction
 
@@ -446,7 +574,9 @@ class bcp_play_model;
     bit [31:0] value = 0;
     t.decided = 1;
     t.expect_known = 1;
-    case (locate(t.addr, link, word))
+    case (locate(
+        t.addr, link, word
+    ))
       PLAY_REG_ENABLE: value = enable;
       PLAY_REG_RAW: value = raw;
       PLAY_REG_ACTIVE: begin
@@ -482,7 +612,8 @@ class bcp_play_model;
       end
       PLAY_REG_SPY_BUFFER: begin
         value = high ? spy_buffer[link][word][63:32] : spy_buffer[link][word][31:0];
-        ok = !t.write && !spy_running(now);
+        ok = !t.write && !spy_running(now) &&
+            !(link >= BCP_FIRST_SIDE_INPUT && side_spy_running(now));
       end
       default: ok = 0;
     endcase
@@ -504,6 +635,10 @@ class bcp_play_model;
     if (t.data[31:2] != 0) t.expect_known = 0;
     if (arm) begin
       if (spy_armed || spy_running(now)) return 0;
+      if (spy_finished && spy_release.size() > 0) begin
+        side_spy_until = spy_side_release(spy_release.size() - 1) + 14;
+        side_spy_hold  = 1;
+      end
       spy_armed = 1;
       spy_arm_cycle = t.accept_cycle;
       spy_target = spy_start;
@@ -515,17 +650,18 @@ class bcp_play_model;
       spy_seq.delete();
       spy_bunch.delete();
       spy_release.delete();
+      spy_version.delete();
       return 1;
     end
     if (stop) begin
       if (spy_armed) begin
-        spy_armed = 0;
+        spy_armed   = 0;
         spy_stopped = 1;
         cover_q.push_back(PLAY_COVER_SPY_STOP_ARMED);
       end else if (spy_capturing && !spy_finished) begin
         spy_capturing = 0;
-        spy_finished = 1;
-        spy_stopped = 1;
+        spy_finished  = 1;
+        spy_stopped   = 1;
         cover_q.push_back(PLAY_COVER_SPY_STOP_RUNNING);
       end
     end
@@ -546,7 +682,9 @@ class bcp_play_model;
                 "%s 0x%05h%s: expected %08h resp %0d, seen %08h resp %0d (handshake cycle %0d)",
                 t.write ? "write" : "read",
                 t.addr,
-                t.write ? $sformatf(" = %08h", t.data) : "",
+                t.write ? $sformatf(
+                    " = %08h", t.data
+                ) : "",
                 t.expect_data,
                 t.expect_resp,
                 t.write ? 32'h0 : t.data,

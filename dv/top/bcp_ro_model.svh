@@ -1,5 +1,14 @@
 class bcp_ro_strip_settings extends bcp_ro_settings;
   int unsigned strip_slices;
+  int unsigned side_slices;
+  int unsigned side_delay;
+endclass
+
+// words 0 to 8 of a side frame seen on the side port, and the cycle its row is written
+class bcp_side_row;
+  int unsigned seq;
+  bcp_word_t words[9];
+  longint unsigned written;
 endclass
 
 class bcp_ro_event;
@@ -11,9 +20,11 @@ class bcp_ro_event;
   longint unsigned decision_cycle;
   int unsigned tower_offset, result_offset, tower_slices, result_slices, jet_slices;
   int unsigned strip_slices;
+  int unsigned side_slices;
   bit truncated;
   bit short_by_jets;
   bit short_by_strips;
+  bit short_by_sides;
   bit lost_flag;
   bit busy_at_strobe;
   int unsigned tower_entries, result_entries;
@@ -30,6 +41,9 @@ class bcp_ro_model;
   localparam int unsigned JetSliceWords = 6;
   localparam int unsigned StripLinks = 10;
   localparam int unsigned GroupsPerLink = 16;
+  localparam int unsigned SideSliceWords = 9;
+  localparam int unsigned SideReleaseOffset = 39;
+  localparam int unsigned SideWord0Delay = 16;
 
   // pipeline rows by sequence number
   bcp_released rows[longint];
@@ -39,10 +53,25 @@ class bcp_ro_model;
   // group-enable bits of the strip rows, group n of strip link j in bit 16j + n
   bit [159:0] strip_groups[longint];
 
-  // readout settings of accepts, and the FINE_SLICES shadow
+  // readout settings of accepts, and the FINE_SLICES, SIDE_SLICES and SIDE_DELAY shadows
   bcp_ro_strip_settings active;
   bcp_ro_strip_settings next_settings;
   int unsigned strip_shadow;
+  int unsigned side_shadow;
+  int unsigned side_delay_shadow;
+
+  // side schedule: the side delay each crossing carries, the cycle word 0 of its side frame is due
+  // on the side port, and the crossings whose side release a SIDE_DELAY change dropped
+  int unsigned xing_side_delay[longint];
+  longint unsigned side_release[longint];
+  int unsigned side_due_seq[$];
+  longint unsigned side_due_cycle[$];
+  bit side_dropped[longint];
+  bcp_side_row side_rows[longint];
+  longint highest_side_written;
+  bit side_port_seen;
+  int unsigned side_frames, side_frames_unmatched, side_frames_missing, side_drops;
+  int unsigned side_slice_events;
 
   // the real-time model holds the commit state and the shadow settings
   bcp_rt_model rt;
@@ -69,13 +98,24 @@ class bcp_ro_model;
     xing_bunch.delete();
     strip_groups.delete();
     highest_written = -1;
+    xing_side_delay.delete();
+    side_release.delete();
+    side_due_seq.delete();
+    side_due_cycle.delete();
+    side_dropped.delete();
+    side_rows.delete();
+    highest_side_written = -1;
     active.tower_offset = 0;
     active.result_offset = 0;
     active.tower_slices = 1;
     active.result_slices = 1;
     active.jet_slices = 0;
     active.strip_slices = 0;
+    active.side_slices = 0;
+    active.side_delay = 0;
     strip_shadow = 0;
+    side_shadow = 0;
+    side_delay_shadow = 0;
     next_settings = null;
     undecided.delete();
     queued.delete();
@@ -99,6 +139,8 @@ class bcp_ro_model;
     c.result_slices = s.result_slices;
     c.jet_slices    = s.jet_slices;
     c.strip_slices  = s.strip_slices;
+    c.side_slices   = s.side_slices;
+    c.side_delay    = s.side_delay;
     return c;
   endfunction
 
@@ -114,6 +156,7 @@ class bcp_ro_model;
       next_settings = null;
     end
     xing_bunch[x.seq] = x.bunch;
+    xing_side_delay[x.seq] = active.side_delay;
     if (!x.accept) return;
 
     accepts++;
@@ -129,6 +172,7 @@ class bcp_ro_model;
     e.result_slices = active.result_slices;
     e.jet_slices = active.jet_slices;
     e.strip_slices = active.strip_slices;
+    e.side_slices = active.side_slices;
     undecided.push_back(e);
   endfunction
 
@@ -140,6 +184,97 @@ class bcp_ro_model;
     strip_groups[r.seq] = groups;
     rows[r.seq] = r;
     if (longint'(r.seq) > highest_written) highest_written = r.seq;
+    plan_side_release(r);
+  endfunction
+
+  function int unsigned side_delay_of(longint seq);
+    return xing_side_delay.exists(seq) ? xing_side_delay[seq] : active.side_delay;
+  endfunction
+
+  // S(B) = R(B) + 39 + SIDE_DELAY of B. An older crossing whose side release would come less than
+  // ten cycles before this one's is dropped; with one SIDE_DELAY for all that never happens.
+  function void plan_side_release(bcp_released r);
+    longint unsigned side_cycle = r.release_cycle + SideReleaseOffset + side_delay_of(r.seq);
+    int keep = side_due_seq.size();
+    while (keep > 0 && side_due_cycle[keep-1] - SideWord0Delay + 10 > side_cycle) keep--;
+    while (side_due_seq.size() > keep) begin
+      int unsigned dropped = side_due_seq.pop_back();
+      void'(side_due_cycle.pop_back());
+      side_dropped[dropped] = 1;
+      side_drops++;
+    end
+    side_release[r.seq] = side_cycle;
+    side_due_seq.push_back(r.seq);
+    side_due_cycle.push_back(side_cycle + SideWord0Delay);
+  endfunction
+
+  // a side frame whose word 0 left in cycle start; returns an error text, empty when it fits
+  function string on_side_frame(bcp_word_t words[10], longint unsigned start);
+    bcp_side_row row;
+    string problem = "";
+    side_frames++;
+    while (side_due_seq.size() > 0 && side_due_cycle[0] < start) begin
+      problem = {
+        problem,
+        $sformatf(
+            " no side frame for crossing %0d, due in cycle %0d;", side_due_seq[0], side_due_cycle[0]
+        )
+      };
+      side_frames_missing++;
+      void'(side_due_seq.pop_front());
+      void'(side_due_cycle.pop_front());
+    end
+    if (side_due_seq.size() == 0 || side_due_cycle[0] != start) begin
+      side_frames_unmatched++;
+      return {
+        problem,
+        $sformatf(" side frame of bunch %0d in cycle %0d is no crossing's", words[0][11:0], start)
+      };
+    end
+    row = new();
+    row.seq = side_due_seq.pop_front();
+    void'(side_due_cycle.pop_front());
+    for (int w = 0; w < SideSliceWords; w++) row.words[w] = words[w];
+    row.written = start + 9;
+    side_rows[row.seq] = row;
+    if (longint'(row.seq) > highest_side_written) highest_side_written = row.seq;
+    if (xing_bunch.exists(row.seq) && words[0][11:0] != xing_bunch[row.seq])
+      problem = {
+        problem,
+        $sformatf(
+            " side frame of crossing %0d carries bunch %0d, expected %0d",
+            row.seq,
+            words[0][11:0],
+            xing_bunch[row.seq]
+        )
+      };
+    return problem;
+  endfunction
+
+  // side frames that should have ended before cycle now
+  function string side_overdue(longint unsigned now);
+    string problem = "";
+    while (side_port_seen && side_due_seq.size() > 0 && side_due_cycle[0] + 10 < now) begin
+      problem = {
+        problem,
+        $sformatf(
+            " no side frame for crossing %0d, due in cycle %0d;", side_due_seq[0], side_due_cycle[0]
+        )
+      };
+      side_frames_missing++;
+      void'(side_due_seq.pop_front());
+      void'(side_due_cycle.pop_front());
+    end
+    return problem;
+  endfunction
+
+  // side slice sources: 1 row, 0 empty, -1 not known yet. A side row settles once it or a later
+  // crossing's side row is written.
+  function int side_row_state(longint seq);
+    if (seq < 0) return 0;
+    if (side_rows.exists(seq)) return 1;
+    if (skipped.exists(seq) || side_dropped.exists(seq) || seq <= highest_side_written) return 0;
+    return -1;
   endfunction
 
   function void on_skipped(int unsigned seq);
@@ -168,19 +303,22 @@ class bcp_ro_model;
       lost_since_event = 0;
       queue_free--;
       if (tower_free < e.tower_slices + e.strip_slices ||
-          result_free < e.result_slices + e.jet_slices) begin
+          result_free < e.result_slices + e.jet_slices + e.side_slices) begin
         e.truncated = 1;
         e.short_by_jets = tower_free >= e.tower_slices + e.strip_slices &&
-            result_free >= e.result_slices;
+            result_free >= e.result_slices + e.side_slices;
         e.short_by_strips = tower_free >= e.tower_slices &&
+            result_free >= e.result_slices + e.jet_slices + e.side_slices;
+        e.short_by_sides = tower_free >= e.tower_slices + e.strip_slices &&
             result_free >= e.result_slices + e.jet_slices;
         truncated++;
       end else begin
         e.tower_entries  = e.tower_slices + e.strip_slices;
-        e.result_entries = e.result_slices + e.jet_slices;
+        e.result_entries = e.result_slices + e.jet_slices + e.side_slices;
         tower_free -= e.tower_entries;
         result_free -= e.result_entries;
       end
+      if (!e.truncated && e.side_slices > 0) side_slice_events++;
       queued.push_back(e);
       expected.push_back(e);
       done.push_back(e);
@@ -217,6 +355,8 @@ class bcp_ro_model;
     if (row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
     for (int k = 0; k < e.jet_slices; k++)
     if (row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
+    for (int k = 0; k < e.side_slices; k++)
+    if (side_row_state(longint'(e.seq) - e.result_offset + k) < 0) return 0;
     return 1;
   endfunction
 
@@ -361,6 +501,15 @@ class bcp_ro_model;
           repeat (JetSliceWords) e.words.push_back(0);
         end
       end
+      for (int k = 0; k < e.side_slices; k++) begin
+        longint seq = longint'(e.seq) - e.result_offset + k;
+        if (side_row_state(seq) == 1) begin
+          foreach (side_rows[seq].words[i]) e.words.push_back(side_rows[seq].words[i]);
+        end else begin
+          empty = 1;
+          repeat (SideSliceWords) e.words.push_back(0);
+        end
+      end
     end
     e.has_empty = empty;
 
@@ -373,6 +522,7 @@ class bcp_ro_model;
     head[44] = empty;
     head[47:45] = e.truncated ? 0 : e.jet_slices;
     head[50:48] = e.truncated ? 0 : e.strip_slices;
+    head[53:51] = e.truncated ? 0 : e.side_slices;
     head[63:56] = 8'hB1;
     e.words.push_front(head);
 

@@ -16,6 +16,11 @@ class bcp_ro_sample;
   bit ready;
   bit busy;
   bcp_ro_seen_event finished;
+  bit side_driven;
+  bit side_done;
+  bcp_word_t side_words[10];
+  longint unsigned side_start;
+  string side_problem;
 endclass
 
 class bcp_ro_monitor;
@@ -37,6 +42,11 @@ class bcp_ro_monitor;
   bcp_word_t stalled_data;
   bit stalled_last;
   bit was_in_reset;
+
+  // side port
+  bcp_word_t side_words[10];
+  int side_count;
+  longint unsigned side_start;
 
   // counts
   int unsigned events_seen, words_seen, cut_events, protocol_errors;
@@ -76,6 +86,40 @@ class bcp_ro_monitor;
     bcp_error($sformatf("readout port, cycle %0d: %s", cycle, msg));
   endfunction
 
+  // side frames as the side rows take them: ten valid words, start-of-frame with word 0 only
+  function void sample_side(bcp_ro_sample s);
+    bit valid = vif.m_side_valid === 1'b1;
+    bit sof = vif.m_side_sof === 1'b1;
+    s.side_driven  = !$isunknown(vif.m_side_valid);
+    s.side_problem = "";
+    if (s.in_reset) begin
+      if (was_in_reset && valid) s.side_problem = " side frame word during reset;";
+      side_count = 0;
+      return;
+    end
+    if (side_count > 0 && (!valid || sof)) begin
+      s.side_problem =
+          $sformatf(" side frame cut after %0d words in cycle %0d;", side_count, cycle);
+      side_count = 0;
+    end
+    if (valid && side_count == 0 && !sof) begin
+      s.side_problem = {
+        s.side_problem, $sformatf(" side word without a frame in cycle %0d;", cycle)
+      };
+      return;
+    end
+    if (!valid) return;
+    if (sof) side_start = cycle;
+    side_words[side_count] = vif.m_side_data;
+    side_count++;
+    if (side_count == 10) begin
+      s.side_done  = 1;
+      s.side_words = side_words;
+      s.side_start = side_start;
+      side_count   = 0;
+    end
+  endfunction
+
   // tready is driven after the rising edge and the port is sampled at the falling edge
   task run();
     forever begin
@@ -90,6 +134,7 @@ class bcp_ro_monitor;
       s.ready = vif.m_readout_tready === 1'b1;
       s.busy = vif.readout_busy === 1'b1;
       s.in_reset = vif.rst_n !== 1'b1;
+      sample_side(s);
 
       if (s.in_reset) begin
         s.reset_first = !was_in_reset;

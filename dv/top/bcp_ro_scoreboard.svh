@@ -10,8 +10,8 @@ class bcp_busy_setting;
   longint unsigned cycle;
   int unsigned busy_events;
   bit armed;
-  int unsigned tower_slices, result_slices, jet_slices, strip_slices;
-  int unsigned shadow_tower, shadow_result, shadow_jet, shadow_strip;
+  int unsigned tower_slices, result_slices, jet_slices, strip_slices, side_slices;
+  int unsigned shadow_tower, shadow_result, shadow_jet, shadow_strip, shadow_side;
 
   function bcp_busy_setting copy(longint unsigned from_cycle);
     bcp_busy_setting c = new();
@@ -22,10 +22,12 @@ class bcp_busy_setting;
     c.result_slices = result_slices;
     c.jet_slices = jet_slices;
     c.strip_slices = strip_slices;
+    c.side_slices = side_slices;
     c.shadow_tower = shadow_tower;
     c.shadow_result = shadow_result;
     c.shadow_jet = shadow_jet;
     c.shadow_strip = shadow_strip;
+    c.shadow_side = shadow_side;
     return c;
   endfunction
 endclass
@@ -46,6 +48,7 @@ class bcp_ro_scoreboard;
   // a jet row holds words 0 to 5 of the jet frame, and word 5 leaves at R + 45
   localparam int unsigned JetRowDone = BCP_WORD0_AFTER_RELEASE + 5;
   localparam int unsigned JetSliceWords = 6;
+  localparam int unsigned SideSliceWords = 9;
   // kinds of truncated accept
   localparam int unsigned JetTruncationNone = 0;
   localparam int unsigned JetTruncationWith = 1;
@@ -72,6 +75,8 @@ class bcp_ro_scoreboard;
   int unsigned jet_marker_slices, jet_empty_slices, truncated_with_jets, truncated_by_jets;
   int unsigned strip_written_slices, strip_empty_slices, truncated_with_strips, truncated_by_strips;
   int unsigned earlier_accepts, earlier_decided, earlier_truncated, earlier_lost;
+  int unsigned side_written_slices, side_empty_slices, side_dropped_slices;
+  int unsigned truncated_with_sides, truncated_by_sides, side_port_errors;
 
   // sampled per decided accept
   bit cov_truncated, cov_lost, cov_busy, cov_empty;
@@ -125,6 +130,7 @@ class bcp_ro_scoreboard;
     first.result_slices = 1;
     first.jet_slices = 0;
     first.strip_slices = 0;
+    first.side_slices = 0;
     settings.delete();
     settings.push_back(first);
   endfunction
@@ -177,6 +183,7 @@ class bcp_ro_scoreboard;
       settings[i].shadow_result = shadow.result_slices;
       settings[i].shadow_jet = shadow.jet_slices;
       settings[i].shadow_strip = shadow.strip_slices;
+      settings[i].shadow_side = shadow.side_slices;
     end
   endfunction
 
@@ -198,17 +205,19 @@ class bcp_ro_scoreboard;
       settings[i].result_slices = shadow.result_slices;
       settings[i].jet_slices = shadow.jet_slices;
       settings[i].strip_slices = shadow.strip_slices;
+      settings[i].side_slices = shadow.side_slices;
     end
   endfunction
 
   // entries per accept, the larger of the active and shadow counts while armed. The counts are
-  // compared as Nt + Nf and Nr + Nj, never field by field.
+  // compared as Nt + Nf and Nr + Nj + Nx, never field by field.
   function void busy_counts(bcp_busy_setting c, output int unsigned nt, output int unsigned ns);
     nt = c.tower_slices + c.strip_slices;
-    ns = c.result_slices + c.jet_slices;
+    ns = c.result_slices + c.jet_slices + c.side_slices;
     if (c.armed) begin
       if (c.shadow_tower + c.shadow_strip > nt) nt = c.shadow_tower + c.shadow_strip;
-      if (c.shadow_result + c.shadow_jet > ns) ns = c.shadow_result + c.shadow_jet;
+      if (c.shadow_result + c.shadow_jet + c.shadow_side > ns)
+        ns = c.shadow_result + c.shadow_jet + c.shadow_side;
     end
   endfunction
 
@@ -242,9 +251,9 @@ class bcp_ro_scoreboard;
     nt = c.tower_slices + c.strip_slices;
     if (shadow.tower_slices + shadow.strip_slices > nt)
       nt = shadow.tower_slices + shadow.strip_slices;
-    ns = c.result_slices + c.jet_slices;
-    if (shadow.result_slices + shadow.jet_slices > ns)
-      ns = shadow.result_slices + shadow.jet_slices;
+    ns = c.result_slices + c.jet_slices + c.side_slices;
+    if (shadow.result_slices + shadow.jet_slices + shadow.side_slices > ns)
+      ns = shadow.result_slices + shadow.jet_slices + shadow.side_slices;
     short = model.busy_rule(
         free_history[handshake%HistoryDepth][0],
         free_history[handshake%HistoryDepth][1],
@@ -358,6 +367,7 @@ class bcp_ro_scoreboard;
   function void on_cycle(bcp_ro_sample s);
     bcp_ro_event done[$];
     last_cycle = s.cycle;
+    if (s.side_problem != "") side_port_error(s.side_problem);
 
     if (s.in_reset) begin
       if (s.reset_first) on_reset(s.cycle);
@@ -370,6 +380,14 @@ class bcp_ro_scoreboard;
       if (s.busy)
         bcp_error($sformatf("readout_busy still high in cycle %0d, the first after reset", s.cycle
                   ));
+    end
+
+    // side rows before the events that read them
+    if (s.side_driven) model.side_port_seen = 1;
+    if (s.side_done) on_side_frame(s.side_words, s.side_start);
+    begin
+      string problem = model.side_overdue(s.cycle);
+      if (problem != "") side_port_error(problem);
     end
 
     // busy from the free entries at the end of the previous cycle
@@ -437,7 +455,7 @@ class bcp_ro_scoreboard;
   // structure of a seen event, independent of the model words
   function void check_structure(bcp_ro_seen_event s, bcp_ro_event e);
     int unsigned index = 1;
-    int unsigned tower_slices, result_slices, jet_slices, strip_slices;
+    int unsigned tower_slices, result_slices, jet_slices, strip_slices, side_slices;
     bcp_word_t head = s.words[0];
     bcp_word_t tail = s.words[s.words.size()-1];
     string tag = $sformatf("event %0d (crossing %0d)", e.event_number, e.seq);
@@ -459,10 +477,19 @@ class bcp_ro_scoreboard;
     result_slices = head[41:39];
     jet_slices    = head[47:45];
     strip_slices  = head[50:48];
+    side_slices   = head[53:51];
     if (jet_slices > 5) bcp_error($sformatf("%s: header claims %0d jet slices", tag, jet_slices));
     if (strip_slices > 5)
       bcp_error($sformatf("%s: header claims %0d strip slices", tag, strip_slices));
-    if (head[55:51] != 0) bcp_error($sformatf("%s: header bits 55:51 are %h", tag, head[55:51]));
+    if (side_slices > result_slices || (head[42] && side_slices != 0))
+      bcp_error($sformatf(
+                "%s: header claims %0d side slices with %0d result slices%s",
+                tag,
+                side_slices,
+                result_slices,
+                head[42] ? ", truncated" : ""
+                ));
+    if (head[55:54] != 0) bcp_error($sformatf("%s: header bits 55:54 are %h", tag, head[55:54]));
     for (int k = 0; k < tower_slices; k++) begin
       longint seq = longint'(e.seq) - e.tower_offset + k;
       bcp_word_t slice_head;
@@ -499,10 +526,11 @@ class bcp_ro_scoreboard;
       if (slice_head[63:56] != 8'hF5)
         bcp_error($sformatf("%s: strip slice %0d marker %h", tag, k, slice_head[63:56]));
       if (slice_head[38:32] > 80)
-        bcp_error($sformatf("%s: strip slice %0d claims %0d group words", tag, k, slice_head[38:32]));
+        bcp_error($sformatf("%s: strip slice %0d claims %0d group words", tag, k, slice_head[38:32]
+                  ));
       if (slice_head[20] && slice_head[38:32] != 0)
-        bcp_error($sformatf("%s: empty strip slice %0d claims %0d group words", tag, k,
-                            slice_head[38:32]));
+        bcp_error($sformatf(
+                  "%s: empty strip slice %0d claims %0d group words", tag, k, slice_head[38:32]));
       if (!slice_head[20] && model.xing_bunch.exists(
               seq
           ) && slice_head[11:0] != model.xing_bunch[seq])
@@ -572,6 +600,40 @@ class bcp_ro_scoreboard;
       if (state == 0) jet_empty_slices++;
       index += JetSliceWords;
     end
+
+    // side slices follow the jet slices, each on the crossing of the result slice of its index
+    for (int k = 0; k < side_slices; k++) begin
+      longint seq = longint'(e.seq) - e.result_offset + k;
+      int state = model.side_row_state(seq);
+      bit all_zero = 1;
+      if (index + SideSliceWords > s.words.size()) begin
+        bcp_error($sformatf("%s: ends inside side slice %0d", tag, k));
+        return;
+      end
+      for (int i = 0; i < SideSliceWords; i++) if (s.words[index+i] != 0) all_zero = 0;
+      if (state == 1 && model.xing_bunch.exists(
+              seq
+          ) && s.words[index][11:0] != model.xing_bunch[seq])
+        bcp_error($sformatf(
+                  "%s: side slice %0d claims bunch %0d, crossing %0d has bunch %0d",
+                  tag,
+                  k,
+                  s.words[index][11:0],
+                  seq,
+                  model.xing_bunch[seq]
+                  ));
+      if (state == 0 && !all_zero)
+        bcp_error($sformatf(
+                  "%s: side slice %0d of crossing %0d, which has no side row, is not all zero",
+                  tag,
+                  k,
+                  seq
+                  ));
+      if (state == 1) side_written_slices++;
+      if (state == 0) side_empty_slices++;
+      if (state == 0 && model.side_dropped.exists(seq)) side_dropped_slices++;
+      index += SideSliceWords;
+    end
     if (index + 1 != s.words.size())
       bcp_error($sformatf(
                 "%s: slices end at word %0d, trailer is word %0d", tag, index, s.words.size() - 1));
@@ -601,6 +663,11 @@ class bcp_ro_scoreboard;
       if (model.row_state(seq) == 1 && model.rows[seq].release_cycle + JetRowDone > earliest)
         earliest = model.rows[seq].release_cycle + JetRowDone;
     end
+    for (int k = 0; k < e.side_slices; k++) begin
+      longint seq = longint'(e.seq) - e.result_offset + k;
+      if (model.side_row_state(seq) == 1 && model.side_rows[seq].written > earliest)
+        earliest = model.side_rows[seq].written;
+    end
     if (s.header_cycle < earliest)
       bcp_error($sformatf(
                 "event %0d (crossing %0d): header left in cycle %0d, before its last slice row (cycle %0d)",
@@ -620,7 +687,7 @@ class bcp_ro_scoreboard;
 
     model.build(e);
     tag = $sformatf(
-        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d/%0d/%0d%s)",
+        "event %0d (crossing %0d, bunch %0d, offsets %0d/%0d, slices %0d/%0d/%0d/%0d/%0d%s)",
         e.event_number,
         e.seq,
         e.bunch,
@@ -630,6 +697,7 @@ class bcp_ro_scoreboard;
         e.strip_slices,
         e.result_slices,
         e.jet_slices,
+        e.side_slices,
         e.truncated ? ", truncated" : ""
     );
     check_structure(s, e);
@@ -675,6 +743,8 @@ class bcp_ro_scoreboard;
 
     if (e.truncated && e.strip_slices > 0) truncated_with_strips++;
     if (e.truncated && e.strip_slices > 0 && e.short_by_strips) truncated_by_strips++;
+    if (e.truncated && e.side_slices > 0) truncated_with_sides++;
+    if (e.truncated && e.side_slices > 0 && e.short_by_sides) truncated_by_sides++;
     if (coverage != null) sample_strips(e);
   endfunction
 
@@ -730,6 +800,22 @@ class bcp_ro_scoreboard;
                 ));
     if (model.undecided.size() > 0)
       bcp_error($sformatf("%0d accepts not yet decided at the end", model.undecided.size()));
+    if (model.side_slice_events > 0 && !model.side_port_seen)
+      bcp_error($sformatf(
+                "%0d events carry side slices, but the side port never showed a driven value",
+                model.side_slice_events
+                ));
+  endfunction
+
+  // a complete side frame from the side port, or the owed frames checked each cycle
+  function void on_side_frame(bcp_word_t words[10], longint unsigned start);
+    string problem = model.on_side_frame(words, start);
+    if (problem != "") side_port_error(problem);
+  endfunction
+
+  function void side_port_error(string problem);
+    side_port_errors++;
+    if (side_port_errors <= 10) bcp_error($sformatf("side rows:%s", problem));
   endfunction
 
   function void report();
@@ -746,6 +832,14 @@ class bcp_ro_scoreboard;
     $display(
         "readout: %0d strip slices of written rows, %0d empty; %0d truncated with strip slices, %0d of them short only by the strip entries",
         strip_written_slices, strip_empty_slices, truncated_with_strips, truncated_by_strips);
+    $display(
+        "readout: %0d side slices of written side rows, %0d empty (%0d of dropped side releases); %0d truncated with side slices, %0d of them short only by the side entries",
+        side_written_slices, side_empty_slices, side_dropped_slices, truncated_with_sides,
+        truncated_by_sides);
+    $display(
+        "readout: %0d side frames taken as side rows, %0d matched no crossing, %0d missing, %0d side releases dropped",
+        model.side_frames - model.side_frames_unmatched, model.side_frames_unmatched,
+        model.side_frames_missing, model.side_drops);
     $display(
         "readout: busy across %0d BUSY_EVENTS writes, %0d ARMs, %0d CANCELs, %0d target crossings; ARM refused short %0d, accepted near the margin %0d",
         busy_events_changes, arm_changes, cancel_changes, target_changes, arm_refused_short,

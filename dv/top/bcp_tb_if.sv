@@ -13,6 +13,10 @@ interface bcp_dut_if (
   logic [                  9:0] s_strip_valid;
   logic [                  9:0] s_strip_sof;
 
+  logic [                127:0] s_side_data;
+  logic [                  1:0] s_side_valid;
+  logic [                  1:0] s_side_sof;
+
   logic                         s_timing_valid;
   logic                         s_timing_bcr;
   logic                         s_timing_ecr;
@@ -25,6 +29,10 @@ interface bcp_dut_if (
   logic [      `BCP_WORD_W-1:0] m_jet_data;
   logic                         m_jet_valid;
   logic                         m_jet_sof;
+
+  logic [      `BCP_WORD_W-1:0] m_side_data;
+  logic                         m_side_valid;
+  logic                         m_side_sof;
 
   logic [      `BCP_WORD_W-1:0] m_readout_tdata;
   logic                         m_readout_tvalid;
