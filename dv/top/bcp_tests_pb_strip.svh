@@ -410,7 +410,7 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
     expect_value(delay_addr(8), 0, "tower PLAY_DELAY beside it");
     expect_write(delay_addr(20), 0, 2'b00, "strip PLAY_DELAY 0");
     expect_write(PlayRaw, 32'hFFFFFFFF, 2'b00, "PLAY_RAW every bit");
-    expect_value(PlayRaw, 32'h003FFFFF, "PLAY_RAW 22 links");
+    expect_value(PlayRaw, 32'h00FFFFFF, "PLAY_RAW 24 links");
     expect_write(PlayRaw, 0, 2'b00, "PLAY_RAW 0");
     foreach (unlisted[i]) begin
       expect_write(unlisted[i], 1, 2'b10, "unlisted strip address");
