@@ -17,6 +17,11 @@ interface bcp_dut_if (
   logic [                  1:0] s_side_valid;
   logic [                  1:0] s_side_sof;
 
+  // what the side inputs of the design see, which a chain of chips takes from another design
+  logic [                127:0] side_port_data;
+  logic [                  1:0] side_port_valid;
+  logic [                  1:0] side_port_sof;
+
   logic                         s_timing_valid;
   logic                         s_timing_bcr;
   logic                         s_timing_ecr;
