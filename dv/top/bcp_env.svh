@@ -7,6 +7,8 @@ typedef class bcp_tests_pb_strip;
 typedef class bcp_tests_jet;
 typedef class bcp_tests_pu;
 typedef class bcp_tests_side;
+typedef class bcp_tests_ro_side;
+typedef class bcp_tests_pb_side;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -931,9 +933,17 @@ class bcp_env;
     bcp_tests_ro_strip tests_ro_strip;
     bcp_tests_pu tests_pu;
     bcp_tests_side tests_side;
+    bcp_tests_ro_side tests_ro_side;
+    bcp_tests_pb_side tests_pb_side;
     if (name.substr(0, 4) == "side_") begin
       tests_side = new(this);
       tests_side.run(name);
+    end else if (name.substr(0, 7) == "ro_side_") begin
+      tests_ro_side = new(this);
+      tests_ro_side.run(name);
+    end else if (name.substr(0, 7) == "pb_side_") begin
+      tests_pb_side = new(this);
+      tests_pb_side.run(name);
     end else if (name.substr(0, 2) == "pu_") begin
       tests_pu = new(this);
       tests_pu.run(name);

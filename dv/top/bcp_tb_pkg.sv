@@ -33,5 +33,7 @@ package bcp_tb_pkg;
   `include "bcp_tests_jet.svh"
   `include "bcp_tests_pu.svh"
   `include "bcp_tests_side.svh"
+  `include "bcp_tests_ro_side.svh"
+  `include "bcp_tests_pb_side.svh"
 
 endpackage
