@@ -74,14 +74,25 @@ class bcp_tests_ro_side extends bcp_tests_ro;
                 ));
   endtask
 
+  // a new SIDE_DELAY, when given, moves the sending chips from the target crossing on
   task commit_side_settings(int unsigned tower_offset, int unsigned tower_slices,
                             int unsigned result_offset, int unsigned result_slices,
-                            int unsigned sides, int jets = -1);
+                            int unsigned sides, int jets = -1, int delay = -1);
     int unsigned target;
+    bit [1:0] resp;
     write_settings(tower_offset, tower_slices, result_offset, result_slices);
     write_side_slices(sides);
     if (jets >= 0) write_jet_slices(jets);
-    arm(target);
+    if (delay < 0) arm(target);
+    else begin
+      target = bcp_bunch_add(env.timing.last_bunch, 5);
+      write_side_delay(delay, target, 1);
+      write(AddrCommitTarget, target);
+      env.axil.write(AddrCommitCtrl, 1, resp);
+      if (resp != 2'b00)
+        bcp_error($sformatf("ARM for bunch %0d refused at bunch %0d", target, env.timing.last_bunch
+                  ));
+    end
     wait_commit_done();
     check_pipe_status(tower_offset, tower_slices, result_offset, result_slices, jet_shadow);
     check_side_pipe_status(sides);
@@ -347,8 +358,7 @@ class bcp_tests_ro_side extends bcp_tests_ro;
     monitor.set_backpressure(20);
     random_accepts(25, 4, phase_crossings);
     quiesce();
-    write_side_delay(511, bcp_bunch_add(env.timing.last_bunch, 5), 1);
-    commit_side_settings(1, 3, 2, 5, 5);
+    commit_side_settings(1, 3, 2, 5, 5, -1, 511);
     random_accepts(25, 4, phase_crossings);
     finish();
     check_event_order();
