@@ -421,7 +421,7 @@ class bcp_tests_ro_side extends bcp_tests_ro;
     env.wait_cycles(4);
     arm_expect(target, 6, 0);
     release_one_event();
-    arm_expect(target, 6, 1);
+    arm_expect(target, 12, 1);
     env.wait_cycles(4);
     if (env.vif.readout_busy !== 1'b0)
       bcp_error("readout_busy high while the stores hold the margin for the larger counts");
