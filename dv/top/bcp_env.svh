@@ -339,8 +339,34 @@ class bcp_env;
 
   // side links: the words the receivers of the side inputs see, from the port or from playback
   function void side_step(int unsigned latency_before);
+    bcp_side_item ending[$];
     for (int k = 0; k < 2; k++) if (side_rx_resync[k]) side_model.link_resync(k, cycle);
+    foreach (side_model.releasing[i])
+    if (side_model.releasing[i].side_release + 9 <= cycle) ending.push_back(side_model.releasing[i]);
     side_model.step(cycle, side_rx_data, side_rx_valid, side_rx_sof, latency_before);
+    foreach (ending[i]) side_spy_release(ending[i]);
+  endfunction
+
+  // side spy: each input's lane words as its side release read them, up to an underflow, and the
+  // final status byte; a disabled input gives zero words and a status byte of 0
+  function void side_spy_release(bcp_side_item item);
+    bcp_word_t words[2][10];
+    bit [7:0] status[2];
+    bcp_side_expected e = null;
+    for (int i = side_model.sent_q.size() - 1; i >= 0 && e == null; i--)
+    if (side_model.sent_q[i].seq == item.seq) e = side_model.sent_q[i];
+    if (e == null) return;
+    for (int k = 0; k < 2; k++) begin
+      bcp_rx_frame f = item.head[k];
+      bit cut = 0;
+      status[k] = e.status[k];
+      foreach (words[k][w]) words[k][w] = 0;
+      if (!item.tables.enable[k] || f == null) continue;
+      for (int w = 0; w < 10 && !cut; w++)
+      if (f.arrival[w] == BCP_NEVER || f.arrival[w] + 3 > item.side_release + w) cut = 1;
+      else words[k][w] = f.words[w];
+    end
+    play.on_side_release(item.seq, item.side_release, words, status);
   endfunction
 
   // a commit that changes SIDE_DELAY completes with word 9 of its token crossing's side frame
