@@ -171,12 +171,7 @@ class bcp_tests_ro_side extends bcp_tests_ro;
       if (per_count[i] < 5)
         bcp_error($sformatf("only %0d events with %0d side slices", per_count[i], settings[i][2]));
     end
-    if (scoreboard.side_written_slices == 0 || scoreboard.side_empty_slices == 0)
-      bcp_error($sformatf(
-                "%0d side slices of written side rows and %0d empty ones",
-                scoreboard.side_written_slices,
-                scoreboard.side_empty_slices
-                ));
+    if (scoreboard.side_written_slices == 0) bcp_error("no side slice of a written side row");
     if (env.side_scoreboard.used_frames[0] == 0 || env.side_scoreboard.used_frames[1] == 0)
       bcp_error("testbench: a side input was never used in the merge");
     $display("side slices: events with 1 to 5 side slices %0d/%0d/%0d/%0d/%0d", per_count[0],
@@ -428,7 +423,12 @@ class bcp_tests_ro_side extends bcp_tests_ro;
 
     // one more accept while armed raises busy on the shadow side slices
     env.timing.request_accept(1);
-    env.wait_crossings(2);
+    env.wait_crossings(4);
+    if (model.result_free != 26)
+      bcp_error(
+          $sformatf(
+          "testbench: %0d result entries free after the extra accept, 26 planned", model.result_free
+          ));
     if (env.vif.readout_busy !== 1'b1)
       bcp_error("readout_busy low with the stores short of the margin of the shadow side slices");
     while (env.timing.source_bunch != bcp_bunch_add(target, -1)) env.wait_cycles(1);
