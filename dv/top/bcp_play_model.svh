@@ -10,6 +10,7 @@ class bcp_play_slot;
   bit enable;
   bit raw;
   bit dropped;
+  bit resync_after_drop;
 endclass
 
 // one switch of a link between its port and playback, for the tests
@@ -345,7 +346,7 @@ class bcp_play_model;
             play_frame(link, s);
           end else position[link] = 10;
         end else if (source[link]) begin
-          if (resync_due[link]) begin
+          if (resync_due[link] || s.resync_after_drop) begin
             resync[link] = 1;
             resync_due[link] = 0;
             drop_resyncs[link]++;
@@ -378,20 +379,25 @@ class bcp_play_model;
     return ro == null ? 0 : ro.side_delay_of(seq);
   endfunction
 
-  // a lowered SIDE_DELAY drops the pending side slots less than ten cycles before the new one in
-  // the sample cycle; they leave the queue at once, because they lie after the slots that follow
-  function void drop_side_slots(int link, longint unsigned slot);
+  // A lowered SIDE_DELAY drops the pending side slots less than ten cycles before the new one in
+  // the sample cycle. They leave the queue at once, because they lie after the slots that follow.
+  // A link that plays in them is resynced in the new slot, the next kept one in crossing order,
+  // while the older kept slots before them play on undisturbed.
+  function bit drop_side_slots(int link, longint unsigned slot);
     int keep = slots[link].size();
+    bit playing = source[link];
+    bit resync = 0;
     while (keep > 0 && slots[link][keep-1].cycle + 10 > slot) keep--;
+    for (int k = 0; k < keep; k++) if (!slots[link][k].dropped) playing = slots[link][k].enable;
     while (slots[link].size() > keep) begin
       bcp_play_slot s = slots[link].pop_back();
       side_delay_drops[link]++;
       if (s.dropped) continue;
       drops[link]++;
-      if (source[link]) drops_playing[link]++;
-      if (s.enable != source[link]) drops_switching[link]++;
+      if (playing) drops_playing[link]++;
+      if (s.enable != playing) drops_switching[link]++;
       cover_q.push_back(PLAY_COVER_DROP);
-      if (source[link]) resync_due[link] = 1;
+      if (playing) resync = 1;
     end
     have_kept[link] = 0;
     foreach (slots[link][k])
@@ -403,6 +409,7 @@ class bcp_play_model;
       last_kept[link] = last_played[link];
       have_kept[link] = 1;
     end
+    return resync;
   endfunction
 
   function void sample (bcp_xing x);
@@ -413,7 +420,7 @@ class bcp_play_model;
       s.cycle = x.p0_cycle + 8 + delay[link];
       if (link >= BCP_FIRST_SIDE_INPUT) begin
         s.cycle += SideReleaseOffset + side_delay_of(x.seq);
-        if (side_delay_changed) drop_side_slots(link, s.cycle);
+        if (side_delay_changed) s.resync_after_drop = drop_side_slots(link, s.cycle);
       end
       s.bunch = x.bunch;
       s.seq = x.seq;
