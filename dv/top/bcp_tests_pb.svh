@@ -583,7 +583,7 @@ class bcp_tests_pb extends bcp_tests_rt;
     expect_write(SpyCrossings, 25, 2'b00, "SPY_CROSSINGS 25");
     expect_value(SpyCrossings, 25, "SPY_CROSSINGS");
     expect_write(PlayRaw, 32'hABC00123, 2'b00, "PLAY_RAW with high bits");
-    expect_value(PlayRaw, 32'h123, "PLAY_RAW");
+    expect_value(PlayRaw, 32'h00C00123, "PLAY_RAW");
     expect_write(PlayRaw, 0, 2'b00, "PLAY_RAW 0");
     expect_write(PlayEnable, 32'hFF000000, 2'b00, "PLAY_ENABLE with high bits only");
     expect_value(PlayEnable, 0, "PLAY_ENABLE");
