@@ -1153,6 +1153,8 @@ class bcp_tests_pb extends bcp_tests_rt;
     for (int n = 0; n < 10; n++) read(SpyStatus, data);
     expect_write(SpyCtrl, 2, 2'b00, "STOP while running");
     wait_spy_done();
+    // side running (bit 3) outlasts the done flag by the side release delay
+    do read(SpyStatus, data); while (data[3]);
     if (!play.spy_stopped || play.spy_release.size() >= 20) bcp_error("STOP while running did not end the capture");
     read(SpyStatus, data);
     if (data[12:8] == 0 || data[12:8] >= 20) bcp_error($sformatf("SPY_STATUS %08h after STOP while running", data));
