@@ -18,6 +18,7 @@ class bcp_tests_side extends bcp_tests_rt;
       "side_delay_change": delay_change();
       "side_faults": side_faults();
       "side_disabled": side_disabled();
+      "side_error_window": error_window();
       "side_commit_accept": commit_accept();
       "side_bcr": side_bcr();
       "side_latency_change": latency_change();
@@ -412,12 +413,13 @@ class bcp_tests_side extends bcp_tests_rt;
   // raise and lower the delay in mid-traffic, with the dropped crossings and completion cycles
   task delay_change();
     int delays[5] = '{0, 511, 0, 200, 37};
-    int slack[2] = '{3, 9};
-    int unsigned target;
+    int slack [2] = '{3, 9};
+    int unsigned target, previous_target;
     start(100);
     traffic_setup(40, 3, 9, 0);
     set_side(2'b11, 0, 9);
     side_commit(4, target);
+    previous_target = target;
     settle(10);
     for (int i = 1; i < 5; i++) begin
       int unsigned old_delay = delays[i-1];
@@ -436,7 +438,8 @@ class bcp_tests_side extends bcp_tests_rt;
       if (i % 2) expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay, 2'b10);
       else expect_write_at(AddrChipId, 9, p0 + 40 + 64 + new_delay + 1, 2'b00);
       settle(4);
-      check_drops(target, old_delay, new_delay);
+      check_drops(target, previous_target, old_delay, new_delay);
+      previous_target = target;
       settle(6);
     end
   endtask
@@ -468,8 +471,11 @@ class bcp_tests_side extends bcp_tests_rt;
   endtask
 
   // crossing T - j keeps its frame exactly when 10 j >= Do - Dn + 10
-  function void check_drops(int unsigned target, int unsigned old_delay, int unsigned new_delay);
-    for (int j = 1; j <= 60; j++) begin
+  function void check_drops(int unsigned target, int unsigned previous_target,
+                            int unsigned old_delay, int unsigned new_delay);
+    // crossings before the previous token belong to the previous change
+    int unsigned span = (target + 3564 - previous_target) % 3564;
+    for (int j = 1; j < span && j <= 60; j++) begin
       int unsigned bunch = bcp_bunch_add(target, -j);
       bit kept = 10 * j + int'(new_delay) >= int'(old_delay) + 10;
       bcp_side_frame f = seen_side(bunch);
@@ -586,7 +592,6 @@ class bcp_tests_side extends bcp_tests_rt;
     check_side_counters();
     check_side_errors(2'b00);
     check_side_status();
-    error_window();
   endtask
 
   // receiver errors of input A around S(x) - 1 of the commit that enables it, at SIDE_DELAY 511
@@ -594,6 +599,9 @@ class bcp_tests_side extends bcp_tests_rt;
     int unsigned target;
     int slack[2] = '{5, 5};
     longint unsigned p0;
+    start(40);
+    traffic_setup(40, 5, 5, 0);
+    settle(10);
     env.side_driver.set_active(2'b11);
     write(AddrSideDelay, 511);
     target = bcp_bunch_add(env.timing.last_bunch, 4);
@@ -695,7 +703,7 @@ class bcp_tests_side extends bcp_tests_rt;
     for (int j = -3; j <= 10; j++) begin
       bcp_side_frame f;
       if (first + j >= env.side_scoreboard.seen_log.size()) begin
-        bcp_error($sformatf("no side frame of crossing n%+0d", j));
+        bcp_error($sformatf("no side frame of crossing n + (%0d)", j));
         continue;
       end
       f = env.side_scoreboard.seen_log[first+j];
@@ -704,7 +712,7 @@ class bcp_tests_side extends bcp_tests_rt;
         bit zeroed = j >= -2 && j <= js + 1;
         if (f.words[0][14+k] != zeroed || (zeroed && !f.words[0][13]))
           bcp_error($sformatf(
-                    "crossing n%+0d (bunch %0d), input %0d at slack %0d: word 0 %016h, zeroed expected %0d",
+                    "crossing n + (%0d) (bunch %0d), input %0d at slack %0d: word 0 %016h, zeroed expected %0d",
                     j,
                     f.words[0][11:0],
                     k,
@@ -721,20 +729,22 @@ class bcp_tests_side extends bcp_tests_rt;
   task latency_change();
     int unsigned target;
     int slack[2] = '{1, 6};
+    int unsigned delay = 16;
+    void'($value$plusargs("side_delay=%d", delay));
     start(80);
-    traffic_setup(40, 1, 6, 16);
-    set_side(2'b11, 16, 21);
+    traffic_setup(40, 1, 6, delay);
+    set_side(2'b11, delay, 21);
     side_commit(4, target);
     settle(10);
     set_latency(60);
     target = bcp_bunch_add(env.timing.last_bunch, 4);
-    drive_from(bcp_bunch_add(target, 1), 60 + 39 + 16, slack);
+    drive_from(bcp_bunch_add(target, 1), 60 + 39 + delay, slack);
     side_commit(4, target);
     settle(12);
     check_used_again(2);
     set_latency(30);
     target = bcp_bunch_add(env.timing.last_bunch, 4);
-    drive_from(bcp_bunch_add(target, 1), 30 + 39 + 16, slack);
+    drive_from(bcp_bunch_add(target, 1), 30 + 39 + delay, slack);
     side_commit(4, target);
     settle(12);
     check_used_again(2);
