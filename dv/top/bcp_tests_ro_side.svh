@@ -343,10 +343,11 @@ class bcp_tests_ro_side extends bcp_tests_ro;
   // ro_side_acceptance
 
   // the load of ro_acceptance with three tower, five result and five side slices, at SIDE_DELAY 0
-  // and then 511
+  // and then 511, then a source that stops on busy
   task side_acceptance();
     int unsigned with_sides = 0;
     int unsigned phase_crossings = crossings == 0 ? 2000 : crossings;
+    int unsigned truncated_before, busy_before;
     start(20);
     side_sources(2'b11);
     commit_side_settings(1, 3, 2, 5, 5);
@@ -355,7 +356,27 @@ class bcp_tests_ro_side extends bcp_tests_ro;
     quiesce();
     commit_side_settings(1, 3, 2, 5, 5, -1, 511);
     random_accepts(25, 4, phase_crossings);
+
+    // a source that accepts every crossing and stops while busy, so the side slices held for 53
+    // crossings fill the result store; busy must rise before any accept is truncated or lost
+    truncated_before = model.truncated;
+    busy_before = scoreboard.busy_cycles;
+    env.timing.min_accept_spacing = 1;
+    busy_follower = 1;
+    fork
+      follow_busy();
+    join_none
+    env.wait_crossings(crossings == 0 ? 400 : crossings / 5);
+    busy_follower = 0;
+    env.wait_crossings(2);
     finish();
+    if (scoreboard.busy_cycles == busy_before)
+      bcp_error("readout_busy never rose for the busy source");
+    if (model.truncated != truncated_before)
+      bcp_error($sformatf(
+                "%0d accepts truncated although the source stopped on busy",
+                model.truncated - truncated_before
+                ));
     check_event_order();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
