@@ -82,6 +82,11 @@ from the route report of the unit's latest layout target
      - 42.8 to 48.0 ps
      - 44.8 ps
      - strip links, laid out again for its tree
+   * - ``bcp_side_merge``
+     - 130.2 to 157.5 ps
+     - 77.0 to 96.9 ps
+     - 79.0 ps
+     - side merge, by driving unit
    * - ``bcp_out_format``
      - 79.9 to 95.5 ps
      - 47.6 to 57.8 ps
@@ -97,6 +102,11 @@ from the route report of the unit's latest layout target
      - 84.7 to 104.8 ps
      - 86.7 ps
      - strip links, 145 ps
+   * - ``bcp_side_align``
+     - 167.4 to 193.5 ps
+     - 98.5 to 122.4 ps
+     - 100.5 ps
+     - side links, by driving unit
    * - ``bcp_jet``
      - 176.3 to 204.6 ps
      - 103.6 to 124.7 ps
@@ -188,6 +198,14 @@ for ``s_readout_*`` from 226.3 ps to 224.3 ps, which its layout with
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
+The side aligner drives every input of the side merge but ``rst_n``. The
+side merge was laid out before the aligner had a layout, with the receiver's
+arrival for the aligner (44.8 ps). The aligner's layout now gives 98.5 ps at
+BC, so those inputs take 100.5 ps, and the side merge's layout gave them more
+hold delay than the rule asks, which errs on the safe side. No unit in the
+constraint file takes an input from the side merge yet. Its arrival is listed for the
+side rows of the readout pipeline.
+
 The pile-up unit sits between the tower mapper and the sum engine, the shape
 unit and the energy unit, which take their image inputs from it. The
 constraint file lists these drivers as the top level connects them. The
@@ -244,7 +262,7 @@ The inputs of the three units with the most hold repair take these values.
    * - 
      - ``s_readout_*``
      - ``bcp_derand``
-     - 224.3 ps (190.7 ps in its layout)
+     - 224.3 ps
    * - ``bcp_readout_pipe``
      - ``rst_n``
      - chip pin
@@ -499,14 +517,19 @@ Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the strip readout and strip playback, and the rows
-of the readout pipeline and the derandomizer on that RTL with the
+measured on the RTL with the side links, with ``IMPL_CORES=2`` (Control unit
+with the side links, below), and the rows of the readout pipeline and the
+derandomizer on the RTL with the strip readout and strip playback and the
 oldest-crossing-first copy order, which changed the readout pipeline alone,
 all with the minimum input delays by driving unit, one target at a time. The
 row of the pile-up unit was measured on the RTL with pile-up subtraction and
 the raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
-delays by driving unit.
+delays by driving unit. The row of the side merge was measured on the RTL
+with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
+aligner at 44.8 ps (Side merge, below). The row of the side aligner was
+measured on the RTL with the side links, with ``IMPL_CORES=2`` and the delays
+by driving unit.
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -531,15 +554,15 @@ pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 101,779
-     - 44,188
-     - +14
-     - +317
-     - +73
-     - +690
-     - +13
+     - 157,013
+     - 54,656
+     - +17
+     - +49
+     - +66
+     - +539
+     - +9
      - 0
-     - 138,543
+     - 211,810
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -708,6 +731,30 @@ pass.
      - +24
      - 0
      - 234,605
+     - 0
+     - 0
+   * - ``bcp_side_merge``
+     - 23,437
+     - 3,431
+     - +215
+     - +627
+     - +36
+     - +1,210
+     - +12
+     - 0
+     - 32,338
+     - 0
+     - 0
+   * - ``bcp_side_align``
+     - 19,688
+     - 5,673
+     - +4
+     - +425
+     - +64
+     - +779
+     - +19
+     - 0
+     - 30,113
      - 0
      - 0
 
@@ -1157,6 +1204,81 @@ setup path at WC runs between two registers of the tables
 (``u_tables.addr_reg`` to ``u_tables.old_row_reg``), with 1,103 ps to
 spare.
 
+Control unit with the side links
+--------------------------------
+
+The control unit with the side links (side playback lanes, side spy buffers
+and their table, side error bits and the commit completion on
+``s_side_commit_done``) passes at the first run of
+``make build/impl/unit/bcp_control/result.txt`` with ``IMPL_CORES=2`` and
+``BUILD_DIR`` set to a folder of its own, in 22 minutes with the machine
+shared with other jobs. The side inputs from the side aligner and the side
+merge take the receiver's clock arrival, because neither unit had a layout
+(Constraints, above). The figures before are those of the layout with the
+strip playback and spy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - strip playback and spy
+     - side links
+   * - cells, synthesized alone
+     - 101,779
+     - 157,013
+   * - synthesis slack, WC
+     - +14 ps
+     - +17 ps
+   * - setup slack, WC and BC
+     - +316.9 ps, +690.1 ps
+     - +49.0 ps, +539.3 ps
+   * - hold slack, WC and BC
+     - +72.6 ps, +12.6 ps
+     - +66.2 ps, +9.4 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 19,733, 20,028
+     - 30,487, 29,958
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 138,543, 0
+     - 211,810, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 323.4 to 377.6 ps, 184.0 to 224.7 ps
+     - 474.1 to 534.1 ps, 254.6 to 311.8 ps
+
+Its 48 memories of 256x64 are the 24 playback and 24 spy buffers. Each side
+playback lane drops pending samples when a commit changes SIDE_DELAY, and
+that decision over its 128 queued samples was the latest new path of the
+netlist before this change, at -200 ps with ideal clocks and unbuffered
+wires (``report_checks`` on the netlist of the synthesis step). Each sample
+is now compared with the new slot one cycle ahead (Control, section Playback
+and spy). On the netlist of this target the side queue's latest path by the
+same measure is still -224 ps. It runs from control's copy of SIDE_DELAY
+(``side_delay_shadow_reg``) through the record's drop condition, the count
+of the flags and the tail pointer to a resync flag of the queue
+(``queue_resync``), and the layout meets setup on it. Counting the flags
+apart from the record's drop condition would take that compare off the
+path, and was not done. The side spy's compare of the side sequence number
+with its 64 entries was left as it was. By the same measure it has -5 ps,
+with the full input budget of 748.5 ps.
+
+After the tree, hold repair added 24,881 buffers and took the worst setup
+slack from +316 ps to +60 ps, and added 301 after global routing. Setup at
+WC is met by 49.0 ps, on the path from the input ``s_side_aligned_index``
+through eight hold buffers and the side spy's compare to
+``u_spy.side_addr_reg``. Those hold buffers come from the input's minimum
+delay of 44.8 ps. Hold at BC is met by 9.4 ps, below the 10 ps that hold
+repair aims at, from a spy word register (``u_spy.word_data_reg``) to a data
+pin of a spy memory, as before. The clock tree starts 70.6 ps later at BC
+than the figure of 184.0 ps in the constraint file, which the units driven by
+control take, so their inputs from control are given more hold delay than
+the rule asks. The constraint file was not changed for it.
+
 Energy unit
 -----------
 
@@ -1263,6 +1385,111 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 80 ps in hand. The worst path between registers, from ``sum1_reg`` to
 ``product2_reg`` in ring 10, has 317 ps. Hold at BC is met by 23.7 ps, from
 ``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
+
+Side aligner
+------------
+
+The side aligner (19,688 cells, 4,809 registers) is laid out whole by
+``make build/impl/unit/bcp_side_align/result.txt`` and passes, with the
+figures in the table above. Its macros are the two ``fakeregfile_128x64`` of
+the side lanes and the ten ``fakeregfile_64x64`` of the local list buffer,
+placed in the aligner's columns at 25% utilization, on a core of
+22,886 um\ :sup:`2` (151 um). Synthesis meets the clock with 4 ps to spare by
+its estimate. The drop compare is made a cycle ahead and the release select
+and lane tag match come from registers. Before that change the estimate left
+0 ps, and the path from ``s_list_valid`` through the drop compare, the
+release and the tag match of a lane to its ``occupancy_reg`` missed by 12 ps
+with ideal clocks.
+
+The first run used the flow's clock tree and hold repair. The tree reached
+151 to 385 ps at WC, and the hold repair stopped at its buffer limit after
+the tree and after global routing, with 11,437 buffers in all. The run
+routed clean (36,248 nets) and both netlists were equivalent (exit code 0),
+but hold was missed by 192.0 ps at WC, from ``s_rx_data`` to the write data
+of a lane's register file, and by 123.9 ps at BC. Setup was met by 210.2 ps
+at WC and 633.4 ps at BC.
+
+The second run took the clock port and tree of the large units and their
+hold repair hooks (Constraints, above) and passed, with setup at +314.0 ps
+(WC) and +659.4 ps (BC), hold at +55.6 ps and +17.0 ps, no router violation
+and both netlists equivalent. The side aligner then moved pending flushes to
+S(T) for a token that lowers SIDE_DELAY, which added 196 cells, and a third
+run with the same settings measured the figures below, in a step of 195 s
+(149 s of layout).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 19,688
+   * - setup slack, WC and BC
+     - +425.3 ps, +779.1 ps
+   * - hold slack, WC and BC
+     - +63.9 ps, +18.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 5,148, 5,400
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 30,113, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 167.4 to 193.5 ps, 98.5 to 122.4 ps
+
+After the tree 2,980 endpoints missed hold, by up to 189 ps at the write
+data of a lane's register file. Hold repair inserted 3,752 buffers there and
+1,533 after global routing, and 5,148 are left in the routed netlist. Global
+routing left seven tracks of overflow, and detailed routing cleared the
+1,339 violations of its first pass. The worst setup path at WC runs from the
+scheduler's time (``u_sched.now_reg``) through the release to a lane's
+``head_tag_reg``, with 425 ps to spare. Hold at BC is met by 18.7 ps, from a
+lane's read pointer (``rd_ptr_reg``) to the address of its register file.
+
+Side merge
+----------
+
+The side merge (23,437 cells, 4,597 registers, no macros) is laid out whole
+by ``make build/impl/unit/bcp_side_merge/result.txt`` and passes at the
+first run, in a step of 4 min 9 s with ``IMPL_CORES=2``, on a machine shared
+with other jobs. Synthesis meets the clock with 215 ps to spare by its
+estimate, on a path of the CRC step from ``data_reg`` to ``crc_reg``. Its
+802 port bits fit the default 40% utilization, on a die of 96.6 um.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 23,437
+   * - setup slack, WC and BC
+     - +626.6 ps, +1,210.4 ps
+   * - hold slack, WC and BC
+     - +35.9 ps, +12.1 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 5,304, 0
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 32,338, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 130.2 to 157.5 ps, 77.0 to 96.9 ps
+
+The tree has 183 buffers in four levels over 4,597 sinks. After the tree
+1,923 endpoints missed hold, by up to 112.6 ps at ``candidate_reg``, which
+copies the stored lane words with no logic between. Hold repair added 4,669
+buffers there and 635 after global routing, and the cell area rose from
+3,431 to 4,056 um\ :sup:`2`. Global routing left one track of overflow, on
+one edge, and detailed routing cleared the 3,273 violations of its first
+pass. The worst setup path at WC runs through the CRC step, from
+``crc_reg`` back to ``crc_reg``, with 627 ps to spare. Hold at BC is met by
+12.1 ps, from the stored lane word 1 of input A
+(``g_store[8].g_lane.word_reg``) to ``candidate_reg``.
 
 Sum engine
 ----------
@@ -1373,10 +1600,23 @@ Not run
   alone. The full synthesis estimates 2 ps to spare on the path from the
   tower mapper's token register to the ring sum registers of the pile-up
   unit (Full-design synthesis, above).
+- The full-design synthesis with the side aligner and the side merge in the
+  top level. The figures of Full-design synthesis predate them.
+- A layout of the side merge with the side aligner's clock arrival of
+  98.5 ps at BC. It was laid out with the receiver's 44.8 ps, which gives its
+  inputs from the aligner more hold delay than the rule asks (Constraints,
+  above).
 - A new layout of the control unit with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with the earlier 188.7 ps, which
   gives its inputs from the derandomizer more hold delay than the rule asks
   (Constraints, above).
+- A layout of the control unit with the clock arrivals of the side aligner
+  and the side merge. Its side inputs took the receiver's figure (Control
+  unit with the side links, above).
+- A second synthesis or layout of the control unit with the side spy's
+  sequence-number compare behind a register stage, which would take the
+  input's hold buffers off its latest setup path, or with the side queue's
+  flags counted apart from the record's drop condition.
 - A new layout of the readout pipeline with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
   inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay

@@ -26,11 +26,13 @@ set insertion {
   bcp_shape         144.0
   bcp_decision      117.2
   bcp_object_sel     84.7
+  bcp_side_align     98.5
   bcp_jet           103.6
   bcp_energy         78.1
   bcp_out_format     47.6
   bcp_readout_pipe  290.7
   bcp_derand        222.3
+  bcp_side_merge     77.0
 }
 
 # Every unit input is driven by a register of another unit on the same chip
@@ -59,8 +61,13 @@ set drivers {
     bcp_out_format   {s_commit_done}
     bcp_link_rx      {s_rx_locked s_rx_error}
     bcp_derand       {s_readout_error s_readout_busy s_readout_margin_short}
+    bcp_readout_pipe {s_readout_side_too_many}
+    bcp_side_align   {s_side_release s_side_delay s_side_enable s_side_delay_change s_side_aligned_valid
+                      s_side_aligned_index s_side_aligned_data s_side_aligned_status s_side_aligned_bunch
+                      s_side_aligned_seq s_side_error}
+    bcp_side_merge   {s_side_commit_done}
     {bcp_link_rx bcp_link_align bcp_tower_map bcp_decision bcp_readout_pipe bcp_derand bcp_jet bcp_energy
-     bcp_strip_map bcp_pileup} {s_reg_rdata s_reg_ack s_reg_err}
+     bcp_strip_map bcp_pileup bcp_side_align} {s_reg_rdata s_reg_ack s_reg_err}
   }
   bcp_link_rx {
     pins             {rst_n}
@@ -73,6 +80,15 @@ set drivers {
                       s_rx_locked s_rx_lock_lost}
     bcp_control      {s_xing_valid s_xing_bunch s_xing_seq s_xing_commit timing_resync
                       s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
+  }
+  bcp_side_align {
+    pins             {rst_n}
+    bcp_link_rx      {s_rx_valid s_rx_data s_rx_first s_rx_last s_rx_tag s_rx_crc_ok s_rx_bcn_ok s_rx_abort
+                      s_rx_locked s_rx_lock_lost}
+    bcp_object_sel   {s_list_valid s_list_objects s_list_keys s_list_mults s_list_overflow s_list_bunch
+                      s_list_seq s_list_token s_list_zeroed}
+    bcp_link_align   {s_aligned_valid s_aligned_index s_aligned_bunch s_aligned_token s_flush s_align_latency}
+    bcp_control      {s_bcr_recover commit_pending s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
   }
   bcp_tower_map {
     pins             {rst_n}
@@ -153,6 +169,11 @@ set drivers {
                       s_cfg_ntower_active s_cfg_nresult_active s_cfg_ntower_shadow s_cfg_nresult_shadow
                       s_cfg_njet_active s_cfg_njet_shadow s_cfg_nstrip_active s_cfg_nstrip_shadow}
     bcp_control      {commit_armed s_reg_addr s_reg_wdata s_reg_write s_reg_read s_reg_sel}
+  }
+  bcp_side_merge {
+    pins             {rst_n}
+    bcp_side_align   {s_valid s_index s_data s_used s_list_objects s_list_mults s_list_overflow
+                      s_list_tree_error s_list_enable s_bunch s_seq s_token s_delay_change}
   }
 }
 

@@ -8,7 +8,7 @@ export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export SDC_FILE            = $(BCP_ROOT)/syn/bcp.sdc
 
 # sram macros behind the memory wrappers
-MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64
+MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -26,7 +26,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  ?= 40
 
 # units with macros get more room around the macro pins
-ifneq ($(filter $(UNIT),bcp_link_align bcp_decision bcp_readout_pipe bcp_derand),)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align bcp_decision bcp_readout_pipe bcp_derand),)
 export CORE_UTILIZATION = 25
 endif
 
@@ -74,11 +74,11 @@ export POST_FINAL_REPORT_TCL = $(BCP_ROOT)/tools/route_report.tcl
 # band of 4 um between each pin edge and the first row. The automatic placer
 # turned pin edges to the die edge or to a neighbouring macro, which left
 # hundreds of router violations at the aligner's register files.
-ifneq ($(filter $(UNIT),bcp_link_align bcp_readout_pipe bcp_derand),)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align bcp_readout_pipe bcp_derand),)
 export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
 export MACRO_ROWS_HALO_X   = 4
 endif
-ifeq ($(UNIT),bcp_link_align)
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align),)
 export MACRO_COLUMN_PAIRS = 1
 endif
 
@@ -101,8 +101,9 @@ endif
 # Large units: the clock port mid-edge and a tree balanced to 30 ps. With the
 # default 10% skew limit the tree ran to nine levels and 430 ps on the
 # aligner, against 230 ps here, and every input paid the difference in hold
-# buffers.
-ifneq ($(filter $(UNIT),bcp_link_align bcp_derand bcp_readout_pipe bcp_pileup),)
+# buffers. The side aligner's first layout, with the default tree, reached
+# 151 to 385 ps at WC.
+ifneq ($(filter $(UNIT),bcp_link_align bcp_side_align bcp_derand bcp_readout_pipe bcp_pileup),)
 export IO_CONSTRAINTS = $(BCP_ROOT)/syn/clock_pin.tcl
 export CTS_ARGS       = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
@@ -127,8 +128,10 @@ endif
 # with BUFx2 cells too, but with half as many buffers again. Routed wires took
 # about 17 ps of hold at BC from the global-route estimate, hence the wider
 # hold margin. The pile-up unit takes the same hooks, because 16,650 of its
-# endpoints missed hold after the tree of its first layout.
-ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup),)
+# endpoints missed hold after the tree of its first layout. The side aligner
+# takes them too, because the flow's hold repair stopped at its buffer limit
+# there with -192 ps left at WC.
+ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup bcp_side_align),)
 export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1

@@ -64,8 +64,9 @@ Ports
      - 1, 512, 8, 48, 1, 12, 10, 1, 22
      - the object selector's list in R + 39 (``m_keys`` of the selector
        gives the key bit of each slot)
-   * - ``s_aligned_valid``, ``s_aligned_index``, ``s_aligned_token``
-     - 1, 4, 1
+   * - ``s_aligned_valid``, ``s_aligned_index``, ``s_aligned_bunch``,
+       ``s_aligned_token``
+     - 1, 4, 12, 1
      - the aligner's output, used at word 0
    * - ``s_flush``
      - 1
@@ -116,6 +117,7 @@ Crossing tables
 
 A crossing's tables are fixed when its aligned word 0 arrives: the token
 crossing takes the shadow values and every other crossing the active ones.
+The bunch number of word 0 is queued with them.
 They wait in a four-entry queue until the list arrives 37 cycles later,
 because up to four crossings are released in that time and the active copy
 may already hold the next commit's values. The side release latency
@@ -142,6 +144,13 @@ at least one cycle before it is read. At SIDE_DELAY 0 the list is released in
 the cycle it arrives: it is taken into a bypass register and not written.
 With releases ten cycles apart and SIDE_DELAY 511 at most 52 crossings wait.
 
+In the macro build the buffer is ten ``fakeregfile_64x64`` register files,
+each holding 64 bits of the entry. The instance sets ``SHALLOW_MACROS``,
+because the wrapper leaves other 64-deep memories in flops. The register file
+gives its read data 218 ps after the clock edge that takes the read, as the
+wrapper's one-cycle read does, and the entry is taken in S + 1 into the
+output register, where the bypass register joins it at SIDE_DELAY 0.
+
 Release scheduler
 ~~~~~~~~~~~~~~~~~
 
@@ -151,7 +160,9 @@ SIDE_ENABLE and the side release latency. Records are in crossing order, and
 so in the order of S. A head register holds the record at the read pointer
 and is refilled the cycle after each release, which is enough because side
 releases are at least ten cycles apart. The release is a single compare of
-the head's S with the free-running time. A record written at SIDE_DELAY 1
+the head's S with the free-running time. The lanes match their head tags
+against the bunch number queued with word 0, not the list's own, which
+arrives too late at SIDE_DELAY 0. Both are the crossing's bunch number. A record written at SIDE_DELAY 1
 is due in the next cycle and is loaded into the head register as it is
 written.
 
@@ -161,8 +172,12 @@ subtractor per entry, and in the cycle after that the records beyond it are
 cleared. They form the tail of the ring. The write pointer already points
 past them, so the scheduler notes it, and when the read pointer reaches the
 first cleared entry, after the kept releases, it jumps there in one cycle. A
-list of an older crossing that arrives while the limit is set is compared
-with it on arrival and dropped without being written. The limit is cleared
+list of an older crossing that arrives while the limit is set is dropped
+without being written. That compare is made one cycle ahead, on the
+SIDE_DELAY at the head of the table queue and the limit of the next cycle,
+because at SIDE_DELAY 0 the release and the lanes' tag match follow in the
+arrival cycle. Only the list's valid and token bits then remain before the
+release. The limit is cleared
 when the token's own list arrives. Every dropped release lies at R(T) + 30
 or later, so the two cycles taken by the compare are never seen.
 
@@ -170,9 +185,31 @@ or later, so the two cycles taken by the compare are never seen.
 SIDE_DELAY, with the active SIDE_DELAY, which is that of the last crossing
 released before F because tables are copied at R + 2 and F is at least ten
 cycles after the last release. At Fs both lanes are flushed. The queue holds
-four times. A fifth flush while four are pending replaces the newest, which
-differs from the specification only when side releases fall between those
-flushes.
+four times, oldest first, and a fifth flush while four are pending replaces
+the newest.
+
+The four-entry queue is a limit of the unit. A flush is pending for up to
+550 cycles (39 + 511), and the specification does not bound how often F
+comes, because a timing resync can follow every strobe. Replacing the newest
+time is exact when no crossing was released since the newest pending flush.
+Both flushes then use the same SIDE_DELAY, no side release lies between the
+two times, and the later emptying covers the earlier one. When a crossing
+was released in between, F is at least ten cycles after that release, so
+such flushes are at least ten cycles apart and up to 56 of them can be
+pending at SIDE_DELAY 511. A queue that merged flushes with no release
+between them would need 56 entries to be exact, and the unit keeps four to
+save their 11-bit times and compares. A fifth flush that follows a release
+loses the newest pending time, and the side releases between that time and
+the fifth one read lanes that the specification empties, without RESTART.
+
+When a commit lowers SIDE_DELAY and its token crossing T is released in a
+flush cycle F or later while S(T) comes before Fs, both lanes are emptied in
+S(T) instead of Fs. In R(T) + 3 every pending time later than S(T) is
+replaced by one flush at S(T), taken as the drop limit plus ten. Every
+flush pending then has its F at or before R(T), because F is at least ten
+cycles after the last release, and a time can be later than S(T) only when
+the token lowers SIDE_DELAY. Flushes queued after T use the new SIDE_DELAY
+and fall at least ten cycles after S(T), so the queue stays in order.
 
 *Resync after a bcr.* The search runs as control's does for the tower
 links. From P0(n) + 6 on the age d counts up and the resync fires when
@@ -216,4 +253,6 @@ list fields, status and used bits, ``m_side_release``, ``m_side_resync``,
 (``bcp_side_align_sva``) asserts release spacing, the word order of the
 reads and outputs, no overwrite of a waiting list and outputs only in a
 release window. No run queues more than three flushes, so the replacement
-of a pending flush is not exercised.
+of a pending flush is not exercised. The model empties the lanes in S(T) for a
+token that lowers SIDE_DELAY after a flush, and three runs have one or two
+flushes pending at such a token, one of them due before S(T).
