@@ -7,6 +7,8 @@ typedef class bcp_tests_pb_strip;
 typedef class bcp_tests_jet;
 typedef class bcp_tests_pu;
 typedef class bcp_tests_side;
+typedef class bcp_tests_ro_side;
+typedef class bcp_tests_pb_side;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -60,6 +62,10 @@ class bcp_env;
   longint unsigned target_p0;
   event cycle_done;
 
+  // what the receivers of the side inputs see after playback, with the playback resyncs
+  bcp_word_t side_rx_data[2];
+  bit [1:0] side_rx_valid, side_rx_sof, side_rx_resync;
+
   function new(virtual bcp_dut_if vif);
     this.vif = vif;
     axil = new(vif);
@@ -82,6 +88,7 @@ class bcp_env;
     ro_scoreboard = new(ro_model, ro_monitor);
     ro_scoreboard.coverage = coverage;
     play = new();
+    play.ro = ro_model;
     begin
       int unsigned seed = 1;
       void'($value$plusargs("seed=%d", seed));
@@ -285,14 +292,26 @@ class bcp_env;
   // playing links replace their port words before the receivers see them
   function void step_models(bcp_word_t data[12], bit [11:0] valid, bit [11:0] sof,
                             bcp_word_t strip_data[10], bit [9:0] strip_valid, bit [9:0] strip_sof);
-    bit [BCP_ALL_LINKS-1:0] resync;
+    bit [BCP_PLAY_LINKS-1:0] resync;
+    bcp_word_t play_data[BCP_PLAY_LINKS];
+    bit [BCP_PLAY_LINKS-1:0] play_valid, play_sof;
     bcp_word_t all_data[BCP_ALL_LINKS];
-    bit [BCP_ALL_LINKS-1:0] all_valid = {strip_valid, valid};
-    bit [BCP_ALL_LINKS-1:0] all_sof = {strip_sof, sof};
+    bit [BCP_ALL_LINKS-1:0] all_valid;
+    bit [BCP_ALL_LINKS-1:0] all_sof;
     int unsigned latency_before;
-    foreach (data[i]) all_data[i] = data[i];
-    foreach (strip_data[j]) all_data[12+j] = strip_data[j];
-    play.drive(cycle, all_data, all_valid, all_sof, resync);
+    play_valid = {vif.side_port_valid, strip_valid, valid};
+    play_sof = {vif.side_port_sof, strip_sof, sof};
+    foreach (data[i]) play_data[i] = data[i];
+    foreach (strip_data[j]) play_data[12+j] = strip_data[j];
+    for (int k = 0; k < 2; k++) play_data[BCP_FIRST_SIDE_INPUT+k] = vif.side_port_data[64*k+:64];
+    play.drive(cycle, play_data, play_valid, play_sof, resync);
+    foreach (all_data[i]) all_data[i] = play_data[i];
+    all_valid = play_valid[BCP_ALL_LINKS-1:0];
+    all_sof = play_sof[BCP_ALL_LINKS-1:0];
+    foreach (side_rx_data[k]) side_rx_data[k] = play_data[BCP_FIRST_SIDE_INPUT+k];
+    side_rx_valid  = play_valid[BCP_PLAY_LINKS-1-:2];
+    side_rx_sof    = play_sof[BCP_PLAY_LINKS-1-:2];
+    side_rx_resync = resync[BCP_PLAY_LINKS-1-:2];
     for (int link = 0; link < BCP_ALL_LINKS; link++) if (resync[link]) rt_model.link_resync(link, cycle);
     latency_before = rt_model.active.latency;
     rt_model.step(cycle, all_data, all_valid, all_sof);
@@ -318,14 +337,36 @@ class bcp_env;
     while (play.cover_q.size() > 0) coverage.sample_play(play.cover_q.pop_front());
   endfunction
 
-  // side links: the words at the design's side port, whoever drives them
+  // side links: the words the receivers of the side inputs see, from the port or from playback
   function void side_step(int unsigned latency_before);
-    bcp_word_t data[2];
-    bit [1:0] valid = vif.side_port_valid;
-    bit [1:0] sof = vif.side_port_sof;
-    data[0] = vif.side_port_data[63:0];
-    data[1] = vif.side_port_data[127:64];
-    side_model.step(cycle, data, valid, sof, latency_before);
+    bcp_side_item ending[$];
+    for (int k = 0; k < 2; k++) if (side_rx_resync[k]) side_model.link_resync(k, cycle);
+    foreach (side_model.releasing[i])
+    if (side_model.releasing[i].side_release + 9 <= cycle) ending.push_back(side_model.releasing[i]);
+    side_model.step(cycle, side_rx_data, side_rx_valid, side_rx_sof, latency_before);
+    foreach (ending[i]) side_spy_release(ending[i]);
+  endfunction
+
+  // side spy: each input's lane words as its side release read them, up to an underflow, and the
+  // final status byte; a disabled input gives zero words and a status byte of 0
+  function void side_spy_release(bcp_side_item item);
+    bcp_word_t words[2][10];
+    bit [7:0] status[2];
+    bcp_side_expected e = null;
+    for (int i = side_model.sent_q.size() - 1; i >= 0 && e == null; i--)
+    if (side_model.sent_q[i].seq == item.seq) e = side_model.sent_q[i];
+    if (e == null) return;
+    for (int k = 0; k < 2; k++) begin
+      bcp_rx_frame f = item.head[k];
+      bit cut = 0;
+      status[k] = e.status[k];
+      foreach (words[k][w]) words[k][w] = 0;
+      if (!item.tables.enable[k] || f == null) continue;
+      for (int w = 0; w < 10 && !cut; w++)
+      if (f.arrival[w] == BCP_NEVER || f.arrival[w] + 3 > item.side_release + w) cut = 1;
+      else words[k][w] = f.words[w];
+    end
+    play.on_side_release(item.seq, item.side_release, words, status);
   endfunction
 
   // a commit that changes SIDE_DELAY completes with word 9 of its token crossing's side frame
@@ -368,6 +409,8 @@ class bcp_env;
     s.result_slices = rt_model.shadow.result_slices;
     s.jet_slices    = rt_model.shadow.jet_slices;
     s.strip_slices  = ro_model.strip_shadow;
+    s.side_slices   = ro_model.side_shadow;
+    s.side_delay    = ro_model.side_delay_shadow;
     return s;
   endfunction
 
@@ -405,7 +448,7 @@ class bcp_env;
   endfunction
 
   static function bit in_play_regions(bit [17:0] a);
-    return a >= 18'h10000 && a < 18'h30000;
+    return a >= 18'h10000;
   endfunction
 
   static function bit in_jet_regions(bit [17:0] a);
@@ -422,7 +465,8 @@ class bcp_env;
         (a >= 18'h05000 && a < 18'h05000 + 4 * 14) ||
         (a >= 18'h08000 && a < 18'h09000 && a[7:0] < 8'd200) || a == 18'h09000 ||
         (a >= 18'h09010 && a < 18'h09030) || a == 18'h02000 || a == 18'h02004 ||
-        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020 || (a >= 18'h03000 && a <= 18'h03008);
+        (a >= 18'h0A000 && a <= 18'h0A00C) || a == 18'h00020 || a == 18'h0A01C ||
+        (a >= 18'h03000 && a <= 18'h03008);
   endfunction
 
   // 0 refused, 1 accepted, for a write that is not blocked by a pending commit
@@ -451,7 +495,7 @@ class bcp_env;
     if (a == 18'h02000) return d >= 8 && d <= 255;
     if (a == 18'h02004) return d <= 64;
     if (a == 18'h0A008 || a == 18'h0A00C) return d >= 1 && d <= 5;
-    if (a == 18'h0A014 || a == 18'h0A018) return d <= 5;
+    if (a == 18'h0A014 || a == 18'h0A018 || a == 18'h0A01C) return d <= 5;
     if (a == 18'h0A100) return d >= 1 && d <= 15;
     if (a >= 18'h03000 && a <= 18'h03008) return bcp_side_model::side_write_allowed(a, d);
     return 1;
@@ -505,6 +549,7 @@ class bcp_env;
     else if (a == 18'h0A00C) s.result_slices = d[2:0];
     else if (a == 18'h0A014) s.jet_slices = d[2:0];
     else if (a == 18'h0A018) ro_model.strip_shadow = d[2:0];
+    else if (a == 18'h0A01C) ro_model.side_shadow = d[2:0];
     else if (a >= 18'h0C000 && a < 18'h0C400) s.jet_thr[a[9:7]][a[6:2]] = d[14:0];
     else if (a == 18'h0C400) s.jet_size = d[7:0];
     else if (a >= 18'h0E000 && a < 18'h0E100) begin
@@ -573,6 +618,7 @@ class bcp_env;
     if (a == 18'h0A00C) return s.result_slices;
     if (a == 18'h0A014) return s.jet_slices;
     if (a == 18'h0A018) return ro_model.strip_shadow;
+    if (a == 18'h0A01C) return ro_model.side_shadow;
     if (jet_listed(a)) begin
       if (a < 18'h0C400) return s.jet_thr[a[9:7]][a[6:2]];
       if (a == 18'h0C400) return s.jet_size;
@@ -661,6 +707,16 @@ class bcp_env;
                 "read PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
   endfunction
 
+  function void check_side_pipe_status(bcp_axil_txn t);
+    bit [31:0] v = ro_model.active.side_slices;
+    if (rt_model.commit_pending || rt_model.commit_armed) return;
+    close_window();
+    if (window_end.size() > 0 && t.accept_cycle <= window_end[window_end.size()-1] + 1) return;
+    if (t.resp != 2'b00 || t.data != v)
+      bcp_error($sformatf(
+                "read SIDE_PIPE_STATUS: expected %08h OKAY, seen %08h resp %0d", v, t.data, t.resp));
+  endfunction
+
   function void on_transfer(bcp_axil_txn t);
     bit [17:0] a = {t.addr[17:2], 2'b00};
     bit ok = t.resp == 2'b00;
@@ -684,6 +740,11 @@ class bcp_env;
       check_pipe_status(t);
       return;
     end
+    if (!t.write && a == 18'h0A020) begin
+      check_side_pipe_status(t);
+      return;
+    end
+    if (t.write && ok && a == 18'h03004) ro_model.side_delay_shadow = t.data[8:0];
     if (a[17:12] == 6'h03) begin
       side_register(t);
       return;
@@ -726,7 +787,7 @@ class bcp_env;
         if (ok) ro_scoreboard.busy_events_write(t.data[3:0], t.accept_cycle, t.end_cycle);
       end
       18'h00000, 18'h00004, 18'h0000C, 18'h00010, 18'h00014, 18'h00028, 18'h00034, 18'h02008, 18'h05100,
-          18'h05104, 18'h0A010, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114, 18'h06400:
+          18'h05104, 18'h0A010, 18'h0A020, 18'h0A104, 18'h0A108, 18'h0A10C, 18'h0A110, 18'h0A114, 18'h06400:
       if (ok) bcp_error($sformatf("write to read-only 0x%05h accepted", a));
       default: ;
     endcase
@@ -788,16 +849,20 @@ class bcp_env;
     if (arm) begin
       int unsigned ahead = (rt_model.commit_target + 3564 - timing.last_bunch) % 3564;
       int pending = pending_at(t.accept_cycle);
-      bit refuse = pending == 1 || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2;
+      bit side_above = ro_model.side_shadow > rt_model.shadow.result_slices;
+      bit refuse = pending == 1 || !timing.phase_set || rt_model.commit_target > 3563 || ahead < 2 ||
+          side_above;
       bit boundary = ahead == 2 || ahead == 3 || ahead == 3563 || pending < 0;
-      bit short = pending == 0 && ro_scoreboard.stores_short(t.accept_cycle, shadow_ro_settings());
+      bit short = pending == 0 && !side_above &&
+          ro_scoreboard.stores_short(t.accept_cycle, shadow_ro_settings());
       refuse |= short;
       if (ok && refuse)
         bcp_error($sformatf(
                   "ARM for bunch %0d at bunch %0d accepted, expected SLVERR%s",
                   rt_model.commit_target,
                   timing.last_bunch,
-                  short ? " (stores short of the margin)" : ""
+                  side_above ? " (SIDE_SLICES above RESULT_SLICES)" :
+                      short ? " (stores short of the margin)" : ""
                   ));
       ro_scoreboard.arm_outcome(short, ok);
       if (!ok && !refuse && !boundary)
@@ -894,9 +959,17 @@ class bcp_env;
     bcp_tests_ro_strip tests_ro_strip;
     bcp_tests_pu tests_pu;
     bcp_tests_side tests_side;
+    bcp_tests_ro_side tests_ro_side;
+    bcp_tests_pb_side tests_pb_side;
     if (name.substr(0, 4) == "side_") begin
       tests_side = new(this);
       tests_side.run(name);
+    end else if (name.substr(0, 7) == "ro_side_") begin
+      tests_ro_side = new(this);
+      tests_ro_side.run(name);
+    end else if (name.substr(0, 7) == "pb_side_") begin
+      tests_pb_side = new(this);
+      tests_pb_side.run(name);
     end else if (name.substr(0, 2) == "pu_") begin
       tests_pu = new(this);
       tests_pu.run(name);

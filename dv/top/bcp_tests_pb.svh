@@ -583,9 +583,9 @@ class bcp_tests_pb extends bcp_tests_rt;
     expect_write(SpyCrossings, 25, 2'b00, "SPY_CROSSINGS 25");
     expect_value(SpyCrossings, 25, "SPY_CROSSINGS");
     expect_write(PlayRaw, 32'hABC00123, 2'b00, "PLAY_RAW with high bits");
-    expect_value(PlayRaw, 32'h123, "PLAY_RAW");
+    expect_value(PlayRaw, 32'h00C00123, "PLAY_RAW");
     expect_write(PlayRaw, 0, 2'b00, "PLAY_RAW 0");
-    expect_write(PlayEnable, 32'hFFC00000, 2'b00, "PLAY_ENABLE with high bits only");
+    expect_write(PlayEnable, 32'hFF000000, 2'b00, "PLAY_ENABLE with high bits only");
     expect_value(PlayEnable, 0, "PLAY_ENABLE");
 
     // read-only, write-only and unlisted addresses
@@ -1153,6 +1153,8 @@ class bcp_tests_pb extends bcp_tests_rt;
     for (int n = 0; n < 10; n++) read(SpyStatus, data);
     expect_write(SpyCtrl, 2, 2'b00, "STOP while running");
     wait_spy_done();
+    // side running (bit 3) outlasts the done flag by the side release delay
+    do read(SpyStatus, data); while (data[3]);
     if (!play.spy_stopped || play.spy_release.size() >= 20) bcp_error("STOP while running did not end the capture");
     read(SpyStatus, data);
     if (data[12:8] == 0 || data[12:8] >= 20) bcp_error($sformatf("SPY_STATUS %08h after STOP while running", data));
