@@ -68,7 +68,7 @@ module bcp_control (
 
     input wire                              s_side_release,
     input wire [     `BCP_SIDE_DELAY_W-1:0] s_side_delay,
-    input wire [   `BCP_NUM_SIDE_LINKS-1:0] s_side_enable,
+    input wire [   `BCP_NUM_SIDE_LINKS-1:0] s_side_keep,
     input wire                              s_side_delay_change,
     input wire                              s_side_commit_done,
     input wire                              s_side_aligned_valid,
@@ -356,7 +356,10 @@ module bcp_control (
   assign recovery_fire = recovery_on_reg &&
       (recovery_short_reg || (recovery_age_reg + RECOVERY_MARGIN >= latency_reg));
 
-  // a disabled strip link or side input sets no error bit
+  // a disabled strip link sets no error bit
+  // A side input's errors count while its lane keeps words, from S + 1 of the enabling token
+  // crossing, when the receiver's output of port cycle S - 1 arrives. The active SIDE_ENABLE
+  // would change up to 548 cycles earlier, at R + 3.
   wire [`BCP_NUM_RX_LINKS-1:0] link_enable;
   wire [`BCP_NUM_RX_LINKS-1:0] rx_error;
   wire [`BCP_NUM_RX_LINKS-1:0] align_error;
@@ -364,7 +367,7 @@ module bcp_control (
   reg  [                 31:0] error_set;
   wire [     LINK_ERROR_W-1:0] strip_error_set;
 
-  assign link_enable = {s_side_enable, s_strip_enable, {`BCP_NUM_LINKS{1'b1}}};
+  assign link_enable = {s_side_keep, s_strip_enable, {`BCP_NUM_LINKS{1'b1}}};
   assign rx_error    = s_rx_error & link_enable;
   assign align_error = {s_side_error, s_align_error} & link_enable;
   assign tower_error = rx_error[`BCP_NUM_LINKS-1:0] | align_error[`BCP_NUM_LINKS-1:0];

@@ -54,6 +54,7 @@ module bcp_side_align #(
     output wire                              m_side_release,
     output wire [     `BCP_SIDE_DELAY_W-1:0] m_side_delay,
     output wire [                       1:0] m_side_enable,
+    output wire [                       1:0] m_side_keep,
     output wire                              m_side_delay_change,
     output wire [                       1:0] m_error,
 
@@ -460,6 +461,7 @@ module bcp_side_align #(
   assign m_side_release      = release_go;
   assign m_side_delay        = delay_active_reg;
   assign m_side_enable       = enable_active_reg;
+  assign m_side_keep         = lane_state_reg;
   assign m_side_delay_change = delay_shadow_reg != delay_active_reg;
   assign m_error             = lane_error;
   assign m_side_resync       = {SIDES{resync}};

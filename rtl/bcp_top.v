@@ -152,7 +152,7 @@ module bcp_top (
   wire                                               side_token;
   wire                                               side_release;
   wire [                      `BCP_SIDE_DELAY_W-1:0] side_delay;
-  wire [                    `BCP_NUM_SIDE_LINKS-1:0] side_enable;
+  wire [                    `BCP_NUM_SIDE_LINKS-1:0] side_keep;
   wire                                               side_delay_change;
   wire [                    `BCP_NUM_SIDE_LINKS-1:0] side_error;
 
@@ -380,7 +380,7 @@ module bcp_top (
       .s_strip_row_map_version(strip_row_map_version),
       .s_side_release         (side_release),
       .s_side_delay           (side_delay),
-      .s_side_enable          (side_enable),
+      .s_side_keep            (side_keep),
       .s_side_delay_change    (side_delay_change),
       .s_side_commit_done     (side_commit_done),
       .s_side_aligned_valid   (side_aligned_valid),
@@ -896,7 +896,8 @@ module bcp_top (
       .m_token(side_token),
       .m_side_release(side_release),
       .m_side_delay(side_delay),
-      .m_side_enable(side_enable),
+      .m_side_enable(),
+      .m_side_keep(side_keep),
       .m_side_delay_change(side_delay_change),
       .m_error(side_error),
       .s_reg_addr(reg_addr),

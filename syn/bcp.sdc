@@ -62,7 +62,7 @@ set drivers {
     bcp_link_rx      {s_rx_locked s_rx_error}
     bcp_derand       {s_readout_error s_readout_busy s_readout_margin_short}
     bcp_readout_pipe {s_readout_side_too_many}
-    bcp_side_align   {s_side_release s_side_delay s_side_enable s_side_delay_change s_side_aligned_valid
+    bcp_side_align   {s_side_release s_side_delay s_side_keep s_side_delay_change s_side_aligned_valid
                       s_side_aligned_index s_side_aligned_data s_side_aligned_status s_side_aligned_bunch
                       s_side_aligned_seq s_side_error}
     bcp_side_merge   {s_side_commit_done}

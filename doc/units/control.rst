@@ -214,13 +214,18 @@ Errors and interrupt
 The receiver errors ``s_rx_error`` have 24 bits, the aligner errors
 ``s_align_error`` 22 and the side lane errors ``s_side_error`` two. Control
 masks bits 21:12 with the active STRIP_ENABLE (``s_strip_enable`` from the
-aligner) and the side bits with the active SIDE_ENABLE (``s_side_enable``
-from the side aligner) before they set anything, so a disabled strip link or
-side input sets no bit. An enabled strip link j sets STRIP_ERROR_STATUS bit j
-and an enabled side input k bit 10 + k, and either sets ERROR_STATUS bit 1
-for a receiver error or bit 2 for an aligner or side lane error.
-STRIP_IRQ_ENABLE keeps bits 11:0, and ``irq`` also rises for
-STRIP_ERROR_STATUS AND STRIP_IRQ_ENABLE.
+aligner) before they set anything, so a disabled strip link sets no bit. The
+side bits are masked with ``s_side_keep``, the side aligner's register of
+the side lanes that keep words. It takes the enable of each side release in
+the cycle after it, so a commit that enables or disables a side input
+changes it in cycle S(x) + 1 of its token crossing x. That is the cycle in
+which the receiver's error and word of port cycle S(x) - 1 arrive, as the
+interface specification requires (section Side lanes). The active
+SIDE_ENABLE changes at R(x) + 3, up to 548 cycles earlier, and is not used.
+An enabled strip link j sets STRIP_ERROR_STATUS bit j and an enabled side
+input k bit 10 + k, and either sets ERROR_STATUS bit 1 for a receiver error
+or bit 2 for an aligner or side lane error. STRIP_IRQ_ENABLE keeps bits
+11:0, and ``irq`` also rises for STRIP_ERROR_STATUS AND STRIP_IRQ_ENABLE.
 
 ERROR_STATUS bits are set at the end of any cycle in which their source pulses
 (``s_rx_error`` and ``s_align_error`` per link, ``s_readout_error`` bit 0 for a
@@ -449,10 +454,11 @@ still until its answer. A ready output of the AXI4-Lite port may be high
 only in the cycle after its valid was offered out of reset. The bound checker
 ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes, record
 spacing, the commit flags, the ``bcr`` recovery search and pulse, and the
-strip and side error bits. The error inputs of the side inputs, their
-enables, ``s_side_delay_change``, ``s_readout_side_too_many`` and a
-``s_side_commit_done`` that follows ``s_commit_done`` by a set number of
-cycles are driven by the bench and modelled with the rest.
+strip and side error bits. The error inputs of the side inputs, their lane
+flags (``s_side_keep``), ``s_side_delay_change``,
+``s_readout_side_too_many`` and a ``s_side_commit_done`` that follows
+``s_commit_done`` by a set number of cycles are driven by the bench and
+modelled with the rest.
 Each directed test lists the cases it must reach and fails if one is not
 reached.
 
@@ -544,6 +550,12 @@ reached.
        and 3, STRIP_ERROR_STATUS bits 10 and 11 and ERROR_STATUS bits 1 and
        2, ``irq`` from STRIP_IRQ_ENABLE bit 10 or 11 alone, W1C in the cycle
        of a new error and random errors on every link
+   * - side_error_window
+     - receiver and lane errors of both side inputs around commits that
+       enable and disable them at SIDE_DELAY 511, with a stand-in for the
+       side aligner's tables and lanes: errors before and after R + 3 of the
+       token crossing, in S - 59, in S and S + 1 (the last cycle before and
+       the first after the lanes change) and after them
    * - side_commit, side_commit_b
      - commits with ``s_side_delay_change`` high and low at ARM and changed
        after it, ``s_side_commit_done`` before, with and up to 400 cycles

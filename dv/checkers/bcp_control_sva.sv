@@ -54,7 +54,7 @@ module bcp_control_sva (
     input logic [   `BCP_NUM_RX_LINKS-1:0] s_rx_error,
     input logic [  `BCP_NUM_ALL_LINKS-1:0] s_align_error,
     input logic [`BCP_NUM_STRIP_LINKS-1:0] s_strip_enable,
-    input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_enable,
+    input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_keep,
     input logic [ `BCP_NUM_SIDE_LINKS-1:0] s_side_error,
     input logic [                    11:0] strip_error_status_reg,
     input logic [                    11:0] strip_irq_enable_reg,
@@ -71,7 +71,7 @@ module bcp_control_sva (
   assign unit_answer = |(s_reg_ack & m_reg_sel);
   assign strip_raw = s_rx_error[`BCP_FIRST_STRIP_LINK+:12]
       | {s_side_error, s_align_error[`BCP_FIRST_STRIP_LINK+:`BCP_NUM_STRIP_LINKS]};
-  assign strip_fault = strip_raw & {s_side_enable, s_strip_enable};
+  assign strip_fault = strip_raw & {s_side_keep, s_strip_enable};
 
   // quiet in reset
   a_reset_handshake :

@@ -203,7 +203,7 @@ class control_model;
   function void step(bit strobe, bit bcr, bit ecr, bit accept, bit [23:0] rx_error,
                      bit [21:0] align_error, bit [9:0] strip_enable, bit [7:0] align_latency,
                      bit release_now, bit [9:0] release_seq, bit [1:0] readout_error, bit busy,
-                     bit margin_short, bit commit_done, bit [1:0] side_enable, bit [1:0] side_error,
+                     bit margin_short, bit commit_done, bit [1:0] side_keep, bit [1:0] side_error,
                      bit side_delay_change, bit side_commit_done, bit side_too_many, bit access,
                      bit write, bit [17:0] addr_in, bit [31:0] wdata, output bit err,
                      output bit [31:0] rdata);
@@ -236,9 +236,9 @@ class control_model;
     // a receiver or aligner error of a disabled strip link sets nothing
     bit [9:0] strip_rx = rx_error[21:12] & strip_enable;
     bit [9:0] strip_align = align_error[21:12] & strip_enable;
-    // and of a disabled side input
-    bit [1:0] side_rx = rx_error[23:22] & side_enable;
-    bit [1:0] side_align = side_error & side_enable;
+    // and of a side input whose lane keeps no words
+    bit [1:0] side_rx = rx_error[23:22] & side_keep;
+    bit [1:0] side_align = side_error & side_keep;
 
     err = 0;
     rdata = 0;
@@ -516,8 +516,7 @@ class control_model;
     if (access && write && addr[11:0] == 12'h040 && (wdata[11:10] & (side_rx | side_align)) != 0)
       hit("side_clear_and_set");
     if ((side_rx | side_align) != 0) hit("side_error_enabled");
-    if (({rx_error[23:22], side_error} & ~{side_enable, side_enable}) != 0)
-      hit("side_error_disabled");
+    if (({rx_error[23:22], side_error} & ~{side_keep, side_keep}) != 0) hit("side_error_disabled");
     if ((strip_rx | strip_align) != 0) hit("strip_error_enabled");
     if (((rx_error[21:12] | align_error[21:12]) & ~strip_enable) != 0) hit("strip_error_disabled");
     if (|(next_strip_status & next_strip_enable) && !(|(next_status & next_enable)))
@@ -620,7 +619,7 @@ module tb;
   logic                                               s_commit_done;
   logic [                         `BCP_NUM_LINKS-1:0] s_rx_locked;
   logic [                      `BCP_NUM_RX_LINKS-1:0] s_rx_error;
-  logic [                    `BCP_NUM_SIDE_LINKS-1:0] s_side_enable;
+  logic [                    `BCP_NUM_SIDE_LINKS-1:0] s_side_keep;
   logic [                    `BCP_NUM_SIDE_LINKS-1:0] s_side_error;
   logic                                               s_side_delay_change;
   logic                                               s_side_commit_done;
@@ -709,7 +708,7 @@ module tb;
       .s_strip_row_map_version('0),
       .s_side_release         (1'b0),
       .s_side_delay           ('0),
-      .s_side_enable          (s_side_enable),
+      .s_side_keep            (s_side_keep),
       .s_side_delay_change    (s_side_delay_change),
       .s_side_commit_done     (s_side_commit_done),
       .s_side_aligned_valid   (1'b0),
@@ -876,6 +875,25 @@ module tb;
   longint          change_cycle;
   bit        [7:0] change_value;
 
+  // stand-in for the side aligner's tables: accepted SIDE_ENABLE and SIDE_DELAY writes load the
+  // shadows, the token release R makes them active in R + 3, and a side lane keeps the receiver's
+  // words from S + 1 of the token crossing, S = R + 39 + SIDE_DELAY. With side_auto set the
+  // stand-in drives s_side_keep and s_side_delay_change, otherwise the test does.
+  typedef struct {
+    longint   at;
+    bit [1:0] value;
+  } keep_change_t;
+  bit                 side_auto;
+  bit           [1:0] side_enable_shadow;
+  bit           [8:0] side_delay_shadow;
+  bit           [1:0] side_enable_active;
+  bit           [8:0] side_delay_active;
+  bit           [1:0] side_enable_next;
+  bit           [8:0] side_delay_next;
+  longint             side_active_cycle;
+  longint             side_token_release;
+  keep_change_t       keep_changes       [$];
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -998,6 +1016,11 @@ module tb;
       align_token = 0;
       align_last_release = -100;
       change_cycle = -1;
+      side_enable_active = 0;
+      side_delay_active = 0;
+      side_active_cycle = -1;
+      side_token_release = -1;
+      keep_changes.delete();
     end else begin
       automatic crossing_t kept          [$];
       automatic bit        released = 0;
@@ -1054,6 +1077,28 @@ module tb;
         end
         align_queue = kept;
       end
+      if (token_now) begin
+        side_token_release = next_cycle;
+        side_active_cycle = next_cycle + 3;
+        side_enable_next = side_enable_shadow;
+        side_delay_next = side_delay_shadow;
+        keep_changes.push_back('{at: next_cycle + 39 + side_delay_shadow + 1,
+                               value: side_enable_shadow});
+      end
+
+      // side tables and lanes
+      if (side_auto && ((s_rx_error[23:22] | s_side_error) & (s_side_keep ^ side_enable_active)) != 0)
+        model.hit("side_error_lane_apart");
+      if (side_active_cycle == next_cycle) begin
+        side_enable_active = side_enable_next;
+        side_delay_active  = side_delay_next;
+      end
+      if (keep_changes.size() != 0 && keep_changes[0].at == next_cycle) begin
+        if (side_auto) s_side_keep <= keep_changes[0].value;
+        void'(keep_changes.pop_front());
+      end
+      if (side_auto) s_side_delay_change <= side_delay_shadow != side_delay_active;
+
       if (change_cycle == next_cycle) begin
         align_active = change_value;
         if (strip_active != strip_change_value) model.hit("strip_enable_changed");
@@ -1108,6 +1153,8 @@ module tb;
       in_reset = 1;
       model.reset();
       model_ready = 1;
+      side_enable_shadow = 0;
+      side_delay_shadow = 0;
       answers.delete();
       requests.delete();
       unit_busy = 0;
@@ -1272,6 +1319,10 @@ module tb;
           if (unit_write && !unit_fail && unit_index == `BCP_RB_ALIGN && unit_addr == 16'h0804
               && unit_wdata[31:10] == 0)
             strip_shadow = unit_wdata[9:0];
+          if (unit_write && !unit_fail && unit_index == `BCP_RB_SIDE_ALIGN && unit_addr == 16'h0C00)
+            side_enable_shadow = unit_wdata[1:0];
+          if (unit_write && !unit_fail && unit_index == `BCP_RB_SIDE_ALIGN && unit_addr == 16'h0C01)
+            side_delay_shadow = unit_wdata[8:0];
         end
         if (unit_silent && cycle == unit_request_cycle + 16) unit_busy = 0;
       end
@@ -1289,7 +1340,7 @@ module tb;
       model.step(s_timing_valid, s_timing_bcr, s_timing_ecr, s_timing_accept, s_rx_error,
                  s_align_error, s_strip_enable, s_align_latency, s_release, s_release_seq,
                  s_readout_error, s_readout_busy, s_readout_margin_short, s_commit_done,
-                 s_side_enable, s_side_error, s_side_delay_change, s_side_commit_done,
+                 s_side_keep, s_side_error, s_side_delay_change, s_side_commit_done,
                  s_readout_side_too_many, access, write, addr, wdata, err, rdata);
       if (m_bcr_recover !== model.bcr_recover) begin
         $error("cycle %0d: m_bcr_recover %0b, expected %0b", cycle, m_bcr_recover,
@@ -2391,7 +2442,7 @@ module tb;
     late_per_mille     = 0;
     wait_cycles(30);
     foreach (enables[i]) begin
-      s_side_enable <= enables[i];
+      s_side_keep <= enables[i];
       wait_cycles(3);
       for (int input_k = 0; input_k < 2; input_k++) begin
         for (int kind = 0; kind < 2; kind++) begin
@@ -2440,6 +2491,68 @@ module tb;
       axi_write(18'h044, 0, resp);
     end
     require('{"side_error_enabled", "side_error_disabled", "side_clear_and_set"});
+  endtask
+
+  // side errors around the side release that opens or closes the lanes at SIDE_DELAY 511, long
+  // after the active SIDE_ENABLE has changed; errors are {lane B, lane A, rx B, rx A}
+  task automatic window_error(int offset, bit [3:0] errors);
+    while (cycle < side_token_release + offset - 3) wait_cycles(1);
+    if (cycle > side_token_release + offset - 2)
+      $fatal(1, "error planned for R + %0d in cycle %0d, too late", offset, cycle);
+    side_error_plan[side_token_release+offset] = errors;
+  endtask
+
+  task automatic window_check(int offset, bit [3:0] errors);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    window_error(offset, errors);
+    wait_cycles(3);
+    axi_read(18'h040, data, resp);
+    axi_read(18'h02C, data, resp);
+    axi_write(18'h040, 32'hFFF, resp);
+    axi_write(18'h02C, 32'hFFFFFFFF, resp);
+  endtask
+
+  task automatic side_window_commit(bit [17:0] addr, bit [31:0] value);
+    bit [1:0] resp;
+    longint previous;
+    int guard = 0;
+    while (m_commit_pending) wait_cycles(1);
+    axi_write(addr, value, resp);
+    expect_resp("side table write", resp, 2'b00);
+    previous = side_token_release;
+    arm_commit(4, 60);
+    while (side_token_release == previous) begin
+      wait_cycles(1);
+      if (++guard > 500) $fatal(1, "token crossing never released");
+    end
+  endtask
+
+  task automatic test_side_error_window();
+    regular_strobes();
+    silent_per_mille   = 0;
+    unit_err_per_mille = 0;
+    late_per_mille     = 0;
+    side_auto          = 1;
+    side_done_extra    = 520;
+    wait_cycles(30);
+    side_window_commit(18'h03004, 511);
+    for (int round = 0; round < 4; round++) begin
+      bit enable = !round[0];
+      side_window_commit(18'h03000, enable ? 32'd3 : 32'd0);
+      // S = R + 550; the lanes change in S + 1, the receiver's output of port cycle S - 1
+      window_check(2, 4'b0001);
+      window_check(60, 4'b0001);
+      window_check(200, 4'b0010);
+      if (!enable) window_check(300, round[1] ? 4'b1000 : 4'b0100);
+      window_check(491, 4'b0001);
+      window_error(550, 4'b0001);
+      window_check(551, 4'b0010);
+      window_check(600, enable ? 4'b0111 : 4'b1011);
+    end
+    side_auto       = 0;
+    side_done_extra = 0;
+    require('{"side_error_enabled", "side_error_disabled", "side_error_lane_apart"});
   endtask
 
   // a commit that changes SIDE_DELAY completes on side_commit_done, any other on commit_done
@@ -2952,7 +3065,7 @@ module tb;
     s_readout_margin_short = 0;
     s_align_latency = 40;
     s_strip_enable = 0;
-    s_side_enable = 0;
+    s_side_keep = 0;
     s_side_error = 0;
     s_side_delay_change = 0;
     s_side_commit_done = 0;
@@ -2966,6 +3079,7 @@ module tb;
     side_many_per_mille = 0;
     side_done_extra = 0;
     side_done_cycle = -1;
+    side_auto = 0;
     bcr_pulses = 0;
     wait_cycles(4);
     rst_n <= 1;
@@ -2973,32 +3087,33 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "reset_values":     test_reset_values();
-      "regions":          test_regions();
-      "shadow":           test_shadow();
-      "arm":              test_arm();
-      "wrap":             test_wrap();
-      "strobes":          test_strobes();
-      "resync":           test_resync();
-      "same_cycle":       test_same_cycle();
-      "reset_mid":        test_reset_mid();
-      "reset_same_cycle": test_reset_same_cycle();
-      "clear_race":       test_clear_race();
-      "saturate":         test_saturate();
-      "bcr_move":         test_bcr_move();
-      "bcr_commit":       test_bcr_commit();
-      "bcr_latency":      test_bcr_latency();
-      "arm_margin":       test_arm_margin();
-      "side_errors":      test_side_errors();
-      "side_commit":      test_side_commit();
-      "side_too_many":    test_side_too_many();
-      "bcr_recover":      test_bcr_recover();
-      "strip_errors":     test_strip_errors();
-      "strip_resync":     test_strip_resync();
-      "strip_regions":    test_strip_regions();
-      "pileup_regions":   test_pileup_regions();
-      "random":           test_random(operations);
-      default:            $fatal(1, "unknown test %s", test_name);
+      "reset_values":      test_reset_values();
+      "regions":           test_regions();
+      "shadow":            test_shadow();
+      "arm":               test_arm();
+      "wrap":              test_wrap();
+      "strobes":           test_strobes();
+      "resync":            test_resync();
+      "same_cycle":        test_same_cycle();
+      "reset_mid":         test_reset_mid();
+      "reset_same_cycle":  test_reset_same_cycle();
+      "clear_race":        test_clear_race();
+      "saturate":          test_saturate();
+      "bcr_move":          test_bcr_move();
+      "bcr_commit":        test_bcr_commit();
+      "bcr_latency":       test_bcr_latency();
+      "arm_margin":        test_arm_margin();
+      "side_errors":       test_side_errors();
+      "side_error_window": test_side_error_window();
+      "side_commit":       test_side_commit();
+      "side_too_many":     test_side_too_many();
+      "bcr_recover":       test_bcr_recover();
+      "strip_errors":      test_strip_errors();
+      "strip_resync":      test_strip_resync();
+      "strip_regions":     test_strip_regions();
+      "pileup_regions":    test_pileup_regions();
+      "random":            test_random(operations);
+      default:             $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
 

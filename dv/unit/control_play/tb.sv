@@ -187,7 +187,7 @@ module tb;
       .m_commit_side_change   (m_commit_side_change),
       .s_side_release         (1'b0),
       .s_side_delay           (s_side_delay),
-      .s_side_enable          ('0),
+      .s_side_keep            ('0),
       .s_side_delay_change    (1'b0),
       .s_side_commit_done     (s_commit_done),
       .s_side_aligned_valid   (s_side_aligned_valid),
