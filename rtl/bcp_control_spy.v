@@ -170,9 +170,11 @@ module bcp_control_spy (
 
   // side buffers are written until 14 cycles after the side release of the last crossing
   reg  [SIDE_LEFT_W-1:0] side_left_reg;
+  reg  [SIDE_LEFT_W-1:0] side_earlier_reg;
   wire                   side_running;
 
-  assign side_running = running_now || (side_left_reg != {SIDE_LEFT_W{1'b0}});
+  assign side_running = running_now || (side_left_reg != {SIDE_LEFT_W{1'b0}})
+      || (side_earlier_reg != {SIDE_LEFT_W{1'b0}});
 
   // register access
   reg err_now;
@@ -360,10 +362,11 @@ module bcp_control_spy (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      waiting_valid   <= {WAITING{1'b0}};
-      waiting_wr_reg  <= {WAITING_W{1'b0}};
+      waiting_valid <= {WAITING{1'b0}};
+      waiting_wr_reg <= {WAITING_W{1'b0}};
       waiting_map_reg <= {WAITING_W{1'b0}};
-      side_left_reg   <= {SIDE_LEFT_W{1'b0}};
+      side_left_reg <= {SIDE_LEFT_W{1'b0}};
+      side_earlier_reg <= {SIDE_LEFT_W{1'b0}};
     end else begin
       waiting_valid <= waiting_valid & ~side_passed;
       if (!side_running) waiting_valid <= {WAITING{1'b0}};
@@ -373,11 +376,20 @@ module bcp_control_spy (
       end
       if (word_valid_reg && word_index_reg == LAST_WORD) waiting_map_reg <= waiting_map_reg + 1'b1;
 
-      // the side delay of a crossing is active from its release + 3
-      if (claim_d3_reg && (SIDE_TAIL + s_side_delay > side_left_reg)) begin
+      // The last claimed crossing loads the count, even when it holds more, because an earlier
+      // crossing whose side release is dropped must not hold bit 3. Its side delay is active from
+      // its release + 3.
+      if (claim_d3_reg) begin
         side_left_reg <= SIDE_TAIL + s_side_delay;
       end else if (side_left_reg != {SIDE_LEFT_W{1'b0}}) begin
         side_left_reg <= side_left_reg - 1'b1;
+      end
+
+      // the count of the capture before an arm runs on
+      if (arm_cmd && side_left_reg > side_earlier_reg) begin
+        side_earlier_reg <= side_left_reg - 1'b1;
+      end else if (side_earlier_reg != {SIDE_LEFT_W{1'b0}}) begin
+        side_earlier_reg <= side_earlier_reg - 1'b1;
       end
     end
   end

@@ -417,11 +417,15 @@ reads as zero until it has been written since reset, by a written flag per
 word shared by the two side buffers, because a dropped side release leaves a
 gap in them.
 
-SPY_STATUS bit 3 is the running state ORed with a down counter. In cycle
+SPY_STATUS bit 3 is the running state ORed with two down counters. In cycle
 R + 3 of every claimed crossing, when ``s_side_delay`` already holds that
-crossing's SIDE_DELAY, the counter is raised to 50 + SIDE_DELAY if that is
-more than it holds, so it reaches 0 after cycle S + 14 of the last crossing,
-whether its side release was made or dropped. The table is cleared whenever
+crossing's SIDE_DELAY, the first counter is loaded with 50 + SIDE_DELAY, so
+it reaches 0 after cycle S + 14 of the last claimed crossing, whether its
+side release was made or dropped. It is loaded even when it holds more,
+because an earlier crossing of the capture whose side release is dropped by
+a lowered SIDE_DELAY would otherwise hold the bit past S + 14 of the last
+one. An ARM moves the first counter into the second when it holds more, so
+the bit still covers the capture before it. The table is cleared whenever
 bit 3 is clear. Reads of the side spy windows are refused while bit 3 is
 set.
 
@@ -684,6 +688,12 @@ active by the commit token.
        captures so that side releases are dropped, SPY_STATUS bit 3 polled
        until it clears, side windows refused while it is set and read after
        it, and an ARM while bit 3 is still set
+   * - side_spy_drop
+     - captures from T - 3, T being the token crossing of a SIDE_DELAY 300
+       to 0 commit, so that the side releases of T - 3 to T - 1 are dropped:
+       captures that end at T or later, and captures that end at T - 1 with
+       a new capture armed at once, while bit 3 still waits for the dropped
+       side release, with SPY_STATUS polled until bit 3 clears
 
 The runs are made with ``make unit U=control``, which runs every line of
 ``dv/unit/control/runs`` under the simulator and under Verilator, and with

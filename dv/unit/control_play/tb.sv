@@ -318,10 +318,11 @@ module tb;
     int slot;
     bit [7:0] version;
   } spy_side_t;
-  spy_side_t        spy_side        [    $];
+  spy_side_t        spy_side         [    $];
   longint           spy_side_until;
-  bit        [63:0] spy_side_buffer [SIDES] [256];
-  bit               spy_side_written[  256];
+  longint           spy_side_earlier;
+  bit        [63:0] spy_side_buffer  [SIDES] [256];
+  bit               spy_side_written [  256];
 
   // transfer acting in this cycle (handshake in the previous one)
   bit               act_valid;
@@ -388,7 +389,8 @@ module tb;
     spy_first_bunch = 0;
     spy_high_water = 0;
     spy_side.delete();
-    spy_side_until = NEVER;
+    spy_side_until   = NEVER;
+    spy_side_earlier = NEVER;
     for (int a = 0; a < 256; a++) spy_side_written[a] = 0;
     side_shadow = 0;
     side_record = 0;
@@ -467,8 +469,10 @@ module tb;
     return spy_armed || spy_running;
   endfunction
 
+  // bit 3 runs to S(last) + 14 of every capture, S(last) being the side release of its last
+  // crossing or the cycle it had before a drop
   function automatic bit spy_side_running(longint now);
-    return spy_running || now <= spy_side_until;
+    return spy_running || now <= spy_side_until || now <= spy_side_earlier;
   endfunction
 
   function automatic void spy_side_claim(longint now);
@@ -478,8 +482,7 @@ module tb;
     e.slot = spy_claimed.size() - 1;
     e.version = r.version;
     spy_side.push_back(e);
-    if (now + SIDE_OFFSET + r.side_delay + 14 > spy_side_until)
-      spy_side_until = now + SIDE_OFFSET + r.side_delay + 14;
+    spy_side_until = now + SIDE_OFFSET + r.side_delay + 14;
   endfunction
 
   // words of a side release stored for the crossing of the capture that waits for it
@@ -640,6 +643,7 @@ module tb;
                   err = 1;
                   hit("spy_arm_refused");
                 end else begin
+                  if (spy_side_until > spy_side_earlier) spy_side_earlier = spy_side_until;
                   spy_armed = 1;
                   spy_found = 0;
                   spy_stopping = 0;
@@ -2047,6 +2051,59 @@ module tb;
             "side_delay_commit", "spy_full_done"});
   endtask
 
+  // captures from T - 3, T the token crossing of a SIDE_DELAY 300 to 0 commit, so that the side
+  // releases of T - 3 to T - 1 are dropped. In odd rounds the capture ends with T - 1 and another
+  // is armed at once, while bit 3 still waits for the dropped side release.
+  task automatic test_side_spy_drop();
+    bit [1:0] resp;
+    latency = 40;
+    skip_per_mille = 0;
+    for (int round = 0; round < 4; round++) begin
+      int count = round[0] ? 3 : 4 + round;
+      int target;
+      int guard = 0;
+      side_delay_change(300, 3);
+      set_side_delay(0);
+      wait_cycles(test_rng.range(0, 9));
+      while (!m_xing_valid) wait_cycles(1);
+      target = (m_xing_bunch + 10) % 3564;
+      wr(BASE + 18'h104, count);
+      wr(BASE + 18'h100, (target + 3561) % 3564);
+      wr(BASE + 18'h108, 1);
+      axi_write(18'h020, 32'(target), resp);
+      axi_write(18'h024, 1, resp);
+      if (resp != 2'b00) begin
+        $error("ARM of the SIDE_DELAY commit answered %0d", resp);
+        mismatches++;
+      end
+      while (spy_busy()) begin
+        rd(BASE + 18'h10C);
+        if (++guard > 3000) $fatal(1, "capture never done");
+      end
+      if (round[0]) begin
+        wr(BASE + 18'h104, 3);
+        wr(BASE + 18'h100, (m_xing_bunch + 3) % 3564);
+        wr(BASE + 18'h108, 1);
+        hit("spy_arm_side_running");
+      end
+      guard = 0;
+      while (spy_busy() || spy_side_running(
+          cycle
+      )) begin
+        rd(BASE + 18'h10C);
+        if (test_rng.chance(300)) rd(spy_addr(FIRST_SIDE + test_rng.range(0, 1), 9, 1));
+        if (++guard > 3000) $fatal(1, "side spy never settles");
+      end
+      repeat (4) rd(BASE + 18'h10C);
+      for (int k = 0; k < 12; k++)
+      rd(spy_addr(
+         FIRST_SIDE + test_rng.range(0, 1), test_rng.range(0, 10 * count + 12), test_rng.chance(500)
+         ));
+    end
+    require('{"spy_side_stored", "spy_read_side", "spy_status_side_running", "side_release_dropped",
+            "spy_arm_side_running"});
+  endtask
+
   // everything at once
   // with strips the operations cover all 22 links and both regions
   task automatic test_random(int operations, bit strips);
@@ -2193,6 +2250,7 @@ module tb;
       "side_registers":  test_side_registers();
       "side_play":       test_side_play();
       "side_spy":        test_side_spy();
+      "side_spy_drop":   test_side_spy_drop();
       default:           $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(40);
