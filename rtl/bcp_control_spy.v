@@ -57,6 +57,7 @@ module bcp_control_spy (
   localparam WAITING = 64;
   localparam WAITING_W = 6;
   localparam SIDE_LEFT_W = 10;
+  localparam MAP_W = `BCP_MAP_VERSION_W;
   localparam [SIDE_LEFT_W-1:0] SIDE_TAIL = `BCP_SIDE_RELEASE_OFFSET + `BCP_WORDS_PER_XING + 1;
   localparam DATA_W = `BCP_REG_DATA_W;
   localparam ADDR_W = `BCP_PLAY_ADDR_W;
@@ -328,37 +329,51 @@ module bcp_control_spy (
 
   // side release of each stored crossing, by sequence number. A crossing whose side release
   // was dropped is forgotten at the next side release or when the side buffers settle.
-  reg     [        `BCP_SEQ_W-1:0] waiting_seq     [0:WAITING-1];
-  reg     [           COUNT_W-1:0] waiting_slot    [0:WAITING-1];
-  reg     [`BCP_MAP_VERSION_W-1:0] waiting_map     [0:WAITING-1];
-  reg     [           WAITING-1:0] waiting_valid;
-  reg     [         WAITING_W-1:0] waiting_wr_reg;
-  reg     [         WAITING_W-1:0] waiting_map_reg;
-  reg     [           WAITING-1:0] side_match;
-  reg     [           WAITING-1:0] side_passed;
-  reg     [            ADDR_W-1:0] side_match_base;
-  reg     [`BCP_MAP_VERSION_W-1:0] side_match_map;
-  reg     [        `BCP_SEQ_W-1:0] side_distance;
-  wire                             side_first;
-  integer                          entry;
+  reg  [        `BCP_SEQ_W-1:0] waiting_seq     [0:WAITING-1];
+  reg  [           COUNT_W-1:0] waiting_slot    [0:WAITING-1];
+  reg  [`BCP_MAP_VERSION_W-1:0] waiting_map     [0:WAITING-1];
+  reg  [           WAITING-1:0] waiting_valid;
+  reg  [         WAITING_W-1:0] waiting_wr_reg;
+  reg  [         WAITING_W-1:0] waiting_map_reg;
+  wire [           WAITING-1:0] side_equal;
+  wire [           WAITING-1:0] side_match;
+  wire [           WAITING-1:0] side_passed;
+  wire [    ADDR_W*WAITING-1:0] base_column;
+  wire [     MAP_W*WAITING-1:0] map_column;
+  wire [            ADDR_W-1:0] side_match_base;
+  wire [             MAP_W-1:0] side_match_map;
+  wire                          side_first;
+  genvar item;
+  genvar bit_index;
 
   assign side_first = s_side_aligned_valid && (s_side_aligned_index == 0);
 
-  always @(*) begin
-    side_match      = {WAITING{1'b0}};
-    side_passed     = {WAITING{1'b0}};
-    side_match_base = {ADDR_W{1'b0}};
-    side_match_map  = {`BCP_MAP_VERSION_W{1'b0}};
-    for (entry = 0; entry < WAITING; entry = entry + 1) begin
-      side_distance      = s_side_aligned_seq - waiting_seq[entry];
-      side_match[entry]  = side_first && waiting_valid[entry] && (side_distance == 0);
-      side_passed[entry] = side_first && !side_distance[`BCP_SEQ_W-1];
-      if (side_match[entry]) begin
-        side_match_base = waiting_slot[entry] * `BCP_WORDS_PER_XING;
-        side_match_map  = waiting_map[entry];
+  // entry compare, with bit b of entry e at b * WAITING + e in the columns
+  generate
+    for (item = 0; item < WAITING; item = item + 1) begin : g_waiting
+      wire [`BCP_SEQ_W-1:0] distance = s_side_aligned_seq - waiting_seq[item];
+      wire [    ADDR_W-1:0] base = waiting_slot[item] * `BCP_WORDS_PER_XING;
+
+      assign side_equal[item]  = waiting_valid[item] && (distance == 0);
+      assign side_match[item]  = side_first && side_equal[item];
+      assign side_passed[item] = side_first && !distance[`BCP_SEQ_W-1];
+
+      for (bit_index = 0; bit_index < ADDR_W; bit_index = bit_index + 1) begin : g_base
+        assign base_column[bit_index*WAITING+item] = base[bit_index];
+      end
+      for (bit_index = 0; bit_index < MAP_W; bit_index = bit_index + 1) begin : g_map
+        assign map_column[bit_index*WAITING+item] = waiting_map[item][bit_index];
       end
     end
-  end
+
+    // the one equal entry, kept apart from the word index, which arrives late
+    for (bit_index = 0; bit_index < ADDR_W; bit_index = bit_index + 1) begin : g_base_select
+      assign side_match_base[bit_index] = |(side_equal & base_column[bit_index*WAITING+:WAITING]);
+    end
+    for (bit_index = 0; bit_index < MAP_W; bit_index = bit_index + 1) begin : g_map_select
+      assign side_match_map[bit_index] = |(side_equal & map_column[bit_index*WAITING+:WAITING]);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -405,17 +405,20 @@ refusal of buffer reads use the release decision of their own cycle, so they
 see a capture as running from R(first).
 
 *Side spy.* Each claimed crossing is written, with its sequence number and
-its slot in the capture, to a table of 64 entries, and the tower mapper's map
-version is added when its word 9 is stored. The side aligner's words
+its slot in the capture, to a table of 64 entries, and the tower mapper's
+map version is added when its word 9 is stored. The side aligner's words
 (``s_side_aligned_*``, word w in S + 2 + w, with the crossing's bunch and
 sequence number held through the release) are compared with the table at
-word 0. A match is written, one cycle late, at words 10k to 10k + 9 of both
-side buffers, with the status byte of the side lane in word 9. The match and
-every older entry leave the table, so the entry of a crossing whose side
-release was dropped goes at the next side release that is made. A side word
-reads as zero until it has been written since reset, by a written flag per
-word shared by the two side buffers, because a dropped side release leaves a
-gap in them.
+word 0. Every entry is compared at once, and the base address and map
+version of the one equal entry are selected by an AND-OR over the entries,
+apart from the word index, which arrives late and only chooses between that
+selection and the held base. A match is written, one cycle late, at words
+10k to 10k + 9 of both side buffers, with the status byte of the side lane
+in word 9. The match and every older entry leave the table, so the entry of
+a crossing whose side release was dropped goes at the next side release that
+is made. A side word reads as zero until it has been written since reset, by
+a written flag per word shared by the two side buffers, because a dropped
+side release leaves a gap in them.
 
 SPY_STATUS bit 3 is the running state ORed with two down counters. In cycle
 R + 3 of every claimed crossing, when ``s_side_delay`` already holds that
