@@ -517,8 +517,8 @@ Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the side links, with ``IMPL_CORES=2`` (Control unit
-with the side links, below), and the rows of the readout pipeline and the
+measured on the RTL with the side lane mask, with ``IMPL_CORES=2`` (Control
+unit with the side lane mask, below), and the rows of the readout pipeline and the
 derandomizer on the RTL with the strip readout and strip playback and the
 oldest-crossing-first copy order, which changed the readout pipeline alone,
 all with the minimum input delays by driving unit, one target at a time. The
@@ -554,15 +554,15 @@ pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 157,013
-     - 54,656
-     - +17
-     - +49
-     - +66
-     - +539
-     - +9
+     - 156,890
+     - 54,651
+     - +40
+     - +58
+     - +61
+     - +562
+     - +15
      - 0
-     - 211,810
+     - 209,117
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -1279,6 +1279,61 @@ than the figure of 184.0 ps in the constraint file, which the units driven by
 control take, so their inputs from control are given more hold delay than
 the rule asks. The constraint file was not changed for it.
 
+Control unit with the side lane mask
+------------------------------------
+
+The control unit was laid out again after three changes: the side error bits
+are masked with the side aligner's lane flags, SPY_STATUS bit 3 has a second
+down counter, and the side spy table selects its one equal entry by an AND-OR
+over the 64 entries, with the word index taken off the compare (Control,
+sections Errors and interrupt and Playback and spy). It passes at the first
+run of ``make build/impl/unit/bcp_control/result.txt`` with
+``IMPL_CORES=2`` and ``BUILD_DIR`` set to a folder of its own, in 20 minutes
+with the machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - side links
+     - side lane mask
+   * - cells, synthesized alone
+     - 157,013
+     - 156,890
+   * - synthesis slack, WC
+     - +17 ps
+     - +40 ps
+   * - setup slack, WC and BC
+     - +49.0 ps, +539.3 ps
+     - +57.9 ps, +562.3 ps
+   * - hold slack, WC and BC
+     - +66.2 ps, +9.4 ps
+     - +61.0 ps, +14.6 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 30,487, 29,958
+     - 28,241, 25,885
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 211,810, 0
+     - 209,117, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 474.1 to 534.1 ps, 254.6 to 311.8 ps
+     - 390.8 to 454.5 ps, 221.6 to 262.6 ps
+
+The path through the side spy's compare to ``u_spy.side_addr_reg`` is no
+longer the latest. Setup at WC is met by 57.9 ps on the path from the input
+``s_timing_valid`` through hold buffers and the accept counter's carry to
+``u_timing.accept_count_reg[31]``. Hold at BC is met by 14.6 ps, from a spy
+word register (``u_spy.word_data_reg``) to a data pin of a spy memory, as
+before. The side spy select alone was not timed. The clock tree starts at
+221.6 ps at BC, earlier than in the last layout and still later than the
+184.0 ps of the constraint file, which was not changed.
+
 Energy unit
 -----------
 
@@ -1613,10 +1668,9 @@ Not run
 - A layout of the control unit with the clock arrivals of the side aligner
   and the side merge. Its side inputs took the receiver's figure (Control
   unit with the side links, above).
-- A second synthesis or layout of the control unit with the side spy's
-  sequence-number compare behind a register stage, which would take the
-  input's hold buffers off its latest setup path, or with the side queue's
-  flags counted apart from the record's drop condition.
+- A layout of the control unit with the side spy's sequence-number compare
+  behind a register stage, or with the side queue's flags counted apart from
+  the record's drop condition.
 - A new layout of the readout pipeline with the derandomizer's latest clock
   arrival (222.3 ps at BC). It was laid out with 224.3 ps, which gives its
   inputs from the derandomizer (``s_acc_resp_*``) 2.0 ps less hold delay
