@@ -108,6 +108,10 @@ Ports
      - 9, 2, 1
      - active SIDE_DELAY and SIDE_ENABLE, and shadow SIDE_DELAY unequal to
        the active one
+   * - ``m_side_keep``
+     - 2
+     - lane k keeps words, set in S + 1 of a side release that enables
+       input k and cleared in S + 1 of one that disables it
    * - ``m_error``
      - 2
      - lane error of input k, one cycle after the event
