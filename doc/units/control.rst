@@ -214,13 +214,18 @@ Errors and interrupt
 The receiver errors ``s_rx_error`` have 24 bits, the aligner errors
 ``s_align_error`` 22 and the side lane errors ``s_side_error`` two. Control
 masks bits 21:12 with the active STRIP_ENABLE (``s_strip_enable`` from the
-aligner) and the side bits with the active SIDE_ENABLE (``s_side_enable``
-from the side aligner) before they set anything, so a disabled strip link or
-side input sets no bit. An enabled strip link j sets STRIP_ERROR_STATUS bit j
-and an enabled side input k bit 10 + k, and either sets ERROR_STATUS bit 1
-for a receiver error or bit 2 for an aligner or side lane error.
-STRIP_IRQ_ENABLE keeps bits 11:0, and ``irq`` also rises for
-STRIP_ERROR_STATUS AND STRIP_IRQ_ENABLE.
+aligner) before they set anything, so a disabled strip link sets no bit. The
+side bits are masked with ``s_side_keep``, the side aligner's register of
+the side lanes that keep words. It takes the enable of each side release in
+the cycle after it, so a commit that enables or disables a side input
+changes it in cycle S(x) + 1 of its token crossing x. That is the cycle in
+which the receiver's error and word of port cycle S(x) - 1 arrive, as the
+interface specification requires (section Side lanes). The active
+SIDE_ENABLE changes at R(x) + 3, up to 548 cycles earlier, and is not used.
+An enabled strip link j sets STRIP_ERROR_STATUS bit j and an enabled side
+input k bit 10 + k, and either sets ERROR_STATUS bit 1 for a receiver error
+or bit 2 for an aligner or side lane error. STRIP_IRQ_ENABLE keeps bits
+11:0, and ``irq`` also rises for STRIP_ERROR_STATUS AND STRIP_IRQ_ENABLE.
 
 ERROR_STATUS bits are set at the end of any cycle in which their source pulses
 (``s_rx_error`` and ``s_align_error`` per link, ``s_readout_error`` bit 0 for a
@@ -400,23 +405,30 @@ refusal of buffer reads use the release decision of their own cycle, so they
 see a capture as running from R(first).
 
 *Side spy.* Each claimed crossing is written, with its sequence number and
-its slot in the capture, to a table of 64 entries, and the tower mapper's map
-version is added when its word 9 is stored. The side aligner's words
+its slot in the capture, to a table of 64 entries, and the tower mapper's
+map version is added when its word 9 is stored. The side aligner's words
 (``s_side_aligned_*``, word w in S + 2 + w, with the crossing's bunch and
 sequence number held through the release) are compared with the table at
-word 0. A match is written, one cycle late, at words 10k to 10k + 9 of both
-side buffers, with the status byte of the side lane in word 9. The match and
-every older entry leave the table, so the entry of a crossing whose side
-release was dropped goes at the next side release that is made. A side word
-reads as zero until it has been written since reset, by a written flag per
-word shared by the two side buffers, because a dropped side release leaves a
-gap in them.
+word 0. Every entry is compared at once, and the base address and map
+version of the one equal entry are selected by an AND-OR over the entries,
+apart from the word index, which arrives late and only chooses between that
+selection and the held base. A match is written, one cycle late, at words
+10k to 10k + 9 of both side buffers, with the status byte of the side lane
+in word 9. The match and every older entry leave the table, so the entry of
+a crossing whose side release was dropped goes at the next side release that
+is made. A side word reads as zero until it has been written since reset, by
+a written flag per word shared by the two side buffers, because a dropped
+side release leaves a gap in them.
 
-SPY_STATUS bit 3 is the running state ORed with a down counter. In cycle
+SPY_STATUS bit 3 is the running state ORed with two down counters. In cycle
 R + 3 of every claimed crossing, when ``s_side_delay`` already holds that
-crossing's SIDE_DELAY, the counter is raised to 50 + SIDE_DELAY if that is
-more than it holds, so it reaches 0 after cycle S + 14 of the last crossing,
-whether its side release was made or dropped. The table is cleared whenever
+crossing's SIDE_DELAY, the first counter is loaded with 50 + SIDE_DELAY, so
+it reaches 0 after cycle S + 14 of the last claimed crossing, whether its
+side release was made or dropped. It is loaded even when it holds more,
+because an earlier crossing of the capture whose side release is dropped by
+a lowered SIDE_DELAY would otherwise hold the bit past S + 14 of the last
+one. An ARM moves the first counter into the second when it holds more, so
+the bit still covers the capture before it. The table is cleared whenever
 bit 3 is clear. Reads of the side spy windows are refused while bit 3 is
 set.
 
@@ -449,10 +461,11 @@ still until its answer. A ready output of the AXI4-Lite port may be high
 only in the cycle after its valid was offered out of reset. The bound checker
 ``bcp_control_sva`` covers the AXI4-Lite and register-bus handshakes, record
 spacing, the commit flags, the ``bcr`` recovery search and pulse, and the
-strip and side error bits. The error inputs of the side inputs, their
-enables, ``s_side_delay_change``, ``s_readout_side_too_many`` and a
-``s_side_commit_done`` that follows ``s_commit_done`` by a set number of
-cycles are driven by the bench and modelled with the rest.
+strip and side error bits. The error inputs of the side inputs, their lane
+flags (``s_side_keep``), ``s_side_delay_change``,
+``s_readout_side_too_many`` and a ``s_side_commit_done`` that follows
+``s_commit_done`` by a set number of cycles are driven by the bench and
+modelled with the rest.
 Each directed test lists the cases it must reach and fails if one is not
 reached.
 
@@ -544,6 +557,12 @@ reached.
        and 3, STRIP_ERROR_STATUS bits 10 and 11 and ERROR_STATUS bits 1 and
        2, ``irq`` from STRIP_IRQ_ENABLE bit 10 or 11 alone, W1C in the cycle
        of a new error and random errors on every link
+   * - side_error_window
+     - receiver and lane errors of both side inputs around commits that
+       enable and disable them at SIDE_DELAY 511, with a stand-in for the
+       side aligner's tables and lanes: errors before and after R + 3 of the
+       token crossing, in S - 59, in S and S + 1 (the last cycle before and
+       the first after the lanes change) and after them
    * - side_commit, side_commit_b
      - commits with ``s_side_delay_change`` high and low at ARM and changed
        after it, ``s_side_commit_done`` before, with and up to 400 cycles
@@ -672,6 +691,12 @@ active by the commit token.
        captures so that side releases are dropped, SPY_STATUS bit 3 polled
        until it clears, side windows refused while it is set and read after
        it, and an ARM while bit 3 is still set
+   * - side_spy_drop
+     - captures from T - 3, T being the token crossing of a SIDE_DELAY 300
+       to 0 commit, so that the side releases of T - 3 to T - 1 are dropped:
+       captures that end at T or later, and captures that end at T - 1 with
+       a new capture armed at once, while bit 3 still waits for the dropped
+       side release, with SPY_STATUS polled until bit 3 clears
 
 The runs are made with ``make unit U=control``, which runs every line of
 ``dv/unit/control/runs`` under the simulator and under Verilator, and with
