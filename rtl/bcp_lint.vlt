@@ -9,3 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'shape_col'*"
 // the pile-up unit takes the strip image on the tower mapper's valid; the strip mapper's own valid is checked against it by the bound latency checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'strip_image_valid'*"
+// control masks side errors by the lanes' keep flags, so the active SIDE_ENABLE goes unread here
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bcp_top.v" -match "*'side_enable_active'*"

@@ -153,6 +153,7 @@ module bcp_top (
   wire                                               side_release;
   wire [                      `BCP_SIDE_DELAY_W-1:0] side_delay;
   wire [                    `BCP_NUM_SIDE_LINKS-1:0] side_keep;
+  wire [                    `BCP_NUM_SIDE_LINKS-1:0] side_enable_active;
   wire                                               side_delay_change;
   wire [                    `BCP_NUM_SIDE_LINKS-1:0] side_error;
 
@@ -896,7 +897,7 @@ module bcp_top (
       .m_token(side_token),
       .m_side_release(side_release),
       .m_side_delay(side_delay),
-      .m_side_enable(),
+      .m_side_enable(side_enable_active),
       .m_side_keep(side_keep),
       .m_side_delay_change(side_delay_change),
       .m_error(side_error),
