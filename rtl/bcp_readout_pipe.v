@@ -557,7 +557,15 @@ module bcp_readout_pipe (
     if (!rst_n) begin
       side_index_reg <= {`BCP_WORD_INDEX_W{1'b0}};
     end else if (s_side_valid) begin
-      side_index_reg <= s_side_sof ? 4'd1 : side_index_reg + 1'b1;
+      // Index 0 is outside a frame and only a sof leaves it, so words before
+      // the first sof or after word 9 are neither staged nor written.
+      if (s_side_sof) begin
+        side_index_reg <= 4'd1;
+      end else if (side_last) begin
+        side_index_reg <= 4'd0;
+      end else if (side_index_reg != 4'd0) begin
+        side_index_reg <= side_index_reg + 1'b1;
+      end
     end
   end
 

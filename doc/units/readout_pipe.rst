@@ -44,12 +44,17 @@ words and a status byte of 0 for it and the mapper clears its enables.
 
 The side row is written in the cycle of side word 9 (S + 25), at
 ``s_side_seq mod 256``, from a staging register of words 0 to 8. Word 9 is
-not kept. The side frame comes from the side merge, which sends side frames
-in increasing crossing order and none for a skipped or dropped crossing, so
-the side rows are written in that order and the gap rule below marks the
-rows of the missing crossings empty. The bound checker asserts the order,
-because a write of an older crossing would clear the flags of almost every
-row.
+not kept. The word index of the side frame is 1 after the start-of-frame
+word and returns to 0 with word 9, and only a start-of-frame word moves it
+from 0. A side word that comes outside a frame (before the first
+start-of-frame after reset, or after word 9 and before the next
+start-of-frame) is therefore neither staged nor written. The side merge
+never sends such words, but the side row does not depend on it. The side
+frame comes from the side merge, which sends side frames in increasing
+crossing order and none for a skipped or dropped crossing, so the side rows
+are written in that order and the gap rule below marks the rows of the
+missing crossings empty. The bound checker asserts the order, because a
+write of an older crossing would clear the flags of almost every row.
 
 Row validity
 ~~~~~~~~~~~~
@@ -287,7 +292,12 @@ crossing whose side row, or a later one, is written, and a crossing without
 a side row is empty. ``+side`` draws the first SIDE_SLICES from 1 to
 RESULT_SLICES and later ones from 0, ``+side_delay`` sets SIDE_DELAY, ``+side_delay_percent``
 changes it at that rate of crossings, and ``+side_extremes`` switches it
-between 0 and 511.
+between 0 and 511. ``+side_stray`` drives a stray side word, valid without
+start-of-frame and with random data and sequence number, in about half of
+the cycles outside a side frame. The model takes no side row from them. The
+run fails unless ten or more stray words come before the first side frame
+and sixteen or more between two side frames, which is more than one frame
+and more than the range of a four-bit word index.
 
 With ``+tower_store`` the bench keeps an accept only when the 64-entry tower
 store has Nt + Nf free entries. Events then leave in order once their slices
@@ -373,6 +383,9 @@ each and few accepts between them.
    * - ``side_commit``, ``side_gaps``, ``side_reset``
      - commits with new SIDE_SLICES, release gaps with SIDE_DELAY changes,
        and reset in mid-run with deferred side slices
+   * - ``side_stray``, ``side_stray_reset``
+     - stray side words outside the frames, with release gaps, and with a
+       reset in mid-run at SIDE_DELAY 300
 
 The runs pass under the simulator and under Verilator
 (``make unit U=readout_pipe``). The derandomizer bench runs the pipeline
@@ -383,19 +396,23 @@ only when settled and less than 256 crossings old (void slices are never
 read), that row writes are at least ten cycles apart, that the strip row
 record comes with the tower row record and that the jet port runs in the
 cycles of the result frame. It also keeps the counts of every kept accept by
-slot and asserts that each copy is wanted and new, that a slot is reused only
-after all copies of its accept were sent, that a jet copy and a result copy
-leave together with the same slot, index and empty flag, and that the result
-engine sends a result or jet copy exactly when the index is below that kind's
-count. For the tower engine it asserts that a tower copy and a strip copy
-never leave in the same cycle and that each tower copy k comes after the
-strip copies below k, and each strip copy k after the tower copies up to k.
-It asserts that side rows are written at least ten cycles apart and in
-increasing crossing order, that accepts carry the active side count and that
-every side copy is wanted and new. A copy of the RTL with deliberate bugs,
-whose side engine took each side row for the crossing three after its own,
-failed ``side_deferred_d511`` under the simulator with side copies made
-before their side rows.
+slot and asserts that each copy is wanted and new, that a slot is reused
+only after all copies of its accept were sent, that a jet copy and a result
+copy leave together with the same slot, index and empty flag, and that the
+result engine sends a result or jet copy exactly when the index is below
+that kind's count. For the tower engine it asserts that a tower copy and a
+strip copy never leave in the same cycle and that each tower copy k comes
+after the strip copies below k, and each strip copy k after the tower copies
+up to k. It asserts that side rows are written at least ten cycles apart and
+in increasing crossing order, that a side row is written exactly with word 9
+of a side frame, counted by the checker from the start-of-frame, that
+accepts carry the active side count and that every side copy is wanted and
+new. A copy of the RTL with deliberate bugs, whose side engine took each
+side row for the crossing three after its own, failed ``side_deferred_d511``
+under the simulator with side copies made before their side rows. A copy
+whose side capture counted every side word from reset failed ``side_stray``
+under the simulator, with side rows written from stray words and side copies
+that did not match the model.
 
 In each engine the checker asserts that no row is read after the row write of
 a crossing 256 or more crossings later, counting from the write itself rather

@@ -7,6 +7,8 @@ module bcp_readout_pipe_sva (
     input logic       s_strip_row_valid,
     input logic       result_last,
     input logic       side_last,
+    input logic       s_side_valid,
+    input logic       s_side_sof,
     input logic [9:0] s_side_seq,
     input logic       s_xing_valid,
     input logic       s_xing_commit,
@@ -85,6 +87,20 @@ module bcp_readout_pipe_sva (
   a_side_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       side_last && side_written |-> side_step != 0 && !side_step[9]);
+
+  // A side row is written with word 9 of a side frame and never from words
+  // outside one. The word count stops at 10 after word 9 until the next sof.
+  logic [3:0] side_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) side_word <= 4'd10;
+    else if (s_side_valid && s_side_sof) side_word <= 4'd1;
+    else if (s_side_valid && side_word < 4'd10) side_word <= side_word + 4'd1;
+  end
+
+  a_side_row_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_last == (s_side_valid && !s_side_sof && side_word == 4'd9));
 
   // the jet frame comes in the cycles of the result frame
   a_jet_port_with_result :
@@ -319,6 +335,8 @@ bind bcp_readout_pipe bcp_readout_pipe_sva u_sva (
     .s_strip_row_valid   (s_strip_row_valid),
     .result_last         (result_last),
     .side_last           (side_last),
+    .s_side_valid        (s_side_valid),
+    .s_side_sof          (s_side_sof),
     .s_side_seq          (s_side_seq),
     .s_xing_valid        (s_xing_valid),
     .s_xing_commit       (s_xing_commit),

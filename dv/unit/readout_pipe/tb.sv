@@ -330,6 +330,10 @@ module tb;
   int                                 side_wraps;
   int                                 side_lag_max;
   int                                 last_row_crossing;
+  bit                                 stray_on;
+  int                                 stray_before;
+  int                                 stray_run;
+  int                                 stray_run_max;
 
   function automatic void fail(string what);
     errors++;
@@ -688,7 +692,22 @@ module tb;
           side_lag_max = last_row_crossing - rel.crossing;
       end
     end
-    if (!any_side) begin
+    // Stray words outside a frame break the side port rules on purpose. The
+    // model takes no row from them, so any row they write fails the run.
+    if (any_side) begin
+      stray_run = 0;
+    end else if (stray_on && side_random() % 2 == 0) begin
+      side_valid <= 1'b1;
+      side_sof   <= 1'b0;
+      side_data  <= side_random();
+      side_seq   <= 10'(side_random());
+      if (last_side_row < 0) begin
+        stray_before++;
+      end else begin
+        stray_run++;
+        if (stray_run > stray_run_max) stray_run_max = stray_run;
+      end
+    end else begin
       side_valid <= 1'b0;
       side_sof   <= 1'b0;
       side_data  <= '0;
@@ -920,6 +939,7 @@ module tb;
     active = '{1, 1, 0, 0, 0};
     active_offset = '{0, 0, 0, 0, 0};
     last_side_row = -1;
+    stray_run = 0;
     tower_free = TOWER_STORE;
     port_queue.delete();
     free_cycle.delete();
@@ -1054,6 +1074,7 @@ module tb;
     void'($value$plusargs("side_delay=%d", side_delay));
     void'($value$plusargs("side_delay_percent=%d", side_delay_percent));
     side_extremes = $test$plusargs("side_extremes");
+    stray_on = $test$plusargs("side_stray");
     crossings_to_run = 2000;
     accept_percent = 20;
     keep_percent = 90;
@@ -1177,6 +1198,12 @@ module tb;
         copies[SIDE], empty_copies[SIDE], side_drops, side_deferred, side_wraps);
     $display("largest distance from the newest tower row to a side row written %0d crossings",
              side_lag_max);
+    if (stray_on)
+      $display(
+          "stray side words before the first frame %0d, most between two frames %0d",
+          stray_before,
+          stray_run_max
+      );
     for (int kind = 0; kind < KINDS; kind++)
     if (copies[kind] != expected_copies[kind])
       fail($sformatf(
@@ -1194,6 +1221,8 @@ module tb;
       fail("no dropped side frame read as an empty side slice");
     if ($test$plusargs("expect_side_late") && side_lag_max < 50)
       fail("no side row written 50 or more crossings after its crossing's rows");
+    if (stray_on && (stray_before < 10 || stray_run_max < 16))
+      fail("too few stray side words before the first frame or between two frames");
     if (side_on && test_name == "wrap" && side_wraps == 0)
       fail("no side slices across the pipeline wrap");
     if (active[JET] > 0 && copies[JET] == 0) fail("no jet copy");
