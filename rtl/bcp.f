@@ -38,6 +38,7 @@ rtl/bcp_side_align.v
 rtl/bcp_side_merge.v
 rtl/bcp_readout_pipe_fifo.v
 rtl/bcp_readout_pipe_copy.v
+rtl/bcp_readout_pipe_side.v
 rtl/bcp_readout_pipe.v
 rtl/bcp_derand_tower_store.v
 rtl/bcp_derand_format.v

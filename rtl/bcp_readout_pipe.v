@@ -187,8 +187,7 @@ module bcp_readout_pipe (
   reg     [        `BCP_WORD_INDEX_W-1:0] jet_index_reg;
 
   // side staging, words 0 to 8 of the side frame
-  reg     [       `BCP_SIDE_ROW_BITS-1:0] side_stage_reg;
-  reg     [        `BCP_WORD_INDEX_W-1:0] side_index_reg;
+  wire    [       `BCP_SIDE_ROW_BITS-1:0] side_stage;
   wire                                    side_last;
 
   // pipeline memory ports
@@ -553,37 +552,15 @@ module bcp_readout_pipe (
   end
 
   // side staging from the side frame; the side row is written with word 9
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      side_index_reg <= {`BCP_WORD_INDEX_W{1'b0}};
-    end else if (s_side_valid) begin
-      // Index 0 is outside a frame and only a sof leaves it, so words before
-      // the first sof or after word 9 are neither staged nor written.
-      if (s_side_sof) begin
-        side_index_reg <= 4'd1;
-      end else if (side_last) begin
-        side_index_reg <= 4'd0;
-      end else if (side_index_reg != 4'd0) begin
-        side_index_reg <= side_index_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_side_valid) begin
-      if (s_side_sof) begin
-        side_stage_reg[0+:`BCP_WORD_W] <= s_side_data;
-      end else begin
-        for (word = 1; word < `BCP_SIDE_ROW_WORDS; word = word + 1) begin
-          if (side_index_reg == word[`BCP_WORD_INDEX_W-1:0]) begin
-            side_stage_reg[word*`BCP_WORD_W+:`BCP_WORD_W] <= s_side_data;
-          end
-        end
-      end
-    end
-  end
-
-  assign side_last = s_side_valid && !s_side_sof && (side_index_reg == `BCP_WORDS_PER_XING - 1);
+  bcp_readout_pipe_side u_side (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_side_valid),
+      .s_sof  (s_side_sof),
+      .s_data (s_side_data),
+      .m_row  (side_stage),
+      .m_last (side_last)
+  );
 
   // tower slice k and then strip slice k, one copy cycle each
   bcp_readout_pipe_copy #(
@@ -732,7 +709,7 @@ module bcp_readout_pipe (
       .en   (side_ram_en),
       .we   (side_last),
       .addr (side_ram_addr),
-      .wdata(side_stage_reg),
+      .wdata(side_stage),
       .rdata(m_xcopy_data)
   );
 
