@@ -373,5 +373,7 @@ Units
 .. include:: units/jet.rst
 .. include:: units/energy.rst
 .. include:: units/out_format.rst
+.. include:: units/side_align.rst
+.. include:: units/side_merge.rst
 .. include:: units/readout_pipe.rst
 .. include:: units/derand.rst

@@ -1005,12 +1005,12 @@ concrete cases through the text, which gave rows 84 to 90:
   side slices, reset in mid-crossing, the register map and the register
   header, and every side setting at its reset value
 
-The cases that showed no fault are to be checked by the planned top-level
-runs ``side_random_*``, ``side_faults``, ``side_commit_accept``,
-``ro_side_wrap`` and ``ro_side_acceptance``. The fixes of rows 84 to 87, 89
-and 90 are in the interface specification and the design document. The fix
-of row 88 comes with the side RTL, which moves VERSION to 1.4. No side RTL
-exists yet, so none of the runs named in this section has been run.
+The cases that showed no fault are checked by the top-level runs
+``side_random_*``, ``side_faults``, ``side_commit_accept``,
+``ro_side_wrap`` and ``ro_side_acceptance``. The fixes of rows 84 to 90 are
+in the interface specification and the design document, and row 88's with
+the side RTL, which moved VERSION to 1.4. Every run named in this section is
+a line of a runs file of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1031,8 +1031,9 @@ exists yet, so none of the runs named in this section has been run.
        are equal. Equal objects on all three inputs go to words 1, 2 and 3
        in that order.
      - top-level ``side_equal_keys`` (equal keys, chip IDs and groups on all
-       three inputs, duplicates, holes and unsorted words in received
-       lists, every word against the model). Planned, not yet run.
+       three inputs, every word against the model); the side merge bench's
+       ``ties`` and random runs (duplicates, holes and unsorted words in
+       received lists)
    * - 80
      - With input A enabled and SIDE_DELAY 0 the side release came near
        R + 35 plus the pile-up stages, the lanes' status came with word 9
@@ -1045,10 +1046,11 @@ exists yet, so none of the runs named in this section has been run.
        SIDE_DELAY spans 0 to 511 and the local list buffer holds 64
        crossings, enough for a tree of depth 7 with link delays up to 54
        cycles.
-     - top-level ``side_latency`` (word 0 of every side frame at SIDE_DELAY
-       0 and 511, inputs enabled and disabled) and ``side_chain`` (two
-       chips in one bench at slack 0 and 64 and one cycle outside each).
-       Planned, not yet run.
+     - top-level ``side_delay_0_511`` (word 0 of every side frame at
+       SIDE_DELAY 0 and 511) and the cycle of every side frame in every
+       top-level run; the chain bench's ``chain_1`` to ``chain_3`` (two
+       chips in one bench, the child feeding input A of the parent); the
+       side merge's latency proof
    * - 81
      - SIDE_DELAY 255 to 0 at token crossing T. Keeping the older frames
        never sent T, so the commit stayed pending. Keeping the new ones and
@@ -1062,9 +1064,9 @@ exists yet, so none of the runs named in this section has been run.
        written in crossing order only, so a dropped crossing reads as empty
        by the gap rule. The commit completes with word 9 of T's side frame,
        in R(T) + 64 + SIDE_DELAY.
-     - top-level ``side_delay_change`` (511 to 0 and 0 to 511 in
-       mid-traffic with five side slices, every side frame, row and event
-       checked, shadow writes in C and C + 1). Planned, not yet run.
+     - top-level ``side_delay_change``, ``side_delay_change_2`` and
+       ``ro_side_delay_change`` (511 to 0 and 0 to 511 in mid-traffic with
+       side slices, every side frame and event checked)
    * - 82
      - Release latency 100 and SIDE_DELAY 240. Side frames played in the
        tower links' slots arrived 109 cycles ahead of their side release,
@@ -1074,8 +1076,8 @@ exists yet, so none of the runs named in this section has been run.
      - The side slot is the tower links' slot moved by 39 + SIDE_DELAY, so
        PLAY_DELAY = L - 11 - s gives a slack of s at every release latency,
        SIDE_DELAY and playback delay.
-     - top-level ``side_playback`` (LATENCY 255, SIDE_DELAY 511, PLAY_DELAY
-       180, 244 and 255). Planned, not yet run.
+     - top-level ``pb_side_play`` (both side inputs playing at LATENCY 255
+       and SIDE_DELAY 511)
    * - 83
      - After a ``bcr`` inside the orbit the child's frames with the old
        count arrived after the tower links' recovery cycle. The side lane
@@ -1085,7 +1087,7 @@ exists yet, so none of the runs named in this section has been run.
      - Both side inputs are resynced in P0(n) + Ds, with Ds = Ls - 22 found
        on the side schedule, and are used again from crossing n + Js + 2,
        the tower links' crossing for the same slack.
-     - top-level ``side_bcr``. Planned, not yet run.
+     - top-level ``side_bcr``, ``side_bcr_2`` and ``side_bcr_3``
    * - 84
      - LATENCY 100 to 40 by a commit with token crossing x at SIDE_DELAY
        511 gives F = R(x) + 10 and Fs = P0(x) + 660. That commit completes
@@ -1108,8 +1110,9 @@ exists yet, so none of the runs named in this section has been run.
        RESTART. The flush also removes the frames of the extra kept slots,
        and the playback text limits its claim to crossings released at one
        latency.
-     - top-level ``side_schedule_change`` (both cases, with side inputs
-       from the bench and from playback). Planned, not yet run.
+     - the side aligner bench's runs of one and two pending flushes and one
+       due before S(T); top-level ``side_latency_change`` and
+       ``side_latency_change_0`` for the flush after a latency change
    * - 85
      - LATENCY 40, SIDE_DELAY 0 and slack 0 give Ls = 79 and Ds = 57. The
        resync in P0(n) + 57 = S(n - 2) - 2 reaches the side release reads
@@ -1120,8 +1123,9 @@ exists yet, so none of the runs named in this section has been run.
      - low
      - Crossings n - 2 to n + Js + 1 are zeroed on the side inputs and
        carry the tree error flag, and the text says why for each.
-     - top-level ``side_bcr`` (SIDE_DELAY 0 and 511, slack 0, 9, 10 and 64,
-       flags of every crossing from n - 3 to n + 10). Planned, not yet run.
+     - top-level ``side_bcr``, ``side_bcr_2`` and ``side_bcr_3`` (SIDE_DELAY
+       0, 511 and between, several slacks, flags of every crossing from
+       n - 3 to n + 10)
    * - 86
      - SIDE_DELAY 511 and a commit that enables input A with token crossing
        x. SIDE_STATUS shows A enabled from R(x) + 3, but its lane keeps
@@ -1133,8 +1137,9 @@ exists yet, so none of the runs named in this section has been run.
      - A receiver error counts as one of an enabled side input when the
        receiver finds it while the input's lane keeps words, from S(x) - 1
        of the enabling token crossing to S(x) - 1 of the disabling one.
-     - top-level ``side_disabled`` (receiver errors before and after
-       S(x) - 1 of both commits at SIDE_DELAY 511). Planned, not yet run.
+     - top-level ``side_error_window`` (receiver errors before and after
+       S(x) - 1 of enabling and disabling commits at SIDE_DELAY 511); the
+       control bench's ``side_error_window``
    * - 87
      - Every side setting at reset and a capture of crossings first to
        last. SPY_STATUS bit 3 stays set to R(last) + 53, so a read in
@@ -1146,8 +1151,8 @@ exists yet, so none of the runs named in this section has been run.
      - The side links section lists the register reads that differ from
        1.3 at the reset settings, and the playback model gains bit 3 before
        the side spy lands.
-     - the existing top-level ``pb_*`` runs with bit 3 in the model, and
-       ``side_registers``. Planned, not yet run.
+     - the existing top-level ``pb_*`` and ``spy_control`` runs with bit 3
+       in the model, and ``side_registers``
    * - 88
      - The register header keeps VERSION reset 0x00010300 beside a second
        define of 0x00010400 for later, where the register map gives
@@ -1158,7 +1163,7 @@ exists yet, so none of the runs named in this section has been run.
      - One VERSION define, 0x00010400, changed together with the RTL that
        answers it and with the header check, and the 24-link count named
        BCP_NUM_RX_LINKS in both headers.
-     - ``make header-check`` against the register map. Planned, not yet run.
+     - ``make header-check`` against the register map
    * - 89
      - The design document drops the pending side releases "that would fall
        less than ten cycles before" S(T). At SIDE_DELAY 511 to 0 the old
@@ -1167,7 +1172,7 @@ exists yet, so none of the runs named in this section has been run.
      - low
      - The side aligner drops every pending side release that is not at
        least ten cycles before S(T), as the specification states.
-     - top-level ``side_delay_change``. Planned, not yet run.
+     - top-level ``side_delay_change``; the side aligner bench's drop runs
    * - 90
      - LATENCY 255, SIDE_DELAY 511 and PLAY_DELAY 255 put a side slot in
        P0(n) + 813, due 805 cycles after its sample. The design document
@@ -1177,5 +1182,6 @@ exists yet, so none of the runs named in this section has been run.
      - medium
      - Each side lane keeps its own 115 pending samples with their ages,
        outside the record queue.
-     - top-level ``side_playback`` (a timing resync on every crossing for
-       1,000 cycles at the largest delays). Planned, not yet run.
+     - the control playback bench's ``side_play`` runs and its side queue
+       assertions (no wrap, no pop of an empty entry); a resync on every
+       crossing at the largest delays is not run

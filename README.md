@@ -9,8 +9,10 @@ keeps a 256-crossing readout pipeline that trigger accepts drain over
 AXI4-Stream. Ten strip links carry the em layer of the window cores at four
 times finer eta granularity, and em-mode threshold sets can require a compact
 shower shape. A pile-up estimate per eta ring, formed from the crossing's own
-towers, can be subtracted before any sum. The RTL is Verilog-2005 for one
-400.8 MHz clock on ASAP7 with its SRAM macros.
+towers, can be subtracted before any sum. Two side inputs and a side output
+join chips into a sorting tree, so that the root sends the eight largest
+objects of every chip below it. The RTL is Verilog-2005 for one 400.8 MHz
+clock on ASAP7 with its SRAM macros.
 
 ```
  12 links ─> playback ─> link_rx x12 ─┐
@@ -23,6 +25,9 @@ towers, can be subtracted before any sum. The RTL is Verilog-2005 for one
  timing ─────> control ────────────────────┘                  │                    │
  AXI4-Lite ──> control ─ register bus ─> all units            v                    └─> result and jet frames
                                                            derand ─> AXI4-Stream readout, busy
+ 2 side links ─> link_rx x2 ─> side_align ─> side_merge ─> side frames, readout_pipe
+                                   ^
+                                   └─ own list from object_sel
 ```
 
 ## Features
@@ -61,6 +66,19 @@ towers, can be subtracted before any sum. The RTL is Verilog-2005 for one
   uses the corrected towers, while local maxima are found on the raw ones
   so that neighboring chips agree. The four stages of the subtraction move
   everything after the tower mapper four cycles later for every setting.
+- Cross-chip sorting over two side links (links 22 and 23) with the tower
+  links' framing, lock, CRC, error counters, resync, playback and spy. Each
+  enabled side input has an elastic lane released at S(B) = R(B) + 39 +
+  SIDE_DELAY (0 to 511 cycles) with a fixed 64-cycle skew limit and
+  probation. The chip's own list waits in a 64-crossing list buffer, and the
+  top eight of up to 24 objects are chosen in the side order (key, chip ID,
+  group, input, position), with saturating multiplicities, overflow and a
+  tree error flag. The side frame leaves on its own port with word 0 in
+  S(B) + 16 for every crossing. With SIDE_ENABLE, SIDE_DELAY, CHIP_ID and
+  SIDE_SLICES at reset, every result frame, jet frame, event and latency is
+  that of interface 1.3, and the side port carries the chip's own list. Side
+  frames are kept in a side pipeline row of their crossing and read out in 0
+  to 5 nine-word side slices per accept after the jet slices.
 - Readout pipeline addressed by crossing, derandomizer with truncation and
   busy, packed tower and strip slices, and 0 to 5 six-word jet slices per
   accept.
