@@ -699,7 +699,9 @@ class bcp_tests_pb extends bcp_tests_rt;
     begin
       int unsigned aborts = env.rt_model.links[4].aborts;
       int unsigned bunch;
-      wait_phase(2);
+      // the write lands a few words into a played frame of link 4, whatever the links' slack
+      do env.wait_cycles(1);
+      while (env.rt_model.links[4].current == null || env.rt_model.links[4].current.count != 1);
       write(18'h0001C, 1 << 4);
       bunch = env.timing.last_bunch;
       settle(20);

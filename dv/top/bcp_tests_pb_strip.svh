@@ -649,7 +649,8 @@ class bcp_tests_pb_strip extends bcp_tests_pb;
         if (play.spy_release.size() < 3) bcp_error("testbench: capture not running at reset");
       end
       foreach (play.source[link])
-      if (link >= 12 && !play.source[link]) bcp_error($sformatf("testbench: link %0d not playing at reset", link));
+      if (link >= 12 && link < BCP_ALL_LINKS && !play.source[link])
+        bcp_error($sformatf("testbench: link %0d not playing at reset", link));
       env.hard_reset(6);
       wait (env.in_reset);
       txn = env.axil.read_nb(Version);
