@@ -123,15 +123,16 @@ check are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
-Interface 1.3: release 1.1 with the fine em strips in the real-time path and
-the readout, strip playback and spy, pile-up subtraction per eta ring, the
-bunch-counter recovery that follows the latency of crossing n - 2, and the
-port hold budget. The figures below come from one run of the CI script on a
-clean clone of this tree before its last test corrections (the window of
-`pb_strip_play`, the frame cycles of the readout pipeline bench and the random
-start of three unit benches), whose runs then passed on their own under both
-simulators, and from the steps of `make synth` and `make pnr` run one target
-at a time.
+Interface 1.4: interface 1.3 with cross-chip sorting over side links, side
+rows and slices in the readout, side playback and spy. The rows marked 1.3
+come from one clean-clone run of the CI script on the tree of interface 1.3.
+For 1.4 a clean-clone run of the CI script on the tree before its last two
+top-level test corrections was stopped after 45 minutes, when its formal
+tasks had all ended, so the formal figure below is from it; the test and
+mutant figures are from targeted runs after it, named in each row, and no
+coverage figure or CI time was measured for 1.4. Synthesis and layout
+figures come from the steps of `make synth` and `make pnr`, one target at a
+time.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -142,13 +143,15 @@ at a time.
 | shape codes and tests | as specified, every window of every crossing | every result frame of every top-level run checked against the model with its shape codes; the shape unit's codes checked window by window in its own bench | `make test` (`rt_shape_*`, `rt_strip_*`, `pu_shape`, `dv/unit/shape`) |
 | readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% (simulator) and 77% (Verilator) of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 events truncated; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
 | the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 77% and 79% of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 truncated, no accept met busy | `make test` (`ro_acceptance_jets`) |
-| unit and top-level runs, under the simulator and Verilator | all pass | 862 runs, 431 under each simulator; 861 passed in the CI run, and `pb_strip_play` under Verilator, whose test window was then corrected, passes under both simulators on its own | `make test` |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 27 of 27 tasks pass: the fixed-latency proofs on the R + 40 schedule through the pile-up unit, the strip mapper and the shape unit, the pile-up unit's own latency proof, and the order, spacing and progress proofs. The side merge's proof (side frame word 0 in S + 16, zero data between frames, `side_commit_done` on word 9 of a token frame with a SIDE_DELAY change) and its cover were added after that run and pass when run alone by their task targets (`make build/formal/latency.side_merge.prove.result` and `.cover.result`), in 38 s and 15 s | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 176 rows: 148 killed, 20 proved equivalent, M19 and M56 waived, 6 no longer apply because their lines changed. The side merge's rows M178 to M187 were added after that run and run one at a time: 8 killed, M183 and M185 proved equivalent | `make mutants` |
-| CI time (`.ci/run` on a clean clone) | about 30 minutes | 7,426 s on 8 cores that other simulation and proof jobs shared for most of the run, so the aim is not shown to be met; the longest single step is the decision bench's Verilator build | `make ci` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 1,109,737 cells, +2 ps by the synthesis estimate | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 15 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions; the mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction (live flags, corrected RoI cores). The side merge (23,437 cells), added after that run, passes its own target (`make build/impl/unit/bcp_side_merge/result.txt`) with +627 ps setup at WC and +12.1 ps hold at BC | `make pnr` |
+| unit and top-level runs, under the simulator and Verilator | all pass | 1,064 runs, 532 under each simulator. 1.4: every top-level and chain run under the simulator, on the final tree, RUNS_RESULT; each unit bench whose RTL or bench changed passed under both simulators on its own after its last change; the top-level runs under Verilator were not all run on the final tree | `make test` |
+| side frames | word 0 in S(B) + 16 for every crossing, every object, flag and multiplicity as specified | every side frame of every top-level run checked word by word and by cycle against the model, including equal keys and chip IDs on all three inputs, SIDE_DELAY 0 and 511 and changes between them, faults, disabled inputs, a bcr inside the orbit and latency changes; a chain of two chips in one bench with every frame of both checked; proved for the side merge from its lane words | `make test` (`side_*`, `chain_*`), `make formal` (`latency/side_merge`) |
+| readout with side slices | no lost, duplicated or reordered event, busy before truncation | every event of every top-level run checked; with 3 tower, 5 result and 5 side slices at the acceptance load no event was truncated and busy did not rise, and with a source that stops on busy at SIDE_DELAY 511 busy rose and no event was truncated or lost | `make test` (`ro_side_*`) |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 1.3: 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions. Not measured for 1.4. The side merge's bench alone gave 100% of its lines and branches, and the side aligner's 49 of 49 lines and 121 of 122 branches before its last fixes | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 30 of 30 tasks pass in the stopped 1.4 CI run: the fixed-latency proofs on the R + 40 schedule, the side merge's (side frame word 0 in S + 16, ten words, zero data between frames, `side_commit_done` on word 9 of a token frame with a SIDE_DELAY change), and the order, spacing and progress proofs with side slices (progress bound 68 cycles) | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 220 rows, M19 and M56 waived, M10, M44, M65, M70 and M176 no longer apply because their lines changed. 1.4: the 44 new rows M178 to M221 each ran alone after their last change (36 killed, 8 proved equivalent), and the rows of every file that changed since 1.3 ran again on the final tree, MUTANTS_RESULT | `make mutants` |
+| CI time (`.ci/run` on a clean clone) | about 30 minutes | 1.3: 7,426 s on 8 cores shared with other jobs. Not measured for 1.4: the clean-clone run was stopped after 45 minutes on 8 shared cores, with its Verilator builds, formal tasks and the first mutant rows done. Every job now records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times | `make ci` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 1,224,457 cells, +16 ps by the synthesis estimate, on the tree with the side units before the last fixes of the side aligner, control unit and side capture | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,630 cells (+404.7 ps setup WC, +20.0 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit 156,890 (+57.9, +14.6), readout pipeline 79,030 (+84.3, +12.0), derandomizer 65,612 (+108.4, +22.9). The mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction, the aligner and object selector before their new `m_flush` and `m_keys` outputs, and the readout pipeline before its side capture moved into a unit of its own | `make pnr` |
 | minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
 
@@ -157,6 +160,26 @@ at a time.
 
 ## Known issues
 
+- The side aligner's active SIDE_ENABLE output is unread in the top level,
+  because control masks the side errors by the lanes' keep flags. The side
+  playback drop decision in control is 224 ps short by synthesis with ideal
+  clocks and meets setup in the unit's layout, and its side spy's
+  sequence-number compare is not behind a register stage.
+- The fixed output cycle S(B) + 16 is proved for the side merge from its
+  lane words (S + 2 on). That the side aligner delivers word 0 of every side
+  release in S + 2 is checked by its bench and by the top-level runs, not
+  proved.
+- A timing resync on every crossing at the largest delays, which fills the
+  side playback queues to about 115 samples of their 128, is not run.
+- With 3 tower, 5 result and 5 side slices the acceptance load raised no
+  busy, so `ro_side_acceptance` ends with a source that stops on busy at
+  SIDE_DELAY 511, where the tower store, not the side entries, limits it.
+- An empty side slice and the side frame of a crossing with bunch number 0,
+  no flag and no object are both nine zero words. The event format tells
+  them apart only through the result slice of the same index and header bit
+  44.
+- The top-level bench keeps STRIP_IRQ_ENABLE as ten bits, although
+  interface 1.4 gives it twelve.
 - The minimum input delay of each unit port now follows the earliest clock
   arrival of the unit that drives it (less 30 ps, plus 32 ps clock to
   output). Only the control unit, the derandomizer, the readout pipeline, the
@@ -188,13 +211,14 @@ at a time.
   had 155,759 violations when the run was stopped after 40 minutes. It is
   laid out at 76 of its 418 positions, which holds every RTL line but not the
   full fan-out of its shared nets.
-- The full-design synthesis meets the clock by 2 ps by its estimate. Its
-  latest path runs from the mapper's image token register to a ring sum
-  register of the pile-up unit, and no layout times it across the two units.
-  Before buffering, the worst paths into the shape unit (-446 ps), the
-  pile-up unit (-374 ps), the control unit, the derandomizer, the readout
-  pipeline and four receivers are negative by that synthesis, and each of
-  these units meets them in its own layout.
+- The full-design synthesis with the side units meets the clock by 16 ps by
+  its estimate, on the tree before the last fixes of the side aligner, the
+  control unit and the side capture. With ideal clocks and before repair,
+  the worst paths into the shape unit (-414 ps), the readout pipeline
+  (-308 ps), the control unit (-148 ps), the pile-up unit (-128 ps), the
+  derandomizer (-76 ps) and the side aligner (-13 ps) are negative by that
+  synthesis, and each of these units meets them in its own layout. No
+  layout times a path across two units.
 - Stage 3 of the pile-up unit takes the selected table entries on the token
   crossing and the active ones otherwise. Under the commit rule both hold the
   same values then, so reading the active entries alone would be simpler.
@@ -261,11 +285,12 @@ at a time.
   The aligner's layout gives 100.5 ps, so the side merge's layout has more
   hold delay there than the rule asks. The side merge's own arrival is in the
   constraint file, but no unit input takes it yet.
-- Mutant M194 survives: it changes the side aligner's drop decision only
-  after the drop limit has stood for more than 537 cycles, which the
-  interface never allows, and the sequential check takes no input rules.
-  M197, an extra pass of the side aligner's probation loop, is proved with
-  the loop's temporaries left unmatched.
+- M194, a wider drop subtraction in the side aligner, is proved equivalent
+  from reset with the distance to the drop limit left unmatched, after that
+  distance was made to stop at zero. M197, an extra pass of the side
+  aligner's probation loop, is proved with the loop's temporaries left
+  unmatched. M221, the reset value of the side capture's word index, is
+  proved from reset on the side capture alone.
 - The side aligner's flush queue holds four times, so a fifth flush within
   the longest side schedule can lose one. This is a limit in the side
   aligner's document, and no run queues more than three flushes.
