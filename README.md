@@ -148,7 +148,7 @@ time.
 | readout with side slices | no lost, duplicated or reordered event, busy before truncation | every event of every top-level run checked; with 3 tower, 5 result and 5 side slices at the acceptance load no event was truncated and busy did not rise, and with a source that stops on busy at SIDE_DELAY 511 busy rose and no event was truncated or lost | `make test` (`ro_side_*`) |
 | line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 1.3: 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions. Not measured for 1.4. The side merge's bench alone gave 100% of its lines and branches, and the side aligner's 49 of 49 lines and 121 of 122 branches before its last fixes | `make coverage` |
 | formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 30 of 30 tasks pass in the stopped 1.4 CI run: the fixed-latency proofs on the R + 40 schedule, the side merge's (side frame word 0 in S + 16, ten words, zero data between frames, `side_commit_done` on word 9 of a token frame with a SIDE_DELAY change), and the order, spacing and progress proofs with side slices (progress bound 68 cycles) | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 220 rows, M19 and M56 waived, M10, M44, M65, M70 and M176 no longer apply because their lines changed. 1.4: the 44 new rows M178 to M221 each ran alone when drawn or settled (36 killed, 8 proved equivalent), and of the 125 rows of the RTL files changed since 1.3, 76 ran again on the final tree (67 killed, 8 proved equivalent, M44 no longer applies, none survived) and 49 were not rerun | `make mutants` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 220 rows, M19 and M56 waived, M10, M44, M65, M70 and M176 no longer apply because their lines changed. 1.4: the 44 new rows M178 to M221 each ran alone when drawn or settled (36 killed, 8 proved equivalent), and of the 125 rows of the RTL files changed since 1.3, 113 ran again on the final tree (97 killed, 15 proved equivalent, M44 no longer applies, none survived) and 12 were not rerun | `make mutants` |
 | CI time (`.ci/run` on a clean clone) | about 30 minutes | 1.3: 7,426 s on 8 cores shared with other jobs. Not measured for 1.4: the clean-clone run was stopped after 45 minutes on 8 shared cores, with its Verilator builds, formal tasks and the first mutant rows done. Every job now records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times | `make ci` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 1,224,457 cells, +16 ps by the synthesis estimate, on the tree with the side units before the last fixes of the side aligner, control unit and side capture | `make synth` |
 | unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,630 cells (+404.7 ps setup WC, +20.0 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit 156,890 (+57.9, +14.6), readout pipeline 79,030 (+84.3, +12.0), derandomizer 65,612 (+108.4, +22.9). The mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction, the aligner and object selector before their new `m_flush` and `m_keys` outputs, and the readout pipeline before its side capture moved into a unit of its own | `make pnr` |
