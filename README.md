@@ -178,8 +178,6 @@ time.
   no flag and no object are both nine zero words. The event format tells
   them apart only through the result slice of the same index and header bit
   44.
-- The top-level bench keeps STRIP_IRQ_ENABLE as ten bits, although
-  interface 1.4 gives it twelve.
 - The minimum input delay of each unit port now follows the earliest clock
   arrival of the unit that drives it (less 30 ps, plus 32 ps clock to
   output). Only the control unit, the derandomizer, the readout pipeline, the
