@@ -2,6 +2,7 @@
 #include <stdio.h>
 
 #include "bcp_regs.h"
+#include "bcp_pulse_regs.h"
 
 static int failures;
 
@@ -123,6 +124,27 @@ int main(void)
     check("PIPE_STATUS reset", BCP_PIPE_STATUS_RESET,
           (BCP_TOWER_SLICES_RESET << BCP_PIPE_STATUS_TOWER_SLICES_SHIFT)
               | (BCP_RESULT_SLICES_RESET << BCP_PIPE_STATUS_RESULT_SLICES_SHIFT));
+
+    /* pulse processor */
+    check("pulse ID reset", BCP_PULSE_ID_RESET, 0x42435050u);
+    check("pulse SAMPLE_PHASE", BCP_PULSE_SAMPLE_PHASE, 0x0034u);
+    check("pulse SPY_STATUS", BCP_PULSE_SPY_STATUS, 0x011Cu);
+    check("pulse COEF of channel 0", bcp_pulse_channel_reg(0, BCP_PULSE_COEF_OFFSET), 0x1000u);
+    check("pulse CHANNEL_ENABLE of channel 47",
+          bcp_pulse_channel_reg(BCP_PULSE_CHANNELS - 1, BCP_PULSE_CHANNEL_ENABLE_OFFSET), 0x15F0u);
+    check("pulse COEF reset", BCP_PULSE_COEF_RESET, bcp_pulse_coef_value(2, 19, 31, 21, 10));
+    check("pulse coefficient -32", bcp_pulse_coef_value(0, 0, 0, 0, -32), 0x20u << 24);
+    check("pulse PEDESTAL reset", BCP_PULSE_PEDESTAL_RESET, 32u * (2u + 19u + 31u + 21u + 10u));
+    check("pulse pedestal -1", bcp_pulse_pedestal_field(-1), 0x7FFFFu);
+    check("pulse CALIB fields", bcp_pulse_calib_value(4095u, 1023u), 0x03FF0FFFu);
+    check("pulse SAT reset", BCP_PULSE_SAT_RESET, 0x0190003Cu);
+    check("last pulse PLAY_BUF_HI",
+          bcp_pulse_play_buf_reg(BCP_PULSE_PLAY_WORDS - 1, BCP_PULSE_BUF_HI_OFFSET), 0x263Cu);
+    check("last pulse spy sample word",
+          bcp_pulse_spy_sample_reg(BCP_PULSE_SPY_SAMPLE_WORDS - 1, BCP_PULSE_BUF_HI_OFFSET), 0x363Cu);
+    check("last pulse spy frame word",
+          bcp_pulse_spy_frame_reg(BCP_PULSE_SPY_FRAME_WORDS - 1, BCP_PULSE_BUF_HI_OFFSET), 0x47CCu);
+    check("pulse spy words", BCP_PULSE_SPY_SAMPLE_WORDS + BCP_PULSE_SPY_FRAME_WORDS, 450u);
 
     /* slot s < 418 feeds position (layer * 19 + phi) * 11 + eta = s */
     for (slot = 0; slot < BCP_NUM_SLOTS; slot++) {

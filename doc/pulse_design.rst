@@ -1,0 +1,541 @@
+Pulse processor design
+======================
+
+The pulse processor (``bcp_pulse_top``) is six units on one clock. The sample
+unit takes the eight sample words of each crossing from the port or from the
+playback memory, checks them against the crossing's slot and hands them on
+at a fixed cycle whatever SAMPLE_PHASE is. The filter runs six lanes, one
+channel each, and keeps the history of every channel in a ring of registers
+that turns once per crossing, so a channel's state reaches its lane at the
+right cycle without an address. The peak finder applies the peak and
+saturated-pulse rules to the filter outputs and the history, the calibration
+unit turns a peak into a tower ET, and the frame builder sends the tower link
+frame with its CRC. Control holds the AXI4-Lite register file, the local
+timing, the channel tables with their commit, the bad-window and
+frame-slot bookkeeping, spy capture and the counters. What is visible at the
+ports is specified in the pulse processor interface specification; this
+document describes how it is built.
+
+.. code-block:: text
+
+   samples --> sample --> filter <==> peak --> calib --> frame --> tower link
+                 ^  |       ^          ^         ^        ^  |
+                 |  |       | rows     | rows    | rows   |  |
+   timing --> control <-----+----------+---------+--------+  |
+                 ^  ^  bad flags, words                      |
+                 |  +------------------------ frames (spy) --+
+   AXI4-Lite ----+
+
+Shared pieces come from Burnisher-CP unchanged: ``bcp_defines.vh``, the
+CRC-32 step ``bcp_crc32_d64``, the timing counter ``bcp_control_timing`` and
+the RAM wrappers. The pulse processor's own constants are in
+``bcp_pulse_defines.vh``.
+
+Schedule
+--------
+
+Every cycle below is counted from ``P0(m)``, the phase-0 cycle of local
+crossing *m*, for sample group *w* (channels 6w to 6w+5, w = 0 to 7). Crossing
+*m* is the newest sample crossing of the pass, and the pass computes
+f(m - 2) and the towers of output crossing n = m - 3. "Evaluates" means the
+logic of the stage works in that cycle on registers visible in it and writes
+its own registers at its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - cycle
+     - unit
+     - stage
+   * - SP + w
+     - port
+     - sample word w on ``s_sample_*`` (SP is the crossing's SAMPLE_PHASE)
+   * - SP + w + 1
+     - sample
+     - input register visible, slot checks and playback select evaluate
+   * - 10 + w
+     - sample
+     - alignment tap evaluates (delay of 9 - SP cycles)
+   * - 11 + w
+     - filter
+     - head: history read, five 10 x 6 products per lane
+   * - 12 + w
+     - filter
+     - adder level 1 (five products to three)
+   * - 13 + w
+     - filter
+     - adder level 2 (three to two)
+   * - 14 + w
+     - filter
+     - adder level 3, f(n + 1) exact in 19 bits
+   * - 15 + w
+     - peak
+     - comparisons f(n) > f(n - 1) and f(n) >= f(n + 1), saturation tests
+       against 1023, SAT_HIGH and SAT_LOW, f(n) - PEDESTAL and its clamp at 0
+   * - 16 + w
+     - calib
+     - two 19 x 6 partial products of the excess and GAIN
+   * - 17 + w
+     - calib
+     - partial product sum (31 bits)
+   * - 18 + w
+     - calib
+     - drop of the 12 low bits, limit at 1023
+   * - 19 + w
+     - calib
+     - NOISE_CUT comparison
+   * - 20 + w
+     - calib
+     - tower select by kind and channel enable
+   * - 20
+     - frame
+     - word 0 (header) assembled
+   * - 21 + w
+     - frame
+     - word w + 1 assembled, towers zeroed when the frame is marked
+   * - 21 + k
+     - frame
+     - output register and CRC step for word k (k = 0 to 9)
+   * - 22 + k
+     - port
+     - word k of the frame of crossing m - 3 on ``m_link_*``
+
+Every stage holds at most one multiply or one level of two-input adders or
+comparators. Word 0 of the frame of crossing n leaves in cycle
+``P0(n + 3) + 22``, which is 15 - SP cycles after the last sample word of
+crossing n + 3. The sample unit's bad flag for crossing *m* is final after the
+last idle cycle of its slot, port cycle SP + 9, and is registered by cycle
+SP + 11, at the latest cycle 20. Control forms the marked flag of output
+crossing m - 3 in cycle 20, and the frame builder needs it in cycle 21 for
+the towers of word 1.
+
+Units
+-----
+
+Every unit has ``clk`` and ``rst_n``, and every output in the tables below is
+a register output. A cycle given as "11 + w" is counted from ``P0(m)`` as in
+the schedule. Lane *j* of a group bus is channel 6w + j and takes bits
+Wj + W - 1 : Wj for a field of width W.
+
+Sample unit (``bcp_pulse_sample``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit opens a slot of ten cycles at ``P0(k) + SP`` for every crossing *k*
+(see the specification, section Sample input), registers the port, checks
+valid and start-of-frame cycle by cycle, and replaces the port by the
+playback memory for a slot whose first cycle sees ``play_enable`` high. A
+word that is missing is passed on as zero. The alignment delay is a nine-deep
+shift register of the 64-bit input register and its two flags, tapped at
+9 - SP, so the output stream is on the fixed schedule. When a commit changes
+SAMPLE_PHASE, the unit's slot of the following crossing already uses the new
+value, and both crossings are reported bad. The playback memory is a
+``bcp_ram_1p`` of 256 x 64 (words 0 to 199 in use) read in the slot cycle, so
+its data arrive in place of the input register, with a written flag for each
+of the 200 words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_sample_data``
+     - in
+     - 64
+     - sample word from the block port
+   * - ``s_sample_valid``
+     - in
+     - 1
+     - word present
+   * - ``s_sample_sof``
+     - in
+     - 1
+     - word 0 of a crossing
+   * - ``phase_zero``
+     - in
+     - 1
+     - high in the phase-0 cycle of every local crossing, including the cycle
+       of a restarting strobe
+   * - ``run_restart``
+     - in
+     - 1
+     - with ``phase_zero``: the crossing is the first after reset or is begun
+       by a timing resync
+   * - ``xing_record``
+     - in
+     - 1
+     - cycle 6 of a crossing that is recorded; a crossing that gets no record
+       before the next ``phase_zero`` is dropped with its slot
+   * - ``sample_phase``
+     - in
+     - 4
+     - SAMPLE_PHASE for a slot that opens in this cycle
+   * - ``phase_change``
+     - in
+     - 1
+     - with ``xing_record``: this crossing is the target of a commit that
+       changes SAMPLE_PHASE, so it and the next crossing are bad
+   * - ``play_enable``
+     - in
+     - 1
+     - PLAY_CTRL bit 0
+   * - ``play_length``
+     - in
+     - 5
+     - PLAY_LENGTH, 1 to 25, constant while playing
+   * - ``play_active``
+     - out
+     - 1
+     - PLAY_STATUS bit 0
+   * - ``play_en``, ``play_we``
+     - in
+     - 1, 1
+     - register access to the playback memory (only while not playing)
+   * - ``play_addr``
+     - in
+     - 8
+     - word address, 0 to 199
+   * - ``play_wdata``
+     - in
+     - 64
+     - whole word written
+   * - ``play_rdata``
+     - out
+     - 64
+     - the word read, the cycle after ``play_en``; zero for a word not
+       written since reset
+   * - ``m_word_valid``
+     - out
+     - 1
+     - group w of crossing m, cycle 11 + w
+   * - ``m_word_index``
+     - out
+     - 3
+     - w
+   * - ``m_word_data``
+     - out
+     - 60
+     - six samples, zero for a missing word
+   * - ``m_word_run_start``
+     - out
+     - 1
+     - crossing m begins a run: the lane treats all history as zero
+   * - ``m_word_prev_bad``
+     - out
+     - 1
+     - crossing m - 1 is bad: the lane treats x(m - 1) as zero
+   * - ``m_spy_word``
+     - out
+     - 64
+     - the spy sample word (specification, section Spy capture), with
+       ``m_word_valid``
+   * - ``m_bad_valid``
+     - out
+     - 1
+     - cycle 20 of every recorded crossing m
+   * - ``m_bad``
+     - out
+     - 1
+     - crossing m is bad
+   * - ``m_bad_run_start``
+     - out
+     - 1
+     - crossing m begins a run
+
+Filter (``bcp_pulse_filter``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The filter owns the channel state. Each lane has a ring of ten entries, one
+per pipeline stage, which moves one stage every cycle, so an entry passes the
+head every ten cycles. The entry at the head in cycle 11 + w is channel
+6w + j of the lane's state and holds x(m - 1) to x(m - 6), f(m - 3), f(m - 4)
+and the carried choice bit (99 bits, ``BCP_PULSE_HISTORY_W``). Two of the ten
+entries are idle bubbles between crossings. The head forms the products, the
+three adder stages form f(m - 2), and the entry is rewritten in cycle 16 + w
+with the new sample and filter output shifted in and the choice bit that the
+peak finder returns. Entries never move sideways and are never selected by
+index, so a timing resync only changes which entry is used for group 0,
+and ``m_word_run_start`` clears the one that is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_word_*``
+     - in
+     -
+     - from the sample unit, cycle 11 + w
+   * - ``filter_coefs``
+     - in
+     - 180
+     - c0 to c4 of each lane (6 bits each, c0 lowest), output crossing
+       m - 2, cycle 11 + w
+   * - ``s_choice``
+     - in
+     - 6
+     - choice bit of output crossing n per lane, cycle 16 + w
+   * - ``m_peak_valid``
+     - out
+     - 1
+     - group w of output crossing n = m - 3, cycle 15 + w
+   * - ``m_peak_index``
+     - out
+     - 3
+     - w
+   * - ``m_peak_samples``
+     - out
+     - 360
+     - x(n - 3) to x(n + 2) per lane, 60 bits a lane, x(n - 3) lowest
+   * - ``m_peak_filter``
+     - out
+     - 342
+     - f(n - 1), f(n), f(n + 1) per lane, 57 bits a lane, f(n - 1) lowest,
+       two's complement
+   * - ``m_peak_choice``
+     - out
+     - 6
+     - choice bit of output crossing n - 1 per lane
+
+Peak finder (``bcp_pulse_peak``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One stage per lane. The kind of crossing n is SAT_PEAK when it is the chosen
+crossing of a saturated run, SAT_ZERO when a saturated sample lies within two
+crossings of n otherwise, PEAK for a filter peak outside saturated ranges,
+and NONE otherwise. The choice bit for n + 1 is set when n starts a run and
+fails the SAT_HIGH and SAT_LOW test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_peak_*``
+     - in
+     -
+     - from the filter, cycle 15 + w
+   * - ``peak_tables``
+     - in
+     - 234
+     - per lane PEDESTAL (18:0), SAT_LOW (28:19), SAT_HIGH (38:29) of output
+       crossing n, cycle 15 + w
+   * - ``m_choice``
+     - out
+     - 6
+     - to the filter, cycle 16 + w
+   * - ``m_calib_valid``
+     - out
+     - 1
+     - cycle 16 + w
+   * - ``m_calib_index``
+     - out
+     - 3
+     - w
+   * - ``m_calib_kind``
+     - out
+     - 12
+     - kind per lane (``BCP_PULSE_KIND_*``)
+   * - ``m_calib_excess``
+     - out
+     - 114
+     - max(0, f(n) - PEDESTAL) per lane, 19 bits unsigned
+
+Calibration (``bcp_pulse_calib``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_calib_*``
+     - in
+     -
+     - from the peak finder, cycle 16 + w
+   * - ``calib_gain``
+     - in
+     - 72
+     - GAIN per lane, output crossing n, cycle 16 + w
+   * - ``calib_noise_cut``
+     - in
+     - 60
+     - NOISE_CUT per lane, cycle 19 + w
+   * - ``calib_enable``
+     - in
+     - 6
+     - channel enable per lane, cycle 20 + w
+   * - ``m_tower_valid``
+     - out
+     - 1
+     - cycle 21 + w
+   * - ``m_tower_index``
+     - out
+     - 3
+     - w
+   * - ``m_tower_data``
+     - out
+     - 60
+     - six ETs in the layout of a tower link word
+
+Frame builder (``bcp_pulse_frame``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder assembles a frame for every ``frame_start`` and sends it in ten
+consecutive cycles. It takes the towers that arrive in cycles 21 to 28 after
+the start and zeroes them when ``frame_marked`` is high. The CRC is
+accumulated with ``bcp_crc32_d64`` as each word enters the output register,
+and word 9 is the final CRC, or its complement for a marked frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_tower_*``
+     - in
+     -
+     - from the calibration unit, cycle 21 + w
+   * - ``frame_start``
+     - in
+     - 1
+     - cycle 20 of a kept frame slot of crossing m
+   * - ``frame_bunch``
+     - in
+     - 12
+     - bunch number of crossing m - 3, with ``frame_start``
+   * - ``frame_marked``
+     - in
+     - 1
+     - the frame is marked, held from cycle 21 to the next ``frame_start``
+   * - ``m_link_data``
+     - out
+     - 64
+     - block output port, word k in cycle 22 + k, zero between frames
+   * - ``m_link_valid``
+     - out
+     - 1
+     - block output port
+   * - ``m_link_sof``
+     - out
+     - 1
+     - block output port
+
+Control (``bcp_pulse_control``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Control contains the AXI4-Lite slave, ``bcp_control_timing``, the shadow and
+active channel tables (48 rows of 92 bits each, ``BCP_PULSE_ROW_*``) and
+SAMPLE_PHASE, the commit scheduler, a queue of the last seven recorded
+crossings (bunch number, bad and run-start flags), the frame-slot timer, the
+counters and spy capture with its two ``bcp_ram_1p`` of 256 x 64 (sample
+words 0 to 199, frame words 0 to 249).
+
+The row buses are registered 8-to-1 selects of the tables by group, each
+aligned to its stage. While a commit is pending, the shadow is frozen and is
+used as the new set: a stage takes a shadow row when its output crossing is
+the target or later, and an active row otherwise. The copy from shadow to
+active is made when the commit completes, after the last stage that uses
+the old set. A stage of output crossing T or later may run on either side of
+the copy and sees the same values. When two passes overlap after a timing
+resync, the rows of the later pass are given; the outputs of both passes are
+marked. The comparison of the shadow and active coefficients that decides
+whether T - 1 and T are marked is a registered reduction over the 1,440
+coefficient bits, stable while the commit is pending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_timing_*``
+     - in
+     - 4
+     - block timing port
+   * - ``s_axil_*``
+     - in/out
+     -
+     - block AXI4-Lite port
+   * - ``phase_zero``, ``run_restart``, ``xing_record``
+     - out
+     - 1 each
+     - to the sample unit
+   * - ``sample_phase``, ``phase_change``
+     - out
+     - 4, 1
+     - to the sample unit
+   * - ``play_*``
+     - in/out
+     -
+     - playback register and memory access, to the sample unit
+   * - ``s_word_valid``, ``s_spy_word``
+     - in
+     - 1, 64
+     - sample words for spy capture, cycle 11 + w
+   * - ``s_bad_valid``, ``s_bad``, ``s_bad_run_start``
+     - in
+     - 1 each
+     - cycle 20
+   * - ``filter_coefs``, ``peak_tables``, ``calib_gain``,
+       ``calib_noise_cut``, ``calib_enable``
+     - out
+     -
+     - row buses as listed with their units
+   * - ``frame_start``, ``frame_bunch``, ``frame_marked``
+     - out
+     - 1, 12, 1
+     - to the frame builder
+   * - ``s_link_data``, ``s_link_valid``, ``s_link_sof``
+     - in
+     - 64, 1, 1
+     - the output port as sent, for spy capture
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - memory
+     - logical size
+     - implementation
+   * - channel state
+     - 48 x 99 bits
+     - flops, six rings of ten entries in the filter
+   * - channel tables, shadow and active
+     - 2 x 48 x 92 bits
+     - flops in control
+   * - playback
+     - 200 x 64
+     - ``bcp_ram_1p`` 256 x 64 (one fakeram_256x64)
+   * - spy sample words
+     - 200 x 64
+     - ``bcp_ram_1p`` 256 x 64
+   * - spy frame words
+     - 250 x 64
+     - ``bcp_ram_1p`` 256 x 64
+
+The three memories are declared 256 deep because the wrapper maps only
+256-deep and 64-deep arrays onto macros; a 200-deep instance would stay in
+flops. Each is reached either by the data path or by the register port, never
+both at once, because control refuses register access while the data path
+uses it, so the one-port wrapper is enough.
