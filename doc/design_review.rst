@@ -1185,3 +1185,97 @@ a line of a runs file of ``make test``.
      - the control playback bench's ``side_play`` runs and its side queue
        assertions (no wrap, no pop of an empty entry); a resync on every
        crossing at the largest delays is not run
+
+Pulse processor review
+----------------------
+
+The plan for the pulse processor was reviewed before its specification was
+written, by working concrete cases through its new section. Rows 91 to 96 are
+its findings with their fixes as the pulse processor interface specification
+states them. The runs named in the last column belong to the pulse processor
+testbench and the system run of Burnisher-CP fed by twelve pulse processors.
+No pulse processor RTL or testbench exists yet, so none of these runs has
+been made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 91
+     - A missing sample word made five frames of zero ETs with header bit 12
+       set and a good CRC. Burnisher-CP ignores header bits 15:12, used the
+       zeros, and an electron passed because its hadronic core had vanished,
+       with no link-error flag.
+     - high
+     - A marked frame is sent with the complement of its CRC in word 9 and
+       ETs of 0, and header bits 15:12 are always zero. Burnisher-CP counts a
+       CRC error, zeroes the link for that crossing alone with its mask bit
+       and link-error flags set, and uses the next clean frame. The pulse
+       processor counts its marked frames in MARKED_FRAMES.
+     - system run ``pulse_system_missing_word`` (Burnisher-CP's model fed
+       the pulse model's frames, marked ones included, every result frame
+       checked); pulse bench ``pulse_sample_faults`` (missing, short,
+       doubled and out-of-phase words at SAMPLE_PHASE 0 and 9)
+   * - 92
+     - The peak test of n reads f(n - 1) and f(n + 1), which use samples
+       n - 3 to n + 3, but bad data covered a narrower window. A bad crossing
+       at b shifted a pulse peaking at b - 2 to b - 3, which was sent
+       unmarked with ET 439.
+     - high
+     - Output crossing n is marked when any crossing from n - 3 to n + 3 is
+       bad or outside n's run, which covers the first three crossings after
+       reset, after a timing resync and after a playback switch. Samples of
+       a bad crossing are taken as zero.
+     - pulse bench ``pulse_bad_window`` (a bad crossing at each offset from
+       -4 to +4 of a peak, the frames at -4 and +4 unmarked)
+   * - 93
+     - Coefficients halved at T: f(T - 1) on the old set was 10,850 and f(T)
+       on the new one 6,000, so the peak moved from T to T - 1. A SAT_HIGH
+       change between s and s + 1 gave a saturated pulse no tower.
+     - high
+     - The commit is defined by output crossing. Each f(k) uses the
+       coefficients of output crossing k, so a commit that changes any
+       coefficient marks T - 1 and T and no other crossing. The saturated
+       choice is made once at s with the thresholds of s and carried to
+       s + 1. A SAMPLE_PHASE change makes T and T + 1 bad.
+     - pulse bench ``pulse_commit_fields`` (a commit of each table field
+       with a peak and a saturated run at every position from T - 2 to
+       T + 1) and ``pulse_commit_phase``
+   * - 94
+     - Samples 100, 200, 1023, 900, 1023, 400 gave two saturated runs whose
+       zero ranges covered each other's chosen crossings, so the pulse gave
+       two towers or none.
+     - low
+     - A saturated sample within three crossings of a run's last saturated
+       sample extends that run, so runs are at least four crossings apart
+       and a crossing has ET 0 whenever a saturated sample lies within two
+       crossings of it, unless it is its run's chosen crossing.
+     - pulse bench ``pulse_sat_runs`` (run pairs 1 to 4 crossings apart,
+       SAT_HIGH and SAT_LOW one below, at and one above the edge samples)
+   * - 95
+     - A restarting strobe in phase 7 started the next frame seven cycles
+       after the last one, and Burnisher-CP counted a framing error and put
+       the link on probation.
+     - low
+     - Frame slots are paced by the local crossing, and a slot that would
+       begin less than ten cycles after the last frame sent is dropped and
+       counted. A crossing that a resync shortens, or whose slot it cuts
+       before word 7, is bad.
+     - pulse bench ``pulse_resync_phase`` (a resync strobe in each phase 0
+       to 9); system run ``pulse_system_resync`` with Burnisher-CP's
+       receivers checking that no framing error is counted
+   * - 96
+     - The channel table row was budgeted at 89 bits, but five coefficients,
+       PEDESTAL, GAIN, NOISE_CUT, SAT_HIGH, SAT_LOW and the enable take
+       30 + 19 + 12 + 10 + 10 + 10 + 1 = 92.
+     - low
+     - The row is 92 bits (``BCP_PULSE_ROW_W``), and the shadow and active
+       tables are 2 x 48 x 92 flops.
+     - pulse control bench ``pulse_table_rows`` (every field of every
+       channel written at its extreme values, read back and used by the
+       model); ``make header-check`` for the register fields
