@@ -394,8 +394,8 @@ Frame builder (``bcp_pulse_frame``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The builder assembles a frame for every ``frame_start`` and sends it in ten
-consecutive cycles. It takes the towers that arrive in cycles 21 to 28 after
-the start and zeroes them when ``frame_marked`` is high. The CRC is
+consecutive cycles. It takes the towers that arrive in cycles 21 to 28, one to
+eight cycles after ``frame_start``, and zeroes them when ``frame_marked`` is high. The CRC is
 accumulated with ``bcp_crc32_d64`` as each word enters the output register,
 and word 9 is the final CRC, or its complement for a marked frame.
 
