@@ -1195,7 +1195,9 @@ its findings with their fixes as the pulse processor interface specification
 states them. The runs named in the last column belong to the pulse processor
 testbench and the system run of Burnisher-CP fed by twelve pulse processors.
 No pulse processor RTL or testbench exists yet, so none of these runs has
-been made.
+been made. Rows 97 on come from a review of the specification itself, made
+before any RTL by working concrete cases through its text as a reference
+model would be written from it.
 
 .. list-table::
    :header-rows: 1
@@ -1279,3 +1281,22 @@ been made.
      - pulse control bench ``pulse_table_rows`` (every field of every
        channel written at its extreme values, read back and used by the
        model); ``make header-check`` for the register fields
+   * - 97
+     - Samples of one channel 200, 50, 1023, 600, 300, 1023, 1023, 500 in
+       crossings b - 2 to b + 5, with crossing b bad (a doubled word). The
+       real data are one run from b to b + 4, so crossing b + 4 has ET 0. With
+       x(b) taken as zero, b + 3 begins a run, x(b + 2) = 300 is not above
+       SAT_HIGH (400), and the tower goes to b + 4. Frame b + 4 reads
+       crossings b + 1 to b + 7, so it was sent unmarked with ET 1023. The
+       run-start test of s reads x(s - 3), and its choice is carried to
+       s + 1, four crossings after the bad one.
+     - high
+     - Output crossing n is marked when any crossing from n - 4 to n + 3 is
+       bad or outside n's run, so the first four crossings of every run are
+       marked and a SAMPLE_PHASE commit marks T - 3 to T + 5. This widens
+       the window of row 92 by one crossing on the early side. Control keeps
+       the flags of the last eight recorded crossings.
+     - pulse bench ``pulse_bad_window`` with a bad crossing at each offset
+       from -5 to +4 of a peak (the frames at -5 and +4 unmarked) and
+       ``pulse_bad_sat_edge`` (a bad crossing one to four crossings before a
+       saturated run, choice at s and at s + 1)

@@ -107,8 +107,8 @@ comparators. Word 0 of the frame of crossing n leaves in cycle
 crossing n + 3. The sample unit's bad flag for crossing *m* is final after the
 last idle cycle of its slot, port cycle SP + 9, and is registered by cycle
 SP + 11, at the latest cycle 20. Control forms the marked flag of output
-crossing m - 3 in cycle 20, and the frame builder needs it in cycle 21 for
-the towers of word 1.
+crossing m - 3 in cycle 20 from the flags of crossings m - 7 to m, and the
+frame builder needs it in cycle 21 for the towers of word 1.
 
 Units
 -----
@@ -441,7 +441,7 @@ Control (``bcp_pulse_control``)
 
 Control contains the AXI4-Lite slave, ``bcp_control_timing``, the shadow and
 active channel tables (48 rows of 92 bits each, ``BCP_PULSE_ROW_*``) and
-SAMPLE_PHASE, the commit scheduler, a queue of the last seven recorded
+SAMPLE_PHASE, the commit scheduler, a queue of the last eight recorded
 crossings (bunch number, bad and run-start flags), the frame-slot timer, the
 counters and spy capture with its two ``bcp_ram_1p`` of 256 x 64 (sample
 words 0 to 199, frame words 0 to 249).

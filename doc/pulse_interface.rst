@@ -272,11 +272,13 @@ Bad data
 --------
 
 The peak test of crossing n reads f(n-1) to f(n+1), which use the samples of
-crossings n-3 to n+3. Output crossing n is *marked* when
+crossings n-3 to n+3. A tower chosen at s + 1 also depends on x(s - 3),
+because that sample decides whether s begins a run, so crossing n reads
+samples as far back as n - 4. Output crossing n is *marked* when
 
-- any crossing from n - 3 to n + 3 is bad;
-- any crossing from n - 3 to n + 3 is not in n's run, which holds for the
-  first three crossings of every run and the last three of every run that a
+- any crossing from n - 4 to n + 3 is bad;
+- any crossing from n - 4 to n + 3 is not in n's run, which holds for the
+  first four crossings of every run and the last three of every run that a
   timing resync or playback switch ends; or
 - a commit changes a coefficient and n is its target T or T - 1 (section
   Configuration and commit).
@@ -390,7 +392,7 @@ active copy, as in Burnisher-CP, and the shadow keeps its contents.
    crossing. The slot of crossing T uses the old value and the slots of
    T + 1 and later the new one. When the value changes, crossings T and T + 1
    are bad, so the source may switch its phase on either of them. Output
-   crossings T - 3 to T + 4 are then marked, and every output crossing that
+   crossings T - 3 to T + 5 are then marked, and every output crossing that
    is not marked uses samples taken at one phase.
 7. The commit completes in cycle C = ``P0(T + 3) + 31``, when word 9 of the
    frame of crossing T leaves (or would leave, if the slot is dropped).
@@ -821,13 +823,13 @@ Collisions
        for s = T - 1) and carried to s + 1; the run gives exactly one tower
        of 1023
    * - commit that changes SAMPLE_PHASE
-     - crossings T and T + 1 are bad, frames T - 3 to T + 4 are marked, and
+     - crossings T and T + 1 are bad, frames T - 3 to T + 5 are marked, and
        slots from T + 1 on use the new phase
    * - timing resync during a sample slot
      - the slot ends at the restarting strobe; the crossing is bad when the
        strobe comes by its slot cycle 7 or shortens it; the new run's first
        slot begins at Q + SP; frames of the last three crossings of the old
-       run and the first three of the new one are marked
+       run and the first four of the new one are marked
    * - timing resync that shortens a crossing
      - the crossing is bad; the next frame slot, under ten cycles after the
        last, is dropped and counted
