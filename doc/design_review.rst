@@ -1300,3 +1300,16 @@ model would be written from it.
        from -5 to +4 of a peak (the frames at -5 and +4 unmarked) and
        ``pulse_bad_sat_edge`` (a bad crossing one to four crossings before a
        saturated run, choice at s and at s + 1)
+   * - 98
+     - All five coefficients 31, every sample 1023 and PEDESTAL -262,144
+       give f(n) - PEDESTAL = 158,565 + 262,144 = 420,709. The definitions
+       gave the difference 19 bits (``BCP_PULSE_DIFF_W``), in which it reads
+       as -103,579, so the clamp gave excess 0 and ET 0 where GAIN 10 gives
+       floor(4,207,090 / 4096) = 1027, limited to 1023. The difference spans
+       -425,823 to 420,709.
+     - low
+     - The difference is formed in 20 bits (``BCP_PULSE_DIFF_W``) and the
+       clamped excess kept in 19 (``BCP_PULSE_EXCESS_W``), and the
+       specification states the range.
+     - pulse bench ``pulse_calib_extremes`` (f at both ends of its range
+       against PEDESTAL at both ends, GAIN 0, 1 and 4095)

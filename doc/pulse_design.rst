@@ -72,7 +72,8 @@ its own registers at its end.
    * - 15 + w
      - peak
      - comparisons f(n) > f(n - 1) and f(n) >= f(n + 1), saturation tests
-       against 1023, SAT_HIGH and SAT_LOW, f(n) - PEDESTAL and its clamp at 0
+       against 1023, SAT_HIGH and SAT_LOW, f(n) - PEDESTAL in 20 bits and
+       its clamp at 0
    * - 16 + w
      - calib
      - two 19 x 6 partial products of the excess and GAIN

@@ -234,8 +234,10 @@ GAIN (unsigned 12-bit) and NOISE_CUT (unsigned 10-bit) of output crossing n:
    ET     = min(q, 1023)
    ET     = 0 when ET < NOISE_CUT
 
-PEDESTAL is the filtered pedestal, the pedestal of the samples times the sum
-of the channel's coefficients. A crossing that is not a peak has ET 0, and the
+The difference f(n) - PEDESTAL lies in -425,823 to 420,709 and is formed in
+20 bits before the clamp, because 19 bits would wrap a large f(n) over a
+negative PEDESTAL to a negative value. PEDESTAL is the filtered pedestal, the
+pedestal of the samples times the sum of the channel's coefficients. A crossing that is not a peak has ET 0, and the
 saturated-pulse rule below takes precedence over both.
 
 Saturated pulses

@@ -25,7 +25,8 @@
 
 // peak finder and calibration
 `define BCP_PULSE_PEDESTAL_W 19
-`define BCP_PULSE_DIFF_W 19
+`define BCP_PULSE_DIFF_W 20
+`define BCP_PULSE_EXCESS_W 19
 `define BCP_PULSE_GAIN_W 12
 `define BCP_PULSE_GAIN_SHIFT 12
 `define BCP_PULSE_CALIB_PRODUCT_W 31
