@@ -1301,12 +1301,12 @@ model would be written from it.
        ``pulse_bad_sat_edge`` (a bad crossing one to four crossings before a
        saturated run, choice at s and at s + 1)
    * - 98
-     - All five coefficients 31, every sample 1023 and PEDESTAL -262,144
-       give f(n) - PEDESTAL = 158,565 + 262,144 = 420,709. The definitions
+     - The pulse of amplitude 500 with the reset coefficients has
+       f(p) = 32,909. With PEDESTAL -240,000 and GAIN 15 the difference is
+       272,909 and the ET floor(4,093,635 / 4096) = 999, but the definitions
        gave the difference 19 bits (``BCP_PULSE_DIFF_W``), in which it reads
-       as -103,579, so the clamp gave excess 0 and ET 0 where GAIN 10 gives
-       floor(4,207,090 / 4096) = 1027, limited to 1023. The difference spans
-       -425,823 to 420,709.
+       as -251,379, so the clamp gave excess 0 and ET 0. The difference
+       spans -425,823 to 420,709.
      - low
      - The difference is formed in 20 bits (``BCP_PULSE_DIFF_W``) and the
        clamped excess kept in 19 (``BCP_PULSE_EXCESS_W``), and the
