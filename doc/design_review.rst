@@ -1313,3 +1313,14 @@ model would be written from it.
        specification states the range.
      - pulse bench ``pulse_calib_extremes`` (f at both ends of its range
        against PEDESTAL at both ends, GAIN 0, 1 and 4095)
+   * - 99
+     - A timing resync whose restarting strobe carries ``bcr`` after
+       crossing 1200. The specification counted a timing error for every
+       ``bcr`` that moves the count and also said "as in Burnisher-CP",
+       whose timing counter (shared unchanged) counts none after a commanded
+       restart, so TIMING_ERRORS read 1 in one model and 0 in the other.
+     - low
+     - No timing error is counted for a ``bcr`` in the first crossing begun
+       by a restarting strobe, as in Burnisher-CP.
+     - pulse bench ``pulse_timing_bcr`` (``bcr`` inside the orbit with and
+       without a timing resync, TIMING_ERRORS and the frame headers checked)

@@ -138,7 +138,9 @@ n + 1 is always the next recorded crossing after n.
 The bunch number of the first crossing is 0, and each later crossing takes the
 previous one plus one, modulo 3564, or 0 when its strobe bits include
 ``bcr``. A ``bcr`` in a crossing whose predecessor's bunch number is not 3563
-moves the count and adds one to the timing-error count. It changes nothing
+moves the count and adds one to the timing-error count, except in the first
+crossing begun by a restarting strobe, where the restart was commanded and no
+error is counted. It changes nothing
 else in the pulse processor: the frames of that crossing and later carry the
 new count, as Burnisher-CP expects of a link source in its section
 Bunch-counter reset inside the orbit.
@@ -838,8 +840,9 @@ Collisions
    * - timing resync strobe in phase 0
      - no crossing is shortened and no slot is dropped, but a new run begins
    * - ``bcr`` in a crossing that follows a bunch number other than 3563
-     - bunch number 0, one timing error, no new run; frames of that crossing
-       and later carry the new count
+     - bunch number 0, one timing error (none in the first crossing of a
+       timing resync), no new run; frames of that crossing and later carry
+       the new count
    * - two strobes assigned to one crossing
      - their bits are ORed
    * - PLAY_CTRL bit 0 changed in mid-traffic
