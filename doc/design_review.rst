@@ -1324,3 +1324,16 @@ model would be written from it.
        by a restarting strobe, as in Burnisher-CP.
      - pulse bench ``pulse_timing_bcr`` (``bcr`` inside the orbit with and
        without a timing resync, TIMING_ERRORS and the frame headers checked)
+   * - 100
+     - A PEDESTAL write of 0xFFFFF000, -4096 sign-extended to 32 bits. The
+       register map gave a range check for the whole word without naming
+       the checked registers, and stated nothing about bits outside the
+       fields, so one model refused the write with SLVERR and another
+       stored 0x7F000. CALIB 0xFFFFFFFF and PLAY_CTRL 0x00000003 split the
+       same way.
+     - low
+     - Only SAMPLE_PHASE, PLAY_LENGTH, SPY_START and SPY_CROSSINGS are range
+       checked. Elsewhere bits outside the named fields are ignored on
+       writes and read as zero, as in Burnisher-CP's table regions.
+     - pulse control bench ``pulse_table_rows`` extended with writes of
+       all-ones and sign-extended words to every register
