@@ -548,8 +548,8 @@ applies to the whole written word, so bits above a checked field must be
 zero. Only SAMPLE_PHASE, PLAY_LENGTH, SPY_START and SPY_CROSSINGS have a
 range check. In every other register bits outside the named fields are
 ignored on writes and read as zero, and every value of a field is accepted
-(a PEDESTAL write of 0xFFFFF000 stores -4096 and reads back as
-0x0007F000). Access types: RW read and write, RO read only (writes are refused with
+except both bits of COMMIT_CTRL or SPY_CTRL together. A PEDESTAL write of
+0xFFFFF000 therefore stores -4096 and reads back as 0x0007F000. Access types: RW read and write, RO read only (writes are refused with
 SLVERR), WO write only (reads return 0), W1C write one to clear, CLR any write
 clears. Shadowed registers are marked S and are refused with SLVERR while a
 commit is pending.
