@@ -1337,3 +1337,18 @@ model would be written from it.
        writes and read as zero, as in Burnisher-CP's table regions.
      - pulse control bench ``pulse_table_rows`` extended with writes of
        all-ones and sign-extended words to every register
+   * - 101
+     - A capture from crossing k = 100 of three crossings across a timing
+       resync in phase 7 of crossing 101. The spy table named word k of
+       "the frame of crossing k + i", reusing k for the word index, and the
+       text spoke of the frame "that carries" each crossing, so one model
+       stored the frames sent in the slots of 100 to 102 (frames 97 to 99)
+       and another the frames of 100 to 102. The frame of 99 falls in the
+       dropped slot of 102, and bit 32 of its word 9 was given for a sent
+       frame only.
+     - low
+     - The table uses j for the word index and stores the frame of crossing
+       k + i, sent in the slot of k + i + 3, as the cycles of section Spy
+       capture already imply. A dropped slot sets bits 32 and 33.
+     - pulse bench ``pulse_spy_resync`` (captures across a resync in phases
+       6 to 9, every spy word checked against the model)

@@ -449,7 +449,8 @@ Spy capture
 ~~~~~~~~~~~
 
 A capture records, for SPY_CROSSINGS consecutive local crossings (1 to 25),
-the eight sample words of each crossing and the frame that carries it.
+the eight sample words of each crossing and its own frame, which is sent in
+the slot three crossings later.
 Crossing k + i of a capture that starts with crossing k is stored in spy
 sample words 8i to 8i + 7 and spy frame words 10i to 10i + 9.
 
@@ -476,16 +477,17 @@ sample words 8i to 8i + 7 and spy frame words 10i to 10i + 9.
    * - sample 8i + w
      - 63
      - zero
-   * - frame 10i + k
+   * - frame 10i + j
      - 63:0
-     - word k of the frame of crossing k + i as sent
+     - word j (0 to 9) of the frame of crossing k + i as sent
    * - frame 10i + 9
      - 32
      - the frame was marked
    * - frame 10i + 9
      - 33
-     - the frame's slot was dropped; words 10i to 10i + 8 and bits 31:0 of
-       word 10i + 9 are then zero
+     - the frame's slot was dropped; bit 32 is then set, because such a
+       frame is always marked, and words 10i to 10i + 8 and bits 31:0 of
+       word 10i + 9 are zero
 
 *Arming.* A SPY_CTRL write with ARM arms a capture with the bunch number in
 SPY_START. The start crossing k is the first local crossing with that bunch
