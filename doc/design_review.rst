@@ -1352,3 +1352,14 @@ model would be written from it.
        capture already imply. A dropped slot sets bits 32 and 33.
      - pulse bench ``pulse_spy_resync`` (captures across a resync in phases
        6 to 9, every spy word checked against the model)
+   * - 102
+     - SAMPLE_PHASE 9 and a restarting strobe in phase 0 of crossing 500.
+       The slot of 499 runs from P0(500) - 1 to P0(500) + 8 and is cut at
+       the strobe after slot cycle 0, so by section Sample input 499 is bad,
+       BAD_CROSSINGS counts one and frame 496 is marked besides 497 to 503.
+       The collision row for a phase-0 strobe listed only the new run, and a
+       model written from it counted nothing.
+     - low
+     - The collision row states that at SAMPLE_PHASE 3 or more a phase-0
+       restarting strobe makes the crossing before it bad.
+     - pulse bench ``pulse_resync_phase`` run at SAMPLE_PHASE 0, 2, 3 and 9

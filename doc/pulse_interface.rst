@@ -844,7 +844,9 @@ Collisions
      - the crossing is bad; the next frame slot, under ten cycles after the
        last, is dropped and counted
    * - timing resync strobe in phase 0
-     - no crossing is shortened and no slot is dropped, but a new run begins
+     - no crossing is shortened and no slot is dropped, but a new run begins;
+       at SAMPLE_PHASE 3 or more the strobe comes by slot cycle 7 of the
+       crossing before it, which is therefore bad
    * - ``bcr`` in a crossing that follows a bunch number other than 3563
      - bunch number 0, one timing error (none in the first crossing of a
        timing resync), no new run; frames of that crossing and later carry
