@@ -1363,3 +1363,13 @@ model would be written from it.
      - The collision row states that at SAMPLE_PHASE 3 or more a phase-0
        restarting strobe makes the crossing before it bad.
      - pulse bench ``pulse_resync_phase`` run at SAMPLE_PHASE 0, 2, 3 and 9
+   * - 103
+     - A capture of 25 crossings, a reset, then a read of spy frame word 0
+       before any new capture. The specification requires zero, but the
+       design gave written flags to the playback memory only, and the spy
+       memories, which reset does not clear, returned the old frame word.
+     - low
+     - Control keeps a written flag, cleared by reset, for each of the 450
+       spy words and reads a word with a clear flag as zero.
+     - pulse bench ``pulse_spy_reset`` (spy reads after a reset that
+       follows a full capture)

@@ -445,7 +445,9 @@ active channel tables (48 rows of 92 bits each, ``BCP_PULSE_ROW_*``) and
 SAMPLE_PHASE, the commit scheduler, a queue of the last eight recorded
 crossings (bunch number, bad and run-start flags), the frame-slot timer, the
 counters and spy capture with its two ``bcp_ram_1p`` of 256 x 64 (sample
-words 0 to 199, frame words 0 to 249).
+words 0 to 199, frame words 0 to 249). Each spy word has a written flag,
+cleared by reset, and a word whose flag is clear reads as zero, because
+memory contents survive reset.
 
 The row buses are registered 8-to-1 selects of the tables by group, each
 aligned to its stage. While a commit is pending, the shadow is frozen and is
