@@ -246,6 +246,43 @@ of the 200 words.
      - 1
      - crossing m begins a run
 
+Each crossing takes one of four entries when its ``phase_zero`` arrives. The
+entry holds the run-start reasons, the slot's source and tap, the
+SAMPLE_PHASE commit flag and the bad flag, which the slot checks, the cut and
+the shortening set as they happen. A crossing that gets no record gives its
+entry to the next one. Recorded crossings are at least six cycles apart and
+each is needed until its cycle 20, so four entries are enough. Every word in
+the delay line carries the entry and word index of its slot, and a word is
+passed on only when both match the crossing being sent, so a slot that was
+cut or never opened gives zero words. The word sequencer is loaded in cycle 9
+of a crossing whose record arrived in its cycle 6.
+
+The following rules are not fixed by the specification or the port table and
+are chosen here.
+
+* A slot opens in the first cycle of the crossing whose phase equals
+  ``sample_phase``, and only once per crossing. Control can therefore switch
+  ``sample_phase`` after the slot of the target crossing T has opened and no
+  later than ``P0(T + 1)``.
+* When a timing resync shortens crossing m in its phase 6 or 7, the words of
+  the new crossing take cycles that words 6 and 7, or word 7, of m would have
+  used, and those words of m are not sent. The resync cut them, so they would
+  have been zero words with valid clear, and control stores them as such in a
+  spy capture. A crossing that gets no record sends no words and no bad flag.
+* The spy word of a played slot has bit 62 set in all eight words, also in
+  words cut by a resync, which have valid and start-of-frame clear. Outside
+  the words ``m_word_data``, ``m_spy_word`` and the word flags are zero.
+* Every slot that opens sets the source for the next switch decision and for
+  PLAY_STATUS, and a played slot advances the pattern crossing even when its
+  crossing is later dropped or its slot is cut.
+* The crossing made bad after a SAMPLE_PHASE commit target is the next
+  recorded crossing. ``m_word_prev_bad`` is zero for the first crossing after
+  reset.
+* ``play_rdata`` is the memory's read port gated by the registered written
+  flag, one gate after the macro, so that the word is there the cycle after
+  ``play_en``. If ``play_en`` ever met a played read, the played read would
+  take the memory. Control never allows it, and the bound checker asserts it.
+
 Filter (``bcp_pulse_filter``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
