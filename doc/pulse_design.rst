@@ -474,6 +474,20 @@ and word 9 is the final CRC, or its complement for a marked frame.
      - 1
      - block output port
 
+The builder takes the tower of group w in cycle 21 + w only with
+``s_tower_valid`` high and ``s_tower_index`` equal to w, and uses zeros
+otherwise. Only a marked frame can lack a tower, and its towers are zeroed in
+any case. ``frame_marked`` is latched in cycle 21, and the latched copy
+decides word 9, so a flag that control changes with the ``frame_start`` of a
+frame sent back to back does not reach the frame before it. A ``frame_start``
+less than ten cycles after the previous one cuts the frame in progress and
+starts the new one. Control never does this, and the bound checker reports it.
+
+A marked frame carries zero towers, so the marked value of the check frame in
+the specification (0x50B77E47, the complement of 0xAF4881B8) never appears on
+the port. The unit testbench checks its own CRC against both values and the
+port against that CRC.
+
 Control (``bcp_pulse_control``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
