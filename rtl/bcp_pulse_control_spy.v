@@ -200,9 +200,10 @@ module bcp_pulse_control_spy (
     end
   end
 
-  // sample words 11 to 18 cycles after phase 0; a newer crossing cuts the last word of the older
+  // sample words 11 to 18 cycles after phase 0. A newer crossing cuts the last words of the
+  // older, two of them after a restart in phase 6, and their flags are cleared.
   reg              sample_write;
-  reg              sample_clear;
+  reg [       1:0] sample_clear;
   reg [ADDR_W-1:0] sample_clear_addr;
 
   always @(*) begin
@@ -210,7 +211,7 @@ module bcp_pulse_control_spy (
     sample_addr_next  = sample_addr_reg;
     sample_left_next  = sample_left_reg;
     sample_write      = 1'b0;
-    sample_clear      = 1'b0;
+    sample_clear      = 2'b00;
     sample_clear_addr = sample_addr_reg + 1'b1;
 
     if (sample_busy_reg) begin
@@ -220,7 +221,7 @@ module bcp_pulse_control_spy (
       sample_busy_next = (sample_left_reg != 3'd0);
     end
     if (take_now) begin
-      sample_clear     = sample_busy_next;
+      sample_clear     = {sample_busy_next && (sample_left_reg >= 3'd2), sample_busy_next};
       sample_busy_next = 1'b1;
       sample_addr_next = {taken_reg & {CROSS_W{running_reg}}, 3'd0};
       sample_left_next = 3'd7;
@@ -272,7 +273,10 @@ module bcp_pulse_control_spy (
       if (sample_busy_reg && ({24'd0, sample_addr_reg} == word)) begin
         sample_written_next[word] = s_word_valid;
       end
-      if (sample_clear && ({24'd0, sample_clear_addr} == word)) sample_written_next[word] = 1'b0;
+      if (sample_clear[0] && ({24'd0, sample_clear_addr} == word)) sample_written_next[word] = 1'b0;
+      if (sample_clear[1] && ({24'd0, sample_clear_addr} + 1 == word)) begin
+        sample_written_next[word] = 1'b0;
+      end
     end
 
     for (word = 0; word < FRAME_WORDS; word = word + 1) begin

@@ -134,11 +134,11 @@ module bcp_pulse_control_tables (
         busy_next[bus]  = (group_reg[bus] != 3'd7);
       end
 
-      // the copy makes the active table the new set
-      if (table_copy) use_shadow_next[bus] = 1'b0;
-
+      // The active table holds the new set only from the cycle after the copy, so the copy
+      // cycle itself still reads the shadow.
       rows[bus] = use_shadow_next[bus] ? shadow_reg[group_next[bus]*GROUP_W+:GROUP_W]
           : active_reg[group_next[bus]*GROUP_W+:GROUP_W];
+      if (table_copy) use_shadow_next[bus] = 1'b0;
     end
   end
 
