@@ -7,4 +7,5 @@ rtl/bcp_pulse_control_axil.v
 rtl/bcp_pulse_control_tables.v
 rtl/bcp_pulse_control_spy.v
 rtl/bcp_pulse_control.v
+dv/checkers/bcp_pulse_control_checker.sv
 dv/unit/pulse_control/tb.sv

@@ -5,24 +5,24 @@
 class tb_rng;
   bit [63:0] state;
 
-  function automatic new(bit [63:0] seed);
+  function new(bit [63:0] seed);
     state = seed ^ 64'h9E3779B97F4A7C15;
     if (state == 0) state = 1;
     repeat (8) void'(next());
   endfunction
 
-  function automatic bit [63:0] next();
+  function bit [63:0] next();
     state = state ^ (state << 13);
     state = state ^ (state >> 7);
     state = state ^ (state << 17);
     return state;
   endfunction
 
-  function automatic int unsigned range(int unsigned low, int unsigned high);
+  function int unsigned range(int unsigned low, int unsigned high);
     return low + int'(next() % 64'(high - low + 1));
   endfunction
 
-  function automatic bit chance(int unsigned per_mille);
+  function bit chance(int unsigned per_mille);
     return (next() % 1000) < per_mille;
   endfunction
 endclass
@@ -68,12 +68,12 @@ module tb;
   logic [7:0] play_addr;
   logic [63:0] play_wdata, play_rdata;
   logic s_word_valid, s_bad_valid, s_bad, s_bad_run_start;
-  logic [63:0] s_spy_word;
+  logic [ 63:0] s_spy_word;
   logic [179:0] filter_coefs;
   logic [233:0] peak_tables;
-  logic [71:0] calib_gain;
-  logic [59:0] calib_noise_cut;
-  logic [5:0] calib_enable;
+  logic [ 71:0] calib_gain;
+  logic [ 59:0] calib_noise_cut;
+  logic [  5:0] calib_enable;
   logic frame_start, frame_marked;
   logic [11:0] frame_bunch;
   logic [63:0] s_link_data;
@@ -143,7 +143,7 @@ module tb;
   table_t shadow, frozen;
   bit [CHANNELS*ROW_W-1:0] versions[$];
   int version_from[$];
-  bit coef_mark_t;
+  longint cancel_cycle;
 
   // playback and spy
   bit play_ctrl;
@@ -206,6 +206,7 @@ module tb;
     target = 0;
     armed = 0;
     pending = 0;
+    cancel_cycle = -1;
     target_known = 0;
     commits = 0;
     phase_shadow = 0;
@@ -260,7 +261,8 @@ module tb;
 
   function automatic bit marked(int n);
     for (int k = n - 4; k <= n + 3; k++) if (k >= 0 && k < xings.size() && xings[k].bad) return 1;
-    for (int k = n - 3; k <= n + 3; k++) if (k >= 0 && k < xings.size() && xings[k].run_start) return 1;
+    for (int k = n - 3; k <= n + 3; k++)
+    if (k >= 0 && k < xings.size() && xings[k].run_start) return 1;
     // a coefficient change marks T - 1 and T
     foreach (version_from[v]) begin
       if (v > 0 && (n == version_from[v] || n == version_from[v] - 1) && coef_changed(v)) return 1;
@@ -331,29 +333,30 @@ module tb;
       return r;
     end
     case (a[7:0])
-      8'h00: r.data = ID_RESET;
-      8'h04: r.data = VERSION_RESET;
-      8'h08: r.data = 0;
-      8'h0C: r.data = {29'd0, pending, armed, phase_set};
-      8'h10: r.data = last_bunch;
-      8'h14: r.data = timing_errors;
-      8'h18: r.data = target;
-      8'h1C: r.data = 0;
-      8'h20: r.data = {16'd0, commits, 6'd0, pending, armed};
-      8'h24: r.data = error_status;
-      8'h28: r.data = bad_count;
-      8'h2C: r.data = marked_count;
-      8'h30: r.data = dropped_count;
-      8'h34: r.data = phase_shadow;
-      8'h3C: r.data = scratch;
+      8'h00:   r.data = ID_RESET;
+      8'h04:   r.data = VERSION_RESET;
+      8'h08:   r.data = 0;
+      8'h0C:   r.data = {29'd0, pending, armed, phase_set};
+      8'h10:   r.data = last_bunch;
+      8'h14:   r.data = timing_errors;
+      8'h18:   r.data = target;
+      8'h1C:   r.data = 0;
+      8'h20:   r.data = {16'd0, commits, 6'd0, pending, armed};
+      8'h24:   r.data = error_status;
+      8'h28:   r.data = bad_count;
+      8'h2C:   r.data = marked_count;
+      8'h30:   r.data = dropped_count;
+      8'h34:   r.data = phase_shadow;
+      8'h3C:   r.data = scratch;
       default: r.resp = SLVERR;
     endcase
     if (!x.write) return r;
     case (a[7:0])
       8'h00, 8'h04, 8'h0C, 8'h10, 8'h20: r.resp = SLVERR;
-      8'h08: if (x.data[0]) resync_wanted = 1;
-      8'h14: timing_errors = 0;
-      8'h18: if (pending) r.resp = SLVERR; else target = x.data[11:0];
+      8'h08:                             if (x.data[0]) resync_wanted = 1;
+      8'h14:                             timing_errors = 0;
+      8'h18:                             if (pending) r.resp = SLVERR;
+ else target = x.data[11:0];
       8'h1C: begin
         case (x.data[1:0])
           2'b01: begin
@@ -371,28 +374,29 @@ module tb;
           end
           2'b10: begin
             if (armed) begin
-              armed = 0;
-              pending = 0;
+              armed        = 0;
+              pending      = 0;
+              cancel_cycle = cycle;
               hit("cancel");
             end else if (pending) begin
               r.resp = SLVERR;
               hit("cancel_refused");
             end
           end
-          2'b11: r.resp = SLVERR;
+          2'b11:   r.resp = SLVERR;
           default: ;
         endcase
       end
-      8'h24: error_status &= ~x.data[3:0];
-      8'h28: bad_count = 0;
-      8'h2C: marked_count = 0;
-      8'h30: dropped_count = 0;
+      8'h24:                             error_status &= ~x.data[3:0];
+      8'h28:                             bad_count = 0;
+      8'h2C:                             marked_count = 0;
+      8'h30:                             dropped_count = 0;
       8'h34: begin
         if (pending || x.data > 9) r.resp = SLVERR;
         else phase_shadow = x.data[3:0];
       end
-      8'h3C: scratch = x.data;
-      default: ;
+      8'h3C:                             scratch = x.data;
+      default:                           ;
     endcase
     return r;
   endfunction
@@ -449,7 +453,7 @@ module tb;
       8'h10: begin
         if (x.write) begin
           case (x.data[1:0])
-            2'b11: r.resp = SLVERR;
+            2'b11:   r.resp = SLVERR;
             2'b01: begin
               if (spy_armed || spy_running) r.resp = SLVERR;
               else begin
@@ -467,7 +471,7 @@ module tb;
             end
             2'b10: begin
               if (spy_armed) begin
-                spy_armed = 0;
+                spy_armed   = 0;
                 spy_matched = 0;
                 hit("spy_stop_armed");
               end else if (spy_running) begin
@@ -536,8 +540,14 @@ module tb;
       for (int j = 0; j < 6; j++) begin
         bit [ROW_W-1:0] row = row_of(m - 2, 6 * w + j);
         if (filter_coefs[30*j+:30] !== row[29:0]) begin
-          fail($sformatf("filter_coefs lane %0d of crossing %0d group %0d: %h, expected %h", j, m,
-                         w, filter_coefs[30*j+:30], row[29:0]));
+          fail($sformatf(
+               "filter_coefs lane %0d of crossing %0d group %0d: %h, expected %h",
+               j,
+               m,
+               w,
+               filter_coefs[30*j+:30],
+               row[29:0]
+               ));
         end
       end
     end
@@ -565,8 +575,14 @@ module tb;
       for (int j = 0; j < 6; j++) begin
         bit [ROW_W-1:0] row = row_of(m - 3, 6 * w + j);
         if (calib_noise_cut[10*j+:10] !== row[70:61]) begin
-          fail($sformatf("noise_cut crossing %0d group %0d lane %0d: %0d, expected %0d", m, w, j,
-                         calib_noise_cut[10*j+:10], row[70:61]));
+          fail($sformatf(
+               "noise_cut crossing %0d group %0d lane %0d: %0d, expected %0d",
+               m,
+               w,
+               j,
+               calib_noise_cut[10*j+:10],
+               row[70:61]
+               ));
         end
       end
     end
@@ -591,8 +607,13 @@ module tb;
 
     // outputs of the cycle
     if ((phase_zero !== (running && ph == 0)) || (run_restart !== restart)) begin
-      fail($sformatf("phase_zero %b run_restart %b, expected %b %b", phase_zero, run_restart,
-                     running && ph == 0, restart));
+      fail($sformatf(
+           "phase_zero %b run_restart %b, expected %b %b",
+           phase_zero,
+           run_restart,
+           running && ph == 0,
+           restart
+           ));
     end
     rec_now = xings.size() > 0 && xings[$].p0 + 6 == c;
     if (xing_record !== rec_now) fail($sformatf("xing_record %b", xing_record));
@@ -650,7 +671,7 @@ module tb;
         hit("marked");
       end
       if (xings[m].p0 + 22 == c && xings[m].dropped) begin
-        dropped_count = count_up(dropped_count);
+        dropped_count   = count_up(dropped_count);
         error_status[3] = 1;
       end
       // commit completion, when word 9 of the target's frame leaves
@@ -664,10 +685,10 @@ module tb;
       if (xings[m].p0 + 10 == c) begin
         if (!stop_now && spy_matched && spy_k == m) begin
           spy_matched = 0;
-          spy_armed = 0;
+          spy_armed   = 0;
           spy_running = 1;
-          spy_bunch = spy_start;
-          spy_taken = 1;
+          spy_bunch   = spy_start;
+          spy_taken   = 1;
           spy_taken_index.push_back(m);
           spy_closed = spy_crossings == 1;
         end else if (!stop_now && spy_running && !spy_closed) begin
@@ -721,7 +742,7 @@ module tb;
         seen = 1;
         bcr_bits |= bcr;
         if (!restart && ph != 0) begin
-          timing_errors = count_up(timing_errors);
+          timing_errors   = count_up(timing_errors);
           error_status[0] = 1;
           hit("stray");
         end
@@ -739,12 +760,12 @@ module tb;
         n.cut = 0;
         foreach (n.words[w]) n.words[w] = data_rng.next();
         if (!seen) begin
-          timing_errors = count_up(timing_errors);
+          timing_errors   = count_up(timing_errors);
           error_status[0] = 1;
           hit("missing");
         end
         if (bcr_error) begin
-          timing_errors = count_up(timing_errors);
+          timing_errors   = count_up(timing_errors);
           error_status[0] = 1;
           hit("bcr_error");
         end
@@ -755,6 +776,7 @@ module tb;
         restarted = 0;
         seen = 0;
         bcr_bits = 0;
+        if (cancel_cycle == c && n.bunch == target) hit("cancel_at_record");
         // the commit target is the first crossing with that bunch number recorded from H + 2
         if (armed && c + 1 >= arm_cycle + 2 && n.bunch == target) begin
           armed = 0;
@@ -845,8 +867,8 @@ module tb;
     int slot;
     #1;
     c = cycle;
-    s_timing_valid = strobes_on && (c % 10 == strobe_offset) && !test_rng.chance(missing_per_mille)
-        || (strobes_on && test_rng.chance(stray_per_mille));
+    s_timing_valid = strobes_on && (c % 10 == strobe_offset) &&
+        !test_rng.chance(missing_per_mille) || (strobes_on && test_rng.chance(stray_per_mille));
     s_timing_bcr = s_timing_valid && test_rng.chance(bcr_per_mille);
     s_timing_ecr = s_timing_valid && test_rng.chance(100);
     s_timing_accept = s_timing_valid && test_rng.chance(100);
@@ -876,8 +898,8 @@ module tb;
 
     // frame builder: ten words from two cycles after frame_start
     s_link_valid = 0;
-    s_link_sof = 0;
-    s_link_data = 0;
+    s_link_sof   = 0;
+    s_link_data  = 0;
     if (!rst_n) frame_start_seen.delete();
     if (frame_start && rst_n) frame_start_seen.push_back(c);
     while (frame_start_seen.size() > 0 && frame_start_seen[0] + 11 < c) begin
@@ -904,7 +926,8 @@ module tb;
       bench_play_mem[play_addr] <= play_wdata;
       bench_play_written[play_addr] <= 1;
     end
-    if (play_en && !play_we) play_rdata <= bench_play_written[play_addr] ? bench_play_mem[play_addr] : 0;
+    if (play_en && !play_we)
+      play_rdata <= bench_play_written[play_addr] ? bench_play_mem[play_addr] : 0;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -937,7 +960,9 @@ module tb;
   endfunction
 
   function automatic bit [31:0] random_field_value();
-    case (test_rng.range(0, 3))
+    case (test_rng.range(
+        0, 3
+    ))
       0: return 32'hFFFFFFFF;
       1: return 32'h0;
       2: return 32'hFFFFF000;
@@ -947,10 +972,30 @@ module tb;
 
   task automatic test_reset_values();
     bit [31:0] data;
-    bit [15:0] addr[$] = '{16'h0000, 16'h0004, 16'h0008, 16'h000C, 16'h0010, 16'h0014, 16'h0018,
-                           16'h001C, 16'h0020, 16'h0024, 16'h0028, 16'h002C, 16'h0030, 16'h0034,
-                           16'h003C, 16'h0100, 16'h0104, 16'h0108, 16'h0110, 16'h0114, 16'h0118,
-                           16'h011C};
+    bit [15:0] addr[$] = '{
+        16'h0000,
+        16'h0004,
+        16'h0008,
+        16'h000C,
+        16'h0010,
+        16'h0014,
+        16'h0018,
+        16'h001C,
+        16'h0020,
+        16'h0024,
+        16'h0028,
+        16'h002C,
+        16'h0030,
+        16'h0034,
+        16'h003C,
+        16'h0100,
+        16'h0104,
+        16'h0108,
+        16'h0110,
+        16'h0114,
+        16'h0118,
+        16'h011C
+    };
     // the header's values, checked here against the model's
     if (reset_row() != {1'b1, SAT_RESET[25:16], SAT_RESET[9:0], CALIB_RESET[25:16],
                         CALIB_RESET[11:0], PEDESTAL_RESET[18:0], COEF_RESET[29:0]}) begin
@@ -970,7 +1015,7 @@ module tb;
   // an access presented in the first cycle after reset
   task automatic test_first_cycle();
     bit [31:0] data;
-    bit [1:0] resp;
+    bit [ 1:0] resp;
     for (int i = 0; i < 6; i++) begin
       @(posedge clk);
       #1 rst_n = 0;
@@ -1041,14 +1086,44 @@ module tb;
       write(16'h0018, (data + ahead) % BUNCHES);
       write(16'h001C, test_rng.chance(100) ? 2 : 1);
       // hammer the shadow and the commit registers until done
-      repeat (test_rng.range(20, 80)) begin
-        case (test_rng.range(0, 5))
+      repeat (test_rng.range(
+          20, 80
+      )) begin
+        case (test_rng.range(
+            0, 5
+        ))
           0: random_table_write();
           1: write(16'h001C, test_rng.range(0, 3));
           2: read(16'h0020, data);
           3: read(16'h000C, data);
           default: wait_cycles(test_rng.range(0, 12));
         endcase
+      end
+    end
+  endtask
+
+  // CANCEL written back to back across the target's record, to reach its last cycle
+  task automatic test_cancel_edge();
+    bit [31:0] data;
+    strobes_on = 1;
+    wait_cycles(60);
+    repeat (60) begin
+      write(16'h0034, test_rng.range(0, 9));
+      read(16'h0010, data);
+      write(16'h0018, (data + test_rng.range(2, 3)) % BUNCHES);
+      write(16'h001C, 1);
+      // start the CANCEL a few cycles before the target's record fires in phase 5
+      begin
+        int start = test_rng.range(0, 4);
+        repeat (80) begin
+          if (!armed || ((last_bunch + 1) % BUNCHES == target && phase == start)) break;
+          @(posedge clk);
+        end
+      end
+      write(16'h001C, 2);
+      repeat (60) begin
+        read(16'h0020, data);
+        if (!data[1]) break;
       end
     end
   endtask
@@ -1081,7 +1156,9 @@ module tb;
     bcr_per_mille = 30;
     bad_per_mille = 200;
     repeat (300) begin
-      case (test_rng.range(0, 6))
+      case (test_rng.range(
+          0, 6
+      ))
         0: write(16'h0014, 0);
         1: write(16'h0028, 0);
         2: write(16'h002C, 0);
@@ -1092,7 +1169,7 @@ module tb;
     end
   endtask
 
-  task automatic spy_capture(bit with_stop);
+  task automatic spy_capture(bit with_stop, int resync_per_mille = 30, bit short_only = 0);
     bit [31:0] data;
     bit [31:0] bunch;
     read(16'h0010, bunch);
@@ -1108,9 +1185,11 @@ module tb;
       if (data[2] || !(data[0] || data[1])) break;
       if (test_rng.chance(50)) write(16'h0110, 1);
       if (test_rng.chance(50)) read(16'h3000 + 16'(8 * test_rng.range(0, 199)), data);
-      if (test_rng.chance(30)) begin
+      // a restart in phase 6 or 7 shortens the crossing in progress
+      if (test_rng.chance(resync_per_mille)) begin
         write(16'h0008, 1);
-        strobe_offset = test_rng.range(0, 9);
+        strobe_offset = short_only ? (strobe_offset + test_rng.range(6, 7)) % 10 :
+            test_rng.range(0, 9);
       end
     end
     for (int i = 0; i < 200; i++) begin
@@ -1136,12 +1215,22 @@ module tb;
     spy_capture(0);
   endtask
 
+  // captures that a short crossing cuts, over words of a full capture
+  task automatic test_spy_cut();
+    strobes_on = 1;
+    wait_cycles(60);
+    spy_capture(0, 0);
+    repeat (8) spy_capture(0, 300, 1);
+  endtask
+
   task automatic test_play();
     bit [31:0] data;
     strobes_on = 1;
     repeat (300) begin
       int word = test_rng.range(0, 199);
-      case (test_rng.range(0, 9))
+      case (test_rng.range(
+          0, 9
+      ))
         0: write(16'h0100, test_rng.chance(300));
         1: write(16'h0108, test_rng.range(0, 31));
         2: read(16'h0108, data);
@@ -1160,7 +1249,9 @@ module tb;
     missing_per_mille = 5;
     stray_per_mille = 3;
     repeat (operations) begin
-      case (test_rng.range(0, 12))
+      case (test_rng.range(
+          0, 12
+      ))
         0: begin
           write(16'h0008, 1);
           strobe_offset = test_rng.range(0, 9);
@@ -1172,7 +1263,8 @@ module tb;
         5: write(16'h2004 + 16'(8 * test_rng.range(0, 199)), test_rng.next());
         6: read(16'h0014 + 16'(4 * test_rng.range(0, 10)), data);
         7: write(16'h0014 + 16'(4 * test_rng.range(0, 10)), test_rng.next());
-        8: if (test_rng.chance(50)) begin
+        8:
+        if (test_rng.chance(50)) begin
           apply_reset();
           strobe_offset = test_rng.range(0, 9);
         end
@@ -1189,7 +1281,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("ops=%d", operations)) operations = 300;
-    bus_rng  = new(64'(seed) * 5 + 1);
+    bus_rng = new(64'(seed) * 5 + 1);
     test_rng = new(64'(seed) * 5 + 2);
     data_rng = new(64'(seed) * 5 + 3);
     mismatches = 0;
@@ -1224,8 +1316,10 @@ module tb;
       "table_rows":   test_table_rows();
       "commit":       test_commit();
       "resync":       test_resync();
+      "cancel_edge":  test_cancel_edge();
       "errors":       test_errors();
       "spy":          test_spy();
+      "spy_cut":      test_spy_cut();
       "play":         test_play();
       "random":       test_random(operations);
       default:        $fatal(1, "unknown test %s", test_name);
