@@ -511,6 +511,88 @@ coefficient bits, stable while the commit is pending.
      - 64, 1, 1
      - the output port as sent, for spy capture
 
+The generic rows of the table above stand for these ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_timing_valid``, ``s_timing_bcr``, ``s_timing_ecr``,
+       ``s_timing_accept``
+     - in
+     - 1 each
+     - block timing port; ``ecr`` and ``accept`` go to the timing counter
+       and are not used further
+   * - ``play_enable``, ``play_length``
+     - out
+     - 1, 5
+     - PLAY_CTRL bit 0 and PLAY_LENGTH
+   * - ``play_active``
+     - in
+     - 1
+     - PLAY_STATUS bit 0
+   * - ``play_en``, ``play_we``, ``play_addr``, ``play_wdata``
+     - out
+     - 1, 1, 8, 64
+     - playback memory access from the register port
+   * - ``play_rdata``
+     - in
+     - 64
+     - the word read, the cycle after ``play_en``
+
+Control is split into ``bcp_pulse_control`` (timing, commit, pass line,
+frame slots, counters, control and playback registers),
+``bcp_pulse_control_axil`` (the AXI4-Lite handshake),
+``bcp_pulse_control_tables`` (shadow and active tables, row buses) and
+``bcp_pulse_control_spy`` (spy capture and its memories).
+
+Every recorded crossing opens a pass, which travels down a line of
+registers from cycle 7 to cycle 31 with its sequence number (modulo 8), its
+commit flags and, from cycle 20, its slot outcome. Each event of the
+crossing is taken from the line at a fixed cycle: the row bus loads at
+cycles 10, 14, 15, 18 and 19, the spy decision at 10, the slot decision at
+19, the marked flag and BAD_CROSSINGS at 20, the spy frame lookup at 21,
+MARKED_FRAMES and DROPPED_FRAMES at 22, and the commit completion and the
+spy frame count at 31. Two passes never share a cycle of the line, so a
+shortened crossing needs no special handling there. A restart in phase 6 is
+the earliest that leaves the crossing recorded, so the next pass starts as
+few as six cycles later, and two of the older crossing's spy sample words
+are cut.
+
+The following behaviour is not fixed by the interface specification and
+was chosen here.
+
+- ``phase_zero`` and ``run_restart`` are high in the cycle of a restarting
+  strobe (and of the first strobe after reset) through a gate from
+  ``s_timing_valid``, because no register can be high in the strobe's own
+  cycle. The other phase-0 cycles come from a register.
+- ``sample_phase`` carries the value of the crossing in progress. It takes
+  the committed value in the phase-0 cycle of the crossing after the
+  target, again through a gate for a restarting strobe, and keeps it.
+- A transfer to the playback and spy registers and buffers reads the state
+  of cycle H + 1 and changes the state from cycle H + 2, as Burnisher-CP's
+  playback registers do. The playback memory is reached in cycle H + 2, and
+  a playback word read is answered in cycle H + 3. A spy memory read is
+  made in cycle H + 1 and answered in cycle H + 2. Control and channel
+  registers are read and written in cycle H.
+- A read answered with SLVERR returns zero data.
+- ARM in the cycles between the first strobe and the first record takes the
+  current bunch number as 0, the value that BUNCH reads then.
+- A spy sample word whose slot cycle has ``s_word_valid`` low, and the
+  words of an older crossing cut by a newer one, are stored as zero by
+  clearing their written flags. A dropped slot clears the written flags of
+  its ten frame words and sets a dropped flag of its frame, which reads as
+  bits 32 and 33 of word 9.
+- A STOP that leaves a running capture with every taken crossing already
+  stored sets the done flag from cycle H + 2. The capture schedule makes
+  this case unreachable.
+- ``frame_marked`` changes only at the frame start of a sent slot, and
+  ``frame_bunch`` holds its last value between frames.
+
 Memories
 --------
 
