@@ -255,11 +255,42 @@ head every ten cycles. The entry at the head in cycle 11 + w is channel
 6w + j of the lane's state and holds x(m - 1) to x(m - 6), f(m - 3), f(m - 4)
 and the carried choice bit (99 bits, ``BCP_PULSE_HISTORY_W``). Two of the ten
 entries are idle bubbles between crossings. The head forms the products, the
-three adder stages form f(m - 2), and the entry is rewritten in cycle 16 + w
-with the new sample and filter output shifted in and the choice bit that the
-peak finder returns. Entries never move sideways and are never selected by
-index, so a timing resync only changes which entry is used for group 0,
-and ``m_word_run_start`` clears the one that is.
+three adder stages form f(m - 2), and the entry is rewritten in two steps.
+As it leaves the output stage at the end of cycle 15 + w, the new sample and
+f(m - 2) are shifted in and the oldest sample and filter value drop out, and
+at the end of cycle 16 + w the choice bit that the peak finder returns is
+written. Entries never move sideways and are never selected by index, so a
+timing resync only changes which entry is used for group 0, and
+``m_word_run_start`` clears the one that is. A cycle without
+``s_word_valid`` leaves the entries as they are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - entry bits
+     - content
+   * - 59:0
+     - x(m - 6) to x(m - 1), x(m - 6) lowest, 10 bits each
+   * - 78:60
+     - f(m - 4)
+   * - 97:79
+     - f(m - 3)
+   * - 98
+     - choice bit of output crossing m - 4, so crossing m - 3 is the tower
+       of a run that began at m - 4
+
+The flags are read with each word. ``m_word_run_start`` clears the whole
+entry at the head, so it must be high on every group of the first crossing
+of a run. ``m_word_prev_bad`` zeroes x(m - 1) in the entry and in the
+products. f(m - 3) was formed a crossing earlier with the bad sample and is
+not recomputed; the peak tests that read it (output crossings m - 4 to
+m - 2) are all marked by the window of the specification's section Bad data.
+The ring relies on every crossing of a run delivering all eight groups ten
+cycles after the previous one. Only the last crossing of a run may be cut
+short, by the restarting strobe of the next run, whose first crossing clears
+whatever entries it uses. The outputs hold their last values between groups
+and are meaningful only with ``m_peak_valid``.
 
 .. list-table::
    :header-rows: 1
