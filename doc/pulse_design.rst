@@ -344,6 +344,13 @@ crossings of n otherwise, PEAK for a filter peak outside saturated ranges,
 and NONE otherwise. The choice bit for n + 1 is set when n starts a run and
 fails the SAT_HIGH and SAT_LOW test.
 
+Crossing n starts a run when x(n) is 1023 and none of x(n - 3) to x(n - 1)
+is. It is SAT_PEAK when it starts a run and passes the test with the
+thresholds of the current row, or when the choice bit returned from n - 1
+is set, whatever the thresholds of n. The kinds are tested in the order
+SAT_PEAK, SAT_ZERO, PEAK, NONE. The excess is formed for every crossing,
+whatever its kind, and ``m_choice`` is low in a cycle without a group.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 6 7 63
@@ -384,6 +391,13 @@ fails the SAT_HIGH and SAT_LOW test.
 
 Calibration (``bcp_pulse_calib``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+GAIN is split into two 6-bit halves. The first stage multiplies the excess by
+each half, the second adds the high product, shifted by six, to the low one,
+and only bits 30:12 of the 31-bit sum are registered. The limit at 1023 comes
+before the NOISE_CUT comparison, so a NOISE_CUT of 0 passes every ET. The
+tower select gives 1023 for SAT_PEAK and the cut ET for PEAK, and 0 for the
+other kinds and for every kind of a masked channel.
 
 .. list-table::
    :header-rows: 1
