@@ -556,6 +556,20 @@ coefficient bits, stable while the commit is pending.
      - 64, 1, 1
      - the output port as sent, for spy capture
 
+Top (``bcp_pulse_top``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top holds no logic. Its ports are those of the interface specification,
+with 16-bit AXI4-Lite addresses, and it connects the six units port to port
+by the tables above. The sample unit's ``m_word_*`` drive the filter's
+``s_word_*``, and ``m_word_valid`` and ``m_spy_word`` also go to control.
+Each ``m_peak_*``, ``m_calib_*`` and ``m_tower_*`` bus drives the matching
+``s_*`` bus of the next unit, and the peak finder's ``m_choice`` returns to
+the filter's ``s_choice``. The frame builder's link outputs drive the block
+port and control's ``s_link_*``. The file list ``rtl/bcp_pulse.f`` names the
+one-port RAM wrapper with its model, ``bcp_crc32_d64`` and
+``bcp_control_timing`` ahead of the six units.
+
 Memories
 --------
 
