@@ -105,30 +105,47 @@ module tb;
     int group;
   } drive_t;
 
-  expect_t     peak_pending      [$];
-  expect_t     tower_pending     [$];
-  drive_t      drives            [3]                 [$];
+  expect_t peak_pending[$];
+  expect_t tower_pending[$];
+  drive_t drives[3][$];
 
-  longint      cycle = 0;
-  longint      watchdog;
+  longint cycle = 0;
+  longint watchdog;
   int unsigned seed;
-  string       test;
-  string       mode;
-  int          segments;
-  int          max_length;
-  int          reset_rate;
-  int          errors = 0;
-  longint      checks = 0;
-  int          sent = 0;
-  int          peak_checked = 0;
-  int          tower_checked = 0;
-  int          resets = 0;
-  int          kind_hits         [4] = '{0, 0, 0, 0};
-  int          hits              [string];
-  bit          require_cover;
-  int          run_serial = 0;
-  int          peak_flushed = 0;
-  int          tower_flushed = 0;
+  string test;
+  string mode;
+  int segments;
+  int max_length;
+  int reset_rate;
+  int errors = 0;
+  longint checks = 0;
+  int sent = 0;
+  int peak_checked = 0;
+  int tower_checked = 0;
+  int resets = 0;
+  int kind_hits[4] = '{0, 0, 0, 0};
+  int hits[string];
+  bit require_cover;
+  int run_serial = 0;
+  int peak_flushed = 0;
+  int tower_flushed = 0;
+
+  // cases the covering runs must reach
+  string needed[$] = '{
+      "tower at s",
+      "tower at s + 1",
+      "runs four apart",
+      "run extended by 1",
+      "run extended by 2",
+      "run extended by 3",
+      "ET limited at 1023",
+      "noise cut",
+      "masked saturated tower",
+      "ET equal to NOISE_CUT",
+      "ET one below NOISE_CUT",
+      "difference beyond 19 bits",
+      "difference below -2^18"
+  };
 
   function automatic int rnd(int range);
     return (range <= 0) ? 0 : int'($urandom % range);
@@ -609,21 +626,6 @@ module tb;
              kind_hits[KIND_SAT_ZERO]);
     foreach (hits[k]) $display("  cover %s: %0d", k, hits[k]);
     if (require_cover) begin
-      string needed[$] = '{
-          "tower at s",
-          "tower at s + 1",
-          "runs four apart",
-          "run extended by 1",
-          "run extended by 2",
-          "run extended by 3",
-          "ET limited at 1023",
-          "noise cut",
-          "masked saturated tower",
-          "ET equal to NOISE_CUT",
-          "ET one below NOISE_CUT",
-          "difference beyond 19 bits",
-          "difference below -2^18"
-      };
       foreach (needed[i]) if (!hits.exists(needed[i])) fail({"never reached: ", needed[i]});
       foreach (kind_hits[i]) if (kind_hits[i] == 0) fail($sformatf("kind %0d never seen", i));
       if (reset_rate > 0 && resets == 0) fail("no reset");
