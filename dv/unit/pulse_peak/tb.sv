@@ -126,7 +126,6 @@ module tb;
   int kind_hits[4] = '{0, 0, 0, 0};
   int hits[string];
   bit require_cover;
-  int run_serial = 0;
   int peak_flushed = 0;
   int tower_flushed = 0;
 
@@ -496,7 +495,6 @@ module tb;
 
   task automatic new_run(int run_length);
     length = run_length;
-    run_serial++;
     for (int ch = 0; ch < CHANNELS; ch++) begin
       draw_run(ch);
       draw_rows(ch);
