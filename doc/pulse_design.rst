@@ -292,11 +292,42 @@ head every ten cycles. The entry at the head in cycle 11 + w is channel
 6w + j of the lane's state and holds x(m - 1) to x(m - 6), f(m - 3), f(m - 4)
 and the carried choice bit (99 bits, ``BCP_PULSE_HISTORY_W``). Two of the ten
 entries are idle bubbles between crossings. The head forms the products, the
-three adder stages form f(m - 2), and the entry is rewritten in cycle 16 + w
-with the new sample and filter output shifted in and the choice bit that the
-peak finder returns. Entries never move sideways and are never selected by
-index, so a timing resync only changes which entry is used for group 0,
-and ``m_word_run_start`` clears the one that is.
+three adder stages form f(m - 2), and the entry is rewritten in two steps.
+As it leaves the output stage at the end of cycle 15 + w, the new sample and
+f(m - 2) are shifted in and the oldest sample and filter value drop out, and
+at the end of cycle 16 + w the choice bit that the peak finder returns is
+written. Entries never move sideways and are never selected by index, so a
+timing resync only changes which entry is used for group 0, and
+``m_word_run_start`` clears the one that is. A cycle without
+``s_word_valid`` leaves the entries as they are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - entry bits
+     - content
+   * - 59:0
+     - x(m - 6) to x(m - 1), x(m - 6) lowest, 10 bits each
+   * - 78:60
+     - f(m - 4)
+   * - 97:79
+     - f(m - 3)
+   * - 98
+     - choice bit of output crossing m - 4, so crossing m - 3 is the tower
+       of a run that began at m - 4
+
+The flags are read with each word. ``m_word_run_start`` clears the whole
+entry at the head, so it must be high on every group of the first crossing
+of a run. ``m_word_prev_bad`` zeroes x(m - 1) in the entry and in the
+products. f(m - 3) was formed a crossing earlier with the bad sample and is
+not recomputed; the peak tests that read it (output crossings m - 4 to
+m - 2) are all marked by the window of the specification's section Bad data.
+The ring relies on every crossing of a run delivering all eight groups ten
+cycles after the previous one. Only the last crossing of a run may be cut
+short, by the restarting strobe of the next run, whose first crossing clears
+whatever entries it uses. The outputs hold their last values between groups
+and are meaningful only with ``m_peak_valid``.
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +381,13 @@ crossings of n otherwise, PEAK for a filter peak outside saturated ranges,
 and NONE otherwise. The choice bit for n + 1 is set when n starts a run and
 fails the SAT_HIGH and SAT_LOW test.
 
+Crossing n starts a run when x(n) is 1023 and none of x(n - 3) to x(n - 1)
+is. It is SAT_PEAK when it starts a run and passes the test with the
+thresholds of the current row, or when the choice bit returned from n - 1
+is set, whatever the thresholds of n. The kinds are tested in the order
+SAT_PEAK, SAT_ZERO, PEAK, NONE. The excess is formed for every crossing,
+whatever its kind, and ``m_choice`` is low in a cycle without a group.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 6 7 63
@@ -390,6 +428,13 @@ fails the SAT_HIGH and SAT_LOW test.
 
 Calibration (``bcp_pulse_calib``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+GAIN is split into two 6-bit halves. The first stage multiplies the excess by
+each half, the second adds the high product, shifted by six, to the low one,
+and only bits 30:12 of the 31-bit sum are registered. The limit at 1023 comes
+before the NOISE_CUT comparison, so a NOISE_CUT of 0 passes every ET. The
+tower select gives 1023 for SAT_PEAK and the cut ET for PEAK, and 0 for the
+other kinds and for every kind of a masked channel.
 
 .. list-table::
    :header-rows: 1
@@ -643,6 +688,20 @@ was chosen here.
   this case unreachable.
 - ``frame_marked`` changes only at the frame start of a sent slot, and
   ``frame_bunch`` holds its last value between frames.
+
+Top (``bcp_pulse_top``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top holds no logic. Its ports are those of the interface specification,
+with 16-bit AXI4-Lite addresses, and it connects the six units port to port
+by the tables above. The sample unit's ``m_word_*`` drive the filter's
+``s_word_*``, and ``m_word_valid`` and ``m_spy_word`` also go to control.
+Each ``m_peak_*``, ``m_calib_*`` and ``m_tower_*`` bus drives the matching
+``s_*`` bus of the next unit, and the peak finder's ``m_choice`` returns to
+the filter's ``s_choice``. The frame builder's link outputs drive the block
+port and control's ``s_link_*``. The file list ``rtl/bcp_pulse.f`` names the
+one-port RAM wrapper with its model, ``bcp_crc32_d64`` and
+``bcp_control_timing`` ahead of the six units.
 
 Memories
 --------
