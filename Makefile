@@ -11,6 +11,8 @@ export TIMEFORMAT := %R %U %S
 
 RTL_F     := rtl/bcp.f
 TOP       := bcp_top
+PULSE_F   := rtl/bcp_pulse.f
+PULSE_TOP := bcp_pulse_top
 BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
              $(if $(wildcard dv/top/runs),top) $(if $(wildcard dv/chain/runs),chain)
 RUNS_OF    = $(if $(filter top chain,$(1)),dv/$(1)/runs,dv/unit/$(1)/runs)
@@ -32,6 +34,10 @@ lint: header-check
 	verilator --lint-only -Wall -Irtl rtl/bcp_lint.vlt -DBCP_ASAP7_MACROS syn/bcp_macros_bb.v -f $(RTL_F) --top-module $(TOP)
 	slang --quiet --top $(TOP) -f $(RTL_F)
 	slang --quiet --top $(TOP) -DBCP_ASAP7_MACROS syn/bcp_macros_bb.v -f $(RTL_F)
+	verilator --lint-only -Wall -Irtl rtl/bcp_lint.vlt -f $(PULSE_F) --top-module $(PULSE_TOP)
+	verilator --lint-only -Wall -Irtl rtl/bcp_lint.vlt -DBCP_ASAP7_MACROS syn/bcp_macros_bb.v -f $(PULSE_F) --top-module $(PULSE_TOP)
+	slang --quiet --top $(PULSE_TOP) -f $(PULSE_F)
+	slang --quiet --top $(PULSE_TOP) -DBCP_ASAP7_MACROS syn/bcp_macros_bb.v -f $(PULSE_F)
 
 header-check:
 	@mkdir -p $(BUILD_DIR)
@@ -98,6 +104,7 @@ unit:
 
 elab:
 	$(call SYNTH_LINT,$(TOP),$(RTL_F))
+	$(call SYNTH_LINT,$(PULSE_TOP),$(PULSE_F))
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -8,5 +8,8 @@ rtl/bcp_pulse_filter.v
 rtl/bcp_pulse_peak.v
 rtl/bcp_pulse_calib.v
 rtl/bcp_pulse_frame.v
+rtl/bcp_pulse_control_axil.v
+rtl/bcp_pulse_control_tables.v
+rtl/bcp_pulse_control_spy.v
 rtl/bcp_pulse_control.v
 rtl/bcp_pulse_top.v
