@@ -734,3 +734,27 @@ The three memories are declared 256 deep because the wrapper maps only
 flops. Each is reached either by the data path or by the register port, never
 both at once, because control refuses register access while the data path
 uses it, so the one-port wrapper is enough.
+
+Verification
+------------
+
+The fixed output cycle is proved by the ``prove`` task of
+``formal/latency/pulse.sby``, which ``make formal`` runs with the other
+proofs. The harness wraps ``bcp_pulse_top``, keeps its own record of the
+local crossings from the timing strobes and the CONTROL writes by the rules of
+the interface specification (sections Crossings and timing, and Output frame),
+and asserts in every cycle that ``m_link_sof`` is high exactly in cycle
+``P0(m) + 22`` of every recorded crossing m from the fourth after reset on,
+unless that slot begins less than ten cycles after the last one sent, that
+``m_link_valid`` is high exactly in the ten cycles from there, and that
+``m_link_data`` is zero while ``m_link_valid`` is low. Reset can come in any
+cycle after the first, the register master holds each valid and its payload
+until the ready, and samples and every other register access (SAMPLE_PHASE,
+commits, playback, spy capture, tables) are free, so the result holds for
+every setting. The tower bus, ``frame_bunch`` and ``frame_marked`` are cut to
+free values, because they reach only the contents of frame words, so the
+filter, peak finder, calibration unit, tables and memories leave the model.
+The proof is unbounded (``abc pdr``) and its task target
+(``$(BUILD_DIR)/formal/latency.pulse.prove.result``) took 31 s alone on a
+shared machine. Which crossing's frame a slot carries, and the frame's
+contents, are left to the testbench.
