@@ -6,6 +6,9 @@ export DESIGN_NICKNAME = $(UNIT)
 
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export SDC_FILE            = $(BCP_ROOT)/syn/bcp.sdc
+ifeq ($(UNIT),bcp_pulse_top)
+export SDC_FILE            = $(BCP_ROOT)/syn/bcp_pulse.sdc
+endif
 
 # sram macros behind the memory wrappers
 MACRO_NAMES = fakeram7_256x256 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
@@ -159,4 +162,15 @@ endif
 # adder to sum1_reg, so setup repair aims at 50 ps there.
 ifeq ($(UNIT),bcp_pileup)
 export SETUP_SLACK_MARGIN = 50
+endif
+
+# The pulse processor's three 256x64 memories stand in the two edge columns,
+# pins toward the core. It takes the clock port and tree of the large units
+# for its 20,035 registers.
+ifeq ($(UNIT),bcp_pulse_top)
+export MACRO_PLACEMENT_TCL = $(BCP_ROOT)/syn/macro_columns.tcl
+export MACRO_ROWS_HALO_X   = 4
+export MACRO_COLUMN_PAIRS  = 0
+export IO_CONSTRAINTS      = $(BCP_ROOT)/syn/clock_pin.tcl
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets -max_skew 30 -max_slew 60
 endif
