@@ -12,9 +12,14 @@ IMPL_UNITS := bcp_control bcp_link_rx bcp_link_align bcp_tower_map bcp_sum_engin
 # whole, as is every smaller unit. The mapper is laid out at a reduced size (syn/reduced.mk), and
 # its full netlist is only checked.
 include syn/reduced.mk
+include syn/units.mk
 PNR_UNITS  ?= bcp_link_rx bcp_control bcp_out_format bcp_sum_engine bcp_object_sel bcp_link_align \
               bcp_energy bcp_jet bcp_derand bcp_readout_pipe bcp_decision bcp_tower_map.pos76 \
-              bcp_shape bcp_strip_map bcp_pileup bcp_side_merge bcp_side_align
+              bcp_shape bcp_strip_map bcp_pileup bcp_side_merge bcp_side_align bcp_pulse_top
+
+# file list and constraint file of a unit: those of Burnisher-CP unless syn/units.mk names others
+UNIT_FILES_OF = $(or $(UNIT_FILES.$(call UNIT_MODULE,$(1))),$(RTL_F))
+UNIT_SDC_OF   = $(or $(UNIT_SDC.$(call UNIT_MODULE,$(1))),syn/bcp.sdc)
 
 ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               INVBUF_RVT_SS_nldm_220122.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -22,13 +27,19 @@ ASAP7_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
               $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
               fakeram7_256x256.lib fakeram7_64x256.lib fakeram_256x64.lib fakeregfile_128x64.lib fakeregfile_64x64.lib)
 
-.PHONY: impl-synth impl-pnr
+.PHONY: impl-synth impl-synth-pulse impl-pnr
 
-impl-synth:
+impl-synth: impl-synth-pulse
 	@mkdir -p $(IMPL_DIR)/synth
 	SYNTH_THREADS=$(IMPL_CORES) gatesyn tools/synth.tcl $(TOP) $(RTL_F) $(IMPL_DIR)/synth/$(TOP) \
 	  $(IMPL_UNITS) > $(IMPL_DIR)/synth/$(TOP).log 2>&1
 	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(TOP)
+
+impl-synth-pulse:
+	@mkdir -p $(IMPL_DIR)/synth
+	SYNTH_THREADS=$(IMPL_CORES) SYNTH_SDC=$(call UNIT_SDC_OF,$(PULSE_TOP)) gatesyn tools/synth.tcl $(PULSE_TOP) \
+	  $(PULSE_F) $(IMPL_DIR)/synth/$(PULSE_TOP) $(PULSE_UNITS) > $(IMPL_DIR)/synth/$(PULSE_TOP).log 2>&1
+	python3 tools/impl_report.py synth $(IMPL_DIR)/synth/$(PULSE_TOP)
 
 # units checked from reset (rst_n low for two cycles) rather than from any
 # power-up, and synthesized from provable rewrites only
@@ -42,7 +53,7 @@ EQUIV_UNITS ?= $(filter-out $(PNR_UNITS),$(IMPL_UNITS))
 
 impl-pnr: $(foreach u,$(PNR_UNITS),$(IMPL_DIR)/unit/$(u)/result.txt) \
           $(foreach u,$(EQUIV_UNITS),$(IMPL_DIR)/equiv/$(u)/result.txt) \
-          $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt
+          $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt $(IMPL_DIR)/gate/pulse.txt
 	@cat $^; passed=$$(grep -c '^PASS' $^ | awk -F: '{s+=$$NF} END {print s}'); \
 	echo "pnr: $$passed passed, $$(( $(words $^) - passed )) failed"; \
 	[ $$passed -eq $(words $^) ]
@@ -57,11 +68,12 @@ UNIT_MODULE = $(firstword $(subst ., ,$(1)))
 $(IMPL_DIR)/unit/%/result.txt: FORCE
 	@rm -rf $(IMPL_DIR)/unit/$* && mkdir -p $(IMPL_DIR)/unit/$*
 	-SYNTH_THREADS=$(IMPL_CORES) SYNTH_REFERENCE=1 SYNTH_PROVABLE=$(call PROVABLE_OF,$*) \
-	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(RTL_F) \
+	  SYNTH_PARAMETERS='$(UNIT_PARAMETERS.$*)' SYNTH_SDC=$(call UNIT_SDC_OF,$*) \
+	  gatesyn tools/synth.tcl $(call UNIT_MODULE,$*) $(call UNIT_FILES_OF,$*) \
 	  $(IMPL_DIR)/unit/$*/synth > $(IMPL_DIR)/unit/$*/synth.log 2>&1
 	-module=$(call UNIT_MODULE,$*); results=$(abspath $(IMPL_DIR))/unit/$*/layout/results/asap7/$$module/base; \
 	mkdir -p $$results && \
-	cp $(IMPL_DIR)/unit/$*/synth/$$module.v $$results/1_2_yosys.v && cp syn/bcp.sdc $$results/1_2_yosys.sdc && \
+	cp $(IMPL_DIR)/unit/$*/synth/$$module.v $$results/1_2_yosys.v && cp $(call UNIT_SDC_OF,$*) $$results/1_2_yosys.sdc && \
 	cd $(IMPL_DIR)/unit/$*/layout && \
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(IMPL_ROOT)/syn/config.mk BCP_ROOT=$(IMPL_ROOT) \
 	  UNIT=$$module UNIT_NETLIST=$$results/1_2_yosys.v WORK_HOME=$$PWD NUM_CORES=$(IMPL_CORES) \
@@ -89,7 +101,7 @@ GATE_TOP_TEST ?= rt_one_crossing
 
 .PHONY: impl-gate
 
-impl-gate: $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt
+impl-gate: $(IMPL_DIR)/gate/reset.txt $(IMPL_DIR)/gate/top.txt $(IMPL_DIR)/gate/pulse.txt
 	@cat $^
 
 $(IMPL_DIR)/gate/files.f: FORCE
@@ -110,3 +122,17 @@ $(IMPL_DIR)/gate/top.txt: $(IMPL_DIR)/gate/files.f FORCE
 	@if [ -f $(GATE_NETLIST) ] && [ "$$(cat $(IMPL_DIR)/gate/top.rc)" = 0 ] && grep -q '^TEST PASSED' $(IMPL_DIR)/gate/top.log; \
 	then echo "PASS gate top test $(GATE_TOP_TEST)" > $@; \
 	else echo "FAIL gate top test $(GATE_TOP_TEST) (exit $$(cat $(IMPL_DIR)/gate/top.rc), see $(IMPL_DIR)/gate/top.log)" > $@; fi
+
+# pulse processor netlist of make synth: reset from unknown state, then sample words in and frames out
+PULSE_GATE_NETLIST = $(IMPL_DIR)/synth/$(PULSE_TOP)/$(PULSE_TOP).v
+
+$(IMPL_DIR)/gate/pulse.f: FORCE
+	@mkdir -p $(IMPL_DIR)/gate
+	@printf '%s\n' +incdir+rtl $(PULSE_GATE_NETLIST) $(GATE_CELLS) syn/bcp_macros_model.v > $@
+
+$(IMPL_DIR)/gate/pulse.txt: $(IMPL_DIR)/gate/pulse.f FORCE
+	-poppy sim -f $< dv/gate/bcp_pulse_gate_tb.sv --top bcp_pulse_gate_tb --seed 1 -nospecify \
+	  --timescale 1ns/1ps > $(IMPL_DIR)/gate/pulse.log 2>&1; echo $$? > $(IMPL_DIR)/gate/pulse.rc
+	@if [ -f $(PULSE_GATE_NETLIST) ] && [ "$$(cat $(IMPL_DIR)/gate/pulse.rc)" = 0 ] && grep -q '^TEST PASSED' $(IMPL_DIR)/gate/pulse.log; \
+	then echo "PASS gate pulse processor frames ($$(grep '^summary' $(IMPL_DIR)/gate/pulse.log))" > $@; \
+	else echo "FAIL gate pulse processor frames (exit $$(cat $(IMPL_DIR)/gate/pulse.rc), see $(IMPL_DIR)/gate/pulse.log)" > $@; fi

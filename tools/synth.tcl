@@ -1,7 +1,8 @@
 # gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR [KEEP_MODULE...]
 # SYNTH_THREADS sets the thread count (4 if unset); SYNTH_REFERENCE=1 also
 # writes the equivalence reference and the stage hints beside the netlist;
-# SYNTH_PARAMETERS sets parameters of the top.
+# SYNTH_PARAMETERS sets parameters of the top; SYNTH_SDC names the constraint
+# file (syn/bcp.sdc if unset).
 lassign $argv top file_list out_dir
 set keep [lrange $argv 3 end]
 file mkdir $out_dir
@@ -33,7 +34,9 @@ if {[info exists ::env(SYNTH_PARAMETERS)]} {
 read_rtl -top $top -include rtl -define BCP_ASAP7_MACROS {*}$parameters {*}$sources
 set_design_rules -same_polarity
 foreach module $keep { set_keep_hierarchy $module }
-read_sdc syn/bcp.sdc
+set sdc syn/bcp.sdc
+if {[info exists ::env(SYNTH_SDC)] && $::env(SYNTH_SDC) ne ""} { set sdc $::env(SYNTH_SDC) }
+read_sdc $sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 
