@@ -12,9 +12,15 @@ file (``syn/bcp.sdc``), and both its synthesized and its routed netlist are
 checked against the RTL by the equivalence check. The synthesized full netlist
 also runs one top-level test and a reset check in the simulator.
 
-``make synth`` runs the full synthesis. ``make pnr`` runs the unit layouts,
-the equivalence checks and the two netlist simulations, and prints one PASS or
-FAIL line for each. A missing report, figure or exit code is a failure. Build
+The pulse processor (``bcp_pulse_top``), a block of its own beside
+Burnisher-CP, is synthesized by ``make synth`` as well and laid out whole by
+``make pnr`` as one more unit, with a constraint file of its own
+(``syn/bcp_pulse.sdc``). Its synthesized netlist runs a netlist bench of its
+own in the simulator (Pulse processor, below).
+
+``make synth`` runs the full synthesis of both blocks. ``make pnr`` runs the
+unit layouts, the equivalence checks and the three netlist simulations, and
+prints one PASS or FAIL line for each. A missing report, figure or exit code is a failure. Build
 output goes to ``build/impl/``. The figures below were taken by running the
 steps of ``make pnr`` one unit at a time, each by its own target
 (``make build/impl/unit/UNIT/result.txt``, with ``BUILD_DIR`` set to a folder
@@ -24,7 +30,9 @@ Constraints
 -----------
 
 Every port has a maximum and a minimum delay. There are no false paths,
-multicycle paths or other timing exceptions.
+multicycle paths or other timing exceptions. This section covers the units of
+Burnisher-CP. The pulse processor's constraints are given with its layout
+(Pulse processor, below).
 
 .. list-table::
    :header-rows: 1
@@ -531,7 +539,9 @@ delays by driving unit. The row of the side merge was measured on the RTL
 with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
 aligner at 44.8 ps (Side merge, below). The row of the side aligner was
 measured on the RTL that keeps the head record through a token's drop, with
-``IMPL_CORES=2`` and the delays by driving unit.
+``IMPL_CORES=2`` and the delays by driving unit. The row of the pulse
+processor was measured with its own constraint file and ``IMPL_CORES=3``
+(Pulse processor, below).
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -757,6 +767,18 @@ pass.
      - +20
      - 0
      - 29,392
+     - 0
+     - 0
+   * - ``bcp_pulse_top``
+     - 73,596
+     - 13,196
+     - +19
+     - +517
+     - +38
+     - +768
+     - +8.5
+     - 0
+     - 81,242
      - 0
      - 0
 
@@ -1674,6 +1696,142 @@ with 1,108 ps. Hold at BC is met by 8.0 ps only, from ``hp_s1_reg`` to
 ``hp_d1_reg``, below the 10 ps that hold repair aims at on the wires of the
 global route.
 
+Pulse processor
+---------------
+
+The pulse processor (``bcp_pulse_top``, file list ``rtl/bcp_pulse.f``) runs
+on Burnisher-CP's clock, and its link output drives one tower link of
+Burnisher-CP. Its playback buffer and its two spy buffers are ``bcp_ram_1p``
+memories of 256 x 64, one ``fakeram_256x64`` macro each. Synthesized alone it
+has 73,596 cells, above the 40,000 under which a unit is laid out whole by
+rule. It has no size parameter for a reduced build, so it is laid out whole
+like the jet finder and the control unit, by
+``make build/impl/unit/bcp_pulse_top/result.txt``. It passes at the first run.
+
+The unit constraint file lists the driving units inside Burnisher-CP for
+every input, which the pulse processor lacks, so the block has its own
+constraint file with these values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk``
+     - 2,495 ps, uncertainty 50 ps setup and 20 ps hold
+   * - input delay
+     - 748.5 ps maximum, 145 ps minimum
+   * - output delay
+     - 748.5 ps maximum, -145 ps minimum
+   * - output load
+     - 2 fF
+
+The maximum delays keep the port budget of a Burnisher-CP unit, 30% of the
+period, because the link outputs land on Burnisher-CP's link pins, whose
+input delay takes that budget. Every input comes from outside the layouts of
+both blocks (the timing fan-out that Burnisher-CP shares, the sample source
+and the register bus), so it takes the 145 ps of Burnisher-CP's chip pins.
+Burnisher-CP times hold at its link pins with that same 145 ps, so the link
+outputs must not change earlier. The minimum output delay of -145 ps holds
+every output until 145 ps after the clock edge, with the hold uncertainty on
+top. The register bus outputs take the same value, which errs on the safe
+side.
+
+The block is laid out at the default 40% utilization, on a die of 186 um. The
+three macros stand in the two edge columns of the aligner's placement, pin
+edges toward the core, and the 20,035 registers take the clock port and tree
+of the large units. Hold repair is the flow's own. The run took 14 min 12 s
+(9 min 32 s of layout) with ``IMPL_CORES=3``, on a machine shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, synthesized alone
+     - 73,596 (20,035 registers)
+   * - area (um\ :sup:`2`), synthesized and routed
+     - 13,196 and 13,851, macros included
+   * - setup slack, WC and BC
+     - +516.7 ps, +768.2 ps
+   * - hold slack, WC and BC
+     - +38.2 ps, +8.5 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 1,832, 0
+   * - router DRC violations
+     - 0
+   * - signal nets, of them without a wire
+     - 81,242, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 203.6 to 232.7 ps, 119.3 to 138.9 ps
+
+The tree has 468 buffers in four levels over 20,038 sinks. After the tree 539
+endpoints missed hold, by up to 125.5 ps at the sample input register
+(``u_sample.in_data_reg``), which takes the port with no logic between. Hold
+repair added 1,129 buffers there and 703 after global routing. Global routing
+left 6 tracks of overflow on 6 edges, and detailed routing cleared the 4,046
+violations of its first pass. The worst setup path at WC runs from ``rst_n``
+to the timing error counter (``u_control.timing_errors_reg``), with 517 ps to
+spare, and the worst path between registers is the CRC step of the frame
+builder (``u_frame.crc_reg`` to ``crc_reg``), with 527 ps. Hold at BC is met
+by 8.5 ps, between two registers of a filter lane's ring
+(``u_filter.g_lane[2].ring_reg``), below the 10 ps that hold repair aims at on
+the wires of the global route. A timing report of the routed netlist, read
+outside ``make pnr``, gives the earliest change of a link output at BC as
+204.6 ps (``m_link_sof``) and of any output as 182.0 ps
+(``s_axil_arready``), against the 165 ps that the constraint asks.
+
+``make synth`` synthesizes the block with the hierarchy kept at its six
+units. Measured by its step ``make impl-synth-pulse`` with ``IMPL_CORES=2``
+(96 s), it has 74,272 cells, 20,048 registers and 13,240 um\ :sup:`2`, and
+meets the clock with 30 ps to spare by the synthesis estimate, on the path
+from ``rst_n`` to ``s_axil_awready``. The last column is the worst path ending
+in the unit, with ideal clocks and before any buffering, as in Full-design
+synthesis above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um\ :sup:`2`)
+     - worst path into the unit, unbuffered
+   * - ``bcp_pulse_control``
+     - 43,912
+     - 7,707
+     - +31 ps
+   * - ``bcp_pulse_filter``
+     - 20,412
+     - 3,426
+     - +747 ps
+   * - ``bcp_pulse_calib``
+     - 4,185
+     - 598
+     - +243 ps
+   * - ``bcp_pulse_sample``
+     - 3,448
+     - 1,205
+     - -55 ps
+   * - ``bcp_pulse_peak``
+     - 1,355
+     - 157
+     - +972 ps
+   * - ``bcp_pulse_frame``
+     - 949
+     - 147
+     - +210 ps
+   * - top-level logic
+     - 11
+     - 1
+     -
+
+The sample unit's path runs from ``s_timing_valid``, with the full input
+budget, to the slot flag register (``u_sample.flag_reg``), and the layout
+meets it.
+
 Units not laid out
 ------------------
 
@@ -1687,7 +1845,7 @@ minutes.
 Netlist simulation
 ------------------
 
-``make pnr`` (target ``impl-gate``) simulates the full netlist of
+``make pnr`` (target ``impl-gate``) simulates the full netlists of
 ``make synth`` above with the standard cell models of the PDK and behavioral
 models of the four macro types (``syn/bcp_macros_model.v``), without timing.
 
@@ -1700,6 +1858,9 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
      - passes, 167 result and 167 jet frames checked
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
      - passes
+   * - pulse processor, reset from unknown state and frames
+       (``dv/gate/bcp_pulse_gate_tb.sv``), seed 1
+     - passes, 37 frames checked, 4 of them marked, 41 towers above zero
 
 The reset check holds ``rst_n`` low for four cycles with every other input
 unknown, checks the reset values of the Burnisher-CP interface specification
@@ -1714,6 +1875,27 @@ made on the full netlist of the synthesis above, with pile-up subtraction,
 by ``make build/impl/gate/reset.txt`` (22 s) and
 ``make build/impl/gate/top.txt`` (68 s), with ``BUILD_DIR`` set to the
 folder of that synthesis.
+
+The pulse processor's bench holds ``rst_n`` low for four cycles with every
+input unknown and checks the reset values of the pulse processor interface
+specification (Reset section) from the cycle after the first reset edge. It
+then releases reset with idle inputs and sends a timing strobe every ten
+cycles and eight sample words from phase 0, for 40 crossings, with the
+default SAMPLE_PHASE and channel tables. Every channel carries a pedestal of
+32 counts and pulses of the shape in that specification (The pulse shape
+section): its two worked examples (amplitudes 500 and 1200) and up to two
+random pulses in each other channel, which may overlap. A reference model in
+the bench, written from the specification, gives the ET of every tower and
+the words and CRC of every frame. The bench first checks its model against
+the check frame of the Burnisher-CP interface specification (CRC-32 section)
+and the two worked examples. In every cycle it then checks that the control
+outputs and the link data are known, that the link is idle before the first
+frame, and that the frame of crossing n begins in cycle P0(n + 3) + 22 with
+the expected words, the first four with the CRC complemented. Near the end it
+reads ID, TIMING_ERRORS, BAD_CROSSINGS, MARKED_FRAMES and DROPPED_FRAMES. The
+run was made by ``make build/impl/gate/pulse.txt`` (34 s), on the netlist of
+``make impl-synth-pulse`` (Pulse processor, above). The same bench passes on
+the RTL with seeds 1 to 4, run by hand in the simulator outside ``make``.
 
 Not run
 -------
@@ -1760,6 +1942,12 @@ Not run
 - A reduced build of the jet finder, the link aligner, the decision engine,
   the shape unit and the strip mapper, which have no size parameter (above).
 - An equivalence check of the full netlist. Only unit netlists are checked.
+- Timing between the pulse processor and Burnisher-CP's link receiver. The
+  pulse processor's layout times its link outputs against the port budget
+  and the 145 ps hold bound alone (Pulse processor, above).
+- Register writes, playback, spy capture, commits, timing resync,
+  ``bcr``, bad crossings and SAMPLE_PHASE other than 0 in the pulse
+  processor's netlist bench. Those paths of its netlist are not exercised.
 - Simulation of routed netlists, and simulation with timing.
 - DRC and LVS with KLayout. The router's own DRC count is the only layout
   check.

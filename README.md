@@ -114,8 +114,8 @@ run line, proof task and mutant row, with the longest started first.
 | `make coverage` | line and branch coverage of the RTL from the Verilator runs |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutant table run against its tests |
-| `make synth` | synthesis of the full design on ASAP7 |
-| `make pnr` | layout of every unit, whole except the mapper, which is laid out at 76 of its 418 positions, from one config and constraint file; equivalence of each synthesized and routed netlist and of the whole mapper's synthesized netlist; and two simulations of the full synthesized netlist |
+| `make synth` | synthesis of the full design and of the pulse processor on ASAP7 |
+| `make pnr` | layout of every unit, whole except the mapper, which is laid out at 76 of its 418 positions, from one config and constraint file, and the pulse processor whole with a constraint file of its own; equivalence of each synthesized and routed netlist and of the whole mapper's synthesized netlist; two simulations of the full synthesized netlist and one of the pulse processor's |
 | `make header-check` | compiles the register header and checks its addresses and reset values |
 
 The commands of the simulator, synthesis, the router and the equivalence
