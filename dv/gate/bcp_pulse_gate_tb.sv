@@ -156,7 +156,7 @@ module bcp_pulse_gate_tb;
     for (int k = crossing - 2; k <= crossing + 2; k++) if (saturated(channel, k)) return 0;
     f = filter_at(channel, crossing);
     if (!(f > filter_at(channel, crossing - 1) && f >= filter_at(channel, crossing + 1))) return 0;
-    excess = f - PEDESTAL;
+    excess = longint'(f) - PEDESTAL;
     if (excess < 0) excess = 0;
     quotient = (excess * GAIN) >> 12;
     return quotient > 1023 ? 1023 : int'(quotient);
