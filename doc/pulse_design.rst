@@ -246,6 +246,43 @@ of the 200 words.
      - 1
      - crossing m begins a run
 
+Each crossing takes one of four entries when its ``phase_zero`` arrives. The
+entry holds the run-start reasons, the slot's source and tap, the
+SAMPLE_PHASE commit flag and the bad flag, which the slot checks, the cut and
+the shortening set as they happen. A crossing that gets no record gives its
+entry to the next one. Recorded crossings are at least six cycles apart and
+each is needed until its cycle 20, so four entries are enough. Every word in
+the delay line carries the entry and word index of its slot, and a word is
+passed on only when both match the crossing being sent, so a slot that was
+cut or never opened gives zero words. The word sequencer is loaded in cycle 9
+of a crossing whose record arrived in its cycle 6.
+
+The following rules are not fixed by the specification or the port table and
+are chosen here.
+
+* A slot opens in the first cycle of the crossing whose phase equals
+  ``sample_phase``, and only once per crossing. Control can therefore switch
+  ``sample_phase`` after the slot of the target crossing T has opened and no
+  later than ``P0(T + 1)``.
+* When a timing resync shortens crossing m in its phase 6 or 7, the words of
+  the new crossing take cycles that words 6 and 7, or word 7, of m would have
+  used, and those words of m are not sent. The resync cut them, so they would
+  have been zero words with valid clear, and control stores them as such in a
+  spy capture. A crossing that gets no record sends no words and no bad flag.
+* The spy word of a played slot has bit 62 set in all eight words, also in
+  words cut by a resync, which have valid and start-of-frame clear. Outside
+  the words ``m_word_data``, ``m_spy_word`` and the word flags are zero.
+* Every slot that opens sets the source for the next switch decision and for
+  PLAY_STATUS, and a played slot advances the pattern crossing even when its
+  crossing is later dropped or its slot is cut.
+* The crossing made bad after a SAMPLE_PHASE commit target is the next
+  recorded crossing. ``m_word_prev_bad`` is zero for the first crossing after
+  reset.
+* ``play_rdata`` is the memory's read port gated by the registered written
+  flag, one gate after the macro, so that the word is there the cycle after
+  ``play_en``. If ``play_en`` ever met a played read, the played read would
+  take the memory. Control never allows it, and the bound checker asserts it.
+
 Filter (``bcp_pulse_filter``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -255,11 +292,42 @@ head every ten cycles. The entry at the head in cycle 11 + w is channel
 6w + j of the lane's state and holds x(m - 1) to x(m - 6), f(m - 3), f(m - 4)
 and the carried choice bit (99 bits, ``BCP_PULSE_HISTORY_W``). Two of the ten
 entries are idle bubbles between crossings. The head forms the products, the
-three adder stages form f(m - 2), and the entry is rewritten in cycle 16 + w
-with the new sample and filter output shifted in and the choice bit that the
-peak finder returns. Entries never move sideways and are never selected by
-index, so a timing resync only changes which entry is used for group 0,
-and ``m_word_run_start`` clears the one that is.
+three adder stages form f(m - 2), and the entry is rewritten in two steps.
+As it leaves the output stage at the end of cycle 15 + w, the new sample and
+f(m - 2) are shifted in and the oldest sample and filter value drop out, and
+at the end of cycle 16 + w the choice bit that the peak finder returns is
+written. Entries never move sideways and are never selected by index, so a
+timing resync only changes which entry is used for group 0, and
+``m_word_run_start`` clears the one that is. A cycle without
+``s_word_valid`` leaves the entries as they are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - entry bits
+     - content
+   * - 59:0
+     - x(m - 6) to x(m - 1), x(m - 6) lowest, 10 bits each
+   * - 78:60
+     - f(m - 4)
+   * - 97:79
+     - f(m - 3)
+   * - 98
+     - choice bit of output crossing m - 4, so crossing m - 3 is the tower
+       of a run that began at m - 4
+
+The flags are read with each word. ``m_word_run_start`` clears the whole
+entry at the head, so it must be high on every group of the first crossing
+of a run. ``m_word_prev_bad`` zeroes x(m - 1) in the entry and in the
+products. f(m - 3) was formed a crossing earlier with the bad sample and is
+not recomputed; the peak tests that read it (output crossings m - 4 to
+m - 2) are all marked by the window of the specification's section Bad data.
+The ring relies on every crossing of a run delivering all eight groups ten
+cycles after the previous one. Only the last crossing of a run may be cut
+short, by the restarting strobe of the next run, whose first crossing clears
+whatever entries it uses. The outputs hold their last values between groups
+and are meaningful only with ``m_peak_valid``.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +381,13 @@ crossings of n otherwise, PEAK for a filter peak outside saturated ranges,
 and NONE otherwise. The choice bit for n + 1 is set when n starts a run and
 fails the SAT_HIGH and SAT_LOW test.
 
+Crossing n starts a run when x(n) is 1023 and none of x(n - 3) to x(n - 1)
+is. It is SAT_PEAK when it starts a run and passes the test with the
+thresholds of the current row, or when the choice bit returned from n - 1
+is set, whatever the thresholds of n. The kinds are tested in the order
+SAT_PEAK, SAT_ZERO, PEAK, NONE. The excess is formed for every crossing,
+whatever its kind, and ``m_choice`` is low in a cycle without a group.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 6 7 63
@@ -353,6 +428,13 @@ fails the SAT_HIGH and SAT_LOW test.
 
 Calibration (``bcp_pulse_calib``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+GAIN is split into two 6-bit halves. The first stage multiplies the excess by
+each half, the second adds the high product, shifted by six, to the low one,
+and only bits 30:12 of the 31-bit sum are registered. The limit at 1023 comes
+before the NOISE_CUT comparison, so a NOISE_CUT of 0 passes every ET. The
+tower select gives 1023 for SAT_PEAK and the cut ET for PEAK, and 0 for the
+other kinds and for every kind of a masked channel.
 
 .. list-table::
    :header-rows: 1
@@ -437,6 +519,20 @@ and word 9 is the final CRC, or its complement for a marked frame.
      - 1
      - block output port
 
+The builder takes the tower of group w in cycle 21 + w only with
+``s_tower_valid`` high and ``s_tower_index`` equal to w, and uses zeros
+otherwise. Only a marked frame can lack a tower, and its towers are zeroed in
+any case. ``frame_marked`` is latched in cycle 21, and the latched copy
+decides word 9, so a flag that control changes with the ``frame_start`` of a
+frame sent back to back does not reach the frame before it. A ``frame_start``
+less than ten cycles after the previous one cuts the frame in progress and
+starts the new one. Control never does this, and the bound checker reports it.
+
+A marked frame carries zero towers, so the marked value of the check frame in
+the specification (0x50B77E47, the complement of 0xAF4881B8) never appears on
+the port. The unit testbench checks its own CRC against both values and the
+port against that CRC.
+
 Control (``bcp_pulse_control``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -511,6 +607,102 @@ coefficient bits, stable while the commit is pending.
      - 64, 1, 1
      - the output port as sent, for spy capture
 
+The generic rows of the table above stand for these ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 7 63
+
+   * - port
+     - dir
+     - width
+     - meaning and cycle
+   * - ``s_timing_valid``, ``s_timing_bcr``, ``s_timing_ecr``,
+       ``s_timing_accept``
+     - in
+     - 1 each
+     - block timing port; ``ecr`` and ``accept`` go to the timing counter
+       and are not used further
+   * - ``play_enable``, ``play_length``
+     - out
+     - 1, 5
+     - PLAY_CTRL bit 0 and PLAY_LENGTH
+   * - ``play_active``
+     - in
+     - 1
+     - PLAY_STATUS bit 0
+   * - ``play_en``, ``play_we``, ``play_addr``, ``play_wdata``
+     - out
+     - 1, 1, 8, 64
+     - playback memory access from the register port
+   * - ``play_rdata``
+     - in
+     - 64
+     - the word read, the cycle after ``play_en``
+
+Control is split into ``bcp_pulse_control`` (timing, commit, pass line,
+frame slots, counters, control and playback registers),
+``bcp_pulse_control_axil`` (the AXI4-Lite handshake),
+``bcp_pulse_control_tables`` (shadow and active tables, row buses) and
+``bcp_pulse_control_spy`` (spy capture and its memories).
+
+Every recorded crossing opens a pass, which travels down a line of
+registers from cycle 7 to cycle 31 with its sequence number (modulo 8), its
+commit flags and, from cycle 20, its slot outcome. Each event of the
+crossing is taken from the line at a fixed cycle: the row bus loads at
+cycles 10, 14, 15, 18 and 19, the spy decision at 10, the slot decision at
+19, the marked flag and BAD_CROSSINGS at 20, the spy frame lookup at 21,
+MARKED_FRAMES and DROPPED_FRAMES at 22, and the commit completion and the
+spy frame count at 31. Two passes never share a cycle of the line, so a
+shortened crossing needs no special handling there. A restart in phase 6 is
+the earliest that leaves the crossing recorded, so the next pass starts as
+few as six cycles later, and two of the older crossing's spy sample words
+are cut.
+
+The following behaviour is not fixed by the interface specification and
+was chosen here.
+
+- ``phase_zero`` and ``run_restart`` are high in the cycle of a restarting
+  strobe (and of the first strobe after reset) through a gate from
+  ``s_timing_valid``, because no register can be high in the strobe's own
+  cycle. The other phase-0 cycles come from a register.
+- ``sample_phase`` carries the value of the crossing in progress. It takes
+  the committed value in the phase-0 cycle of the crossing after the
+  target, again through a gate for a restarting strobe, and keeps it.
+- A transfer to the playback and spy registers and buffers reads the state
+  of cycle H + 1 and changes the state from cycle H + 2, as Burnisher-CP's
+  playback registers do. The playback memory is reached in cycle H + 2, and
+  a playback word read is answered in cycle H + 3. A spy memory read is
+  made in cycle H + 1 and answered in cycle H + 2. Control and channel
+  registers are read and written in cycle H.
+- A read answered with SLVERR returns zero data.
+- ARM in the cycles between the first strobe and the first record takes the
+  current bunch number as 0, the value that BUNCH reads then.
+- A spy sample word whose slot cycle has ``s_word_valid`` low, and the
+  words of an older crossing cut by a newer one, are stored as zero by
+  clearing their written flags. A dropped slot clears the written flags of
+  its ten frame words and sets a dropped flag of its frame, which reads as
+  bits 32 and 33 of word 9.
+- A STOP that leaves a running capture with every taken crossing already
+  stored sets the done flag from cycle H + 2. The capture schedule makes
+  this case unreachable.
+- ``frame_marked`` changes only at the frame start of a sent slot, and
+  ``frame_bunch`` holds its last value between frames.
+
+Top (``bcp_pulse_top``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top holds no logic. Its ports are those of the interface specification,
+with 16-bit AXI4-Lite addresses, and it connects the six units port to port
+by the tables above. The sample unit's ``m_word_*`` drive the filter's
+``s_word_*``, and ``m_word_valid`` and ``m_spy_word`` also go to control.
+Each ``m_peak_*``, ``m_calib_*`` and ``m_tower_*`` bus drives the matching
+``s_*`` bus of the next unit, and the peak finder's ``m_choice`` returns to
+the filter's ``s_choice``. The frame builder's link outputs drive the block
+port and control's ``s_link_*``. The file list ``rtl/bcp_pulse.f`` names the
+one-port RAM wrapper with its model, ``bcp_crc32_d64`` and
+``bcp_control_timing`` ahead of the six units.
+
 Memories
 --------
 
@@ -542,3 +734,27 @@ The three memories are declared 256 deep because the wrapper maps only
 flops. Each is reached either by the data path or by the register port, never
 both at once, because control refuses register access while the data path
 uses it, so the one-port wrapper is enough.
+
+Verification
+------------
+
+The fixed output cycle is proved by the ``prove`` task of
+``formal/latency/pulse.sby``, which ``make formal`` runs with the other
+proofs. The harness wraps ``bcp_pulse_top``, keeps its own record of the
+local crossings from the timing strobes and the CONTROL writes by the rules of
+the interface specification (sections Crossings and timing, and Output frame),
+and asserts in every cycle that ``m_link_sof`` is high exactly in cycle
+``P0(m) + 22`` of every recorded crossing m from the fourth after reset on,
+unless that slot begins less than ten cycles after the last one sent, that
+``m_link_valid`` is high exactly in the ten cycles from there, and that
+``m_link_data`` is zero while ``m_link_valid`` is low. Reset can come in any
+cycle after the first, the register master holds each valid and its payload
+until the ready, and samples and every other register access (SAMPLE_PHASE,
+commits, playback, spy capture, tables) are free, so the result holds for
+every setting. The tower bus, ``frame_bunch`` and ``frame_marked`` are cut to
+free values, because they reach only the contents of frame words, so the
+filter, peak finder, calibration unit, tables and memories leave the model.
+The proof is unbounded (``abc pdr``) and its task target
+(``$(BUILD_DIR)/formal/latency.pulse.prove.result``) took 31 s alone on a
+shared machine. Which crossing's frame a slot carries, and the frame's
+contents, are left to the testbench.
