@@ -270,6 +270,7 @@ class pulse_model;
     pulse_crossing c = xing[n];
     bit marked = c.coef_mark;
     int et;
+    bit [31:0] crc;
 
     for (int k = n - 4; k <= n + 3; k++) begin
       if (k < 0 || !same_run(k, n)) marked = 1;
@@ -289,10 +290,10 @@ class pulse_model;
           cover_commit.push_back(n - target_index);
       end
     end
-    c.frame[9] = 64'(frame_crc(c.frame));
-    if (marked) c.frame[9] = 64'(~c.frame[9][31:0]);
+    crc = frame_crc(c.frame);
+    c.frame[9] = {32'd0, marked ? ~crc : crc};
     c.frame_marked = marked;
-    c.frame_known  = 1;
+    c.frame_known = 1;
   endfunction
 
   // link outputs of cycle t, from the state at the end of cycle t - 1
@@ -547,7 +548,9 @@ class pulse_model;
     endcase
   endfunction
 
-  // STOP with handshake t, acting in t + 1
+  // STOP with handshake t, acting in t + 1. The first sample word of crossing x is taken as
+  // stored in cycle P0(x) + 11, where a capture starts running, so crossings that began by
+  // cycle t - 10 are kept.
   function void spy_stop(longint t);
     int last = -1;
 
@@ -557,12 +560,7 @@ class pulse_model;
       return;
     end
     if (spy_state != SPY_RUNNING) return;
-    foreach (xing[i]) begin
-      if (i >= spy_first && xing[i].slot_started && xing[i].slot_start <= t + 1) last = i;
-    end
-    if (open != null && open.slot_started && open.slot_start <= t + 1) last = xing.size();
-    if (slot_next.size() != 0 && slot_next[0].slot_start == t + 1)
-      last = slot_next[0].index >= 0 ? slot_next[0].index : xing.size();
+    foreach (xing[i]) if (i >= spy_first && xing[i].p0 + 11 <= t + 1) last = i;
     if (last >= spy_first && last < spy_last) spy_last = last;
     hit("spy_stop_running");
   endfunction

@@ -16,8 +16,9 @@ int frame_words;
 int last_rresp;
 bit [31:0] last_rdata;
 
+// errors are printed rather than raised, so every simulator goes on and shows the later ones
 function automatic void report(string text);
-  $error("cycle %0d: %s", cycle, text);
+  if (mismatches < 60) $display("ERROR: cycle %0d: %s", cycle, text);
   mismatches++;
 endfunction
 

@@ -623,12 +623,6 @@ task automatic test_spy_reset();
   require('{"spy_done"});
 endtask
 
-// local index of the crossing whose slot is in progress
-function automatic int slot_index();
-  if (model.slot.index >= 0) return model.slot.index;
-  return model.xing.size();
-endfunction
-
 task automatic test_spy();
   bit [ 1:0] resp;
   bit [31:0] data;
@@ -650,10 +644,8 @@ task automatic test_spy();
     reg_write(SPY_SAMPLE, 1, resp);
     reg_read(SPY_STATUS, data);
     if (trial == 1) begin
-      // stop in the middle of a slot after the first captured crossing
-      while (model.slot == null || slot_index() <= model.spy_first
-             || cycle - model.slot.slot_start < 3 || cycle - model.slot.slot_start > 4)
-      @(posedge clk);
+      // stop early in a crossing after the first, away from the cycle its first word is stored
+      while (model.xing.size() < model.spy_first + 3 || model.phase != 2) @(posedge clk);
       write_okay(SPY_CTRL, 2);
     end
     while (!model.spy_done) @(posedge clk);
