@@ -1194,8 +1194,8 @@ written, by working concrete cases through its new section. Rows 91 to 96 are
 its findings with their fixes as the pulse processor interface specification
 states them. The runs named in the last column belong to the pulse processor
 testbench and the system run of Burnisher-CP fed by twelve pulse processors.
-No pulse processor RTL or testbench exists yet, so none of these runs has
-been made. Rows 97 on come from a review of the specification itself, made
+The pulse bench runs named here pass under both simulators against the
+pulse processor RTL. The two system runs have not been written. Rows 97 on come from a review of the specification itself, made
 before any RTL by working concrete cases through its text as a reference
 model would be written from it.
 
@@ -1278,7 +1278,7 @@ model would be written from it.
      - low
      - The row is 92 bits (``BCP_PULSE_ROW_W``), and the shadow and active
        tables are 2 x 48 x 92 flops.
-     - pulse control bench ``pulse_table_rows`` (every field of every
+     - pulse bench ``pulse_table_rows`` (every field of every
        channel written at its extreme values, read back and used by the
        model); ``make header-check`` for the register fields
    * - 97
@@ -1335,7 +1335,7 @@ model would be written from it.
      - Only SAMPLE_PHASE, PLAY_LENGTH, SPY_START and SPY_CROSSINGS are range
        checked. Elsewhere bits outside the named fields are ignored on
        writes and read as zero, as in Burnisher-CP's table regions.
-     - pulse control bench ``pulse_table_rows`` extended with writes of
+     - pulse bench ``pulse_table_rows`` extended with writes of
        all-ones and sign-extended words to every register
    * - 101
      - A capture from crossing k = 100 of three crossings across a timing
