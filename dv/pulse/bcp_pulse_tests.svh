@@ -359,7 +359,7 @@ task automatic test_sat_runs();
       int at = plan_slot(6);
       for (int c = 0; c < 48; c++) begin
         int values[$] = '{40, 100, 500, 1023};
-        if (shape_kind == 1) values[3] = 1023;
+        if (shape_kind == 1) values.push_back(1023);
         repeat (apart - 1) values.push_back(800);
         values.push_back(1023);
         values.push_back(700);
@@ -589,14 +589,17 @@ task automatic test_spy_resync();
     write_okay(SPY_START, start);
     write_okay(SPY_CROSSINGS, 3);
     write_okay(SPY_CTRL, 1);
-    while (model.spy_state != SPY_RUNNING) @(posedge clk);
+    // the resync is commanded from the record of k - 1, so its strobe comes in k + 1
+    while (model.last_bunch != (start + BUNCHES - 1) % BUNCHES) @(posedge clk);
+    resync_in_phase(phase);
     first = model.spy_first;
-    while (model.xing.size() <= first + 1 || model.phase != 2) @(posedge clk);
-    resync_in_phase(phase - 1 <= 0 ? phase : phase);
+    expect_true(model.xing[first+1].bad_shortened, $sformatf(
+                "resync in phase %0d did not shorten crossing k + 1", phase));
     while (!model.spy_done) @(posedge clk);
     wait_cycles(3);
     read_spy(3);
     read_registers();
+    wait_crossings(6);
   end
   require('{"spy_done", "slot_dropped", "resync_shortens"});
 endtask
