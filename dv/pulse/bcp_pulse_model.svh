@@ -333,7 +333,8 @@ class pulse_model;
     sof = out_sof;
   endfunction
 
-  // register reads, against the state of the cycle
+  // a read returns what the register holds in its handshake cycle. A counter that counts in
+  // cycle t, or a flag that is set there, reads the new value from cycle t + 1
   function void read_reg(bit [15:0] addr_in, output bit [1:0] resp, output bit [31:0] data);
     bit [15:0] addr = {addr_in[15:2], 2'b00};
     int channel;
@@ -670,6 +671,8 @@ class pulse_model;
     slot = null;
   endfunction
 
+  // a stray strobe counts a timing error in its own cycle, a missing strobe and a bcr that moves
+  // the count in cycle P0 + 5, as in Burnisher-CP's timing
   function void timing_step(longint t, bit strobe, bit bcr);
     bit restart = strobe && (!phase_set || resync_wanted);
     int ph;
