@@ -110,7 +110,7 @@ run line, proof task and mutant row, with the longest started first.
 
 | target | what it does |
 | --- | --- |
-| `make unit U=NAME` | one bench (`dv/unit/NAME` or `top`) under both simulators |
+| `make unit U=NAME` | one bench (`dv/unit/NAME`, `top`, `chain` or `pulse`) under both simulators |
 | `make coverage` | line and branch coverage of the RTL from the Verilator runs |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutant table run against its tests |
