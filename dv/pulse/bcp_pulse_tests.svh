@@ -855,8 +855,18 @@ task automatic test_table_rows();
   reg_write(COMMIT_CTRL, 1, resp);
   write_okay(COMMIT_CTRL, 2);
   write_okay(COMMIT_CTRL, 0);
+  // a cancel around the record of the target, in cycles P0(T) + 5 and P0(T) + 6 among others
+  for (int trial = 0; trial < 12; trial++) begin
+    write_okay(channel_reg(trial, COEF), 32'(test_rng.next()));
+    commit_ahead(3);
+    while (model.xing.size() < last_commit_local) @(posedge clk);
+    wait_cycles(test_rng.range(0, 8));
+    reg_write(COMMIT_CTRL, 2, resp);
+    wait_commit();
+    wait_crossings(5);
+  end
   require('{"shadow_write_refused", "arm_refused_pending", "arm_refused_near", "arm_refused_range",
-          "commit_done"});
+          "commit_done", "cancel", "cancel_refused"});
 endtask
 
 // random traffic with faults, commits, resyncs, strays, bcr, playback and captures
