@@ -414,7 +414,7 @@ class bcp_tests_side extends bcp_tests_rt;
   task delay_change();
     int delays[5] = '{0, 511, 0, 200, 37};
     int order = 1;
-    int slack [2] = '{3, 9};
+    int slack[2] = '{3, 9};
     int unsigned target, previous_target;
     // delays of 6 modulo 10 put a kept side release in R(T) + 5
     void'($value$plusargs("order=%d", order));
@@ -598,7 +598,8 @@ class bcp_tests_side extends bcp_tests_rt;
     check_side_status();
   endtask
 
-  // receiver errors of input A around S(x) - 1 of the commit that enables it, at SIDE_DELAY 511
+  // receiver errors of input A around S(x) - 1 of the commits that enable and disable it, at
+  // SIDE_DELAY 511
   task error_window();
     int unsigned target;
     int slack[2] = '{5, 5};
@@ -628,6 +629,22 @@ class bcp_tests_side extends bcp_tests_rt;
     check_side_errors(2'b00);
     env.wait_until(p0 + 590 + 60);
     check_side_errors(2'b01);
+
+    // and around S(y) - 1 of the commit that disables it again: x - 6 still counts, x + 2 not
+    write(AddrSideEnable, 2'b00);
+    target = bcp_bunch_add(env.timing.last_bunch, 12);
+    write(18'h00020, target);
+    write(18'h00024, 1);
+    while (env.timing.source_bunch != bcp_bunch_add(target, -7)) env.wait_cycles(1);
+    env.side_driver.inject(0, SIDE_FAULT_CRC, 5);
+    while (env.timing.source_bunch != bcp_bunch_add(target, 1)) env.wait_cycles(1);
+    env.side_driver.inject(0, SIDE_FAULT_CRC, 6);
+    while (env.timing.last_bunch != target) env.wait_cycles(1);
+    p0 = env.timing.cur_p0;
+    env.wait_until(p0 + 590 - 40);
+    check_side_errors(2'b01);
+    env.wait_until(p0 + 590 + 60);
+    check_side_errors(2'b00);
     check_side_counters();
   endtask
 
