@@ -1183,5 +1183,8 @@ a line of a runs file of ``make test``.
      - Each side lane keeps its own 115 pending samples with their ages,
        outside the record queue.
      - the control playback bench's ``side_play`` runs and its side queue
-       assertions (no wrap, no pop of an empty entry); a resync on every
-       crossing at the largest delays is not run
+       assertions (no wrap, no pop of an empty entry); top-level
+       ``pb_side_resync_max_frames`` (LATENCY 255 and SIDE_DELAY 511, a
+       resync on every crossing, 116 of them in phase 7 with input B at
+       PLAY_DELAY 255 and up to 116 samples pending in the model, every
+       frame and event checked)

@@ -78,10 +78,10 @@ class bcp_side_model;
   int unsigned last_side_latency;
   bit side_released_once;
   int unsigned last_release_delay;
-  bit side_flush_due;
-  longint unsigned flush_f;
+  // every flush pending on the side schedule, its cycle F and its cycle Fs, oldest first
+  longint unsigned flush_f[$];
+  longint unsigned side_flush_cycle[$];
   longint unsigned current_cycle;
-  longint unsigned side_flush_cycle;
   bit drop_due;
   longint unsigned drop_cycle;
   bcp_side_item drop_token;
@@ -138,7 +138,8 @@ class bcp_side_model;
     expected_q.delete();
     side_released_once = 0;
     last_release_delay = 0;
-    side_flush_due = 0;
+    flush_f.delete();
+    side_flush_cycle.delete();
     drop_due = 0;
     last_map_version = 0;
     delay_commit = 0;
@@ -344,11 +345,13 @@ class bcp_side_model;
     if (token && delay_commit) delay_commit_done = item.side_release + 25;
     // a lowered delay whose token is released from F on, but side released before Fs, moves the
     // flush to S(T)
-    if (token && item.tables.delay < last_release_delay && side_flush_due && now >= flush_f &&
-        item.side_release < side_flush_cycle) begin
-      side_flush_cycle = item.side_release;
-      if (trace) $display("side model: side lanes emptied at S(T) = %0d instead", side_flush_cycle);
-    end
+    if (token && item.tables.delay < last_release_delay)
+      foreach (side_flush_cycle[i])
+      if (now >= flush_f[i] && item.side_release < side_flush_cycle[i]) begin
+        side_flush_cycle[i] = item.side_release;
+        if (trace)
+          $display("side model: side lanes emptied at S(T) = %0d instead", item.side_release);
+      end
     last_release_delay = item.tables.delay;
     waiting.push_back(item);
     released_count++;
@@ -402,10 +405,10 @@ class bcp_side_model;
 
   // flush cycle F of a latency change or timing resync
   function void on_flush(longint unsigned f);
-    side_flush_due   = 1;
-    flush_f          = f;
-    side_flush_cycle = f + BCP_SIDE_AFTER_RELEASE + last_release_delay;
-    if (trace) $display("side model: flush at %0d, side lanes emptied at %0d", f, side_flush_cycle);
+    flush_f.push_back(f);
+    side_flush_cycle.push_back(f + BCP_SIDE_AFTER_RELEASE + last_release_delay);
+    if (trace)
+      $display("side model: flush at %0d, side lanes emptied at %0d", f, side_flush_cycle[$]);
   endfunction
 
   // crossings released before the token keep their side release only ten cycles before the token's
@@ -683,9 +686,15 @@ class bcp_side_model;
       end
     end
 
-    if (side_flush_due && now == side_flush_cycle) begin
-      side_flush_due = 0;
-      for (int k = 0; k < BCP_SIDE_INPUTS; k++) empty_lane(k, now);
+    begin
+      bit flush = 0;
+      for (int i = side_flush_cycle.size() - 1; i >= 0; i--)
+      if (side_flush_cycle[i] <= now) begin
+        flush |= side_flush_cycle[i] == now;
+        side_flush_cycle.delete(i);
+        flush_f.delete(i);
+      end
+      if (flush) for (int k = 0; k < BCP_SIDE_INPUTS; k++) empty_lane(k, now);
     end
 
     for (int k = 0; k < BCP_SIDE_INPUTS; k++)

@@ -20,6 +20,7 @@ class bcp_tests_pb_side extends bcp_tests_pb;
     case (name)
       "pb_side_play": side_play();
       "pb_side_spy": side_spy();
+      "pb_side_resync_max": side_resync_max();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -259,6 +260,182 @@ class bcp_tests_pb_side extends bcp_tests_pb;
                 "only %0d side slices of written side rows read out",
                 env.ro_scoreboard.side_written_slices
                 ));
+  endtask
+
+  // pb_side_resync_max
+
+  int max_pending[2];
+  bit watching;
+
+  task watch_pending();
+    while (watching) begin
+      for (int k = 0; k < 2; k++)
+      if (play.slots[FirstSide+k].size() > max_pending[k])
+        max_pending[k] = play.slots[FirstSide+k].size();
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // the gap from each restarting strobe to the next, for restarts in phases 0 to 9 in turn; phases 7
+  // to 9 end the crossing they fall in or, every other time, the unstrobed one after it
+  function void phase_gaps(int count, int skip_phase, output int gaps[$]);
+    int late[10];
+    gaps.delete();
+    for (int i = 0; gaps.size() < count; i++) begin
+      int phase = (7 * i) % 10;
+      if (phase == skip_phase) continue;
+      if (phase == 0) gaps.push_back(10);
+      else if (phase < 7) gaps.push_back(10 + phase);
+      else begin
+        gaps.push_back(late[phase] ? 10 + phase : phase);
+        late[phase] = !late[phase];
+      end
+    end
+  endfunction
+
+  // one timing resync in every crossing: each CONTROL write lands two cycles after the strobe before
+  // the one it restarts on
+  task resync_every_crossing(int gaps[$]);
+    longint unsigned strobe;
+    bit [17:0] addr[$];
+    bit [31:0] data[$];
+    longint unsigned when[$];
+    bit landed;
+    if (handshake_delay < 0) measure_handshake();
+    env.timing.plan_gaps(gaps);
+    strobe = env.timing.next_p0;
+    foreach (gaps[i]) begin
+      addr.push_back(18'h00008);
+      data.push_back(1);
+      when.push_back(strobe + 2);
+      strobe += gaps[i];
+    end
+    writes_at(addr, data, when, landed);
+    if (!landed) bcp_error("testbench: a CONTROL write missed its cycle");
+    env.wait_until(strobe + 1);
+    if (env.timing.resync_cycle != strobe)
+      bcp_error($sformatf(
+                "testbench: last restarting strobe in cycle %0d, planned %0d",
+                env.timing.resync_cycle,
+                strobe
+                ));
+  endtask
+
+  // the last side frames against the played lists: a used input's three objects come before the
+  // design's own, input A's first, and an input that is not used is zeroed
+  function void check_played_lists(int frames, bit [1:0] used, string what);
+    int size = env.side_scoreboard.seen_log.size();
+    if (size < frames) begin
+      bcp_error($sformatf("%s: only %0d side frames seen", what, size));
+      return;
+    end
+    for (int i = size - frames; i < size; i++) begin
+      bcp_side_frame f = env.side_scoreboard.seen_log[i];
+      int unsigned bunch = f.words[0][11:0];
+      int word = 1;
+      if (f.words[0][15:14] != ~used)
+        bcp_error(
+            $sformatf(
+            "%s, bunch %0d: word 0 %016h, inputs used %02b expected", what, bunch, f.words[0], used
+            ));
+      for (int k = 0; k < 2; k++) begin
+        bcp_word_t played[10];
+        if (!used[k]) continue;
+        played_frame(k, bunch, played);
+        for (int n = 1; n <= 3; n++) begin
+          if (f.words[word] != played[n])
+            bcp_error($sformatf(
+                      "%s, bunch %0d word %0d: %016h, expected %016h played on input %s",
+                      what,
+                      bunch,
+                      word,
+                      f.words[word],
+                      played[n],
+                      k == 0 ? "A" : "B"
+                      ));
+          word++;
+        end
+      end
+    end
+  endfunction
+
+  task wait_side_input_idle(int k, int limit = 3000);
+    bit [31:0] data;
+    longint unsigned start = env.cycle;
+    do begin
+      read(PlayActive, data);
+      if (!data[FirstSide+k]) return;
+      env.wait_cycles(10);
+    end while (env.cycle < start + limit);
+    bcp_error($sformatf("side input %0d still active, PLAY_ACTIVE %06h", k, data));
+  endtask
+
+  // Both side inputs play at LATENCY 255 and SIDE_DELAY 511 with a timing resync in every crossing,
+  // first 40 restarts in phases 0 to 9 in turn, then 116 in phase 7, the shortest crossing that
+  // has a record. In the second run input B plays at PLAY_DELAY 255, so its slot comes 807 cycles
+  // after its sample and up to 115 samples wait. Input B's frames then arrive after its side release
+  // and it stays zeroed.
+  task side_resync_max();
+    int latency = 255;
+    int gaps[$];
+    int checked;
+    int skip_phase = -1;
+    void'($value$plusargs("skip_phase=%d", skip_phase));
+    setup_side(latency, 511, 2'b11, 200);
+    make_side_patterns(5, 2'b11);
+    for (int k = 0; k < 2; k++) begin
+      load_side_pattern(k);
+      write(side_delay_addr(k), k == 0 ? latency - 11 : latency - 20);
+    end
+    env.timing.min_accept_spacing = 4;
+    env.timing.accept_per_mille   = 80;
+    write(PlayEnable, SideBits);
+    settle(100);
+    check_played_lists(10, 2'b11, "before the resyncs");
+    watching = 1;
+    fork
+      watch_pending();
+    join_none
+
+    // restarts in every phase
+    checked = env.side_scoreboard.checked;
+    phase_gaps(40, skip_phase, gaps);
+    resync_every_crossing(gaps);
+    settle(120);
+    check_played_lists(10, 2'b11, "after restarts in every phase");
+
+    // input B at the largest playback delay, then restarts in phase 7 only; the tower links stay
+    // quiet meanwhile, because their frames cannot follow crossings of seven cycles
+    write(PlayEnable, 1 << FirstSide);
+    wait_side_input_idle(1);
+    write(side_delay_addr(1), 255);
+    write(PlayEnable, SideBits);
+    settle(100);
+    check_played_lists(10, 2'b01, "input B late");
+    gaps.delete();
+    repeat (116) gaps.push_back(7);
+    env.links.enabled = 0;
+    resync_every_crossing(gaps);
+    env.links.enabled = 1;
+    settle(120);
+    check_played_lists(10, 2'b01, "after restarts in phase 7");
+    watching = 0;
+    $display("side slot samples pending at most: input A %0d, input B %0d", max_pending[0],
+             max_pending[1]);
+    if (max_pending[1] < 115)
+      bcp_error($sformatf(
+                "at most %0d side slot samples of input B pending, 115 expected", max_pending[1]));
+
+    write(PlayEnable, 0);
+    wait_side_inactive();
+    if (!$test$plusargs("no_lane_counters")) check_side_counters();
+    if (env.side_scoreboard.checked < checked + 100)
+      bcp_error($sformatf(
+                "only %0d side frames checked since the first resync",
+                env.side_scoreboard.checked - checked
+                ));
+    if (env.ro_scoreboard.events_compared < 20)
+      bcp_error($sformatf("only %0d events compared", env.ro_scoreboard.events_compared));
   endtask
 
   // pb_side_spy

@@ -29,10 +29,6 @@ class bcp_tests_side extends bcp_tests_rt;
 
   // register access and schedule
 
-  static function bit [17:0] side_lane_addr(int k, int register);
-    return 18'h03100 + 18'h20 * k + 4 * register;
-  endfunction
-
   task expect_write(bit [17:0] addr, bit [31:0] data, bit [1:0] resp_expected, string what);
     bit [1:0] resp;
     env.axil.write(addr, data, resp);
@@ -119,47 +115,6 @@ class bcp_tests_side extends bcp_tests_rt;
     end
     words[9][31:0] = bcp_crc9(words);
   endfunction
-
-  task check_side_counters();
-    bit [31:0] data;
-    for (int k = 0; k < 2; k++) begin
-      bcp_link_state ls = env.side_model.lanes[k];
-      int link = BCP_FIRST_SIDE_LINK + k;
-      int unsigned expected[7] = '{
-          ls.crc_errors,
-          ls.bcn_errors,
-          ls.lock_losses,
-          ls.tag_errors,
-          ls.underflows,
-          ls.overflows,
-          ls.aborts
-      };
-      string names[7] = '{
-          "CRC_ERRORS",
-          "BCN_ERRORS",
-          "LOCK_LOSSES",
-          "TAG_ERRORS",
-          "UNDERFLOWS",
-          "OVERFLOWS",
-          "ABORTS"
-      };
-      read(bcp_rx_addr(link, 0), data);
-      if (data[0] != ls.locked || data[1] != ls.expected_valid)
-        bcp_error($sformatf(
-                  "link %0d RX_STATUS %08h, expected locked %0d, expected number valid %0d",
-                  link,
-                  data,
-                  ls.locked,
-                  ls.expected_valid
-                  ));
-      for (int r = 0; r < 7; r++) begin
-        read(r < 3 ? bcp_rx_addr(link, r + 1) : side_lane_addr(k, r - 3), data);
-        if (data != expected[r])
-          bcp_error($sformatf("side input %0d %s %0d, expected %0d", k, names[r], data, expected[r]
-                    ));
-      end
-    end
-  endtask
 
   task check_side_status();
     bit [31:0] data;

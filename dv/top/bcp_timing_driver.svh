@@ -27,6 +27,7 @@ class bcp_timing_driver;
   int pending_shift;
   int pending_skip;
   int skip_next;
+  int gap_plan[$];
   bit restart_due;
   longint unsigned restart_cycle;
   bcp_nominal nominal_q[$];
@@ -138,6 +139,11 @@ class bcp_timing_driver;
     pending_skip  = skip;
   endfunction
 
+  // cycles from each planned crossing to the next one, from the next crossing planned on
+  function void plan_gaps(int gaps[$]);
+    gap_plan = gaps;
+  endfunction
+
   // called after the model has stepped the handshake cycle, so a strobe in that cycle kept the old phase
   function void arm_resync(longint unsigned now);
     resync_armed = 1;
@@ -175,6 +181,13 @@ class bcp_timing_driver;
     end
     if (!source_started || n.bcr) n.bunch = 0;
     else n.bunch = bcp_bunch_add(source_bunch, 1 + skip_next);
+    // a gap of 17 to 19 cycles lets the local crossing in between be recorded, so its bunch number
+    // is skipped
+    if (gap_plan.size() > 0) begin
+      int gap = gap_plan.pop_front();
+      pending_shift = gap - 10;
+      pending_skip  = gap >= 17;
+    end
     skip_next = pending_skip;
     pending_skip = 0;
     source_bunch = n.bunch;
@@ -184,7 +197,7 @@ class bcp_timing_driver;
     pending_offset = 0;
     pending_missing = 0;
     nominal_index++;
-    next_p0 = next_p0 + 10 + pending_shift;
+    next_p0 = next_p0 + longint'(10 + pending_shift);
     pending_shift = 0;
     if (!n.missing) strobe_q.push_back(n);
     nominal_q.push_back(n);

@@ -169,8 +169,24 @@ time.
   lane words (S + 2 on). That the side aligner delivers word 0 of every side
   release in S + 2 is checked by its bench and by the top-level runs, not
   proved.
-- A timing resync on every crossing at the largest delays, which fills the
-  side playback queues to about 115 samples of their 128, is not run.
+- A timing resync whose restarting strobe comes in phase 6 of a crossing
+  ends that crossing before its phase 6, so the crossing should have no
+  record, but the design records it. Each such restart moves the local bunch
+  numbers one ahead of the specification, and records can come six cycles
+  apart, below the seven that the side playback queues are sized for. In a
+  probe with a restart in phase 6 of every crossing at LATENCY 255,
+  SIDE_DELAY 511 and PLAY_DELAY 255, input B's play lane failed its bound
+  checker's pending count. `pb_side_resync_max` is listed as a known issue
+  for it.
+- The side aligner's flush queue holds four times, so a fifth flush within
+  the longest side schedule loses one. Its document calls the loss exact
+  when no crossing is released between the flushes, but the lanes then keep
+  filling up to the last flush, and overflows are counted where the
+  specification empties the lanes at every Fs. With 40 resyncs in a row at
+  SIDE_DELAY 511 both side inputs count 4 overflows where 0 are expected
+  (`pb_side_resync_max_nine_phases`, a listed known issue). The side frames
+  are not affected, and `pb_side_resync_max_frames` checks them with the
+  lane counters left out.
 - With 3 tower, 5 result and 5 side slices the acceptance load raised no
   busy, so `ro_side_acceptance` ends with a source that stops on busy at
   SIDE_DELAY 511, where the tower store, not the side entries, limits it.
@@ -289,6 +305,3 @@ time.
   aligner's probation loop, is proved with the loop's temporaries left
   unmatched. M221, the reset value of the side capture's word index, is
   proved from reset on the side capture alone.
-- The side aligner's flush queue holds four times, so a fifth flush within
-  the longest side schedule can lose one. This is a limit in the side
-  aligner's document, and no run queues more than three flushes.
