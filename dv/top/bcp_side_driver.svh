@@ -21,6 +21,7 @@ typedef enum int {
 
 class bcp_side_frame_src;
   int unsigned bunch;
+  longint unsigned p0_cycle;
   bcp_word_t words[10];
   bit filled;
   bit corrupt_crc;
@@ -142,6 +143,21 @@ class bcp_side_driver;
     foreach (queue[k]) queue[k].delete();
   endfunction
 
+  // an upstream chip that takes a timing resync sends no frame of a crossing whose release it
+  // cancels; frames already on the link go on
+  function void cancel(longint unsigned first_p0, longint unsigned restart);
+    for (int k = 0; k < 2; k++) begin
+      bcp_side_word keep[$];
+      bcp_side_frame_src current = queue[k].size() > 0 && queue[k][0].index != 0 ?
+          queue[k][0].frame : null;
+      foreach (queue[k][i])
+      if (queue[k][i].frame == current || queue[k][i].frame.p0_cycle < first_p0 ||
+          queue[k][i].frame.p0_cycle >= restart)
+        keep.push_back(queue[k][i]);
+      queue[k] = keep;
+    end
+  endfunction
+
   static function int unsigned object_key(bcp_word_t word);
     return word[56] ? word[47:36] : word[35:24];
   endfunction
@@ -241,6 +257,7 @@ class bcp_side_driver;
       end
       f = new();
       f.bunch = n.bunch;
+      f.p0_cycle = n.p0_cycle;
       if (fault[k] == SIDE_FAULT_WRONG_BUNCH)
         f.bunch = bcp_bunch_add(n.bunch, fault_value[k] == 0 ? 7 : fault_value[k]);
       // a mirrored list is copied from the chip's own list once that is known

@@ -22,6 +22,7 @@ class bcp_tests_side extends bcp_tests_rt;
       "side_commit_accept": commit_accept();
       "side_bcr": side_bcr();
       "side_latency_change": latency_change();
+      "side_resync_phases": resync_phases();
       "side_registers": side_registers();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
@@ -738,6 +739,72 @@ class bcp_tests_side extends bcp_tests_rt;
     end
     settle(20);
     check_used_again(2);
+    check_side_counters();
+  endtask
+
+  // Timing resyncs whose restarting strobe comes in each phase of a crossing, or one or two
+  // crossings late, while both upstream chips send live lists. The chips upstream take the same
+  // restarts, so they send nothing for the crossings whose releases the restart cancels, and their
+  // frames follow the new phase from the next crossing on. Both inputs must be zeroed after each
+  // restart and used again once the lanes are emptied at Fs. At slacks near the skew limit the frames
+  // of the first crossings after a restart arrive before Fs - 2 and are discarded there.
+  task resync_phases();
+    int unsigned target;
+    int unsigned delay = 16;
+    int skip_phase = -1;
+    int slack[2] = '{3, 8};
+    int shifts[$] = '{5, 1, 7, 3, 9, 6, 2, 8, 4, 10, 14, 25, 17};
+    int recovery;
+    void'($value$plusargs("side_delay=%d", delay));
+    void'($value$plusargs("skip_phase=%d", skip_phase));
+    void'($value$plusargs("slack_a=%d", slack[0]));
+    void'($value$plusargs("slack_b=%d", slack[1]));
+    recovery = (40 + 39 + delay + slack[0] + slack[1] + 9) / 10 + 10;
+    start(80);
+    traffic_setup(40, slack[0], slack[1], delay);
+    env.side_driver.mode[1] = SIDE_LISTS_TIES;
+    set_side(2'b11, delay, 33);
+    side_commit(4, target);
+    env.timing.min_accept_spacing = 4;
+    env.timing.accept_per_mille   = 60;
+    settle(10);
+    check_used_again(3);
+    foreach (shifts[i]) begin
+      int unsigned bunch = env.timing.source_bunch;
+      int unsigned checked = env.side_scoreboard.checked;
+      int zeroed[2] = '{0, 0};
+      longint unsigned p0;
+      if (shifts[i] % 10 == skip_phase) continue;
+      while (env.timing.source_bunch == bunch) env.wait_cycles(1);
+      env.timing.shift_schedule(shifts[i], (shifts[i] + 3) / 10);
+      bunch = env.timing.source_bunch;
+      while (env.timing.source_bunch == bunch) env.wait_cycles(1);
+      p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+      env.wait_until(p0 + 1);
+      write(18'h00008, 1);
+      env.wait_until(p0 + 10 + shifts[i]);
+      env.side_driver.cancel(p0 + 10 + shifts[i] - 40, p0 + 10 + shifts[i]);
+      settle(recovery);
+      if (env.timing.resync_cycle != p0 + 10 + shifts[i])
+        bcp_error($sformatf(
+                  "testbench: restarting strobe in cycle %0d, planned %0d",
+                  env.timing.resync_cycle,
+                  p0 + 10 + shifts[i]
+                  ));
+      // counted from the end, because the log drops its oldest frames beyond 600
+      for (int n = 1; n <= env.side_scoreboard.checked - checked; n++) begin
+        bcp_side_frame f = env.side_scoreboard.seen_log[env.side_scoreboard.seen_log.size()-n];
+        for (int k = 0; k < 2; k++) zeroed[k] += f.words[0][14+k];
+      end
+      if (zeroed[0] < 2 || zeroed[1] < 2)
+        bcp_error($sformatf(
+                  "resync by %0d cycles: inputs zeroed in %0d and %0d frames, probation needs 2",
+                  shifts[i],
+                  zeroed[0],
+                  zeroed[1]
+                  ));
+      check_used_again(3);
+    end
     check_side_counters();
   endtask
 

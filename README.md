@@ -176,8 +176,8 @@ time.
   apart, below the seven that the side playback queues are sized for. In a
   probe with a restart in phase 6 of every crossing at LATENCY 255,
   SIDE_DELAY 511 and PLAY_DELAY 255, input B's play lane failed its bound
-  checker's pending count. `pb_side_resync_max` is listed as a known issue
-  for it.
+  checker's pending count. `pb_side_resync_max` and `side_resync_phases_all`
+  are listed as known issues for it.
 - The side aligner's flush queue holds four times, so a fifth flush within
   the longest side schedule loses one. Its document calls the loss exact
   when no crossing is released between the flushes, but the lanes then keep
