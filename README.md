@@ -187,6 +187,15 @@ time.
   (`pb_side_resync_max_nine_phases`, a listed known issue). The side frames
   are not affected, and `pb_side_resync_max_frames` checks them with the
   lane counters left out.
+- The side lane flush at Fs changes a side frame only where frames of the
+  first crossings after a restart arrive before Fs - 2. Of the resync runs
+  only `side_resync_phases_slack` has such frames, and a model without the
+  flush still passes `pb_side_resync_max_frames`, `side_resync_phases` and
+  `side_resync_phases_511`. In `pb_side_resync_max_frames` input B, whose
+  slot samples reach the queue depth, plays too late to be used, so a side
+  play queue one or two samples short would be shown by the bound checkers
+  rather than by the frames. A model that keeps only 112 samples of input A
+  does fail the run.
 - With 3 tower, 5 result and 5 side slices the acceptance load raised no
   busy, so `ro_side_acceptance` ends with a source that stops on busy at
   SIDE_DELAY 511, where the tower store, not the side entries, limits it.
