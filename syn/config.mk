@@ -133,8 +133,10 @@ endif
 # hold margin. The pile-up unit takes the same hooks, because 16,650 of its
 # endpoints missed hold after the tree of its first layout. The side aligner
 # takes them too, because the flow's hold repair stopped at its buffer limit
-# there with -192 ps left at WC.
-ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup bcp_side_align),)
+# there with -192 ps left at WC. So does the link aligner, whose inputs from the
+# receivers start at 44.8 ps, because the flow's hold repair stopped at its
+# buffer limit after the tree and after global routing and left -23.8 ps at BC.
+ifneq ($(filter $(UNIT),bcp_derand bcp_readout_pipe bcp_control bcp_pileup bcp_side_align bcp_link_align),)
 export HOLD_SLACK_MARGIN      = 25
 export SKIP_CTS_REPAIR_TIMING = 1
 export SKIP_INCREMENTAL_REPAIR = 1
