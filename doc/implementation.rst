@@ -61,8 +61,8 @@ The constraint file lists the driving units of every input of every unit, as
 connected in ``bcp_top``, and the earliest arrival of each driving unit. A
 unit input that the list lacks, or a listed input that the unit lacks, stops
 the layout. The arrivals are rise edges at a register or macro clock pin,
-from the route report of the unit's latest layout target
-(``make build/impl/unit/UNIT/result.txt``).
+from the route report of the unit's layout target
+(``make build/impl/unit/UNIT/result.txt``) named in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -218,6 +218,42 @@ the inputs of the decision engine and the jet finder from the sum engine
 169.2 ps. Both are later than the 145 ps with which those units were laid
 out, so their layouts show less hold slack at those inputs than the
 constraint file now gives.
+
+Seven units were laid out again on the RTL with the side capture in a unit
+of its own, with this constraint file (Unit layouts, below). Their arrivals
+were not put into it. Five of these trees start later at BC than the file's
+figure, which gives the inputs that they drive more hold delay than the rule
+asks. The reduced mapper and the side aligner start 10.3 ps and 11.2 ps
+earlier, so every layout times the inputs that they drive later than the
+rule asks (Unit layouts and Side aligner, below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - driving unit
+     - clock arrival at BC, constraint file
+     - clock arrival at BC, new layout
+   * - ``bcp_readout_pipe``
+     - 299.9 ps
+     - 333.7 ps
+   * - ``bcp_decision``
+     - 117.2 ps
+     - 159.4 ps
+   * - ``bcp_link_align``
+     - 118.9 ps
+     - 122.1 ps
+   * - ``bcp_object_sel``
+     - 84.7 ps
+     - 87.3 ps
+   * - ``bcp_jet``
+     - 103.6 ps
+     - 105.7 ps
+   * - ``bcp_tower_map``, 76 of 418 positions
+     - 128.5 ps
+     - 118.2 ps
+   * - ``bcp_side_align``
+     - 98.5 ps
+     - 87.3 ps
 
 The inputs of the three units with the most hold repair take these values.
 
@@ -520,18 +556,19 @@ Measured by the unit targets of ``make pnr`` (above), each by
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
 measured on the RTL with the side lane mask, with ``IMPL_CORES=2`` (Control
-unit with the side lane mask, below), and the rows of the readout pipeline and
-the derandomizer on the RTL with the side rows and side slices, with
-``IMPL_CORES=2``, one target at a time and the readout pipeline first, all
-with the minimum input delays by driving unit. The row of the pile-up unit was
-measured on the RTL with pile-up subtraction and
-the raw image, and the row of the sum engine on that RTL without the
+unit with the side lane mask, below), and the row of the derandomizer on the
+RTL with the side rows and side slices, with ``IMPL_CORES=2``, both with the
+minimum input delays by driving unit. The rows of the readout pipeline, the
+link aligner, the object selector, the jet finder, the decision engine, the
+tower mapper and the side aligner were measured on the RTL with the side
+capture in a unit of its own, with ``IMPL_CORES=3``, one target at a time and
+the delays by driving unit (sections of these units, below). The row of
+the pile-up unit was measured on the RTL with pile-up subtraction and the
+raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
 delays by driving unit. The row of the side merge was measured on the RTL
 with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
-aligner at 44.8 ps (Side merge, below). The row of the side aligner was
-measured on the RTL that keeps the head record through a token's drop, with
-``IMPL_CORES=2`` and the delays by driving unit.
+aligner at 44.8 ps (Side merge, below).
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -616,51 +653,51 @@ pass.
      - 0
      - 0
    * - ``bcp_object_sel``
-     - 27,357
-     - 3,893
-     - +30
-     - +805
-     - +28
-     - +1,282
+     - 27,417
+     - 3,922
+     - +153
+     - +733
+     - +35
+     - +1,250
      - +16
      - 0
-     - 33,165
+     - 33,932
      - 0
      - 0
    * - ``bcp_link_align``
-     - 45,194
-     - 12,325
-     - +0
-     - +610
-     - +28
-     - +776
-     - +4
+     - 45,219
+     - 12,326
+     - +12
+     - +153
+     - +56
+     - +803
+     - +17
      - 0
-     - 73,125
+     - 71,766
      - 0
      - 0
    * - ``bcp_jet``
-     - 43,730
-     - 6,482
-     - +116
-     - +871
-     - +41
-     - +1,309
-     - +8
+     - 43,710
+     - 6,479
+     - +214
+     - +850
+     - +42
+     - +1,288
+     - +7.7
      - 0
-     - 53,708
+     - 52,390
      - 0
      - 0
    * - ``bcp_readout_pipe``
-     - 79,030
-     - 215,053
-     - +5
-     - +84
-     - +30
-     - +828
-     - +12
+     - 79,075
+     - 215,057
+     - +137
+     - +4.2
+     - +19
+     - +742
+     - +2.6
      - 0
-     - 217,124
+     - 236,739
      - 0
      - 0
    * - ``bcp_derand``
@@ -676,15 +713,15 @@ pass.
      - 0
      - 0
    * - ``bcp_decision``
-     - 94,341
-     - 21,856
-     - +62
-     - +221
-     - +32
-     - +1,014
-     - +6
+     - 95,264
+     - 22,006
+     - +128
+     - +743
+     - +37
+     - +1,274
+     - +3.1
      - 0
-     - 133,532
+     - 132,126
      - 0
      - 0
    * - ``bcp_shape``
@@ -712,15 +749,15 @@ pass.
      - 0
      - 0
    * - ``bcp_tower_map``, 76 of 418 positions
-     - 78,006
-     - 11,119
-     - +545
-     - +1,103
-     - +41
-     - +1,393
-     - +9
+     - 79,058
+     - 11,158
+     - +353
+     - +1,102
+     - +43
+     - +1,354
+     - +7.3
      - 0
-     - 93,977
+     - 95,676
      - 0
      - 0
    * - ``bcp_pileup``
@@ -748,15 +785,15 @@ pass.
      - 0
      - 0
    * - ``bcp_side_align``
-     - 19,630
-     - 5,678
-     - +23
-     - +405
-     - +56
-     - +752
-     - +20
+     - 19,601
+     - 5,673
+     - +19
+     - +163
+     - +46
+     - +768
+     - +24
      - 0
-     - 29,392
+     - 29,370
      - 0
      - 0
 
@@ -1279,6 +1316,64 @@ setup path at WC runs between two registers of the tables
 (``u_tables.addr_reg`` to ``u_tables.old_row_reg``), with 1,103 ps to
 spare.
 
+The reduced mapper was laid out a third time, on the RTL with the live flag
+of every position, by ``make build/impl/unit/bcp_tower_map.pos76/result.txt``
+with ``IMPL_CORES=3`` and the minimum input delays by driving unit, against
+145 ps on every input before. It has 79,058 cells, against 78,006, and
+passes at the first run, in 17 min 36 s with the machine shared with other
+jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - em mask output, 145 ps
+     - live flags, by driving unit
+   * - cells, synthesized alone
+     - 78,006
+     - 79,058
+   * - synthesis slack, WC
+     - +545 ps
+     - +353 ps
+   * - setup slack, WC and BC
+     - +1,103.1 ps, +1,392.8 ps
+     - +1,101.8 ps, +1,354.1 ps
+   * - hold slack, WC and BC
+     - +40.7 ps, +9.4 ps
+     - +42.6 ps, +7.3 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 6,043, 0
+     - 6,341, 0
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 93,977, 0
+     - 95,676, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 223.4 to 264.0 ps, 128.5 to 158.8 ps
+     - 198.3 to 243.0 ps, 118.2 to 149.1 ps
+
+After the tree 1,651 endpoints missed hold, by up to 151 ps at
+``lane_reg``, and hold repair added 5,434 buffers there and 907 after global
+routing. Global routing left 85 tracks of overflow, and detailed routing
+cleared the 14,992 violations of its first pass. The worst setup path at WC
+runs from ``row_zeroed_reg`` to the output ``m_row_zeroed``, with 1,102 ps
+to spare. Hold at BC is met by 7.3 ps, from the select stage's
+``pick_reg`` to ``assembled_reg``, below the 10 ps that hold repair aims at
+on the wires of the global route.
+
+The tree now starts at 118.2 ps at BC, 10.3 ps earlier than the 128.5 ps of
+the constraint file, which was not changed. By the rule the inputs driven by
+the mapper would take 120.2 ps instead of 130.5 ps, so the layouts of the
+units that it drives (the control unit, the readout pipeline, the pile-up
+unit and the strip mapper) time those inputs 10.3 ps later than the rule
+asks, and their hold there is not shown to that figure. The tree of the
+whole mapper, which has no layout, would be larger.
+
 Control unit with the side links
 --------------------------------
 
@@ -1409,6 +1504,67 @@ before. The side spy select alone was not timed. The clock tree starts at
 221.6 ps at BC, earlier than in the last layout and still later than the
 184.0 ps of the constraint file, which was not changed.
 
+Decision engine with the corrected cores
+----------------------------------------
+
+The decision engine takes the object RoI field from the corrected RoI cores
+(``s_roi_core``) and keeps the local maxima on the raw cores. It was laid
+out again by ``make build/impl/unit/bcp_decision/result.txt`` with
+``IMPL_CORES=3``, ``BUILD_DIR`` set to a folder of its own and the minimum
+input delays by driving unit, against 145 ps on every input before. It has
+95,264 cells and passes at the first run, in 14 min 11 s with the machine
+shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - shape tests, 145 ps
+     - corrected cores, by driving unit
+   * - cells, synthesized alone
+     - 94,341
+     - 95,264
+   * - synthesis slack, WC
+     - +62 ps
+     - +128 ps
+   * - setup slack, WC and BC
+     - +221.1 ps, +1,014.2 ps
+     - +743.1 ps, +1,273.9 ps
+   * - hold slack, WC and BC
+     - +31.9 ps, +6.3 ps
+     - +36.8 ps, +3.1 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 24,124, 0
+     - 22,327, 0
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 133,532, 0
+     - 132,126, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 177.0 to 342.2 ps, 117.2 to 214.6 ps
+     - 253.8 to 308.9 ps, 159.4 to 197.5 ps
+
+After the tree 5,652 endpoints missed hold, by up to 199 ps at
+``strip_zeroed_reg``, which registers the shape unit's
+``s_strip_zeroed``. Hold repair added 20,210 buffers there and 2,117 after
+global routing, and detailed routing cleared the 10,374 violations of its
+first pass. The worst setup path at WC runs from the register bus input
+``s_reg_addr`` through eight hold buffers to the table read data
+(``u_tables.rdata_reg``), with 743 ps to spare, against 221 ps before. Hold at BC is met by 3.1 ps only, from the pending
+threshold rows of the tables (``u_tables.pending_rows_reg``) to
+``active_rows_reg``, below the 10 ps that hold repair aims at on the wires
+of the global route.
+
+The tree spreads less than before and starts later, at 159.4 ps at BC
+against the 117.2 ps of the constraint file, which was not changed. The
+inputs that the decision engine drives therefore keep 119.2 ps, which gives
+them more hold delay than the rule asks.
+
 Energy unit
 -----------
 
@@ -1449,6 +1605,176 @@ The worst setup path at WC runs from the local maxima input
 (``s_local_max``) into the ranking (``u_rank_sort.pair_beats_reg``), with
 871 ps to spare. The thinnest hold margin is 9 ps at BC, from the column
 delay (``delay_reg``) to ``roi_a_reg``.
+
+The jet finder was laid out again on the RTL that takes the jet ET and the
+size-bit compare from the corrected RoI cores (``s_roi_core``), by the same
+target with ``IMPL_CORES=3`` and the minimum input delays by driving unit
+(Constraints, above). It has 43,710 cells and passes at the first run, in
+7 min 13 s with the machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - column delay, 145 ps
+     - corrected cores, by driving unit
+   * - cells, synthesized alone
+     - 43,730
+     - 43,710
+   * - synthesis slack, WC
+     - +116 ps
+     - +214 ps
+   * - setup slack, WC and BC
+     - +870.7 ps, +1,308.9 ps
+     - +850.1 ps, +1,287.8 ps
+   * - hold slack, WC and BC
+     - +40.7 ps, +8.5 ps
+     - +41.6 ps, +7.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 4,780, 0
+     - 3,508, 0
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 53,708, 0
+     - 52,390, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 176.3 to 204.6 ps, 103.6 to 124.7 ps
+     - 178.2 to 207.2 ps, 105.7 to 124.5 ps
+
+After the tree 1,381 endpoints missed hold, by up to 68.7 ps, and hold
+repair added 2,823 buffers there and 685 after global routing. Detailed
+routing cleared the 4,353 violations of its first pass. The worst setup path
+at WC again runs from ``s_local_max`` into the ranking
+(``u_rank_sort.new_beats_reg``), with 850 ps to spare. Hold at BC is met by
+7.7 ps within the column delay (``delay_reg``), below the 10 ps that hold
+repair aims at on the wires of the global route.
+
+Link aligner with the flush output
+----------------------------------
+
+The link aligner now drives its flush pulse on ``m_flush`` for the side
+aligner (45,219 cells, against 45,194). It was laid out by
+``make build/impl/unit/bcp_link_align/result.txt`` with ``IMPL_CORES=3`` and
+``BUILD_DIR`` set to a folder of its own, for the first time with the minimum
+input delays by driving unit. Its inputs from the receivers take 44.8 ps and
+those from the control unit 186.0 ps, against 145 ps on every input before.
+
+The first run kept the flow's own hold repair. After the tree 7,998
+endpoints missed hold, by up to 256 ps at the write data of a lane's
+register file, and hold repair stopped at its buffer limit after the tree
+(11,477 buffers) and after global routing (13,769). Hold at BC was missed by
+23.8 ps, from a lane's read pointer (``rd_ptr_reg``) to the read address of
+its register file, and hold at WC was met by 0.4 ps. Setup was met by
+213.9 ps at WC and 814.1 ps at BC, the router left no violation and both
+netlists were equivalent (exit code 0).
+
+The aligner therefore takes the hold repair hooks of the large units
+(Constraints, above), with the PDK's hold buffers and a hold margin of
+25 ps, and the second run passes in 7 min 42 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - strip links, 145 ps
+     - flush output, by driving unit
+   * - cells, synthesized alone
+     - 45,194
+     - 45,219
+   * - synthesis slack, WC
+     - +0 ps
+     - +12 ps
+   * - setup slack, WC and BC
+     - +609.8 ps, +775.7 ps
+     - +153.1 ps, +803.0 ps
+   * - hold slack, WC and BC
+     - +28.2 ps, +4.3 ps
+     - +55.7 ps, +16.8 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 17,900, 0
+     - 16,444, 15,766
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 73,125, 0
+     - 71,766, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 207.3 to 237.1 ps, 118.9 to 144.7 ps
+     - 207.6 to 239.1 ps, 122.1 to 144.4 ps
+
+Hold repair added 13,865 buffers after the tree and 2,579 after global
+routing, and detailed routing cleared the 3,492 violations of its first
+pass. Setup at WC is met by 153.1 ps on the path from the input
+``s_rx_first`` through 13 hold buffers to a lane's ``desc_crc_ok``, and the
+worst path between registers, from ``due_bunch_reg`` to a lane's
+``desc_count_reg``, has 173.2 ps. Hold at BC is met by 16.8 ps, from a
+lane's ``active_reg`` to its register file.
+
+Like ``m_release``, ``m_flush`` is formed by gates from the input
+``timing_resync`` and is not a register output, which the minimum input
+delay rule assumes (Constraints, above). The side aligner's ``s_flush``
+takes the aligner's figure. ``timing_resync`` comes from the control unit,
+whose tree starts later than the aligner's, so the figure is the earlier of
+the two, but this was reasoned from the connections and not timed.
+
+Object selector with the key flags
+----------------------------------
+
+The object selector carries the key flag of each object through its ranking
+as one bit more of the sorted word and drives the ranked flags on
+``m_keys`` for the side aligner (27,417 cells, against 27,357). It passes at
+the first run of ``make build/impl/unit/bcp_object_sel/result.txt`` with
+``IMPL_CORES=3``, in 6 min 11 s with the machine shared with other jobs. Its
+inputs take the decision engine's 119.2 ps, against 145 ps before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - strip links, 145 ps
+     - key flags, by driving unit
+   * - cells, synthesized alone
+     - 27,357
+     - 27,417
+   * - synthesis slack, WC
+     - +30 ps
+     - +153 ps
+   * - setup slack, WC and BC
+     - +805.1 ps, +1,282.2 ps
+     - +733.2 ps, +1,250.3 ps
+   * - hold slack, WC and BC
+     - +28.2 ps, +15.7 ps
+     - +35.0 ps, +15.7 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 457, 0
+     - 1,198, 0
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 33,165, 0
+     - 33,932, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 136.2 to 164.3 ps, 84.7 to 104.8 ps
+     - 144.2 to 174.3 ps, 87.3 to 107.8 ps
+
+After the tree 496 endpoints missed hold, by up to 56.6 ps, and hold repair
+added 888 buffers there and 310 after global routing. The worst setup path
+at WC runs from the input ``s_hits`` into the ranking
+(``u_rank_sort.new_beats_reg``), with 733 ps to spare. Hold at BC is met by
+15.7 ps on ``objects_reg``, whose enable holds its own value.
 
 Pile-up unit
 ------------
@@ -1516,6 +1842,78 @@ left 92.5 ps at WC, before the hold repair that follows it, which keeps
 ``product2_reg`` in ring 10, has 317 ps. Hold at BC is met by 23.7 ps, from
 ``u_tables.g_ring[11].selected_reg`` to ``active_reg`` of the same ring.
 
+Readout pipeline with the side capture unit
+-------------------------------------------
+
+The side capture of the readout pipeline ignores words outside a side frame
+and stands in a module of its own, ``bcp_readout_pipe_side`` (instance
+``u_side``). The unit target synthesizes ``bcp_readout_pipe`` with its
+submodules flattened, so the side capture is laid out inside the readout
+pipeline and has no layout of its own. The pipeline (79,075 cells, 74 macros
+of 256x256 in the columns of its last layout) passes at the first run of
+``make build/impl/unit/bcp_readout_pipe/result.txt`` with ``IMPL_CORES=3``
+and ``BUILD_DIR`` set to a folder of its own, in 14 min 58 s with the
+machine shared with other jobs. Its side frame inputs now take the side
+merge's 79.0 ps instead of the receiver's 44.8 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - side rows
+     - side capture unit
+   * - cells, synthesized alone
+     - 79,030
+     - 79,075
+   * - synthesis slack, WC
+     - +5 ps
+     - +137 ps
+   * - setup slack, WC and BC
+     - +84.3 ps, +827.9 ps
+     - +4.2 ps, +742.3 ps
+   * - hold slack, WC and BC
+     - +30.2 ps, +12.0 ps
+     - +19.2 ps, +2.6 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 79,093, 78,954
+     - 98,283, 93,638
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 217,124, 0
+     - 236,739, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival, WC and BC
+     - 476.6 to 573.0 ps, 299.9 to 358.0 ps
+     - 522.7 to 614.4 ps, 333.7 to 386.0 ps
+
+The tree came out 28 to 46 ps later than in the layout with the side rows.
+After it 29,592 endpoints missed hold, by up to 598 ps at a data pin of a
+result memory. Hold repair added 76,517 buffers after the tree and 29,104
+after global routing, and 98,283 of them are left in the routed netlist, 24%
+more than before. While it made room for them in the rows, the setup slack
+of the estimate fell from +353 ps to +41 ps. Detailed routing cleared the
+12,234 violations of its first pass, and the routed core is at 42%
+utilization.
+
+Setup at WC is met by 4.2 ps only, on the path from the input
+``s_result_sof`` (49.6 ps minimum input delay) through 22 hold buffers to
+``result_stage_reg``. The worst path between registers, from
+``result_index_reg`` to ``result_stage_reg``, has 196 ps.
+Hold at BC is met by 2.6 ps, from a link row register (``stage_link_reg``)
+to a data pin of a tower memory, below the 25 ps that hold repair aims at on
+the wires of the global route. Registering the result frame inputs at the
+unit's ports would take the hold buffers off the setup path. This is an RTL
+change and was not made.
+
+The BC arrival of 333.7 ps is later than the 299.9 ps of the constraint
+file, which was not changed. The derandomizer's inputs from the readout
+pipeline therefore keep 301.9 ps, which gives them more hold delay than the
+rule asks.
+
 Side aligner
 ------------
 
@@ -1581,6 +1979,55 @@ routing. The worst setup path at WC runs from the scheduler's time
 (``u_sched.now_reg``) through the release to a lane's ``head_tag_reg``, with
 405 ps to spare. Hold at BC is met by 20.0 ps, from a lane's ``active_reg``
 to its register file.
+
+The fifth run, with the same settings, is on the RTL that drives the lanes'
+keep flags on ``m_side_keep`` for the control unit. It was made by the same
+target with ``IMPL_CORES=3`` and ``BUILD_DIR`` set to a folder of its own,
+and passes in 4 min 7 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - head kept through a drop
+     - keep flags
+   * - cells, synthesized alone
+     - 19,630
+     - 19,601
+   * - setup slack, WC and BC
+     - +404.7 ps, +752.0 ps
+     - +162.7 ps, +767.5 ps
+   * - hold slack, WC and BC
+     - +55.9 ps, +20.0 ps
+     - +45.8 ps, +24.3 ps
+   * - buffers from hold repair, cells of the hold buffer types
+     - 4,405, 4,757
+     - 4,396, 4,676
+   * - router DRC violations
+     - 0
+     - 0
+   * - signal nets, of them without a wire
+     - 29,392, 0
+     - 29,370, 0
+   * - equivalence, synthesized and routed netlist
+     - exit code 0, exit code 0
+     - exit code 0, exit code 0
+   * - clock arrival at the rising edge, WC and BC
+     - 158.9 to 187.7 ps, 92.0 to 113.0 ps
+     - 140.3 to 178.1 ps, 87.3 to 109.2 ps
+
+Hold repair inserted 3,229 buffers after the tree and 1,167 after global
+routing. The worst setup path at WC now runs from the input
+``s_list_valid`` through ten hold buffers to a lane's ``head_tag_reg``, with
+163 ps to spare, against 405 ps from the scheduler's time before. Hold at BC is met by
+24.3 ps within the scheduler's record store (``u_sched.rec_bunch``).
+
+The tree starts at 87.3 ps at BC, 11.2 ps earlier than the 98.5 ps of the
+constraint file, which was not changed. By the rule the inputs driven by the
+side aligner would take 89.3 ps instead of 100.5 ps. The side merge was laid
+out with 44.8 ps for them, which covers that figure, but the control unit's
+side inputs are timed 11.2 ps later in its layout than the rule asks, and
+their hold there is not shown to that figure.
 
 Side merge
 ----------
@@ -1720,16 +2167,13 @@ Not run
 
 - A layout of the whole mapper (above).
 - ``make pnr`` in one call. Its steps were run one target at a time.
-- Layouts with the minimum input delay by driving unit of every unit but the
-  control unit, the derandomizer, the readout pipeline, the pile-up unit and
-  the sum engine. Their rows in the table above were laid out with 145 ps on
+- Layouts with the minimum input delay by driving unit of the receiver, the
+  output formatter, the energy unit, the shape unit and the strip mapper.
+  Their rows in the table above were laid out with 145 ps on
   every input. Every one of them but the receiver and the shape unit has
   inputs that now take less than 145 ps (Constraints, above), so its hold at
   those inputs is not shown by a layout. The inputs of the receiver and of
   the shape unit take 145 ps or more, which their layouts cover.
-- Layouts of the tower mapper with the live flags, and of the decision engine
-  and the jet finder with the corrected RoI cores. Their rows in the table
-  above are from the RTL before these changes.
 - Timing across units. The layouts time each unit against the port budgets
   alone. The full synthesis estimates 2 ps to spare on the path from the
   tower mapper's token register to the ring sum registers of the pile-up
@@ -1750,9 +2194,10 @@ Not run
 - A layout of the control unit with the side spy's sequence-number compare
   behind a register stage, or with the side queue's flags counted apart from
   the record's drop condition.
-- A new layout of the readout pipeline with the derandomizer's latest clock
-  arrival (225.7 ps at BC). It was laid out with the earlier 222.3 ps, which
-  gives its inputs from the derandomizer more hold delay than the rule asks.
+- Layouts of the control unit, the readout pipeline, the pile-up unit and
+  the strip mapper with the earlier clock arrivals of the reduced mapper
+  (118.2 ps at BC) and the side aligner (87.3 ps). The constraint file keeps
+  128.5 ps and 98.5 ps (Constraints, above).
 - A check that every unit output comes from a register, which the minimum
   input delays assume (Constraints, above).
 - A minimum input delay for chip pins from a timed pad ring. They keep

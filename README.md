@@ -151,7 +151,7 @@ time.
 | mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 220 rows, M19 and M56 waived, M10, M44, M65, M70 and M176 no longer apply because their lines changed. 1.4: the 44 new rows M178 to M221 each ran alone when drawn or settled (36 killed, 8 proved equivalent), and of the 125 rows of the RTL files changed since 1.3, 113 ran again on the final tree (97 killed, 15 proved equivalent, M44 no longer applies, none survived) and 12 were not rerun | `make mutants` |
 | CI time (`.ci/run` on a clean clone) | about 30 minutes | 1.3: 7,426 s on 8 cores shared with other jobs. Not measured for 1.4: the clean-clone run was stopped after 45 minutes on 8 shared cores, with its Verilator builds, formal tasks and the first mutant rows done. Every job now records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times | `make ci` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 1,224,457 cells, +16 ps by the synthesis estimate, on the tree with the side units before the last fixes of the side aligner, control unit and side capture | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,630 cells (+404.7 ps setup WC, +20.0 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit 156,890 (+57.9, +14.6), readout pipeline 79,030 (+84.3, +12.0), derandomizer 65,612 (+108.4, +22.9). The mapper, decision engine and jet finder were laid out before their small changes for the pile-up subtraction, the aligner and object selector before their new `m_flush` and `m_keys` outputs, and the readout pipeline before its side capture moved into a unit of its own | `make pnr` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,601 cells (+162.7 ps setup WC, +24.3 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit 156,890 (+57.9, +14.6), readout pipeline with its side capture unit 79,075 (+4.2, +2.6), derandomizer 65,612 (+108.4, +22.9), link aligner 45,219 (+153.1, +16.8), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3). The link aligner passed at its second run, with the hold repair of the large units | `make pnr` |
 | minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
 
@@ -180,19 +180,25 @@ time.
   44.
 - The minimum input delay of each unit port now follows the earliest clock
   arrival of the unit that drives it (less 30 ps, plus 32 ps clock to
-  output). Only the control unit, the derandomizer, the readout pipeline, the
-  pile-up unit and the sum engine were laid out with it, and the inputs of the other units, which now get
-  less than the 145 ps of their layouts, have no layout that shows their hold.
+  output). The receiver, the output formatter, the energy unit, the shape
+  unit and the strip mapper were not laid out with it, and the inputs of the
+  formatter, the energy unit and the strip mapper, which now get less than
+  the 145 ps of their layouts, have no layout that shows their hold. The
+  constraint file keeps the earlier clock arrivals of the reduced mapper and
+  the side aligner, whose latest layouts start 10.3 ps and 11.2 ps sooner at
+  BC, so the inputs that they drive are timed later than the rule asks.
   The rule assumes that every unit output comes from a register, which was not
   checked unit by unit. The control unit needs more hold cells than before
   (its inputs from the receivers and the formatter were covered
-  optimistically), and the derandomizer, the readout pipeline and the control
-  unit still meet hold at their inputs only with the PDK's hold buffers, which
+  optimistically), and the derandomizer, the readout pipeline, the control
+  unit and the link aligner meet hold at their inputs only with the PDK's
+  hold buffers, which
   the layout hooks take off the don't-use list.
-- The readout pipeline's jet inputs reach the jet staging register through a
-  long chain of hold buffers, so its setup repair aims at 80 ps. Registering
-  the jet port at the unit's input would remove the chain, at the cost of one
-  cycle in the jet row write.
+- The readout pipeline's result and jet frame inputs reach their staging
+  registers through long chains of hold buffers, so its setup repair aims at
+  150 ps, and the result frame path still meets setup at WC by 4.2 ps only.
+  Registering these ports at the unit's input would remove the chains, at the
+  cost of a cycle in the row writes.
 - A timing resync that ends an accepted crossing after seven cycles lets the
   strobe of the next accept come before the first is decided, so busy does not
   yet count the first accept's entries. An accept source that obeys busy can
@@ -202,8 +208,9 @@ time.
   more than the port carries at 80% ready, so that load truncates some
   accepts, each with busy high at its strobe. Strip slices are for runs at
   lower accept rates.
-- Hold at BC is met by 4.3 ps in the aligner, 6.3 ps in the decision engine
-  and 8.0 ps in the sum engine, below the 10 ps that hold repair aims at.
+- Hold at BC is met by 2.6 ps in the readout pipeline, 3.1 ps in the
+  decision engine, 7.3 ps in the reduced mapper, 7.7 ps in the jet finder
+  and 8.0 ps in the sum engine, below the margin that hold repair aims at.
   The pile-up unit meets setup at WC by 6.1 ps.
 - The whole mapper (283,154 cells) has no layout. Its detailed routing still
   had 155,759 violations when the run was stopped after 40 minutes. It is
