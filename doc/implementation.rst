@@ -2126,10 +2126,12 @@ Units not laid out
 
 The whole mapper is synthesized alone by ``make pnr`` and its netlist is
 checked against its RTL. On the RTL with the em mask output for the strip
-mapper it synthesizes to 283,154 cells, against 282,853 before, and the
-netlist is equivalent (exit code 0), measured by
+mapper it synthesized to 283,154 cells, against 282,853 before, and the
+netlist was equivalent (exit code 0), measured by
 ``make build/impl/equiv/bcp_tower_map/result.txt``. The step took about three
-minutes.
+minutes. On the RTL with the live flags the same target, with
+``IMPL_CORES=3``, gives 285,317 cells and an equivalent netlist (exit code
+0), in 9 min 34 s with the machine shared with other jobs.
 
 Netlist simulation
 ------------------
