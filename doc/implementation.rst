@@ -224,8 +224,9 @@ of its own, with this constraint file (Unit layouts, below). Their arrivals
 were not put into it. Five of these trees start later at BC than the file's
 figure, which gives the inputs that they drive more hold delay than the rule
 asks. The reduced mapper and the side aligner start 10.3 ps and 11.2 ps
-earlier, so every layout times the inputs that they drive later than the
-rule asks (Unit layouts and Side aligner, below).
+earlier, so the layouts of the control unit, the readout pipeline, the
+pile-up unit and the strip mapper time their inputs from these two units
+later than the rule asks (Unit layouts and Side aligner, below).
 
 .. list-table::
    :header-rows: 1
