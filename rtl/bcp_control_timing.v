@@ -71,6 +71,11 @@ module bcp_control_timing (
   reg                     xing_commit_reg;
   reg                     xing_commit_next;
 
+  reg  [`BCP_BUNCH_W-1:0] issued_bunch_reg;
+  reg  [`BCP_BUNCH_W-1:0] issued_bunch_next;
+  reg  [  `BCP_SEQ_W-1:0] issued_seq_reg;
+  reg  [  `BCP_SEQ_W-1:0] issued_seq_next;
+
   // phase of this cycle
   wire                    restart;
   wire                    running;
@@ -98,16 +103,26 @@ module bcp_control_timing (
   wire [  `BCP_SEQ_W-1:0] seq_step;
   wire [`BCP_EVENT_W-1:0] event_base;
 
-  assign bunch_step   = (xing_bunch_reg == `BCP_BUNCH_LAST) ? {`BCP_BUNCH_W{1'b0}} : xing_bunch_reg + 1'b1;
+  assign bunch_step   = (issued_bunch_reg == `BCP_BUNCH_LAST) ? {`BCP_BUNCH_W{1'b0}} : issued_bunch_reg + 1'b1;
   assign record_bunch = (bcr_now || !numbered_reg) ? {`BCP_BUNCH_W{1'b0}} : bunch_step;
-  assign seq_step = numbered_reg ? xing_seq_reg + 1'b1 : {`BCP_SEQ_W{1'b0}};
+  assign seq_step = numbered_reg ? issued_seq_reg + 1'b1 : {`BCP_SEQ_W{1'b0}};
   assign event_base = ecr_now ? {`BCP_EVENT_W{1'b0}} : event_reg;
+
+  // The record closed in phase 5 is issued in phase 6. A restarting strobe in phase 6 ends the
+  // crossing before its record, so the record is dropped and the new crossing takes its numbers.
+  wire                    record_issue;
+  wire [`BCP_EVENT_W-1:0] event_issued;
+  wire [            31:0] accept_count_issued;
+
+  assign record_issue = xing_valid_reg && !restart;
+  assign event_issued = xing_event_reg + {{(`BCP_EVENT_W - 1) {1'b0}}, xing_accept_reg};
+  assign accept_count_issued = accept_count_reg + {31'd0, xing_accept_reg};
 
   assign record_fire = running && (phase_now == PHASE_CLOSE);
   assign timing_error = stray || (record_fire && !seen_now);
 
   // a bcr away from the orbit end moves the count; after a commanded restart it is no error
-  assign bcr_moved = record_fire && bcr_now && numbered_reg && (xing_bunch_reg != `BCP_BUNCH_LAST);
+  assign bcr_moved = record_fire && bcr_now && numbered_reg && (issued_bunch_reg != `BCP_BUNCH_LAST);
   assign bcr_error = bcr_moved && !restarted_reg;
 
   always @(*) begin
@@ -128,6 +143,8 @@ module bcp_control_timing (
     xing_accept_next  = xing_accept_reg;
     xing_event_next   = xing_event_reg;
     xing_commit_next  = 1'b0;
+    issued_bunch_next = issued_bunch_reg;
+    issued_seq_next   = issued_seq_reg;
 
     // local phase
     if (running) begin
@@ -135,21 +152,27 @@ module bcp_control_timing (
       phase_next     = (phase_now == PHASE_LAST) ? {`BCP_PHASE_W{1'b0}} : phase_now + 1'b1;
     end
 
-    // close the crossing and issue its record
+    // close the crossing
     if (record_fire) begin
-      seen_next         = 1'b0;
-      bcr_next          = 1'b0;
-      ecr_next          = 1'b0;
-      accept_next       = 1'b0;
+      seen_next        = 1'b0;
+      bcr_next         = 1'b0;
+      ecr_next         = 1'b0;
+      accept_next      = 1'b0;
+      xing_valid_next  = 1'b1;
+      xing_bunch_next  = record_bunch;
+      xing_seq_next    = seq_step;
+      xing_accept_next = accept_now;
+      xing_event_next  = event_base;
+      xing_commit_next = record_commit;
+    end
+
+    // issue its record
+    if (record_issue) begin
       numbered_next     = 1'b1;
-      event_next        = event_base + {{(`BCP_EVENT_W - 1) {1'b0}}, accept_now};
-      accept_count_next = accept_count_reg + {31'd0, accept_now};
-      xing_valid_next   = 1'b1;
-      xing_bunch_next   = record_bunch;
-      xing_seq_next     = seq_step;
-      xing_accept_next  = accept_now;
-      xing_event_next   = event_base;
-      xing_commit_next  = record_commit;
+      event_next        = event_issued;
+      accept_count_next = accept_count_issued;
+      issued_bunch_next = xing_bunch_reg;
+      issued_seq_next   = xing_seq_reg;
     end
   end
 
@@ -172,6 +195,8 @@ module bcp_control_timing (
       xing_accept_reg  <= 1'b0;
       xing_event_reg   <= {`BCP_EVENT_W{1'b0}};
       xing_commit_reg  <= 1'b0;
+      issued_bunch_reg <= {`BCP_BUNCH_W{1'b0}};
+      issued_seq_reg   <= {`BCP_SEQ_W{1'b0}};
     end else begin
       phase_set_reg    <= phase_set_next;
       phase_reg        <= phase_next;
@@ -190,19 +215,21 @@ module bcp_control_timing (
       xing_accept_reg  <= xing_accept_next;
       xing_event_reg   <= xing_event_next;
       xing_commit_reg  <= xing_commit_next;
+      issued_bunch_reg <= issued_bunch_next;
+      issued_seq_reg   <= issued_seq_next;
     end
   end
 
   assign phase_set       = phase_set_reg;
-  assign event_count     = event_reg;
-  assign accept_count    = accept_count_reg;
+  assign event_count     = record_issue ? event_issued : event_reg;
+  assign accept_count    = record_issue ? accept_count_issued : accept_count_reg;
 
-  assign m_xing_valid    = xing_valid_reg;
-  assign m_xing_bunch    = xing_bunch_reg;
-  assign m_xing_seq      = xing_seq_reg;
+  assign m_xing_valid    = record_issue;
+  assign m_xing_bunch    = record_issue ? xing_bunch_reg : issued_bunch_reg;
+  assign m_xing_seq      = record_issue ? xing_seq_reg : issued_seq_reg;
   assign m_xing_accept   = xing_accept_reg;
   assign m_xing_event    = xing_event_reg;
-  assign m_xing_commit   = xing_commit_reg;
+  assign m_xing_commit   = xing_commit_reg && record_issue;
 
   // the aligner needs the resync in the cycle of the strobe itself
   assign m_timing_resync = s_timing_valid && resync_reg;

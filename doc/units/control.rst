@@ -106,8 +106,9 @@ Local timing
 ``bcp_control_timing`` follows the rules of the interface specification,
 section "Crossings and timing". Strobes are collected from phase 6 of one
 crossing to phase 5 of the next and ORed. At the end of phase 5 the crossing
-is closed and its record is issued on ``m_xing_*`` in phase 6, which is cycle
-P0(n) + 6. A crossing closed without any strobe, and every strobe outside
+is closed and its record is registered. The record is issued on ``m_xing_*``
+in phase 6, which is cycle P0(n) + 6, unless a restarting strobe arrives in
+that cycle. A crossing closed without any strobe, and every strobe outside
 phase 0, adds one to TIMING_ERRORS and sets ERROR_STATUS bit 0 at the end of
 the strobe cycle (for a missing strobe, at the end of phase 5).
 
@@ -115,10 +116,11 @@ The record carries the bunch number, the sequence number (0 for the first
 crossing after reset), the accept bit, the event number and the commit bit.
 The event field is the counter value after any ``ecr`` of the crossing. It is
 the accept's event number when the accept bit is set, and means nothing
-otherwise. All record fields hold their value until the next record.
+otherwise. The bunch and sequence numbers hold their value until the next
+record, and the other fields are defined only with ``m_xing_valid``.
 
-BUNCH, EVENT and ACCEPT_COUNT change with the record. BUNCH therefore shows
-the bunch number of the last crossing whose record has been issued, and 0
+BUNCH, EVENT and ACCEPT_COUNT change in the issue cycle of the record. BUNCH
+therefore shows the bunch number of the last crossing whose record has been issued, and 0
 before the first record. This value is also the "current local crossing"
 used by the ARM check.
 
@@ -134,6 +136,17 @@ restarting strobe does not count as a timing error, and the ended crossing is
 not counted as missing. A strobe in the same cycle as the CONTROL write is
 not the restarting one. The timing module also remembers whether the crossing
 being collected began with a restart, for the ``bcr`` rule below.
+
+A restarting strobe in phase 6 ends a crossing that has already been closed,
+and its registered record is dropped. ``m_xing_valid`` and ``m_xing_commit``
+then stay low, and because the bunch number, sequence number, event counter
+and accept count advance only with an issued record, the new crossing takes
+the numbers of the dropped one. The issue decision is decoded from
+``s_timing_valid`` without a register, as ``m_timing_resync`` is. Records are
+therefore at least seven cycles apart, as after a restart in phase 7. A
+missing strobe and a ``bcr`` that moves the count are counted at the close,
+so they stay counted when the record is dropped, because the interface
+specification places that count at the end of P0(n) + 5.
 
 Bunch-counter reset inside the orbit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -163,11 +163,11 @@ module bcp_control_sva (
   a_sel_drop :
   assert property (@(posedge clk) disable iff (!rst_n) unit_answer |=> m_reg_sel == '0);
 
-  // crossing records
+  // crossing records, at least seven cycles apart because a restart in phase 6 drops the record
   a_record_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_xing_valid |=> !m_xing_valid ##1 !m_xing_valid ##1 !m_xing_valid
-                   ##1 !m_xing_valid ##1 !m_xing_valid);
+                   ##1 !m_xing_valid ##1 !m_xing_valid ##1 !m_xing_valid);
 
   a_record_bunch :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -196,10 +196,11 @@ module bcp_control_sva (
 
   // a moved bcr: record of bunch 0, an error unless restarted, then all links resynced.
   // rst_n is in the antecedents because the simulator checks disable iff only at the end
-  // of an attempt, so an attempt could start in a one-cycle reset.
+  // of an attempt, so an attempt could start in a one-cycle reset. A restarting strobe in
+  // phase 6 drops the record after the move is counted.
   a_bcr_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && bcr_moved |=> m_xing_valid && (m_xing_bunch == '0));
+                   rst_n && bcr_moved |=> m_timing_resync || (m_xing_valid && (m_xing_bunch == '0)));
 
   a_bcr_error :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && bcr_error |=> error_status_reg[0]);

@@ -47,7 +47,15 @@ class control_model;
   int event_counter;
   bit [31:0] accepts;
 
-  // record of the last closed crossing, as on m_xing_*
+  // record closed in phase 5, issued in phase 6 unless a restarting strobe takes that cycle
+  bit closed;
+  int closed_bunch;
+  int closed_seq;
+  bit closed_accept;
+  int closed_event;
+  bit closed_commit;
+
+  // record issued this cycle, as on m_xing_*
   bit record_valid;
   int record_bunch;
   int record_seq;
@@ -101,6 +109,12 @@ class control_model;
     last_seq = 0;
     event_counter = 0;
     accepts = 0;
+    closed = 0;
+    closed_bunch = 0;
+    closed_seq = 0;
+    closed_accept = 0;
+    closed_event = 0;
+    closed_commit = 0;
     record_valid = 0;
     record_bunch = 0;
     record_seq = 0;
@@ -231,7 +245,7 @@ class control_model;
     bit [31:0] next_enable;
     bit [11:0] next_strip_status;
     bit [11:0] next_strip_enable;
-    bit begun = target_begun();
+    bit begun;
     bit [31:0] set_bits;
     // a receiver or aligner error of a disabled strip link sets nothing
     bit [9:0] strip_rx = rx_error[21:12] & strip_enable;
@@ -239,6 +253,31 @@ class control_model;
     // and of a side input whose lane keeps no words
     bit [1:0] side_rx = rx_error[23:22] & side_keep;
     bit [1:0] side_align = side_error & side_keep;
+
+    // issue or drop the record closed in the cycle before
+    record_valid  = 0;
+    record_commit = 0;
+    if (closed) begin
+      closed = 0;
+      if (strobe && resync_wanted) begin
+        hit("resync_dropped_record");
+        if (closed_accept) hit("resync_dropped_accept");
+        if (armed && closed_commit) hit("resync_dropped_target");
+      end else begin
+        record_valid  = 1;
+        record_bunch  = closed_bunch;
+        record_seq    = closed_seq;
+        record_accept = closed_accept;
+        record_event  = closed_event;
+        record_commit = closed_commit;
+        numbered      = 1;
+        last_bunch    = closed_bunch;
+        last_seq      = closed_seq;
+        event_counter = (closed_event + int'(closed_accept)) % (1 << 24);
+        if (closed_accept) accepts = accepts + 1;
+      end
+    end
+    begun = target_begun();
 
     err = 0;
     rdata = 0;
@@ -387,8 +426,8 @@ class control_model;
       if (phase_set) after_restart = 1;
       if (phase_set) begin
         hit($sformatf("resync_phase%0d", phase));
-        if (phase <= 5) hit("resync_ended_crossing");
-        if (phase <= 5 && current_bits != 0) hit("resync_dropped_bits");
+        if (phase <= 6) hit("resync_ended_crossing");
+        if (phase <= 6 && current_bits != 0) hit("resync_dropped_bits");
       end
       ph = 0;
       current_bits = 0;
@@ -430,9 +469,7 @@ class control_model;
       end
     end
 
-    // record of a closed crossing
-    record_valid  = 0;
-    record_commit = 0;
+    // close the crossing
     if (close) begin
       bits  = current_bits;
       bunch = bits[2] ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
@@ -462,25 +499,18 @@ class control_model;
       end
       if (bits[2] && numbered && last_bunch == BUNCHES - 1) hit("bcr_orbit_end");
       after_restart = 0;
-      record_valid = 1;
-      record_bunch = bunch;
-      record_seq = numbered ? (last_seq + 1) % 1024 : 0;
-      record_accept = bits[0];
-      if (bits[1]) event_counter = 0;
-      record_event = event_counter;
-      if (bits[0]) begin
-        event_counter = (event_counter + 1) % (1 << 24);
-        accepts = accepts + 1;
-        if (bits[2]) hit("accept_bcr");
-        if (bits[1]) hit("accept_ecr");
-      end
+      closed = 1;
+      closed_bunch = bunch;
+      closed_seq = numbered ? (last_seq + 1) % 1024 : 0;
+      closed_accept = bits[0];
+      closed_event = bits[1] ? 0 : event_counter;
+      closed_commit = 0;
+      if (bits[0] && bits[2]) hit("accept_bcr");
+      if (bits[0] && bits[1]) hit("accept_ecr");
       if (bunch == 0 && numbered && last_bunch == BUNCHES - 1) hit("bunch_wrap");
-      numbered   = 1;
-      last_bunch = bunch;
-      last_seq   = record_seq;
       if (cancel_now && bunch == target) hit("cancel_at_close");
       if (((armed && !cancel_now) || arm_now) && bunch == target) begin
-        record_commit = 1;
+        closed_commit = 1;
         hit("commit_target");
       end
     end
@@ -904,7 +934,8 @@ module tb;
   always @(posedge clk) resync_seen <= resync_seen | m_link_resync;
 
   // the bcr recovery pulse, apart from the model: in the cycle before the record of a crossing
-  // whose bcr moved the count, that is a record of bunch 0 whose previous record was not 3563
+  // whose bcr moved the count, that is a record of bunch 0 whose previous record was not 3563,
+  // unless a restarting strobe drops that record
   bit pulse_seen;
   int previous_bunch;
   always @(posedge clk) begin
@@ -920,7 +951,7 @@ module tb;
           mismatches++;
         end
         previous_bunch <= m_xing_bunch;
-      end else if (pulse_seen) begin
+      end else if (pulse_seen && !m_timing_resync) begin
         $error("cycle %0d: bcr recovery pulse not followed by a record", cycle);
         mismatches++;
       end
@@ -1166,22 +1197,6 @@ module tb;
       in_reset = 0;
 
       // outputs of the cycle that just ended
-      if (m_xing_valid !== model.record_valid) begin
-        $error("cycle %0d: m_xing_valid %0b, expected %0b (phase %0d)", cycle, m_xing_valid,
-               model.record_valid, model.phase);
-        mismatches++;
-      end else if (model.record_valid) begin
-        if (m_xing_bunch != model.record_bunch || m_xing_seq != model.record_seq
-            || m_xing_accept != model.record_accept || m_xing_commit != model.record_commit
-            || (model.record_accept && m_xing_event != model.record_event)) begin
-          $error(
-              "cycle %0d: record bunch %0d seq %0d accept %0b event %0d commit %0b, expected %0d %0d %0b %0d %0b",
-              cycle, m_xing_bunch, m_xing_seq, m_xing_accept, m_xing_event, m_xing_commit,
-              model.record_bunch, model.record_seq, model.record_accept, model.record_event,
-              model.record_commit);
-          mismatches++;
-        end
-      end
       if (m_timing_resync !== (s_timing_valid && model.resync_wanted)) begin
         $error("cycle %0d: m_timing_resync %0b with strobe %0b, resync wanted %0b", cycle,
                m_timing_resync, s_timing_valid, model.resync_wanted);
@@ -1342,6 +1357,24 @@ module tb;
                  s_readout_error, s_readout_busy, s_readout_margin_short, s_commit_done,
                  s_side_keep, s_side_error, s_side_delay_change, s_side_commit_done,
                  s_readout_side_too_many, access, write, addr, wdata, err, rdata);
+
+      // the record of this cycle, which a restarting strobe in the same cycle drops
+      if (m_xing_valid !== model.record_valid) begin
+        $error("cycle %0d: m_xing_valid %0b, expected %0b ", cycle, m_xing_valid,
+               model.record_valid);
+        mismatches++;
+      end else if (model.record_valid) begin
+        if (m_xing_bunch != model.record_bunch || m_xing_seq != model.record_seq
+            || m_xing_accept != model.record_accept || m_xing_commit != model.record_commit
+            || (model.record_accept && m_xing_event != model.record_event)) begin
+          $error(
+              "cycle %0d: record bunch %0d seq %0d accept %0b event %0d commit %0b, expected %0d %0d %0b %0d %0b",
+              cycle, m_xing_bunch, m_xing_seq, m_xing_accept, m_xing_event, m_xing_commit,
+              model.record_bunch, model.record_seq, model.record_accept, model.record_event,
+              model.record_commit);
+          mismatches++;
+        end
+      end
       if (m_bcr_recover !== model.bcr_recover) begin
         $error("cycle %0d: m_bcr_recover %0b, expected %0b", cycle, m_bcr_recover,
                model.bcr_recover);
@@ -2021,6 +2054,66 @@ module tb;
     wait_cycles(100);
     require('{"resync_phase0", "resync_phase1", "resync_phase5", "resync_phase6", "resync_phase9",
             "resync_ended_crossing", "resync_dropped_bits"});
+  endtask
+
+  // restart with the strobe in phase 6, whose crossing then has no record
+  task automatic resync_in_phase6(bit [2:0] bits);
+    bit [1:0] resp;
+    wait_phase(1);
+    strobe_auto = 0;
+    axi_write(18'h008, 32'h1, resp);
+    expect_resp("CONTROL resync", resp, 2'b00);
+    wait_phase(6);
+    strobe_plan[cycle+1] = bits;
+    strobe_offset = int'((cycle + 1) % 10);
+    strobe_auto = 1;
+  endtask
+
+  task automatic test_resync_phase6();
+    bit [1:0] resp;
+    int target;
+
+    regular_strobes();
+    axi_write(18'h030, 32'h1, resp);
+    accept_per_mille = 500;
+    ecr_per_mille = 200;
+    wait_cycles(25);
+    repeat (12) begin
+      resync_in_phase6(3'(test_rng.range(0, 3)));
+      wait_cycles(30);
+      observe();
+    end
+
+    // a restart in phase 6 of every crossing leaves no record at all
+    repeat (6) begin
+      resync_in_phase6(3'(test_rng.range(0, 3)));
+      wait_cycles(2);
+    end
+    wait_cycles(30);
+    observe();
+
+    // the target crossing of an armed commit is dropped and the new crossing takes its bunch
+    arm_commit(4, 20);
+    target = model.target;
+    while (model.last_bunch != (target + 3563) % 3564) @(posedge clk);
+    resync_in_phase6(3'b000);
+    @(posedge clk iff (m_xing_valid && m_xing_commit));
+    if (m_xing_bunch != target) begin
+      $error("target record at bunch %0d, expected %0d", m_xing_bunch, target);
+      mismatches++;
+    end
+    wait_cycles(60);
+    observe();
+
+    // a bcr in the dropped crossing is counted at its close, as for any moved count
+    strobe_auto = 0;
+    wait_phase(0);
+    strobe_plan[cycle+1] = 3'b100;
+    resync_in_phase6(3'b000);
+    wait_cycles(30);
+    observe();
+    require('{"resync_phase6", "resync_dropped_record", "resync_dropped_accept",
+            "resync_dropped_target", "resync_dropped_bits"});
   endtask
 
   task automatic test_same_cycle();
@@ -3094,6 +3187,7 @@ module tb;
       "wrap":              test_wrap();
       "strobes":           test_strobes();
       "resync":            test_resync();
+      "resync_phase6":     test_resync_phase6();
       "same_cycle":        test_same_cycle();
       "reset_mid":         test_reset_mid();
       "reset_same_cycle":  test_reset_same_cycle();
