@@ -1805,6 +1805,7 @@ module tb;
     done_delay_min = done_delay;
     done_delay_max = done_delay;
     @(posedge clk iff m_xing_valid);
+    #1;
     axi_write(18'h020, (int'(model.last_bunch) + distance) % 3564, resp);
     @(posedge clk iff m_xing_valid);
     axi_write(18'h024, 1, resp);
@@ -1896,6 +1897,7 @@ module tb;
     for (int distance = 0; distance < 4; distance++) begin
       for (int attempt = 0; attempt < 3; attempt++) begin
         @(posedge clk iff m_xing_valid);
+        #1;
         axi_write(18'h020, (int'(model.last_bunch) + distance) % 3564, resp);
         @(posedge clk iff m_xing_valid);
         axi_write(18'h024, 1, resp);
@@ -2092,11 +2094,21 @@ module tb;
     wait_cycles(30);
     observe();
 
-    // the target crossing of an armed commit is dropped and the new crossing takes its bunch
-    arm_commit(4, 20);
+    // the target crossing of an armed commit is dropped and the new crossing takes its bunch.
+    // The resync is written a crossing early with the strobes held, because the bus answer can
+    // take longer than the five cycles between phase 1 and phase 6.
+    arm_commit(5, 20);
     target = model.target;
+    while (model.last_bunch != (target + 3562) % 3564) @(posedge clk);
+    wait_phase(1);
+    strobe_auto = 0;
+    axi_write(18'h008, 32'h1, resp);
+    expect_resp("CONTROL resync", resp, 2'b00);
     while (model.last_bunch != (target + 3563) % 3564) @(posedge clk);
-    resync_in_phase6(3'b000);
+    wait_phase(6);
+    strobe_plan[cycle+1] = 3'b000;
+    strobe_offset = int'((cycle + 1) % 10);
+    strobe_auto = 1;
     @(posedge clk iff (m_xing_valid && m_xing_commit));
     if (m_xing_bunch != target) begin
       $error("target record at bunch %0d, expected %0d", m_xing_bunch, target);
@@ -2505,6 +2517,7 @@ module tb;
     for (int attempt = 0; attempt < 4; attempt++) begin
       s_readout_margin_short <= attempt[0];
       @(posedge clk iff m_xing_valid);
+      #1;
       axi_write(18'h020, (int'(model.last_bunch) + 6) % 3564, resp);
       axi_write(18'h024, 1, resp);
       expect_resp("ARM against the margin", resp, attempt[0] ? 2'b10 : 2'b00);
@@ -2513,6 +2526,7 @@ module tb;
     margin_per_mille = 400;
     repeat (60) begin
       @(posedge clk iff m_xing_valid);
+      #1;
       axi_write(18'h020, (int'(model.last_bunch) + test_rng.range(3, 8)) % 3564, resp);
       axi_write(18'h024, 1, resp);
       wait_cycles(test_rng.range(0, 30));
@@ -2691,6 +2705,7 @@ module tb;
       s_readout_side_too_many <= attempt[0];
       s_readout_margin_short  <= attempt[2];
       @(posedge clk iff m_xing_valid);
+      #1;
       axi_write(18'h020, (int'(model.last_bunch) + 6) % 3564, resp);
       axi_write(18'h024, 1, resp);
       expect_resp("ARM against the side slices", resp, (attempt[0] || attempt[2]) ? 2'b10 : 2'b00);
@@ -2700,6 +2715,7 @@ module tb;
     side_many_per_mille = 300;
     repeat (60) begin
       @(posedge clk iff m_xing_valid);
+      #1;
       axi_write(18'h020, (int'(model.last_bunch) + test_rng.range(3, 8)) % 3564, resp);
       axi_write(18'h024, 1, resp);
       wait_cycles(test_rng.range(0, 30));
