@@ -169,24 +169,25 @@ time.
   lane words (S + 2 on). That the side aligner delivers word 0 of every side
   release in S + 2 is checked by its bench and by the top-level runs, not
   proved.
-- A timing resync whose restarting strobe comes in phase 6 of a crossing
-  ends that crossing before its phase 6, so the crossing should have no
-  record, but the design records it. Each such restart moves the local bunch
-  numbers one ahead of the specification, and records can come six cycles
-  apart, below the seven that the side playback queues are sized for. In a
-  probe with a restart in phase 6 of every crossing at LATENCY 255,
-  SIDE_DELAY 511 and PLAY_DELAY 255, input B's play lane failed its bound
-  checker's pending count. `pb_side_resync_max` and `side_resync_phases_all`
-  are listed as known issues for it.
 - The side aligner's flush queue holds four times, so a fifth flush within
   the longest side schedule loses one. Its document calls the loss exact
   when no crossing is released between the flushes, but the lanes then keep
   filling up to the last flush, and overflows are counted where the
   specification empties the lanes at every Fs. With 40 resyncs in a row at
   SIDE_DELAY 511 both side inputs count 4 overflows where 0 are expected
-  (`pb_side_resync_max_nine_phases`, a listed known issue). The side frames
+  (`pb_side_resync_max` and `pb_side_resync_max_nine_phases`, listed known
+  issues). The side frames
   are not affected, and `pb_side_resync_max_frames` checks them with the
   lane counters left out.
+- A restarting strobe in phase 6 drops the record of the crossing it ends,
+  but that crossing was closed in phase 5, and a missing strobe or a `bcr`
+  that moves the count in it is counted then. The interface specification
+  places the count at the end of P0(n) + 5 and also says that the ended
+  crossing produces nothing, so the two rules meet here, and the links are
+  resynced for that `bcr` as well. The top-level model counts nothing for a
+  crossing without a record, so a top-level run that combined the two would
+  report a difference. The control bench runs `resync_phase6` and
+  `resync_phase6_b` check the design's choice against their own model.
 - The side lane flush at Fs changes a side frame only where frames of the
   first crossings after a restart arrive before Fs - 2. Of the resync runs
   only `side_resync_phases_slack` has such frames, and a model without the
