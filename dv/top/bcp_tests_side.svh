@@ -22,16 +22,13 @@ class bcp_tests_side extends bcp_tests_rt;
       "side_commit_accept": commit_accept();
       "side_bcr": side_bcr();
       "side_latency_change": latency_change();
+      "side_resync_phases": resync_phases();
       "side_registers": side_registers();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
 
   // register access and schedule
-
-  static function bit [17:0] side_lane_addr(int k, int register);
-    return 18'h03100 + 18'h20 * k + 4 * register;
-  endfunction
 
   task expect_write(bit [17:0] addr, bit [31:0] data, bit [1:0] resp_expected, string what);
     bit [1:0] resp;
@@ -119,47 +116,6 @@ class bcp_tests_side extends bcp_tests_rt;
     end
     words[9][31:0] = bcp_crc9(words);
   endfunction
-
-  task check_side_counters();
-    bit [31:0] data;
-    for (int k = 0; k < 2; k++) begin
-      bcp_link_state ls = env.side_model.lanes[k];
-      int link = BCP_FIRST_SIDE_LINK + k;
-      int unsigned expected[7] = '{
-          ls.crc_errors,
-          ls.bcn_errors,
-          ls.lock_losses,
-          ls.tag_errors,
-          ls.underflows,
-          ls.overflows,
-          ls.aborts
-      };
-      string names[7] = '{
-          "CRC_ERRORS",
-          "BCN_ERRORS",
-          "LOCK_LOSSES",
-          "TAG_ERRORS",
-          "UNDERFLOWS",
-          "OVERFLOWS",
-          "ABORTS"
-      };
-      read(bcp_rx_addr(link, 0), data);
-      if (data[0] != ls.locked || data[1] != ls.expected_valid)
-        bcp_error($sformatf(
-                  "link %0d RX_STATUS %08h, expected locked %0d, expected number valid %0d",
-                  link,
-                  data,
-                  ls.locked,
-                  ls.expected_valid
-                  ));
-      for (int r = 0; r < 7; r++) begin
-        read(r < 3 ? bcp_rx_addr(link, r + 1) : side_lane_addr(k, r - 3), data);
-        if (data != expected[r])
-          bcp_error($sformatf("side input %0d %s %0d, expected %0d", k, names[r], data, expected[r]
-                    ));
-      end
-    end
-  endtask
 
   task check_side_status();
     bit [31:0] data;
@@ -414,7 +370,7 @@ class bcp_tests_side extends bcp_tests_rt;
   task delay_change();
     int delays[5] = '{0, 511, 0, 200, 37};
     int order = 1;
-    int slack [2] = '{3, 9};
+    int slack[2] = '{3, 9};
     int unsigned target, previous_target;
     // delays of 6 modulo 10 put a kept side release in R(T) + 5
     void'($value$plusargs("order=%d", order));
@@ -598,7 +554,8 @@ class bcp_tests_side extends bcp_tests_rt;
     check_side_status();
   endtask
 
-  // receiver errors of input A around S(x) - 1 of the commit that enables it, at SIDE_DELAY 511
+  // receiver errors of input A around S(x) - 1 of the commits that enable and disable it, at
+  // SIDE_DELAY 511
   task error_window();
     int unsigned target;
     int slack[2] = '{5, 5};
@@ -628,6 +585,22 @@ class bcp_tests_side extends bcp_tests_rt;
     check_side_errors(2'b00);
     env.wait_until(p0 + 590 + 60);
     check_side_errors(2'b01);
+
+    // and around S(y) - 1 of the commit that disables it again: x - 6 still counts, x + 2 not
+    write(AddrSideEnable, 2'b00);
+    target = bcp_bunch_add(env.timing.last_bunch, 12);
+    write(18'h00020, target);
+    write(18'h00024, 1);
+    while (env.timing.source_bunch != bcp_bunch_add(target, -7)) env.wait_cycles(1);
+    env.side_driver.inject(0, SIDE_FAULT_CRC, 5);
+    while (env.timing.source_bunch != bcp_bunch_add(target, 1)) env.wait_cycles(1);
+    env.side_driver.inject(0, SIDE_FAULT_CRC, 6);
+    while (env.timing.last_bunch != target) env.wait_cycles(1);
+    p0 = env.timing.cur_p0;
+    env.wait_until(p0 + 590 - 40);
+    check_side_errors(2'b01);
+    env.wait_until(p0 + 590 + 60);
+    check_side_errors(2'b00);
     check_side_counters();
   endtask
 
@@ -766,6 +739,72 @@ class bcp_tests_side extends bcp_tests_rt;
     end
     settle(20);
     check_used_again(2);
+    check_side_counters();
+  endtask
+
+  // Timing resyncs whose restarting strobe comes in each phase of a crossing, or one or two
+  // crossings late, while both upstream chips send live lists. The chips upstream take the same
+  // restarts, so they send nothing for the crossings whose releases the restart cancels, and their
+  // frames follow the new phase from the next crossing on. Both inputs must be zeroed after each
+  // restart and used again once the lanes are emptied at Fs. At slacks near the skew limit the frames
+  // of the first crossings after a restart arrive before Fs - 2 and are discarded there.
+  task resync_phases();
+    int unsigned target;
+    int unsigned delay = 16;
+    int skip_phase = -1;
+    int slack[2] = '{3, 8};
+    int shifts[$] = '{5, 1, 7, 3, 9, 6, 2, 8, 4, 10, 14, 25, 17};
+    int recovery;
+    void'($value$plusargs("side_delay=%d", delay));
+    void'($value$plusargs("skip_phase=%d", skip_phase));
+    void'($value$plusargs("slack_a=%d", slack[0]));
+    void'($value$plusargs("slack_b=%d", slack[1]));
+    recovery = (40 + 39 + delay + slack[0] + slack[1] + 9) / 10 + 10;
+    start(80);
+    traffic_setup(40, slack[0], slack[1], delay);
+    env.side_driver.mode[1] = SIDE_LISTS_TIES;
+    set_side(2'b11, delay, 33);
+    side_commit(4, target);
+    env.timing.min_accept_spacing = 4;
+    env.timing.accept_per_mille   = 60;
+    settle(10);
+    check_used_again(3);
+    foreach (shifts[i]) begin
+      int unsigned bunch = env.timing.source_bunch;
+      int unsigned checked = env.side_scoreboard.checked;
+      int zeroed[2] = '{0, 0};
+      longint unsigned p0;
+      if (shifts[i] % 10 == skip_phase) continue;
+      while (env.timing.source_bunch == bunch) env.wait_cycles(1);
+      env.timing.shift_schedule(shifts[i], (shifts[i] + 3) / 10);
+      bunch = env.timing.source_bunch;
+      while (env.timing.source_bunch == bunch) env.wait_cycles(1);
+      p0 = env.timing.nominal_q[env.timing.nominal_q.size()-1].p0_cycle;
+      env.wait_until(p0 + 1);
+      write(18'h00008, 1);
+      env.wait_until(p0 + 10 + shifts[i]);
+      env.side_driver.cancel(p0 + 10 + shifts[i] - 40, p0 + 10 + shifts[i]);
+      settle(recovery);
+      if (env.timing.resync_cycle != p0 + 10 + shifts[i])
+        bcp_error($sformatf(
+                  "testbench: restarting strobe in cycle %0d, planned %0d",
+                  env.timing.resync_cycle,
+                  p0 + 10 + shifts[i]
+                  ));
+      // counted from the end, because the log drops its oldest frames beyond 600
+      for (int n = 1; n <= env.side_scoreboard.checked - checked; n++) begin
+        bcp_side_frame f = env.side_scoreboard.seen_log[env.side_scoreboard.seen_log.size()-n];
+        for (int k = 0; k < 2; k++) zeroed[k] += f.words[0][14+k];
+      end
+      if (zeroed[0] < 2 || zeroed[1] < 2)
+        bcp_error($sformatf(
+                  "resync by %0d cycles: inputs zeroed in %0d and %0d frames, probation needs 2",
+                  shifts[i],
+                  zeroed[0],
+                  zeroed[1]
+                  ));
+      check_used_again(3);
+    end
     check_side_counters();
   endtask
 
