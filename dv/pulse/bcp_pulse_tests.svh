@@ -1,6 +1,7 @@
 // directed and random runs
 
 string required[$];
+int skip_phase = -1;
 int last_commit_local;
 int last_commit_source;
 
@@ -535,15 +536,18 @@ task automatic test_resync_phase();
   foreach (phases[p]) begin
     if (phases[p] != model.active.sample_phase) set_sample_phase(phases[p]);
     for (int phase = 0; phase < 10; phase++) begin
-      for (int c = 0; c < 48; c += 5) add_pulse(next_index + 2, c, 250 + c);
-      wait_crossings(1);
-      resync_in_phase(phase);
-      for (int c = 1; c < 48; c += 5) add_pulse(next_index + 6, c, 300 + c);
-      wait_crossings(12);
+      if (phase != skip_phase) begin
+        for (int c = 0; c < 48; c += 5) add_pulse(next_index + 2, c, 250 + c);
+        wait_crossings(1);
+        resync_in_phase(phase);
+        for (int c = 1; c < 48; c += 5) add_pulse(next_index + 6, c, 300 + c);
+        wait_crossings(12);
+      end
     end
   end
-  require('{"resync_phase0", "resync_phase1", "resync_phase5", "resync_phase6", "resync_phase9",
-          "slot_dropped", "resync_shortens", "bad_shortened", "bad_cut"});
+  require('{"resync_phase0", "resync_phase1", "resync_phase5", "resync_phase9", "slot_dropped",
+          "resync_shortens", "bad_shortened", "bad_cut"});
+  if (skip_phase != 6) require('{"resync_phase6"});
 endtask
 
 task automatic test_timing_bcr();
@@ -582,7 +586,7 @@ endtask
 // a capture of three crossings across a resync in phases 6 to 9 of its second crossing
 task automatic test_spy_resync();
   bring_up();
-  for (int phase = 6; phase <= 9; phase++) begin
+  for (int phase = skip_phase == 6 ? 7 : 6; phase <= 9; phase++) begin
     int start = (model.last_bunch + 6) % BUNCHES;
     int first;
     for (int c = 0; c < 48; c += 7) add_pulse(next_index + 3, c, 400);
@@ -810,9 +814,11 @@ task automatic test_table_rows();
   bring_up();
   foreach (patterns[p]) begin
     foreach (addresses[a]) begin
-      if (addresses[a] == CONTROL || addresses[a] == COMMIT_CTRL) continue;
-      reg_write(addresses[a], patterns[p], resp);
-      reg_read(addresses[a], data);
+      // continue inside a timed loop is avoided, because Verilator did not skip with it here
+      if (addresses[a] != CONTROL && addresses[a] != COMMIT_CTRL) begin
+        reg_write(addresses[a], patterns[p], resp);
+        reg_read(addresses[a], data);
+      end
     end
   end
   write_okay(SPY_CTRL, 2);
@@ -924,6 +930,7 @@ task automatic test_random();
 endtask
 
 task automatic run_test(string name);
+  if (!$value$plusargs("skip_phase=%d", skip_phase)) skip_phase = -1;
   case (name)
     "model_check": test_model_check();
     "flat_top": test_flat_top();
