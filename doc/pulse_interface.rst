@@ -130,10 +130,12 @@ the first local crossing. ``P0(n)`` is the phase-0 cycle of local crossing
 *n*. Every strobe belongs to the crossing whose phase 0 is nearest (phases 1
 to 5 to the current crossing, 6 to 9 to the next). A strobe that is not in
 phase 0 does not move the phase and adds one to the timing-error count, and so
-does a crossing to which no strobe is assigned. A crossing is recorded in its
-cycle ``P0(n) + 6``, and only recorded crossings are local crossings in the
-rest of this document. The local crossings are numbered in order, and
-n + 1 is always the next recorded crossing after n.
+does a crossing to which no strobe is assigned. That count is made at the end
+of cycle ``P0(n) + 5``. A crossing is recorded in its cycle ``P0(n) + 6``,
+unless a restarting strobe arrives in that cycle (see Timing resync below).
+Only recorded crossings are local crossings in the rest of this document. The
+local crossings are numbered in order, and n + 1 is always the next recorded
+crossing after n.
 
 The bunch number of the first crossing is 0, and each later crossing takes the
 previous one plus one, modulo 3564, or 0 when its strobe bits include
@@ -149,9 +151,16 @@ Bunch-counter reset inside the orbit.
 first strobe presented in cycle H + 1 or later, in whatever phase it comes,
 phase 0 of a new crossing (the restarting strobe, in cycle Q). A crossing that
 it ends before its phase 6 is not recorded, and the new crossing takes its
-bunch number. A recorded crossing that it ends in its phases 6 to 9 is
-*shortened*. A restarting strobe in phase 0 shortens nothing, but it still
-begins a new run.
+bunch number, as in Burnisher-CP. This includes a restarting strobe in cycle
+``P0(n) + 6``: that cycle is phase 0 of the new crossing, so crossing n never
+reaches its phase 6 and has no record, although it was closed at the end of
+``P0(n) + 5``. A missing strobe and a ``bcr`` that moves the count in such a
+crossing stay counted as timing errors, because they are counted at its close.
+A crossing ended unrecorded has no sample slot results, is never bad, has no
+frame and no frame slot, and is never captured by the spy. A recorded crossing
+that the resync ends in its phases 7 to 9 is *shortened*. Recorded crossings
+are therefore at least seven cycles apart. A restarting strobe in phase 0
+shortens nothing, but it still begins a new run.
 
 *Runs.* A run is a sequence of consecutive local crossings that begins with
 the first crossing after reset, with a crossing begun by a restarting strobe,
@@ -191,7 +200,9 @@ A local crossing is *bad* when any of the following holds:
 
 Every sample of a bad crossing is taken as zero by the filter and by the
 saturated-pulse rule, and every frame whose window holds the bad crossing is
-marked (section Bad data). Each bad crossing adds one to BAD_CROSSINGS.
+marked (section Bad data). Each bad crossing adds one to BAD_CROSSINGS. The
+slot of a crossing that a timing resync ends unrecorded is not checked, and
+its words are ignored.
 While playback replaces the port, the played words always pass the slot
 checks. Sample words before the first strobe after reset are ignored.
 
@@ -379,7 +390,10 @@ active copy, as in Burnisher-CP, and the shadow keeps its contents.
 2. From ARM until the commit completes, the commit is pending, and every
    write to a shadowed register is refused with SLVERR and changes nothing.
 3. The target is the first local crossing with bunch number T whose record is
-   made in cycle H + 2 or later, H being the handshake cycle of the ARM.
+   made in cycle H + 2 or later, H being the handshake cycle of the ARM. A
+   crossing with bunch number T that a timing resync ends unrecorded is not
+   the target, so the commit stays armed, and the new crossing, which takes
+   bunch number T unless its strobe carries ``bcr``, becomes the target.
 4. The commit is defined by output crossing. Every output crossing from T on
    is computed entirely with the new tables: its f values, its peak test,
    its saturated-run choice, its calibration and its channel enables. Every
@@ -836,11 +850,17 @@ Collisions
      - crossings T and T + 1 are bad, frames T - 3 to T + 5 are marked, and
        slots from T + 1 on use the new phase
    * - timing resync during a sample slot
-     - the slot ends at the restarting strobe; the crossing is bad when the
-       strobe comes by its slot cycle 7 or shortens it; the new run's first
-       slot begins at Q + SP; frames of the last three crossings of the old
-       run and the first four of the new one are marked
-   * - timing resync that shortens a crossing
+     - the slot ends at the restarting strobe; a recorded crossing is bad when
+       the strobe comes by its slot cycle 7 or shortens it; the new run's
+       first slot begins at Q + SP; frames of the last three recorded
+       crossings of the old run and the first four of the new one are marked
+   * - timing resync strobe in phases 1 to 6
+     - the crossing it ends is not recorded: its words are ignored, it is
+       neither bad nor counted in BAD_CROSSINGS, and it has no frame slot;
+       the new crossing takes its bunch number, and an armed commit or spy
+       capture whose start it would have been starts with the new crossing
+       when that has the same bunch number
+   * - timing resync that shortens a crossing (phases 7 to 9)
      - the crossing is bad; the next frame slot, under ten cycles after the
        last, is dropped and counted
    * - timing resync strobe in phase 0
