@@ -255,8 +255,15 @@ module bcp_pulse_control (
   wire                    cancel_ok;
   wire                    commit_copy;
   wire                    coefs_differ;
+  wire                    target_issued;
+  wire                    armed_status;
 
   assign commit_cmd = access_wdata[1:0];
+
+  // the commit stays armed until the target's record is issued, because a restarting strobe in
+  // phase 6 drops that record and the new crossing takes the target's bunch number
+  assign target_issued = xing_valid && xing_commit;
+  assign armed_status = armed_reg && !target_issued;
 
   assign target_near = (target_reg == xing_bunch)
       || (target_reg == ((xing_bunch == `BCP_BUNCH_LAST) ? {`BCP_BUNCH_W{1'b0}} : xing_bunch + 1'b1));
@@ -265,7 +272,7 @@ module bcp_pulse_control (
       && !pending_reg && phase_set && (target_reg <= `BCP_BUNCH_LAST) && !target_near;
 
   assign cancel_ok = control_write && (access_addr[7:0] == 8'h1C) && (commit_cmd == 2'b10)
-      && armed_reg;
+      && armed_status;
 
   // a CANCEL in the cycle before the record still wins
   assign record_commit = record_fire && (record_bunch == target_reg) && armed_reg && !cancel_ok;
@@ -435,12 +442,12 @@ module bcp_pulse_control (
       8'h00:   control_rdata = `BCP_PULSE_ID;
       8'h04:   control_rdata = `BCP_PULSE_VERSION;
       8'h08:   ;
-      8'h0C:   control_rdata = {29'd0, pending_reg, armed_reg, phase_set};
+      8'h0C:   control_rdata = {29'd0, pending_reg, armed_status, phase_set};
       8'h10:   control_rdata = {20'd0, xing_bunch};
       8'h14:   control_rdata = {16'd0, timing_errors_reg};
       8'h18:   control_rdata = {20'd0, target_reg};
       8'h1C:   ;
-      8'h20:   control_rdata = {16'd0, commits_reg, 6'd0, pending_reg, armed_reg};
+      8'h20:   control_rdata = {16'd0, commits_reg, 6'd0, pending_reg, armed_status};
       8'h24:   control_rdata = {28'd0, error_status_reg};
       8'h28:   control_rdata = {16'd0, bad_count_reg};
       8'h2C:   control_rdata = {16'd0, marked_count_reg};
@@ -531,7 +538,7 @@ module bcp_pulse_control (
       armed_next   = 1'b0;
       pending_next = 1'b0;
     end
-    if (record_commit) begin
+    if (target_issued) begin
       armed_next        = 1'b0;
       phase_switch_next = 1'b1;
     end
@@ -838,7 +845,7 @@ module bcp_pulse_control (
     end
   end
 
-  assign phase_change = phase_change_reg;
+  assign phase_change = phase_change_reg && xing_valid;
   assign play_enable  = play_ctrl_reg;
   assign play_length  = play_length_reg;
   assign play_en      = play_en_reg;

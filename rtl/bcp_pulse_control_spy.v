@@ -200,8 +200,9 @@ module bcp_pulse_control_spy (
     end
   end
 
-  // sample words 11 to 18 cycles after phase 0. A newer crossing cuts the last words of the
-  // older, two of them after a restart in phase 6, and their flags are cleared.
+  // sample words 11 to 18 cycles after phase 0. A newer crossing cuts the last word of the older
+  // after a restart in phase 7, and its flag is cleared. The clear of a second word is never
+  // reached, because records are at least seven cycles apart.
   reg              sample_write;
   reg [       1:0] sample_clear;
   reg [ADDR_W-1:0] sample_clear_addr;

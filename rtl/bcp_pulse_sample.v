@@ -49,7 +49,7 @@ module bcp_pulse_sample (
   localparam [INDEX_W-1:0] LAST_WORD = {INDEX_W{1'b1}};
   localparam [PHASE_W-1:0] PHASE_LIMIT = {PHASE_W{1'b1}};
 
-  // crossings in flight: recorded crossings are at least six cycles apart and each is needed
+  // crossings in flight: recorded crossings are at least seven cycles apart and each is needed
   // for twenty cycles after its phase 0, so four entries are enough
   localparam ENTRIES = 4;
   localparam ENTRY_W = 2;

@@ -20,7 +20,8 @@ module bcp_pulse_control_checker (
     input logic       play_enable,
     input logic       play_active,
     input logic       phase_zero,
-    input logic       xing_record
+    input logic       xing_record,
+    input logic       phase_change
 );
 
   // pass_valid: the pass line at 10, 14, 15, 18, 19, 20, 21 and 31 cycles after phase 0
@@ -50,6 +51,22 @@ module bcp_pulse_control_checker (
     );
   endproperty
   assert property (record_after_phase_zero);
+
+  // a restarting strobe drops the record of its cycle, so records are seven cycles apart
+  property record_not_at_phase_zero;
+    @(posedge clk) disable iff (!rst_n) xing_record |-> !phase_zero;
+  endproperty
+  assert property (record_not_at_phase_zero);
+
+  property records_apart;
+    @(posedge clk) disable iff (!rst_n) xing_record |=> !xing_record [* 6];
+  endproperty
+  assert property (records_apart);
+
+  property phase_change_with_record;
+    @(posedge clk) disable iff (!rst_n) phase_change |-> xing_record;
+  endproperty
+  assert property (phase_change_with_record);
 
   // commit state
   property armed_is_pending;
@@ -118,9 +135,9 @@ module bcp_pulse_control_spy_checker (
   endproperty
   assert property (port_free);
 
-  // a newer crossing cuts at most two words of the older one
+  // a newer crossing cuts at most one word of the older one
   property cut_words;
-    @(posedge clk) disable iff (!rst_n) take_now && sample_busy_reg |-> sample_left_reg <= 3'd2;
+    @(posedge clk) disable iff (!rst_n) take_now && sample_busy_reg |-> sample_left_reg <= 3'd1;
   endproperty
   assert property (cut_words);
 
@@ -162,7 +179,8 @@ bind bcp_pulse_control bcp_pulse_control_checker u_checker (
     .play_enable  (play_enable),
     .play_active  (play_active),
     .phase_zero   (phase_zero),
-    .xing_record  (xing_record)
+    .xing_record  (xing_record),
+    .phase_change (phase_change)
 );
 
 bind bcp_pulse_control_spy bcp_pulse_control_spy_checker u_spy_checker (.*);

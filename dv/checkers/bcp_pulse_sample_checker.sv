@@ -57,8 +57,11 @@ module bcp_pulse_sample_checker (
   assert property (started && !phase_zero |-> phase < 5'd10);
   a_record_in_phase_six :
   assert property (xing_record |-> started && phase == 5'd6);
+  // a restarting strobe in phase 6 takes the record's cycle, and the crossing has no record
   a_record_each_crossing :
-  assert property (started && phase == 5'd6 && !recorded |-> xing_record);
+  assert property (started && phase == 5'd6 && !recorded && !phase_zero |-> xing_record);
+  a_record_not_at_restart :
+  assert property (xing_record |-> !phase_zero);
   a_change_with_record :
   assert property (phase_change |-> xing_record);
   a_sample_phase_range :
@@ -111,7 +114,7 @@ module bcp_pulse_sample_checker (
       m_word_run_start, 9
   ) == m_bad_run_start);
   a_bad_spacing :
-  assert property (m_bad_valid |-> since_bad >= 5'd6);
+  assert property (m_bad_valid |-> since_bad >= 5'd7);
 
 endmodule
 
