@@ -124,6 +124,9 @@ module tb;
   int last_bunch;
   longint p0_now;
   bit in_progress_recorded;
+  // closed in phase 5, recorded in phase 6 unless a restarting strobe takes that cycle
+  bit closed;
+  xing_t closed_xing;
   xing_t xings[$];
   longint last_sent_p0;
   bit any_sent;
@@ -195,6 +198,7 @@ module tb;
     restarted = 0;
     last_bunch = 0;
     in_progress_recorded = 0;
+    closed = 0;
     xings.delete();
     any_sent = 0;
     timing_errors = 0;
@@ -603,7 +607,41 @@ module tb;
     int ph = restart ? 0 : phase;
     bit rec_now;
     bit stop_now;
+    bit change_now;
     answer_t r;
+
+    // the record closed in the cycle before, which a restarting strobe drops
+    rec_now = 0;
+    if (closed) begin
+      closed = 0;
+      if (restart) begin
+        hit("record_dropped");
+        if (armed && closed_xing.bunch == target && c >= arm_cycle + 2) hit("target_dropped");
+        if (spy_armed && !spy_matched && c >= spy_arm_cycle + 1 && closed_xing.bunch == spy_start)
+          hit("spy_start_dropped");
+      end else begin
+        rec_now = 1;
+        xings.push_back(closed_xing);
+        in_progress_recorded = 1;
+        numbered = 1;
+        last_bunch = closed_xing.bunch;
+        // the commit target is the first crossing with that bunch number recorded from H + 2
+        if (armed && c >= arm_cycle + 2 && closed_xing.bunch == target) begin
+          armed = 0;
+          target_known = 1;
+          target_index = xings.size() - 1;
+          versions.push_back(packed_table(frozen));
+          version_from.push_back(target_index);
+          phase_switch = 1;
+          hit("commit_target");
+        end
+        if (spy_armed && !spy_matched && c >= spy_arm_cycle + 1 && closed_xing.bunch == spy_start)
+        begin
+          spy_matched = 1;
+          spy_k = xings.size() - 1;
+        end
+      end
+    end
 
     // outputs of the cycle
     if ((phase_zero !== (running && ph == 0)) || (run_restart !== restart)) begin
@@ -615,8 +653,11 @@ module tb;
            restart
            ));
     end
-    rec_now = xings.size() > 0 && xings[$].p0 + 6 == c;
     if (xing_record !== rec_now) fail($sformatf("xing_record %b", xing_record));
+    // phase_change comes with the target's record
+    change_now = rec_now && pending && target_known && xings.size() - 1 == target_index &&
+        phase_shadow != phase_run;
+    if (phase_change !== change_now) fail($sformatf("phase_change %b", phase_change));
     if (phase_set && sample_phase !== ((running && ph == 0 && phase_switch) ? phase_shadow :
                                        phase_run)) begin
       fail($sformatf("sample_phase %0d", sample_phase));
@@ -718,7 +759,7 @@ module tb;
 
     // timing of the cycle
     if (restart) begin
-      if (phase_set && in_progress_recorded && phase >= 6 && phase <= 9) begin
+      if (phase_set && in_progress_recorded && phase >= 7 && phase <= 9) begin
         xings[$].shortened = 1;
         xings[$].bad = 1;
         hit($sformatf("shortened_%0d", phase));
@@ -769,37 +810,18 @@ module tb;
           error_status[0] = 1;
           hit("bcr_error");
         end
-        xings.push_back(n);
-        in_progress_recorded = 1;
-        numbered = 1;
-        last_bunch = n.bunch;
+        closed = 1;
+        closed_xing = n;
         restarted = 0;
         seen = 0;
         bcr_bits = 0;
         if (cancel_cycle == c && n.bunch == target) hit("cancel_at_record");
-        // the commit target is the first crossing with that bunch number recorded from H + 2
-        if (armed && c + 1 >= arm_cycle + 2 && n.bunch == target) begin
-          armed = 0;
-          target_known = 1;
-          target_index = xings.size() - 1;
-          versions.push_back(packed_table(frozen));
-          version_from.push_back(target_index);
-          phase_switch = 1;
-          hit("commit_target");
-        end
-        if (spy_armed && !spy_matched && c + 1 >= spy_arm_cycle + 1 && n.bunch == spy_start) begin
-          spy_matched = 1;
-          spy_k = xings.size() - 1;
-        end
       end
       phase_set = 1;
       phase = (ph + 1) % 10;
     end
     if (handshake && x.write && x.addr == 16'h0008 && x.data[0]) resync_wanted = 1;
   endfunction
-
-  // phase_change comes with the target's record
-  bit phase_change_expected;
 
   // ---------------------------------------------------------------------------------------------
   // drivers and monitor
@@ -836,10 +858,6 @@ module tb;
         x.write = 0;
         x.addr = {s_axil_araddr[15:2], 2'b00};
         x.data = 0;
-      end
-      if (xing_record && phase_change !== (pending && target_known && xings.size() - 1 ==
-                                           target_index && phase_shadow != phase_run)) begin
-        fail($sformatf("phase_change %b", phase_change));
       end
       model_step(cycle, strobe, s_timing_bcr, handshake, x);
 
@@ -1148,6 +1166,73 @@ module tb;
     end
   endtask
 
+  // a resync whose restarting strobe comes in phase 6, with the strobes held off over the write
+  task automatic resync_in_phase6();
+    strobes_on = 0;
+    write(16'h0008, 1);
+    strobe_offset = int'((p0_now + 6) % 10);
+    strobes_on = 1;
+  endtask
+
+  task automatic require(string names[$]);
+    foreach (names[i])
+      if (!cases.exists(names[i])) fail($sformatf("case %s not reached", names[i]));
+  endtask
+
+  task automatic test_resync_phase6();
+    bit [31:0] data;
+    bit [31:0] bunch;
+    strobes_on = 1;
+    bad_per_mille = 100;
+    wait_cycles(60);
+    repeat (20) begin
+      resync_in_phase6();
+      wait_cycles(test_rng.range(5, 50));
+      read(16'h0010, data);
+      read(16'h0028, data);
+      read(16'h0030, data);
+    end
+
+    // every crossing ended in phase 6 for a while, so nothing is recorded
+    repeat (5) begin
+      resync_in_phase6();
+      wait_cycles(test_rng.range(0, 3));
+    end
+    wait_cycles(50);
+
+    // the target crossing or the spy's start crossing is dropped and the next one takes its place
+    repeat (8) begin
+      int ahead = test_rng.range(6, 8);
+      if (test_rng.chance(300)) write(16'h0034, test_rng.range(0, 9));
+      if (test_rng.chance(500)) random_table_write();
+      write(16'h0118, test_rng.range(1, 4));
+      read(16'h0010, bunch);
+      write(16'h0114, (bunch + ahead) % BUNCHES);
+      write(16'h0018, (bunch + ahead) % BUNCHES);
+      write(16'h001C, 1);
+      write(16'h0110, 1);
+      repeat (200) begin
+        if (last_bunch == (target + BUNCHES - 1) % BUNCHES) break;
+        @(posedge clk);
+      end
+      resync_in_phase6();
+      if (test_rng.chance(250)) write(16'h001C, 2);
+      repeat (100) begin
+        read(16'h0020, data);
+        if (!data[1]) break;
+      end
+      repeat (100) begin
+        read(16'h011C, data);
+        if (data[2] || !(data[0] || data[1])) break;
+      end
+      if (data[0]) write(16'h0110, 2);
+      for (int i = 0; i < 32; i++) read(16'h3000 + 16'(4 * i), data);
+      for (int i = 0; i < 40; i++) read(16'h4000 + 16'(4 * i), data);
+    end
+    require('{"restart_phase_6", "record_dropped", "target_dropped", "spy_start_dropped",
+            "commit_target", "spy_frame"});
+  endtask
+
   task automatic test_errors();
     bit [31:0] data;
     strobes_on = 1;
@@ -1310,19 +1395,20 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "reset_values": test_reset_values();
-      "first_cycle":  test_first_cycle();
-      "map":          test_map();
-      "table_rows":   test_table_rows();
-      "commit":       test_commit();
-      "resync":       test_resync();
-      "cancel_edge":  test_cancel_edge();
-      "errors":       test_errors();
-      "spy":          test_spy();
-      "spy_cut":      test_spy_cut();
-      "play":         test_play();
-      "random":       test_random(operations);
-      default:        $fatal(1, "unknown test %s", test_name);
+      "reset_values":  test_reset_values();
+      "first_cycle":   test_first_cycle();
+      "map":           test_map();
+      "table_rows":    test_table_rows();
+      "commit":        test_commit();
+      "resync":        test_resync();
+      "resync_phase6": test_resync_phase6();
+      "cancel_edge":   test_cancel_edge();
+      "errors":        test_errors();
+      "spy":           test_spy();
+      "spy_cut":       test_spy_cut();
+      "play":          test_play();
+      "random":        test_random(operations);
+      default:         $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(60);
 

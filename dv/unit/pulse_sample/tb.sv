@@ -105,6 +105,7 @@ module tb;
   int first_phase = -1;
   int restart_percent = 0;
   int drop_percent = 0;
+  int phase6_percent = 0;
   int change_percent = 0;
   int fault_percent = 0;
   int noise_percent = 0;
@@ -139,6 +140,8 @@ module tb;
   int count_sof = 0;
   int count_doubled = 0;
   int count_shortened[10];
+  int count_phase6 = 0;
+  int count_phase6_open = 0;
   int count_cut = 0;
   int count_changes = 0;
   int count_played = 0;
@@ -201,13 +204,16 @@ module tb;
       restart = 1'b0;
       if (rng.chance(restart_percent)) begin
         restart = 1'b1;
-        next = start + (rng.chance(drop_percent) ? 1 + rng.below(5) : 6 + rng.below(5));
+        if (rng.chance(drop_percent)) next = start + 1 + rng.below(5);
+        else if (rng.chance(phase6_percent)) next = start + 6;
+        else next = start + 6 + rng.below(5);
       end else begin
         next = start + XING;
       end
       pz[start] = 1'b1;
       rr[start] = restart_next;
-      if (next - start >= 6 && start + 6 < len) begin
+      // a restarting strobe in phase 6 takes the record's cycle, so the crossing has none
+      if (next - start >= 7 && start + 6 < len) begin
         xr[start+6] = 1'b1;
         // a sample phase commit on this crossing switches after its slot opened
         if (rng.chance(change_percent)) begin
@@ -311,7 +317,7 @@ module tb;
 
     for (int k = 0; k < count; k++) begin
       next_start[k] = k + 1 < count ? starts[k+1] : NEVER;
-      recorded[k] = next_start[k] - starts[k] >= 6;
+      recorded[k] = next_start[k] - starts[k] >= 7;
       phase_of[k] = sp[starts[k]];
       open_at[k] = starts[k] + phase_of[k] < next_start[k] && starts[k] + phase_of[k] < len ?
           starts[k] + phase_of[k] : -1;
@@ -514,6 +520,10 @@ module tb;
       count_crossings++;
       if (!recorded[k]) count_dropped++;
       else count_recorded++;
+      if (next_start[k] - starts[k] == 6) begin
+        count_phase6++;
+        if (open_at[k] >= 0) count_phase6_open++;
+      end
       if (recorded[k] && bad[k]) count_bad++;
       if (recorded[k] && prev_bad[k]) count_prev_bad++;
       if (recorded[k] && played[k]) count_played++;
@@ -661,6 +671,7 @@ module tb;
     void'($value$plusargs("phase=%d", first_phase));
     void'($value$plusargs("restart=%d", restart_percent));
     void'($value$plusargs("drop=%d", drop_percent));
+    void'($value$plusargs("phase6=%d", phase6_percent));
     void'($value$plusargs("change=%d", change_percent));
     void'($value$plusargs("fault=%d", fault_percent));
     void'($value$plusargs("noise=%d", noise_percent));
@@ -689,9 +700,9 @@ module tb;
         "missing words %0d, sof errors %0d, doubled words %0d, cut by restart %0d, sample phase commits %0d",
         count_missing, count_sof, count_doubled, count_cut, count_changes);
     $display(
-        "shortened in phase 6 %0d, 7 %0d, 8 %0d, 9 %0d, words replaced by a later crossing %0d",
-        count_shortened[6], count_shortened[7], count_shortened[8], count_shortened[9],
-        count_superseded);
+        "ended unrecorded in phase 6 %0d (%0d with an open slot), shortened in phase 7 %0d, 8 %0d, 9 %0d, words replaced by a later crossing %0d",
+        count_phase6, count_phase6_open, count_shortened[7], count_shortened[8],
+        count_shortened[9], count_superseded);
     $display("played %0d, source switches %0d, pattern wraps %0d, unwritten words played %0d",
              count_played, count_switch, count_wrap, count_unwritten_played);
     $display("buffer reads %0d (%0d of unwritten words)", count_reads, count_unwritten_reads);
@@ -704,9 +715,12 @@ module tb;
         "d": require(count_doubled > 0, "doubled word");
         "r":
         require(
-            count_shortened[6] > 0 && count_shortened[7] > 0 && count_shortened[8] > 0 &&
+            count_phase6 > 0 && count_shortened[7] > 0 && count_shortened[8] > 0 &&
                     count_shortened[9] > 0 && count_cut > 0 && count_superseded > 0,
-            "crossings shortened in phases 6 to 9 and slots cut by a restart");
+            "crossings ended in phase 6, shortened in phases 7 to 9 and slots cut by a restart");
+        "6":
+        require(count_phase6_open > 0,
+                "crossings ended unrecorded in phase 6 with their slot open");
         "x": require(count_dropped > 0, "crossing dropped by a restart");
         "c": require(count_changes > 0, "sample phase commit");
         "p":
