@@ -115,8 +115,9 @@ module bcp_fv_pulse (
   wire [3:0] phase_on = (phase_reg == LAST_PHASE) ? 4'd0 : phase_reg + 1'b1;
   wire restart = rst_n && s_timing_valid && (!phase_set_reg || resync_reg);
 
-  // a restarting strobe in phase 6 still leaves the crossing it ends recorded
-  wire record = rst_n && phase_set_reg && (phase_on == RECORD_PHASE);
+  // a restarting strobe in phase 6 takes the record's cycle, so the crossing it ends has none
+  wire in_record_phase = rst_n && phase_set_reg && (phase_on == RECORD_PHASE);
+  wire record = in_record_phase && !restart;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -167,19 +168,23 @@ module bcp_fv_pulse (
   end
 
 `ifdef COVER
-  // frames back to back, a dropped slot followed by a sent one, reset inside a frame
+  // frames back to back, a dropped slot followed by a sent one, reset inside a frame, a frame
+  // after a record taken by a restart in phase 6
   reg back_reg;
   reg dropped_reg;
+  reg unrecorded_reg;
 
   always @(posedge clk) begin
-    back_reg    <= rst_n && sent_reg[WORDS-1];
-    dropped_reg <= rst_n && (dropped_reg || slot_dropped);
+    back_reg       <= rst_n && sent_reg[WORDS-1];
+    dropped_reg    <= rst_n && (dropped_reg || slot_dropped);
+    unrecorded_reg <= rst_n && (unrecorded_reg || (in_record_phase && restart));
   end
 
   always @(*) begin
     if (started_reg) begin
       cover (m_link_sof && back_reg);
       cover (m_link_sof && dropped_reg);
+      cover (m_link_sof && unrecorded_reg);
       cover (!rst_n && m_link_valid && !m_link_sof);
       // a frame with SAMPLE_PHASE 9 committed and playback on
       cover (m_link_sof && dut.u_control.phase_active_reg == 4'd9 && dut.u_sample.play_active_reg);
