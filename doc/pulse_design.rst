@@ -250,8 +250,9 @@ Each crossing takes one of four entries when its ``phase_zero`` arrives. The
 entry holds the run-start reasons, the slot's source and tap, the
 SAMPLE_PHASE commit flag and the bad flag, which the slot checks, the cut and
 the shortening set as they happen. A crossing that gets no record gives its
-entry to the next one. Recorded crossings are at least six cycles apart and
-each is needed until its cycle 20, so four entries are enough. Every word in
+entry to the next one. Recorded crossings are at least seven cycles apart,
+because a restarting strobe in phase 6 takes the record's cycle, and each is
+needed until its cycle 20, so four entries are enough. Every word in
 the delay line carries the entry and word index of its slot, and a word is
 passed on only when both match the crossing being sent, so a slot that was
 cut or never opened gives zero words. The word sequencer is loaded in cycle 9
@@ -264,11 +265,12 @@ are chosen here.
   ``sample_phase``, and only once per crossing. Control can therefore switch
   ``sample_phase`` after the slot of the target crossing T has opened and no
   later than ``P0(T + 1)``.
-* When a timing resync shortens crossing m in its phase 6 or 7, the words of
-  the new crossing take cycles that words 6 and 7, or word 7, of m would have
-  used, and those words of m are not sent. The resync cut them, so they would
-  have been zero words with valid clear, and control stores them as such in a
-  spy capture. A crossing that gets no record sends no words and no bad flag.
+* When a timing resync shortens crossing m in its phase 7, the words of the
+  new crossing take the cycle that word 7 of m would have used, and that word
+  of m is not sent. The resync cut it, so it would have been a zero word with
+  valid clear, and control stores it as such in a spy capture. A crossing
+  that gets no record, also one ended by a restart in its phase 6, sends no
+  words and no bad flag.
 * The spy word of a played slot has bit 62 set in all eight words, also in
   words cut by a resync, which have valid and start-of-frame clear. Outside
   the words ``m_word_data``, ``m_spy_word`` and the word flags are zero.
@@ -654,10 +656,11 @@ cycles 10, 14, 15, 18 and 19, the spy decision at 10, the slot decision at
 19, the marked flag and BAD_CROSSINGS at 20, the spy frame lookup at 21,
 MARKED_FRAMES and DROPPED_FRAMES at 22, and the commit completion and the
 spy frame count at 31. Two passes never share a cycle of the line, so a
-shortened crossing needs no special handling there. A restart in phase 6 is
-the earliest that leaves the crossing recorded, so the next pass starts as
-few as six cycles later, and two of the older crossing's spy sample words
-are cut.
+shortened crossing needs no special handling there. A restart in phase 7 is
+the earliest that leaves the crossing recorded, because one in phase 6 takes
+the record's cycle. The next pass therefore starts at least seven cycles
+later, and only word 7 of the older crossing's spy sample words can be cut.
+The spy's clear of a second cut word is kept and is never reached.
 
 The following behaviour is not fixed by the interface specification and
 was chosen here.
@@ -669,6 +672,15 @@ was chosen here.
 - ``sample_phase`` carries the value of the crossing in progress. It takes
   the committed value in the phase-0 cycle of the crossing after the
   target, again through a gate for a restarting strobe, and keeps it.
+- The target is decided when its crossing closes in phase 5, but the commit
+  is taken only with the issued record in phase 6. A restart in phase 6
+  drops that record, so the commit stays armed and the new crossing, which
+  has the same bunch number, becomes the target. COMMIT_STATUS and STATUS
+  show armed low from the record's cycle, in which CANCEL is refused, and
+  ``phase_change`` is gated by ``xing_record``.
+- ``xing_record`` is decoded from ``s_timing_valid`` without a register in
+  ``bcp_control_timing``, as in Burnisher-CP, so the strobe input reaches
+  the pass line, the spy and the sample unit's entries in its own cycle.
 - A transfer to the playback and spy registers and buffers reads the state
   of cycle H + 1 and changes the state from cycle H + 2, as Burnisher-CP's
   playback registers do. The playback memory is reached in cycle H + 2, and
