@@ -306,11 +306,20 @@ module bcp_pulse_control_spy (
   reg              read_written;
   reg              read_dropped;
 
+  // a word address past the end of a buffer reads as never written
+  localparam WORDS_SPAN = 1 << ADDR_W;
+
+  wire [WORDS_SPAN-1:0] frame_written_words;
+  wire [WORDS_SPAN-1:0] sample_written_words;
+
+  assign frame_written_words  = {{(WORDS_SPAN - FRAME_WORDS) {1'b0}}, frame_written_reg};
+  assign sample_written_words = {{(WORDS_SPAN - SAMPLE_WORDS) {1'b0}}, sample_written_reg};
+
   always @(*) begin
     read_next = buf_read && !running_next;
     read_err_next = buf_read && running_next;
-    read_written  = read_frame_reg ? frame_written_reg[read_word_reg] :
-        sample_written_reg[read_word_reg];
+    read_written  = read_frame_reg ? frame_written_words[read_word_reg] :
+        sample_written_words[read_word_reg];
     read_dropped = 1'b0;
     for (frame = 0; frame < FRAMES; frame = frame + 1) begin
       if (dropped_reg[frame] && ({24'd0, read_word_reg} == frame * 10 + 9)) begin

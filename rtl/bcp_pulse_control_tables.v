@@ -57,11 +57,17 @@ module bcp_pulse_control_tables (
   reg [TABLE_W-1:0] active_next;
 
   // shadow writes
-  reg [  ROW_W-1:0] row_old;
-  reg [  ROW_W-1:0] row_new;
+  localparam ROWS_SPAN = 1 << `BCP_PULSE_CHANNEL_W;
+
+  wire [ROWS_SPAN*ROW_W-1:0] shadow_rows;
+  reg  [          ROW_W-1:0] row_old;
+  reg  [          ROW_W-1:0] row_new;
+
+  // channel numbers past the last row read zero
+  assign shadow_rows = {{((ROWS_SPAN - CHANNELS) * ROW_W) {1'b0}}, shadow_reg};
 
   always @(*) begin
-    row_old = shadow_reg[table_channel*ROW_W+:ROW_W];
+    row_old = shadow_rows[table_channel*ROW_W+:ROW_W];
     row_new = row_old;
     case (table_field)
       FIELD_COEF: row_new[COEF_LSB+:30] = table_wdata[29:0];
