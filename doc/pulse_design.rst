@@ -755,6 +755,7 @@ The fixed output cycle is proved by the ``prove`` task of
 proofs. The harness wraps ``bcp_pulse_top``, keeps its own record of the
 local crossings from the timing strobes and the CONTROL writes by the rules of
 the interface specification (sections Crossings and timing, and Output frame),
+with no record for a crossing whose restarting strobe arrives in its phase 6,
 and asserts in every cycle that ``m_link_sof`` is high exactly in cycle
 ``P0(m) + 22`` of every recorded crossing m from the fourth after reset on,
 unless that slot begins less than ten cycles after the last one sent, that
@@ -767,6 +768,6 @@ every setting. The tower bus, ``frame_bunch`` and ``frame_marked`` are cut to
 free values, because they reach only the contents of frame words, so the
 filter, peak finder, calibration unit, tables and memories leave the model.
 The proof is unbounded (``abc pdr``) and its task target
-(``$(BUILD_DIR)/formal/latency.pulse.prove.result``) took 31 s alone on a
-shared machine. Which crossing's frame a slot carries, and the frame's
-contents, are left to the testbench.
+(``$(BUILD_DIR)/formal/latency.pulse.prove.result``) took 35 s beside one
+simulator bench on a shared machine. Which crossing's frame a slot carries,
+and the frame's contents, are left to the testbench.
