@@ -130,8 +130,8 @@ the first local crossing. ``P0(n)`` is the phase-0 cycle of local crossing
 *n*. Every strobe belongs to the crossing whose phase 0 is nearest (phases 1
 to 5 to the current crossing, 6 to 9 to the next). A strobe that is not in
 phase 0 does not move the phase and adds one to the timing-error count, and so
-does a crossing to which no strobe is assigned. That count is made at the end
-of cycle ``P0(n) + 5``. A crossing is recorded in its cycle ``P0(n) + 6``,
+does a crossing to which no strobe is assigned, which is counted at the end of
+its cycle ``P0(n) + 5``. A crossing is recorded in its cycle ``P0(n) + 6``,
 unless a restarting strobe arrives in that cycle (see Timing resync below).
 Only recorded crossings are local crossings in the rest of this document. The
 local crossings are numbered in order, and n + 1 is always the next recorded
