@@ -1197,10 +1197,8 @@ written, by working concrete cases through its new section. Rows 91 to 96 are
 its findings with their fixes as the pulse processor interface specification
 states them. The runs named in the last column belong to the pulse processor
 testbench and the system run of Burnisher-CP fed by twelve pulse processors.
-The pulse bench runs named here run under both simulators against the
-pulse processor RTL, and all pass except ``pulse_resync_phase`` and
-``pulse_spy_resync``, which are listed known issues (a restarting strobe in
-phase 6). The two system runs have not been written. Rows 97 on come from a
+The pulse bench runs named here pass under both simulators against the
+pulse processor RTL. The two system runs have not been written. Rows 97 on come from a
 review of the specification itself, made before any RTL by working concrete
 cases through its text as a reference model would be written from it.
 

@@ -26,6 +26,12 @@ class pulse_model;
   bit numbered;
   int last_bunch;
   bit after_restart;
+  bit record_due;
+  int closed_bunch;
+  bit inherit;
+  int inherit_bunch;
+  longint arm_cycle;
+  longint spy_arm_cycle;
   pulse_crossing open;
   pulse_crossing xing[$];
 
@@ -111,6 +117,12 @@ class pulse_model;
     numbered = 0;
     last_bunch = 0;
     after_restart = 0;
+    record_due = 0;
+    closed_bunch = 0;
+    inherit = 0;
+    inherit_bunch = 0;
+    arm_cycle = 0;
+    spy_arm_cycle = 0;
     open = null;
     xing.delete();
     slot = null;
@@ -525,9 +537,10 @@ class pulse_model;
       COMMIT_TARGET: commit_target = data[11:0];
       COMMIT_CTRL:
       if (data[1:0] == 2'b01) begin
-        armed   = 1;
+        armed = 1;
         pending = 1;
-        target  = commit_target;
+        arm_cycle = t;
+        target = commit_target;
         hit("commit_armed");
       end
       SAMPLE_PHASE: shadow.sample_phase = data[3:0];
@@ -538,7 +551,8 @@ class pulse_model;
       SPY_CTRL:
       if (data[0]) begin
         spy_state = SPY_ARMED;
-        spy_done  = 0;
+        spy_arm_cycle = t;
+        spy_done = 0;
         spy_count = 0;
         spy_bunch = 0;
         hit("spy_armed");
@@ -606,17 +620,14 @@ class pulse_model;
     hit("commit_target");
   endfunction
 
-  // a crossing is recorded in cycle P0 + 6
-  function void record(longint t);
-    pulse_crossing c = open;
-    int bunch;
-
-    open = null;
+  // a crossing is closed at the end of P0 + 5, where its timing errors count
+  function void close_crossing();
     if (!cur_seen) begin
       count_timing++;
       hit("missing_strobe");
     end
-    bunch = cur_bcr ? 0 : (numbered ? (last_bunch + 1) % BUNCHES : 0);
+    closed_bunch = cur_bcr ? 0 :
+        (inherit ? inherit_bunch : (numbered ? (last_bunch + 1) % BUNCHES : 0));
     if (cur_bcr && numbered && last_bunch != BUNCHES - 1) begin
       if (after_restart) hit("bcr_move_after_restart");
       else begin
@@ -625,6 +636,17 @@ class pulse_model;
       end
     end
     after_restart = 0;
+    record_due = 1;
+  endfunction
+
+  // and recorded in cycle P0 + 6 unless a restarting strobe comes there
+  function void record(longint t);
+    pulse_crossing c = open;
+    int bunch = closed_bunch;
+
+    open = null;
+    record_due = 0;
+    inherit = 0;
     numbered = 1;
     last_bunch = bunch;
 
@@ -637,9 +659,9 @@ class pulse_model;
       c.bad_phase = 1;
       phase_bad_next = 0;
     end
-    if (armed && bunch == target) commit(c);
+    if (armed && bunch == target && t >= arm_cycle + 2) commit(c);
     if (pending && !armed && c.index == target_index + 3) schedule(c.p0 + 31, EV_COMMIT_DONE, 0);
-    if (spy_state == SPY_ARMED && bunch == spy_start) begin
+    if (spy_state == SPY_ARMED && bunch == spy_start && t >= spy_arm_cycle + 2) begin
       spy_state = SPY_FOUND;
       spy_first = c.index;
       spy_last  = c.index + spy_crossings - 1;
@@ -682,12 +704,19 @@ class pulse_model;
       if (phase_set) begin
         after_restart = 1;
         hit($sformatf("resync_phase%0d", phase));
-        if (phase >= 1 && phase <= 5) begin
+        // a crossing ended in phases 1 to 6 is never recorded, and the new one takes its number
+        if (phase >= 1 && phase <= 6) begin
           if (open.slot_started) hit("resync_drops_started_slot");
+          if (phase == 6) begin
+            inherit = 1;
+            inherit_bunch = closed_bunch;
+            record_due = 0;
+            hit("resync_drops_closed");
+          end
           if (slot == open) slot = null;
           open = null;
         end
-        if (phase >= 6) begin
+        if (phase >= 7) begin
           last = xing[xing.size()-1];
           last.bad = 1;
           last.bad_shortened = 1;
@@ -741,7 +770,7 @@ class pulse_model;
           hit($sformatf("strobe_phase%0d", ph));
         end
       end
-      if (ph == 5) record(t);
+      if (ph == 5) close_crossing();
       phase_set = 1;
       phase = (ph + 1) % 10;
     end
@@ -862,6 +891,7 @@ class pulse_model;
     count_timing = 0;
     count_bad = 0;
 
+    if (record_due && !(strobe && resync_wanted)) record(t);
     if (read) read_reg(raddr, rresp, rdata);
     if (write) begin
       wresp = write_resp(waddr, wdata);

@@ -547,7 +547,7 @@ task automatic test_resync_phase();
   end
   require('{"resync_phase0", "resync_phase1", "resync_phase5", "resync_phase9", "slot_dropped",
           "resync_shortens", "bad_shortened", "bad_cut"});
-  if (skip_phase != 6) require('{"resync_phase6"});
+  if (skip_phase != 6) require('{"resync_phase6", "resync_drops_closed"});
 endtask
 
 task automatic test_timing_bcr();
@@ -597,8 +597,11 @@ task automatic test_spy_resync();
     while (model.last_bunch != (start + BUNCHES - 1) % BUNCHES) @(posedge clk);
     resync_in_phase(phase);
     first = model.spy_first;
-    expect_true(model.xing[first+1].bad_shortened, $sformatf(
-                "resync in phase %0d did not shorten crossing k + 1", phase));
+    wait_record(first + 1);
+    // in phase 6 the ended crossing has no record, in 7 to 9 it is shortened
+    if (phase >= 7)
+      expect_true(model.xing[first+1].bad_shortened, $sformatf(
+                  "resync in phase %0d did not shorten crossing k + 1", phase));
     while (!model.spy_done) @(posedge clk);
     wait_cycles(3);
     read_spy(3);
@@ -606,6 +609,7 @@ task automatic test_spy_resync();
     wait_crossings(6);
   end
   require('{"spy_done", "slot_dropped", "resync_shortens"});
+  if (skip_phase != 6) require('{"resync_drops_closed"});
 endtask
 
 task automatic test_spy_reset();

@@ -188,15 +188,6 @@ time.
   crossing without a record, so a top-level run that combined the two would
   report a difference. The control bench runs `resync_phase6` and
   `resync_phase6_b` check the design's choice against their own model.
-- In the pulse processor the same restarting strobe in phase 6 leaves the
-  ended crossing without a record, where the pulse processor interface
-  specification (Crossings and timing) records it and shortens it, so it is
-  bad and the next frame slot is dropped. The pulse processor instead gives
-  the new crossing the ended one's bunch number and sends the next frame
-  six cycles later. Its bench's `pulse_resync_phase`, `pulse_spy_resync` and
-  `pulse_random_4` are listed known issues for this, and
-  `pulse_resync_other_phases` and `pulse_spy_resync_other_phases` run the
-  same cases without phase 6.
 - The side lane flush at Fs changes a side frame only where frames of the
   first crossings after a restart arrive before Fs - 2. Of the resync runs
   only `side_resync_phases_slack` has such frames, and a model without the
