@@ -14,8 +14,9 @@ TOP       := bcp_top
 PULSE_F   := rtl/bcp_pulse.f
 PULSE_TOP := bcp_pulse_top
 BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
-             $(if $(wildcard dv/top/runs),top) $(if $(wildcard dv/chain/runs),chain)
-RUNS_OF    = $(if $(filter top chain,$(1)),dv/$(1)/runs,dv/unit/$(1)/runs)
+             $(if $(wildcard dv/top/runs),top) $(if $(wildcard dv/chain/runs),chain) \
+             $(if $(wildcard dv/system/runs),system)
+RUNS_OF    = $(if $(filter top chain system,$(1)),dv/$(1)/runs,dv/unit/$(1)/runs)
 RESULTS   := $(BUILD_DIR)/results
 
 .PHONY: all ci lint test elab unit coverage formal mutants synth pnr clean tools-check header-check \
