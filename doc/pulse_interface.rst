@@ -411,7 +411,9 @@ active copy, as in Burnisher-CP, and the shadow keeps its contents.
    T + 1 and later the new one. When the value changes, crossings T and T + 1
    are bad, so the source may switch its phase on either of them. Output
    crossings T - 3 to T + 5 are then marked, and every output crossing that
-   is not marked uses samples taken at one phase.
+   is not marked uses samples taken at one phase. A source that switches at
+   T to an earlier phase sends T's words in slot cycles of T - 1 (section
+   Sample input), so T - 1 is bad as well and T - 4 is marked too.
 7. The commit completes in cycle C = ``P0(T + 3) + 31``, when word 9 of the
    frame of crossing T leaves (or would leave, if the slot is dropped).
    COMMIT_STATUS then shows it done: a shadow write whose handshake is in
@@ -524,7 +526,8 @@ of the last capture keep what an earlier capture stored.
 *Stopping.* A SPY_CTRL write with STOP, acting in cycle H + 1, ends an armed
 capture that is not yet running with nothing stored and the done flag clear.
 It ends a running capture after the crossings whose first sample word was
-stored in cycle H + 1 or earlier, which are completed with their frames, and
+stored in cycle H + 1 or earlier (the first sample word of crossing x is
+stored in cycle ``P0(x) + 11``), which are completed with their frames, and
 the done flag is set when the last of those frames is stored. STOP with no
 capture armed or running, or a SPY_CTRL write with neither bit set, does
 nothing and answers OKAY. A write with both bits set is refused with SLVERR.
