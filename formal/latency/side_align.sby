@@ -1,0 +1,43 @@
+# Fixed cycles of what the side aligner hands to the side merge (harness bcp_fv_side_align).
+# port: lane word protocol of bcp_fv_side_merge's assumption and word w in S + 2 + w;
+# hold: list fields held from index 0 to index 9; both assume side releases ten cycles apart.
+# cover: marked crossing's list in S + 2 at SIDE_DELAY 0 and above, flush inside a release,
+# two releases ten cycles apart.
+# The release at S(B) and the spacing (-DCHECK_SCHED, smtbmc yices, k-induction with the
+# invariant in the harness) are not a task: run by hand they stayed undecided after 10 minutes.
+[tasks]
+port
+hold
+cover
+
+[options]
+port: mode prove
+hold: mode prove
+cover: mode cover
+cover: depth 49
+timeout 600
+
+[engines]
+port: abc pdr
+hold: abc pdr
+cover: smtbmc yices
+
+[script]
+port: read_slang --top bcp_fv_side_align -DCHECK_PORT -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_side_align_sched.v bcp_side_align.v bcp_fv_side_align.sv
+hold: read_slang --top bcp_fv_side_align -DCHECK_HOLD -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_side_align_sched.v bcp_side_align.v bcp_fv_side_align.sv
+cover: read_slang --top bcp_fv_side_align -DCHECK_COVER -I . bcp_ram_1r1w_model.v bcp_ram_1r1w.v bcp_link_align_lane.v bcp_side_align_sched.v bcp_side_align.v bcp_fv_side_align.sv
+hierarchy -top bcp_fv_side_align
+proc
+flatten
+memory_map
+opt_clean
+prep -top bcp_fv_side_align
+
+[files]
+rtl/bcp_defines.vh
+rtl/bcp_ram_1r1w_model.v
+rtl/bcp_ram_1r1w.v
+rtl/bcp_link_align_lane.v
+rtl/bcp_side_align_sched.v
+rtl/bcp_side_align.v
+formal/latency/bcp_fv_side_align.sv
