@@ -271,3 +271,19 @@ token's own list arrives. No run queues more than three flushes, so the
 replacement of a pending flush is not exercised. The model empties the lanes in S(T) for a
 token that lowers SIDE_DELAY after a flush, and three runs have one or two
 flushes pending at such a token, one of them due before S(T).
+
+The port timing that the side merge relies on is also proved under
+SymbiYosys (``formal/latency/side_align.sby``, harness ``bcp_fv_side_align``,
+``make formal``). Task ``port`` proves ``m_valid`` with ``m_index`` w exactly
+in S + 2 + w of every side release S, lane reads only in S to S + 9, and the
+lane word protocol that the ``side_merge`` proof assumes, in the same words,
+so the two proofs give word 0 of the side frame in S + 16. Task ``hold``
+proves the list fields held from index 0 to index 9, and ``cover`` reaches a
+crossing's list in S + 2 at SIDE_DELAY 0 and above, a flush inside a release
+and two releases ten cycles apart. Both proofs assume side releases at least
+ten cycles apart. That spacing and the release in S(B) itself, for every
+SIDE_DELAY with drops, are stated in the harness (``CHECK_SCHED``, with an
+invariant for k-induction) but not proved: the run stayed undecided after 10
+minutes, so it is not a task and they rest on the bench and
+``bcp_side_align_sva``. The tasks took 81 s (``port``), 330 s (``hold``) and
+241 s (``cover``), two or three at a time on a shared machine.

@@ -247,3 +247,13 @@ SymbiYosys (Formal proofs, section Fixed latency): word 0 in S + 16 and
 words 1 to 9 after it for every release whose lane words arrive in
 S + 2 to S + 11, zero data between frames, and ``side_commit_done`` with
 word 9 of exactly the token frames whose ``s_delay_change`` was high.
+
+The lane word assumption of that proof (index 0 to 9 in consecutive cycles,
+index 0 only between releases, reset free) is asserted in the same words on
+``m_valid`` and ``m_index`` of the side aligner by task ``port`` of
+``formal/latency/side_align.sby``, which also proves lane word w in
+S + 2 + w of every side release S, so the two proofs give word 0 in S + 16
+of every release (``make formal``). The merge proof assumes nothing else of
+its inputs. That ``port`` proof assumes side releases at least ten cycles
+apart, and that S is S(B) of each crossing is not proved (section
+Verification of the side aligner).

@@ -588,6 +588,10 @@ module bcp_fv_side_align (
         assert ({1'b0, mark_age} + mark_rem_reg <= 12'd511);
         assert (now - arr_reg[mark_idx_reg] >= {1'b0, last_age_reg} + 11'd10 * mark_writes);
       end
+      if (mark_ring_reg && rv[mark_idx_reg]) begin
+        assert (dut.u_sched.rec_time[mark_idx_reg] == now + mark_rem_reg);
+        assert (mark_dropped_reg == (la && $signed(dut.u_sched.rec_time[mark_idx_reg] - lim) > 0));
+      end
       if (mark_pending_reg && k_mark == 0) begin
         if (!mark_dropped_reg) assert (mark_ring_reg);
         if (mark_ring_reg && !mark_dropped_reg) begin
@@ -597,7 +601,7 @@ module bcp_fv_side_align (
         end
       end
       if (mark_ring_reg) assert (mark_pending_reg);
-      if (mark_pending_reg) assert (mark_used_reg);
+      if (mark_pending_reg || mark_dropped_reg) assert (mark_used_reg);
       // release word counter, reads and outputs
       assert (dut.release_active_reg == |release_hist_reg[9:1]);
       if (!dut.release_active_reg) assert (dut.release_word_reg == 0);
