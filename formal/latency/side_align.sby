@@ -1,10 +1,5 @@
-# Fixed cycles of what the side aligner hands to the side merge (harness bcp_fv_side_align).
-# port: lane word protocol of bcp_fv_side_merge's assumption and word w in S + 2 + w;
-# hold: list fields held from index 0 to index 9; both assume side releases ten cycles apart.
-# cover: marked crossing's list in S + 2 at SIDE_DELAY 0 and above, flush inside a release,
-# two releases ten cycles apart.
-# The release at S(B) and the spacing (-DCHECK_SCHED, smtbmc yices, k-induction with the
-# invariant in the harness) are not a task: run by hand they stayed undecided after 10 minutes.
+# the release in S(B) and the release spacing (-DCHECK_SCHED) are no task: run by hand they
+# stayed undecided after 10 minutes
 [tasks]
 port
 hold
