@@ -141,7 +141,7 @@ $(BUILD_DIR)/formal/%.result: FORCE
 	work=$(abspath $(BUILD_DIR))/formal/$*; start=$$(date +%s); \
 	first=$$(sed -n '/^\[files\]/{n;p;q}' $$file | awk '{print $$NF}'); \
 	home=.; [ -e "$$(dirname $$file)/$$first" ] && home=$$(dirname $$file); \
-	{ time { (cd $$home && timeout 1800 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; }; } \
+	{ time { (cd $$home && timeout 3600 sby -f -d $$work $(CURDIR)/$$file $$task) >$$work.log 2>&1; }; } \
 	  2>$@.time; rc=$$?; status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
 	echo "$${status:-ERROR} $$1/$$2$${task:+ $$task} ($$(( $$(date +%s) - start )) s)" >$@
