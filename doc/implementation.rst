@@ -345,7 +345,12 @@ The inputs of the three units with the most hold repair take these values.
 
 The rule assumes that every unit output comes from a register. An output
 that passes an input through logic alone could change as early as the unit
-in front of it allows. The units were not checked for such outputs.
+in front of it allows. The control unit has such outputs. Its
+``m_timing_resync`` and, since the record drop in phase 6, its
+``m_xing_valid``, ``m_xing_bunch``, ``m_xing_seq`` and ``m_xing_commit``
+follow the chip pin ``s_timing_valid`` through logic, while the link aligner
+and the readout pipeline take 186.0 ps for them. The other units were not
+checked for such outputs.
 
 Earlier releases gave every input one value. Release 1.1 was laid out with
 100 ps, and the next layouts with 145 ps, from the earliest arrival in the
@@ -409,11 +414,12 @@ at its buffer limit in its first layout (Pile-up unit, below).
 Full-design synthesis
 ---------------------
 
-Measured by ``make synth`` on the RTL with pile-up subtraction, after the
-corrected 2x1x2 sums of column 0 were taken out of the sum engine, with
-``IMPL_CORES=3`` and ``BUILD_DIR`` set to a folder of its own. The run took
-8 min 49 s. The slack is the synthesis estimate of the layout (wires, clock
-tree and port buffers).
+Measured by ``make synth`` on the RTL in which a restarting strobe in phase 6
+drops the record of the crossing closed in phase 5 (Control, section Local
+timing), with the side aligner and the side merge in the top level. It was run
+with ``IMPL_CORES=3`` and ``BUILD_DIR`` set to a folder of its own, and took
+9 min 51 s on a machine shared with other jobs. The slack is the synthesis
+estimate of the layout (wires, clock tree and port buffers).
 
 .. list-table::
    :header-rows: 1
@@ -423,32 +429,35 @@ tree and port buffers).
      - area (um\ :sup:`2`)
      - worst setup slack, WC
      - latest path
-   * - 1,109,737
-     - 198,425
-     - 452,236
-     - +2 ps
-     - ``image_token_reg`` (tower mapper) to ``sum1_reg`` of ring 0 (pile-up
-       unit)
+   * - 1,235,222
+     - 221,960
+     - 489,488
+     - +9 ps
+     - ``word_index_reg`` to ``crc_reg`` of playback lane 6 (control unit)
 
-The latest path leaves the image token register of the tower mapper
-(``u_tower_map.image_token_reg``) and ends at a ring sum register of the
-pile-up unit (``u_pileup.g_ring[0].sum1_reg``), with 2 ps to spare. The
-ring sum registers also end the worst setup path of the pile-up unit's
-layout, which there starts at the unit's image inputs with the 748.5 ps
-input budget (Pile-up unit, below). On the chip this path keeps its margin
-only if the token reaches the pile-up unit's pin within that budget, and no
-layout times it across the two units.
+The latest path stays within the control unit, from the word index register
+of playback lane 6 (``u_playspy.u_play.g_lane[6].u_lane.word_index_reg``) to
+the CRC register of the same lane, with 9 ps to spare. The path from the tower
+mapper's token register to the ring sum registers of the pile-up unit, the
+latest of the run before at +2 ps, is no longer among the four latest paths
+between registers.
 
-Against the run on the RTL with the strip readout and strip playback and the
-oldest-crossing-first copy order (994,613 cells, 178,749 registers,
-436,405 um\ :sup:`2`, +60 ps) the design grew by 115,124 cells, 19,676
-registers and 15,831 um\ :sup:`2`. The pile-up unit adds 100,900 cells. The
-tower mapper, which now sends the live flags, grew by 9,103 cells, the sum
-engine with the raw image and the corrected RoI cores by 5,660 and the
-decision engine by 1,292. The control unit, whose register select now
-includes the pile-up unit, shrank by 3,513 cells. The units whose RTL did
-not change moved by -182 cells (link aligner) to +1,087 cells (strip
-mapper).
+The record issue decision passes ``s_timing_valid`` through logic to
+``m_xing_valid``, ``m_xing_bunch``, ``m_xing_seq`` and ``m_xing_commit``, and
+from there to the playback lanes, the ARM check, the link aligner and the
+readout pipeline. The estimate does not put it on the latest path. The four
+latest paths from an input run from ``s_timing_valid`` to the timing error
+counter (``timing_errors_reg``), with 48 to 63 ps to spare, through the
+restart decode, which does not include the record issue. Every path through
+the record issue therefore has 63 ps or more by the estimate.
+
+Against the run on the RTL with pile-up subtraction (1,109,737 cells,
+198,425 registers, 452,236 um\ :sup:`2`, +2 ps) the design grew by 125,485
+cells, 23,535 registers and 37,252 um\ :sup:`2`. The control unit with the
+side links adds 59,701 cells, the side merge 23,179, the side aligner 19,793,
+the readout pipeline with the side capture 13,291, the derandomizer with the
+side slices 4,889 and the receivers, two more of them, 3,691. The other units
+moved by -527 cells (link aligner) to +2,072 cells (tower mapper).
 
 The per-unit figures below come from the same run. The last column is the
 worst path ending at a register or macro pin of the unit, timed with ideal
@@ -463,91 +472,103 @@ nets of high fan-out, which synthesis buffers later.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_tower_map``
-     - 294,608
-     - 40,894
-     - +617 ps
-   * - ``bcp_strip_map``
-     - 107,149
-     - 16,808
-     - +807 ps
-   * - ``bcp_pileup``
-     - 100,900
-     - 14,244
-     - -374 ps
+     - 296,680
+     - 40,985
+     - +618 ps
    * - ``bcp_control``
-     - 98,981
-     - 44,226
-     - -341 ps
+     - 158,682
+     - 54,875
+     - -454 ps
+   * - ``bcp_strip_map``
+     - 106,782
+     - 16,721
+     - +618 ps
+   * - ``bcp_pileup``
+     - 101,292
+     - 14,257
+     - -347 ps
    * - ``bcp_decision``
-     - 95,166
-     - 21,863
-     - +233 ps
+     - 94,767
+     - 21,852
+     - +101 ps
    * - ``bcp_shape``
-     - 83,508
-     - 11,559
-     - -446 ps
+     - 83,340
+     - 11,572
+     - -388 ps
    * - ``bcp_readout_pipe``
-     - 65,574
-     - 204,971
-     - -230 ps
+     - 78,865
+     - 215,085
+     - -393 ps
    * - ``bcp_derand``
-     - 61,711
-     - 62,151
-     - -258 ps
+     - 66,600
+     - 68,960
+     - -449 ps
    * - ``bcp_link_align``
-     - 46,659
-     - 12,377
-     - +31 ps
+     - 46,132
+     - 12,365
+     - -13 ps
    * - ``bcp_jet``
-     - 42,842
-     - 6,432
-     - +432 ps
+     - 42,693
+     - 6,417
+     - +458 ps
    * - ``bcp_object_sel``
-     - 27,307
-     - 3,844
-     - +678 ps
+     - 27,589
+     - 3,884
+     - +474 ps
    * - ``bcp_sum_engine``
-     - 27,104
-     - 4,380
-     - +1,140 ps
+     - 26,754
+     - 4,366
+     - +1,145 ps
+   * - ``bcp_side_merge``
+     - 23,179
+     - 3,447
+     - +320 ps
+   * - ``bcp_side_align``
+     - 19,793
+     - 5,681
+     - -32 ps
    * - ``bcp_energy``
-     - 14,255
-     - 2,102
-     - +177 ps
+     - 14,297
+     - 2,107
+     - +215 ps
    * - ``bcp_out_format``
-     - 4,697
-     - 701
-     - +127 ps
-   * - ``bcp_link_rx`` (each of 22)
-     - 1,645 to 1,747
-     - 241 to 254
-     - -63 to +205 ps
+     - 4,638
+     - 694
+     - +222 ps
+   * - ``bcp_link_rx`` (each of 24)
+     - 1,673 to 1,749
+     - 242 to 254
+     - -71 to +309 ps
    * - top-level logic
-     - 1,739
-     - 203
+     - 1,911
+     - 223
      -
 
-Nine unbuffered paths show negative slack, against three in the run before.
-The link receivers 2, 5, 12 and 17 (-63 to -2 ps, against +98 to +299 ps)
-and the control unit (-341 ps, against +31 ps) came out negative although
-their RTL changed little or not at all, so this figure still moves by a few
-hundred picoseconds from run to run. The unit layouts meet setup on the
-paths that stay within their unit (Unit layouts, below). In the pile-up unit
-the path of ring 9 starts at the tower mapper's token register and reaches
-the ring sum register (``sum1_reg``) through gates that drive 43, 36, 77
-and 68 pins unbuffered, the select and the ring adder. In the control unit
-the path runs from the write data register of the register port
-(``u_axil.wdata_reg``), through an inverter that drives 35 pins, to the
-timing error counter (``timing_errors_reg``). In the shape unit the path of
-window 12 runs from its profile register (``profile_reg``) to
-``e3_s2_reg`` through the two carry chains, as in window 4 before. The paths
-of the readout pipeline (-230 ps) and the derandomizer (-258 ps) are those
-of the run before, from the tower copy's deferred queue
-(``u_tower_copy.u_def_fifo.fresh_reg``) to the ``ce_in`` pins of the tower
-copy memories, and from the readout pipeline's result copy engine
-(``u_result_copy.copy_valid_reg``) to an address pin of a result memory. The
-paths of the pile-up unit and the derandomizer cross two units and are timed
-in the layouts only against the port budgets.
+Nine unbuffered paths show negative slack, as in the run before. The latest
+is the new path of the control unit, at -454 ps. It runs from
+``s_timing_valid`` through the record issue to ``m_xing_valid`` and
+``m_xing_commit``, and in side playback lane 22 through the drop flags of the
+side queue's 128 entries, their count and the tail pointer to a queue entry's
+enable flag (``u_playspy.u_play.g_lane[22].g_side.queue_enable``). The same
+start reaches the bunch of a queue entry in lane 23 at -437 ps. Before the
+change the side queue took ``m_xing_valid`` from a register. The run before
+predates the side links, and its latest control unit path, from the write
+data register of the register port to the timing error counter, had -341 ps.
+The estimate above buffers the new path to 63 ps or more, and the layout of
+the control unit meets setup on it (Control unit with the record drop in
+phase 6, below).
+
+The path of the link aligner (-13 ps) also starts at ``s_timing_valid``, but
+reaches the aligner through ``m_timing_resync``, not through the record
+issue, and ends at a lane's underflow counter (``underflows_reg``). The side
+aligner's path (-32 ps) runs from its table read register (``table_rd_reg``)
+to a lane's ``head_tag_reg``. Receivers 3 and 9 came out negative (-48 and
+-71 ps), and receivers 2, 5, 12 and 17, negative in the run before, came out
+positive, so this figure moves by tens of picoseconds between runs. The
+paths of the pile-up unit, the shape unit, the readout pipeline and the
+derandomizer are of the same kind as in the run before. Those of the pile-up
+unit and the derandomizer cross two units and are timed in the layouts only
+against the port budgets.
 
 Unit layouts
 ------------
@@ -556,14 +577,15 @@ Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
 figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the side lane mask, with ``IMPL_CORES=2`` (Control
-unit with the side lane mask, below), and the row of the derandomizer on the
-RTL with the side rows and side slices, with ``IMPL_CORES=2``, both with the
-minimum input delays by driving unit. The rows of the readout pipeline, the
-link aligner, the object selector, the jet finder, the decision engine, the
-tower mapper and the side aligner were measured on the RTL with the side
-capture in a unit of its own, with ``IMPL_CORES=3``, one target at a time and
-the delays by driving unit (sections of these units, below). The row of
+measured on the RTL with the record drop in phase 6, with ``IMPL_CORES=3``
+(Control unit with the record drop in phase 6, below), and the row of the
+derandomizer on the RTL with the side rows and side slices, with
+``IMPL_CORES=2``, both with the minimum input delays by driving unit. The
+rows of the readout pipeline, the link aligner, the object selector, the jet
+finder, the decision engine, the tower mapper and the side aligner were
+measured on the RTL with the side capture in a unit of its own, with
+``IMPL_CORES=3``, one target at a time and the delays by driving unit
+(sections of these units, below). The row of
 the pile-up unit was measured on the RTL with pile-up subtraction and the
 raw image, and the row of the sum engine on that RTL without the
 corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
@@ -594,15 +616,15 @@ pass.
      - equivalence, synthesized
      - equivalence, routed
    * - ``bcp_control``
-     - 156,890
-     - 54,651
-     - +40
-     - +58
-     - +61
-     - +562
-     - +15
+     - 157,678
+     - 54,733
+     - +2
+     - +141
+     - +55
+     - +599
+     - +11
      - 0
-     - 209,117
+     - 208,694
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -1450,60 +1472,96 @@ than the figure of 184.0 ps in the constraint file, which the units driven by
 control take, so their inputs from control are given more hold delay than
 the rule asks. The constraint file was not changed for it.
 
-Control unit with the side lane mask
-------------------------------------
+Control unit with the record drop in phase 6
+--------------------------------------------
 
-The control unit was laid out again after three changes: the side error bits
-are masked with the side aligner's lane flags, SPY_STATUS bit 3 has a second
-down counter, and the side spy table selects its one equal entry by an AND-OR
-over the 64 entries, with the word index taken off the compare (Control,
-sections Errors and interrupt and Playback and spy). It passes at the first
-run of ``make build/impl/unit/bcp_control/result.txt`` with
-``IMPL_CORES=2`` and ``BUILD_DIR`` set to a folder of its own, in 20 minutes
-with the machine shared with other jobs.
+The control unit was laid out again after the record of a crossing became
+subject to a restarting strobe in its phase 6 (Control, section Local
+timing). The issue decision is decoded from ``s_timing_valid`` without a
+register, so a new path runs from that input through ``m_xing_valid``,
+``m_xing_bunch``, ``m_xing_seq`` and ``m_xing_commit`` to the playback and
+spy lanes, the ARM check and the register read data (BUNCH, EVENT,
+ACCEPT_COUNT). The layout passes at the first run of
+``make build/impl/unit/bcp_control/result.txt`` with ``IMPL_CORES=3`` and
+``BUILD_DIR`` set to a folder of its own, in 18 min 38 s (9 min 26 s of
+layout) with the machine shared with other jobs. Its constraints are those
+of the current constraint file, so the inputs from the derandomizer take its
+arrival of 225.7 ps and the side inputs those of the side aligner and the
+side merge. The figures before are those of the layout with the side lane
+mask, the second down counter of SPY_STATUS bit 3 and the one-hot side spy
+select.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - side links
      - side lane mask
+     - record drop in phase 6
    * - cells, synthesized alone
-     - 157,013
      - 156,890
+     - 157,678
    * - synthesis slack, WC
-     - +17 ps
      - +40 ps
+     - +2 ps
    * - setup slack, WC and BC
-     - +49.0 ps, +539.3 ps
      - +57.9 ps, +562.3 ps
+     - +141.4 ps, +599.4 ps
    * - hold slack, WC and BC
-     - +66.2 ps, +9.4 ps
      - +61.0 ps, +14.6 ps
+     - +54.7 ps, +10.7 ps
    * - buffers from hold repair, cells of the hold buffer types
-     - 30,487, 29,958
      - 28,241, 25,885
+     - 25,698, 24,235
    * - router DRC violations
      - 0
      - 0
    * - signal nets, of them without a wire
-     - 211,810, 0
      - 209,117, 0
+     - 208,694, 0
    * - equivalence, synthesized and routed netlist
      - exit code 0, exit code 0
      - exit code 0, exit code 0
    * - clock arrival, WC and BC
-     - 474.1 to 534.1 ps, 254.6 to 311.8 ps
      - 390.8 to 454.5 ps, 221.6 to 262.6 ps
+     - 342.3 to 404.9 ps, 193.1 to 244.9 ps
 
-The path through the side spy's compare to ``u_spy.side_addr_reg`` is no
-longer the latest. Setup at WC is met by 57.9 ps on the path from the input
-``s_timing_valid`` through hold buffers and the accept counter's carry to
-``u_timing.accept_count_reg[31]``. Hold at BC is met by 14.6 ps, from a spy
-word register (``u_spy.word_data_reg``) to a data pin of a spy memory, as
-before. The side spy select alone was not timed. The clock tree starts at
-221.6 ps at BC, earlier than in the last layout and still later than the
-184.0 ps of the constraint file, which was not changed.
+The synthesis estimate leaves 2 ps, on a path of the register port from the
+address register (``u_axil.addr_reg``) to a pending count of playback lane 23
+(``pending_reg``). Unbuffered and with ideal clocks, the unit's latest path
+is the new one, at -274 ps, from ``s_timing_valid`` through the record issue
+and the side queue's drop count to an entry of the side queue of lane 23.
+Setup repair after the tree took the worst slack from -3.9 ps to +289 ps,
+and while it worked the ``m_xing_bunch`` outputs were for a time its worst
+endpoints.
+
+After the tree 10,080 endpoints missed hold, by up to 345 ps at
+``strip_error_status_reg``. Of the 25,698 buffers of hold repair, 18,428
+were added after the tree and 7,270 after global routing. Detailed routing
+cleared the 18,815 violations of its first pass, and the routed core is at
+43% utilization.
+
+Setup at WC is met by 141.4 ps, on the new path, from the input
+``s_timing_valid`` through eight hold buffers at its end to bit 1 of
+ERROR_STATUS (``error_status_reg``), where the clock arrives at 367.0 ps.
+By the RTL every path from that input to this register runs through the
+record issue and the refusal of a register write, which blocks the clear of
+ERROR_STATUS. The refusal depends on the ARM check's compare of
+COMMIT_TARGET with ``m_xing_bunch`` and on the CANCEL check, which reads
+``m_xing_valid`` and ``m_xing_commit``. The path of the layout before, from
+``s_timing_valid`` to the accept counter (``u_timing.accept_count_reg``),
+had 57.9 ps. Hold at BC is met by 10.7 ps, from a spy word register
+(``u_spy.word_data_reg``) to a data pin of a spy memory, as before. The
+tree starts at 193.1 ps at BC, later than the 184.0 ps of the constraint
+file, which was not changed.
+
+The new path leaves the unit on ``m_xing_valid``, ``m_xing_bunch``,
+``m_xing_seq`` and ``m_xing_commit``, which the link aligner and the readout
+pipeline take. Their layouts time these inputs against the 748.5 ps input
+budget and, for hold, the 186.0 ps of a control unit register, while the
+signals now follow the chip pin ``s_timing_valid`` (145 ps minimum, 748.5 ps
+maximum) through the control unit's gates. Neither budget covers that, and
+those two units were not laid out again. The full synthesis estimate times
+the path across the units, with 63 ps or more (Full-design synthesis, above).
 
 Decision engine with the corrected cores
 ----------------------------------------
@@ -2147,7 +2205,7 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
    * - run
      - result
    * - top-level test ``rt_one_crossing``, seed 1
-     - passes, 167 result and 167 jet frames checked
+     - passes, 167 result, 167 jet and 166 side frames checked
    * - reset from unknown state (``syn/bcp_gate_reset_tb.sv``)
      - passes
 
@@ -2159,10 +2217,12 @@ test sends no playback or spy traffic, so those paths of the full netlist are
 not exercised, the strip playback and spy among them. The test reads out no
 event, so the jet and strip readout slices of the netlist are not checked
 either, nor the copy order. It writes no PU_TABLE entry, so the pile-up
-unit's subtraction is not exercised with a table of its own. Both runs were
-made on the full netlist of the synthesis above, with pile-up subtraction,
-by ``make build/impl/gate/reset.txt`` (22 s) and
-``make build/impl/gate/top.txt`` (68 s), with ``BUILD_DIR`` set to the
+unit's subtraction is not exercised with a table of its own. The test bench
+writes no resync request, so no restarting strobe meets a record in its
+phase 6 and the record drop is not exercised either. Both runs were made on
+the full netlist of the synthesis above, with the record drop in phase 6, by
+``make build/impl/gate/reset.txt`` (21 s) and
+``make build/impl/gate/top.txt`` (44 s), with ``BUILD_DIR`` set to the
 folder of that synthesis.
 
 Not run
@@ -2178,22 +2238,18 @@ Not run
   those inputs is not shown by a layout. The inputs of the receiver and of
   the shape unit take 145 ps or more, which their layouts cover.
 - Timing across units. The layouts time each unit against the port budgets
-  alone. The full synthesis estimates 2 ps to spare on the path from the
-  tower mapper's token register to the ring sum registers of the pile-up
-  unit (Full-design synthesis, above).
-- The full-design synthesis with the side aligner and the side merge in the
-  top level. The figures of Full-design synthesis predate them.
+  alone. Only the full synthesis estimate times paths across units, among
+  them the paths from ``s_timing_valid`` through the control unit's record
+  issue into the link aligner and the readout pipeline, with 63 ps or more
+  (Full-design synthesis, above).
+- Hold at the inputs of the link aligner and the readout pipeline from the
+  control unit's record outputs, which follow ``s_timing_valid`` through
+  logic and can change earlier than the 186.0 ps their layouts assume
+  (Constraints, above).
 - A layout of the side merge with the side aligner's clock arrival of
   98.5 ps at BC. It was laid out with the receiver's 44.8 ps, which gives its
   inputs from the aligner more hold delay than the rule asks (Constraints,
   above).
-- A new layout of the control unit with the derandomizer's latest clock
-  arrival (225.7 ps at BC). It was laid out with the earlier 188.7 ps, which
-  gives its inputs from the derandomizer more hold delay than the rule asks
-  (Constraints, above).
-- A layout of the control unit with the clock arrivals of the side aligner
-  and the side merge. Its side inputs took the receiver's figure (Control
-  unit with the side links, above).
 - A layout of the control unit with the side spy's sequence-number compare
   behind a register stage, or with the side queue's flags counted apart from
   the record's drop condition.
@@ -2201,8 +2257,9 @@ Not run
   the strip mapper with the earlier clock arrivals of the reduced mapper
   (118.2 ps at BC) and the side aligner (87.3 ps). The constraint file keeps
   128.5 ps and 98.5 ps (Constraints, above).
-- A check that every unit output comes from a register, which the minimum
-  input delays assume (Constraints, above).
+- A check that every output of the units other than the control unit comes
+  from a register, which the minimum input delays assume (Constraints,
+  above).
 - A minimum input delay for chip pins from a timed pad ring. They keep
   145 ps.
 - A reduced build of the jet finder, the link aligner, the decision engine,
