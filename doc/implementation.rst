@@ -578,8 +578,8 @@ corrected 2x1x2 sums of column 0, with ``IMPL_CORES=3``, both with the
 delays by driving unit. The row of the side merge was measured on the RTL
 with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
 aligner at 44.8 ps (Side merge, below). The row of the pulse
-processor was measured with its own constraint file and ``IMPL_CORES=3``
-(Pulse processor, below).
+processor was measured on the RTL with the phase-6 record rule, with its own
+constraint file and ``IMPL_CORES=3`` (Pulse processor, below).
 The receiver was laid out again on the RTL with the strip links, with 145 ps
 on every input, to measure its tree. Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
@@ -808,15 +808,15 @@ pass.
      - 0
      - 0
    * - ``bcp_pulse_top``
-     - 73,596
-     - 13,196
-     - +19
-     - +517
-     - +38
-     - +768
-     - +8.5
+     - 74,322
+     - 13,257
+     - +41
+     - +458
+     - +35
+     - +741
+     - +9.0
      - 0
-     - 81,242
+     - 82,095
      - 0
      - 0
 
@@ -2151,10 +2151,20 @@ The pulse processor (``bcp_pulse_top``, file list ``rtl/bcp_pulse.f``) runs
 on Burnisher-CP's clock, and its link output drives one tower link of
 Burnisher-CP. Its playback buffer and its two spy buffers are ``bcp_ram_1p``
 memories of 256 x 64, one ``fakeram_256x64`` macro each. Synthesized alone it
-has 73,596 cells, above the 40,000 under which a unit is laid out whole by
+has 74,322 cells, above the 40,000 under which a unit is laid out whole by
 rule. It has no size parameter for a reduced build, so it is laid out whole
 like the jet finder and the control unit, by
-``make build/impl/unit/bcp_pulse_top/result.txt``. It passes at the first run.
+``make build/impl/unit/bcp_pulse_top/result.txt``.
+
+Every figure in this section was measured on the RTL with the phase-6 record
+rule. There the shared timing module issues a crossing's record in phase 6
+only when no restarting strobe arrives in the same cycle, the pulse control
+takes a commit only when the record of its target is issued, and the control
+tables and the spy read through zero-padded copies. The record therefore
+depends on ``s_timing_valid`` in the same cycle, which adds a path from that
+input through the record to the control's pass line, the spy and the sample
+unit. The layout passed at its first run on this RTL, as it did on the RTL
+before.
 
 The unit constraint file lists the driving units inside Burnisher-CP for
 every input, which the pulse processor lacks, so the block has its own
@@ -2187,9 +2197,9 @@ side.
 
 The block is laid out at the default 40% utilization, on a die of 186 um. The
 three macros stand in the two edge columns of the aligner's placement, pin
-edges toward the core, and the 20,035 registers take the clock port and tree
-of the large units. Hold repair is the flow's own. The run took 14 min 12 s
-(9 min 32 s of layout) with ``IMPL_CORES=3``, on a machine shared with other
+edges toward the core, and the 20,047 registers take the clock port and tree
+of the large units. Hold repair is the flow's own. The run took 8 min 6 s
+(5 min 0 s of layout) with ``IMPL_CORES=3``, on a machine shared with other
 jobs.
 
 .. list-table::
@@ -2198,47 +2208,49 @@ jobs.
    * - figure
      - value
    * - cells, synthesized alone
-     - 73,596 (20,035 registers)
+     - 74,322 (20,047 registers)
    * - area (um\ :sup:`2`), synthesized and routed
-     - 13,196 and 13,851, macros included
+     - 13,257 and 13,909, macros included
    * - setup slack, WC and BC
-     - +516.7 ps, +768.2 ps
+     - +457.7 ps, +741.3 ps
    * - hold slack, WC and BC
-     - +38.2 ps, +8.5 ps
+     - +34.8 ps, +9.0 ps
    * - buffers from hold repair, cells of the hold buffer types
-     - 1,832, 0
+     - 2,201, 0
    * - router DRC violations
      - 0
    * - signal nets, of them without a wire
-     - 81,242, 0
+     - 82,095, 0
    * - equivalence, synthesized and routed netlist
      - exit code 0, exit code 0
    * - clock arrival, WC and BC
-     - 203.6 to 232.7 ps, 119.3 to 138.9 ps
+     - 208.0 to 238.1 ps, 120.8 to 143.2 ps
 
-The tree has 468 buffers in four levels over 20,038 sinks. After the tree 539
-endpoints missed hold, by up to 125.5 ps at the sample input register
+The tree has 416 buffers in four levels over 20,050 sinks. After the tree 510
+endpoints missed hold, by up to 131.9 ps at the sample input register
 (``u_sample.in_data_reg``), which takes the port with no logic between. Hold
-repair added 1,129 buffers there and 703 after global routing. Global routing
-left 6 tracks of overflow on 6 edges, and detailed routing cleared the 4,046
-violations of its first pass. The worst setup path at WC runs from ``rst_n``
-to the timing error counter (``u_control.timing_errors_reg``), with 517 ps to
-spare, and the worst path between registers is the CRC step of the frame
-builder (``u_frame.crc_reg`` to ``crc_reg``), with 527 ps. Hold at BC is met
-by 8.5 ps, between two registers of a filter lane's ring
-(``u_filter.g_lane[2].ring_reg``), below the 10 ps that hold repair aims at on
-the wires of the global route. A timing report of the routed netlist, read
-outside ``make pnr``, gives the earliest change of a link output at BC as
-204.6 ps (``m_link_sof``) and of any output as 182.0 ps
-(``s_axil_arready``), against the 165 ps that the constraint asks.
+repair added 1,146 buffers there and 1,055 after global routing. Global
+routing left 3 tracks of overflow on 3 edges, and detailed routing cleared the
+4,205 violations of its first pass. The worst setup path at WC runs from
+``s_timing_valid`` to the timing error counter
+(``u_control.timing_errors_reg``), with 458 ps to spare. On the RTL before,
+the worst ran from ``rst_n`` to the same counter, with 517 ps. The worst path
+between registers is the CRC step of the frame builder (``u_frame.crc_reg``
+to ``crc_reg``), with 526 ps. Hold at BC is met by 9.0 ps, between two registers of a filter lane's
+ring (``u_filter.g_lane[1].ring_reg``), below the 10 ps that hold repair aims
+at on the wires of the global route. A timing report of the routed netlist,
+read outside ``make pnr``, gives the earliest change of any output at BC as
+188.3 ps, at a link output (``m_link_sof``), against the 165 ps that the
+constraint asks. The earliest register bus output is ``s_axil_arready``, at
+194.9 ps.
 
 ``make synth`` synthesizes the block with the hierarchy kept at its six
 units. Measured by its step ``make impl-synth-pulse`` with ``IMPL_CORES=2``
-(96 s), it has 74,272 cells, 20,048 registers and 13,240 um\ :sup:`2`, and
-meets the clock with 30 ps to spare by the synthesis estimate, on the path
-from ``rst_n`` to ``s_axil_awready``. The last column is the worst path ending
-in the unit, with ideal clocks and before any buffering, as in Full-design
-synthesis above.
+(24 s), it has 74,530 cells, 20,060 registers and 13,243 um\ :sup:`2`, and
+meets the clock with 49 ps to spare by the synthesis estimate, on the path
+from ``s_timing_valid`` to the slot flag register (``u_sample.flag_reg``).
+The last column is the worst path ending in the unit, with ideal clocks and
+before any buffering, as in Full-design synthesis above.
 
 .. list-table::
    :header-rows: 1
@@ -2248,37 +2260,41 @@ synthesis above.
      - area (um\ :sup:`2`)
      - worst path into the unit, unbuffered
    * - ``bcp_pulse_control``
-     - 43,912
-     - 7,707
-     - +31 ps
+     - 44,183
+     - 7,706
+     - -183 ps
    * - ``bcp_pulse_filter``
-     - 20,412
+     - 20,403
      - 3,426
-     - +747 ps
+     - +720 ps
    * - ``bcp_pulse_calib``
-     - 4,185
-     - 598
-     - +243 ps
+     - 4,196
+     - 599
+     - +220 ps
    * - ``bcp_pulse_sample``
-     - 3,448
-     - 1,205
-     - -55 ps
+     - 3,406
+     - 1,203
+     - -137 ps
    * - ``bcp_pulse_peak``
-     - 1,355
-     - 157
-     - +972 ps
+     - 1,364
+     - 158
+     - +1,006 ps
    * - ``bcp_pulse_frame``
-     - 949
-     - 147
-     - +210 ps
+     - 967
+     - 150
+     - +267 ps
    * - top-level logic
      - 11
      - 1
      -
 
-The sample unit's path runs from ``s_timing_valid``, with the full input
-budget, to the slot flag register (``u_sample.flag_reg``), and the layout
-meets it.
+Both negative paths start at ``s_timing_valid``, with the full input budget.
+The control unit's ends at the timing error counter
+(``u_control.timing_errors_reg``). The sample unit's runs through the
+restart and sample phase outputs of the control unit to the slot flag
+register (``u_sample.flag_reg``), and stood at -55 ps on the RTL before.
+Synthesis meets both once they are buffered, and the layout meets them with
+458 ps or more to spare at WC.
 
 Units not laid out
 ------------------
@@ -2343,9 +2359,10 @@ outputs and the link data are known, that the link is idle before the first
 frame, and that the frame of crossing n begins in cycle P0(n + 3) + 22 with
 the expected words, the first four with the CRC complemented. Near the end it
 reads ID, TIMING_ERRORS, BAD_CROSSINGS, MARKED_FRAMES and DROPPED_FRAMES. The
-run was made by ``make build/impl/gate/pulse.txt`` (34 s), on the netlist of
-``make impl-synth-pulse`` (Pulse processor, above). The same bench passes on
-the RTL with seeds 1 to 4, run by hand in the simulator outside ``make``.
+run was made by ``make build/impl/gate/pulse.txt`` (9 s), on the netlist of
+``make impl-synth-pulse`` from the RTL with the phase-6 record rule (Pulse
+processor, above). The same bench passes on that RTL with seeds 1 to 4, run
+by hand in the simulator outside ``make``.
 
 Not run
 -------
