@@ -134,10 +134,7 @@ class bcp_pulse_lane;
     if (read) read_answers.push_back('{addr: vif.s_axil_araddr, resp: rresp, data: rdata});
     check_answers();
 
-    model.predict(now + 1);
-    expected_data  = model.out_data;
-    expected_valid = model.out_valid;
-    expected_sof   = model.out_sof;
+    model.predict(now + 1, expected_data, expected_valid, expected_sof);
     if (expected_valid) begin
       bcp_link_word word = new();
       word.data = expected_data;
