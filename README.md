@@ -110,7 +110,7 @@ run line, proof task and mutant row, with the longest started first.
 
 | target | what it does |
 | --- | --- |
-| `make unit U=NAME` | one bench (`dv/unit/NAME`, `top`, `chain` or `pulse`) under both simulators |
+| `make unit U=NAME` | one bench (`dv/unit/NAME`, `top`, `chain`, `pulse` or `system`) under both simulators |
 | `make coverage` | line and branch coverage of the RTL from the Verilator runs |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the mutant table run against its tests |
@@ -188,6 +188,9 @@ time.
   crossing without a record, so a top-level run that combined the two would
   report a difference. The control bench runs `resync_phase6` and
   `resync_phase6_b` check the design's choice against their own model.
+  The system runs `system_resync` and `pulse_system_resync` end such a
+  crossing, one without a strobe of its own, but read neither design's
+  TIMING_ERRORS, so they check only that it has no record and no frame.
 - The side lane flush at Fs changes a side frame only where frames of the
   first crossings after a restart arrive before Fs - 2. Of the resync runs
   only `side_resync_phases_slack` has such frames, and a model without the
