@@ -14,6 +14,13 @@ join chips into a sorting tree, so that the root sends the eight largest
 objects of every chip below it. The RTL is Verilog-2005 for one 400.8 MHz
 clock on ASAP7 with its SRAM macros.
 
+The pulse processor (`bcp_pulse_top`) is a companion block in the same
+repository. It takes the digitized pulses of 48 calorimeter channels, finds
+the crossing of each pulse with a five-tap filter and a peak test, calibrates
+it to a 10-bit tower ET and sends one tower link frame per crossing in the
+format that a Burnisher-CP tower link receives, so twelve of them feed one
+Burnisher-CP.
+
 ```
  12 links ─> playback ─> link_rx x12 ─┐
  10 strip links ───────> link_rx x10 ─┴> link_align ─┬─> tower_map ─┬─> pileup ─┬─> sum_engine ─┬─> decision
@@ -28,6 +35,11 @@ clock on ASAP7 with its SRAM macros.
  2 side links ─> link_rx x2 ─> side_align ─> side_merge ─> side frames, readout_pipe
                                    ^
                                    └─ own list from object_sel
+```
+
+```
+ 48 channels x 10-bit samples ─> sample (+ playback) ─> filter x6 lanes ─> peak ─> calib ─> frame ─> one tower link
+ timing, AXI4-Lite ──────────> control (tables, commit, marked frames, spy, counters) ─┘
 ```
 
 ## Features
@@ -88,10 +100,26 @@ clock on ASAP7 with its SRAM macros.
   local bunch number and a fresh CRC or raw, and a per-link delay to play
   skew. Spy capture of the frames the aligner releases, for up to 25
   crossings from a chosen bunch number.
+- Pulse processor: eight sample words a crossing at a programmed
+  SAMPLE_PHASE, with missing, short, doubled and out-of-phase words making a
+  crossing bad; a five-tap filter per channel with signed 6-bit
+  coefficients, exact in 19 bits, six channels a cycle on rotating lanes; a
+  peak where f(n) > f(n - 1) and f(n) >= f(n + 1); pedestal, gain and noise
+  cut to a 10-bit ET limited at 1023; saturated pulses placed by their
+  leading edge, with runs extended over nearby saturated samples; every
+  frame whose window from n - 4 to n + 3 holds a bad crossing sent with its
+  CRC inverted, so Burnisher-CP counts a CRC error and zeroes that link for
+  that crossing alone; word 0 of the frame of crossing n in P0(n + 3) + 22
+  for every crossing and setting; shadowed per-channel tables that commit by
+  output crossing; 25-crossing playback of sample words, and spy capture of
+  sample words and output frames.
 
 The port and register specification is `doc/interface.rst`, the design
 description `doc/design.rst`, and the design review `doc/design_review.rst`.
-The register header for software is `include/bcp_regs.h`.
+The register header for software is `include/bcp_regs.h`. The pulse
+processor has its own specification (`doc/pulse_interface.rst`), design
+description (`doc/pulse_design.rst`), file list (`rtl/bcp_pulse.f`) and
+register header (`include/bcp_pulse_regs.h`).
 
 ## Build and test
 
