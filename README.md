@@ -172,16 +172,20 @@ time.
 | readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% (simulator) and 77% (Verilator) of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 events truncated; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
 | the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 77% and 79% of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 truncated, no accept met busy | `make test` (`ro_acceptance_jets`) |
 | unit and top-level runs, under the simulator and Verilator | all pass | 1,064 runs, 532 under each simulator. 1.4: every top-level and chain run under the simulator on the final tree, 168 of 168 passed; the side aligner and readout pipeline benches passed under both simulators on the final tree and the derandomizer's under the simulator, and the other changed unit benches under both simulators after their last change; the top-level runs under Verilator were run by their authors on earlier integrations and not all on the final tree | `make test` |
-| side frames | word 0 in S(B) + 16 for every crossing, every object, flag and multiplicity as specified | every side frame of every top-level run checked word by word and by cycle against the model, including equal keys and chip IDs on all three inputs, SIDE_DELAY 0 and 511 and changes between them, faults, disabled inputs, a bcr inside the orbit and latency changes; a chain of two chips in one bench with every frame of both checked; proved for the side merge from its lane words | `make test` (`side_*`, `chain_*`), `make formal` (`latency/side_merge`) |
+| side frames | word 0 in S(B) + 16 for every crossing, every object, flag and multiplicity as specified | every side frame of every top-level run checked word by word and by cycle against the model, including equal keys and chip IDs on all three inputs, SIDE_DELAY 0 and 511 and changes between them, faults, disabled inputs, a bcr inside the orbit and latency changes; a chain of two chips in one bench with every frame of both checked; timing resyncs in every phase while side inputs are live, and one every crossing at LATENCY 255 and SIDE_DELAY 511 with both side inputs played; proved from the side release S on (lane word w in S + 2 + w, word 0 in S + 16), with the release in S(B) itself and the release spacing not proved | `make test` (`side_*`, `pb_side_*`, `chain_*`), `make formal` (`latency/side_align`, `latency/side_merge`) |
 | readout with side slices | no lost, duplicated or reordered event, busy before truncation | every event of every top-level run checked; with 3 tower, 5 result and 5 side slices at the acceptance load no event was truncated and busy did not rise, and with a source that stops on busy at SIDE_DELAY 511 busy rose and no event was truncated or lost | `make test` (`ro_side_*`) |
 | line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 1.3: 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions. Not measured for 1.4. The side merge's bench alone gave 100% of its lines and branches, and the side aligner's 49 of 49 lines and 121 of 122 branches before its last fixes | `make coverage` |
 | formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 30 of 30 tasks pass in the stopped 1.4 CI run: the fixed-latency proofs on the R + 40 schedule, the side merge's (side frame word 0 in S + 16, ten words, zero data between frames, `side_commit_done` on word 9 of a token frame with a SIDE_DELAY change), and the order, spacing and progress proofs with side slices (progress bound 68 cycles) | `make formal` |
 | mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 220 rows, M19 and M56 waived, M10, M44, M65, M70 and M176 no longer apply because their lines changed. 1.4: the 44 new rows M178 to M221 each ran alone when drawn or settled (36 killed, 8 proved equivalent), and of the 125 rows of the RTL files changed since 1.3, 113 ran again on the final tree (97 killed, 15 proved equivalent, M44 no longer applies, none survived) and 12 were not rerun | `make mutants` |
 | CI time (`.ci/run` on a clean clone) | about 30 minutes | 1.3: 7,426 s on 8 cores shared with other jobs. Not measured for 1.4: the clean-clone run was stopped after 45 minutes on 8 shared cores, with its Verilator builds, formal tasks and the first mutant rows done. Every job now records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times | `make ci` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 1,224,457 cells, +16 ps by the synthesis estimate, on the tree with the side units before the last fixes of the side aligner, control unit and side capture | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,601 cells (+162.7 ps setup WC, +24.3 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit 156,890 (+57.9, +14.6), readout pipeline with its side capture unit 79,075 (+4.2, +2.6), derandomizer 65,612 (+108.4, +22.9), link aligner 45,219 (+153.1, +16.8), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3). The link aligner passed at its second run, with the hold repair of the large units | `make pnr` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 1,235,222 cells, +9 ps by the synthesis estimate, on the tree with the side units and the record drop in phase 6 (worst path inside a playback lane's CRC; every path through the new record decision at least +63 ps) | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,601 cells (+162.7 ps setup WC, +24.3 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit with the record drop in phase 6 157,678 (+141.4, +10.7), readout pipeline with its side capture unit 79,075 (+4.2, +2.6), derandomizer 65,612 (+108.4, +22.9), link aligner 45,219 (+153.1, +16.8), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3). The link aligner passed at its second run, with the hold repair of the large units | `make pnr` |
 | minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
+| pulse processor frames | every frame as specified, word 0 of crossing n in P0(n + 3) + 22 | every output cycle of every pulse bench run checked against the pulse model, written from the specification alone: flat tops, a bad crossing at each offset from -4 to +4 of a peak, saturated runs 1 to 4 crossings apart, SAT_HIGH, SAT_LOW and NOISE_CUT one below, at and one above, ET at and above 1023, commits of every table field and of SAMPLE_PHASE, faulty sample words at SAMPLE_PHASE 0 and 9, masked channels, a resync in every phase, playback, spy, reset in mid-traffic; 24 of 24 runs pass under both simulators | `make test` (`pulse/*`) |
+| pulse processor output cycle | fixed for every crossing and setting; at most 16 cycles from the last sample word of n + 3 | proved: word 0 in P0(m) + 22 of every sent slot and the ten words after it, for every SAMPLE_PHASE, table, playback setting, commit and resync, against the harness's own record of the crossings. The last sample word of n + 3 comes 15 - SAMPLE_PHASE cycles before, so 6 to 15 cycles | `make formal` (`latency/pulse`) |
+| twelve pulse processors feeding Burnisher-CP | every result frame as Burnisher-CP's model gives it from the pulse model's frames | 7 of 7 system runs pass under both simulators: random pulses, a missing sample word on each pulse processor in turn reaching Burnisher-CP as a CRC error that zeroes that link for that crossing only, and a resync of both blocks in every phase | `make test` (`system/*`) |
+| pulse processor layout | as for the units | 74,322 cells, laid out whole, setup +457.7 ps at WC, hold +9.0 ps at BC, 0 router DRC violations, both equivalence checks pass, and the synthesized netlist passes its bench from an unknown state with 37 frames checked | `make synth`, `make pnr` |
 
 `doc/implementation.rst` has the synthesis and layout tables, and
 `formal/README.rst` the proofs.
@@ -193,10 +197,12 @@ time.
   playback drop decision in control is 224 ps short by synthesis with ideal
   clocks and meets setup in the unit's layout, and its side spy's
   sequence-number compare is not behind a register stage.
-- The fixed output cycle S(B) + 16 is proved for the side merge from its
-  lane words (S + 2 on). That the side aligner delivers word 0 of every side
-  release in S + 2 is checked by its bench and by the top-level runs, not
-  proved.
+- The fixed output cycle S(B) + 16 is proved from the side release S on:
+  the side aligner's lane words in S + 2 + w and the side merge's word 0 in
+  S + 16. Both proofs assume releases at least ten cycles apart, and that S
+  is S(B) of each crossing for every SIDE_DELAY with drops is stated in the
+  harness but stayed undecided after ten minutes, so it rests on the
+  top-level runs and the side aligner's bound checker.
 - The side aligner's flush queue holds four times, so a fifth flush within
   the longest side schedule loses one. Its document calls the loss exact
   when no crossing is released between the flushes, but the lanes then keep
@@ -273,14 +279,17 @@ time.
   had 155,759 violations when the run was stopped after 40 minutes. It is
   laid out at 76 of its 418 positions, which holds every RTL line but not the
   full fan-out of its shared nets.
-- The full-design synthesis with the side units meets the clock by 16 ps by
-  its estimate, on the tree before the last fixes of the side aligner, the
-  control unit and the side capture. With ideal clocks and before repair,
-  the worst paths into the shape unit (-414 ps), the readout pipeline
-  (-308 ps), the control unit (-148 ps), the pile-up unit (-128 ps), the
-  derandomizer (-76 ps) and the side aligner (-13 ps) are negative by that
-  synthesis, and each of these units meets them in its own layout. No
-  layout times a path across two units.
+- The full-design synthesis meets the clock by 9 ps by its estimate. With
+  ideal clocks and before repair, paths into several units are negative by
+  that synthesis (the new record decision from `s_timing_valid` into the
+  control unit's side playback queue by 454 ps), and each of these units
+  meets them in its own layout. No layout times a path across two units.
+- A restarting strobe in phase 6 drops the record in the same cycle, so
+  `m_xing_valid`, `m_xing_bunch`, `m_xing_seq` and `m_xing_commit` of the
+  control unit now follow the chip pin `s_timing_valid` through logic. The
+  link aligner and readout pipeline layouts take these inputs as register
+  outputs of the control unit, so their hold at those inputs is not checked
+  by any layout. The synthesis estimate covers their setup.
 - Stage 3 of the pile-up unit takes the selected table entries on the token
   crossing and the active ones otherwise. Under the commit rule both hold the
   same values then, so reading the active entries alone would be simpler.
@@ -353,3 +362,18 @@ time.
   aligner's probation loop, is proved with the loop's temporaries left
   unmatched. M221, the reset value of the side capture's word index, is
   proved from reset on the side capture alone.
+- The pulse processor is 74,322 cells and is laid out whole, past the
+  40,000 cells above which the other units are laid out at reduced size,
+  because it has no size parameter. It meets hold at BC by 9.0 ps, below
+  the margin that hold repair aims at.
+- Pulse processor cases that no run makes: playback across a resync that
+  ends a crossing whose slot had begun, ARM between the first strobe and the
+  first record, dropped frame slots among the first three crossings, and a
+  register write and read accepted in the same cycle (the shared bus master
+  makes one transfer at a time). The pulse control bench does not reach
+  counter saturation at 65,535, and its bound checkers were not shown to
+  fire on a planted bug. The gate-level pulse bench runs no register write,
+  playback, spy, commit, resync or bad crossing.
+- Mutant M249 of the pulse control unit no longer applies, because its line
+  changed when the control began to take a commit only at the record of its
+  target; M255 and M256 were drawn over the changed lines.
