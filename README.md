@@ -152,15 +152,14 @@ check are kept in `tools/` (see `tools/README.rst`).
 ## Measured results
 
 Interface 1.4: interface 1.3 with cross-chip sorting over side links, side
-rows and slices in the readout, side playback and spy. The rows marked 1.3
-come from one clean-clone run of the CI script on the tree of interface 1.3.
-For 1.4 a clean-clone run of the CI script on the tree before its last two
-top-level test corrections was stopped after 45 minutes, when its formal
-tasks had all ended, so the formal figure below is from it; the test and
-mutant figures are from targeted runs after it, named in each row, and no
-coverage figure or CI time was measured for 1.4. Synthesis and layout
-figures come from the steps of `make synth` and `make pnr`, one target at a
-time.
+rows and slices in the readout, side playback and spy, and the pulse
+processor beside it. No complete clean-clone run of the CI script was made on
+the final tree. A clean-clone run on the side-link tree before the pulse
+processor was merged was stopped after about an hour on 8 cores shared with
+other jobs, and the formal figure is from it. A clean clone of the final tree
+ran `make lint test elab coverage` on 8 cores, alongside a few mutant rows,
+and the run and coverage figures are from it. Mutant, synthesis and layout figures come from the
+targeted runs that each row names, one target at a time.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -171,13 +170,13 @@ time.
 | shape codes and tests | as specified, every window of every crossing | every result frame of every top-level run checked against the model with its shape codes; the shape unit's codes checked window by window in its own bench | `make test` (`rt_shape_*`, `rt_strip_*`, `pu_shape`, `dv/unit/shape`) |
 | readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% (simulator) and 77% (Verilator) of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 events truncated; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
 | the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 77% and 79% of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 truncated, no accept met busy | `make test` (`ro_acceptance_jets`) |
-| unit and top-level runs, under the simulator and Verilator | all pass | 1,064 runs, 532 under each simulator. 1.4: every top-level and chain run under the simulator on the final tree, 168 of 168 passed; the side aligner and readout pipeline benches passed under both simulators on the final tree and the derandomizer's under the simulator, and the other changed unit benches under both simulators after their last change; the top-level runs under Verilator were run by their authors on earlier integrations and not all on the final tree | `make test` |
+| unit and top-level runs, under the simulator and Verilator | all pass | 1,244 runs, 622 under each simulator. On a clean clone of the final tree, `make test` passed 1,238 of 1,238 runs and ran the 4 listed known issues (`pb_side_resync_max` and `pb_side_resync_max_nine_phases` under both simulators); `side_faults_b`, added after that run, passes under both | `make test` |
 | side frames | word 0 in S(B) + 16 for every crossing, every object, flag and multiplicity as specified | every side frame of every top-level run checked word by word and by cycle against the model, including equal keys and chip IDs on all three inputs, SIDE_DELAY 0 and 511 and changes between them, faults, disabled inputs, a bcr inside the orbit and latency changes; a chain of two chips in one bench with every frame of both checked; timing resyncs in every phase while side inputs are live, and one every crossing at LATENCY 255 and SIDE_DELAY 511 with both side inputs played; proved from the side release S on (lane word w in S + 2 + w, word 0 in S + 16), with the release in S(B) itself and the release spacing not proved | `make test` (`side_*`, `pb_side_*`, `chain_*`), `make formal` (`latency/side_align`, `latency/side_merge`) |
 | readout with side slices | no lost, duplicated or reordered event, busy before truncation | every event of every top-level run checked; with 3 tower, 5 result and 5 side slices at the acceptance load no event was truncated and busy did not rise, and with a source that stops on busy at SIDE_DELAY 511 busy rose and no event was truncated or lost | `make test` (`ro_side_*`) |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 1.3: 99.0% (660 of 667) of line and 100% (1,106 of 1,106) of branch points, 906 of 906 cover bins, no exclusions. Not measured for 1.4. The side merge's bench alone gave 100% of its lines and branches, and the side aligner's 49 of 49 lines and 121 of 122 branches before its last fixes | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 30 of 30 tasks pass in the stopped 1.4 CI run: the fixed-latency proofs on the R + 40 schedule, the side merge's (side frame word 0 in S + 16, ten words, zero data between frames, `side_commit_done` on word 9 of a token frame with a SIDE_DELAY change), and the order, spacing and progress proofs with side slices (progress bound 68 cycles) | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 220 rows, M19 and M56 waived, M10, M44, M65, M70 and M176 no longer apply because their lines changed. 1.4: the 44 new rows M178 to M221 each ran alone when drawn or settled (36 killed, 8 proved equivalent), and of the 125 rows of the RTL files changed since 1.3, 113 ran again on the final tree (97 killed, 15 proved equivalent, M44 no longer applies, none survived) and 12 were not rerun | `make mutants` |
-| CI time (`.ci/run` on a clean clone) | about 30 minutes | 1.3: 7,426 s on 8 cores shared with other jobs. Not measured for 1.4: the clean-clone run was stopped after 45 minutes on 8 shared cores, with its Verilator builds, formal tasks and the first mutant rows done. Every job now records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times | `make ci` |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | On the final tree before `side_faults_b`: 99.0% (910 of 919) of line and 99.9% (1,643 of 1,644) of branch points, no exclusions, and 982 of 983 cover bins. The bin not hit, an overflow on side input B, failed `make coverage`. `side_faults_b` overflows input B, and the coverage report over that run's data together with its Verilator run gives 983 of 983 bins, with the same line and branch figures. The pulse processor's files alone: 142 of 142 line and 268 of 268 branch points from their unit benches | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 35 tasks. 33 of 33 pass in the stopped clean-clone CI run of the side-link tree (every task but the pulse processor's): the fixed-latency proofs on the R + 40 schedule, the side aligner's port and hold proofs and the side merge's, and the order, spacing and progress proofs with side slices (progress bound 68 cycles). The pulse processor's two tasks pass by their own targets (38 s and 72 s) | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 255 rows, M19 and M56 waived; M07, M10, M30, M44, M65, M70, M176 and M249 no longer apply because their lines changed. On the final tree: the new rows M222 to M227 (the record drop) and M228 to M256 (the pulse processor, 15 of its 29 rows on control lines), and the older rows of the timing module, all killed or proved equivalent. The stopped CI run settled its first 24 rows, the equivalence rows, with their expected outcomes. The other rows were last run in earlier sessions on RTL that has not changed since | `make mutants` |
+| CI time (`.ci/run` on a clean clone) | about 30 minutes | Not met, and not measured as a whole. The clean-clone run of the side-link tree was stopped after about an hour on 8 cores shared with other jobs, with its builds, formal tasks and 24 of its mutant rows done and no test run started, because the order starts the equivalence rows of the mutant table (which run their whole bench and then a proof) ahead of the test runs. On the final tree `make -j8 lint test elab coverage` took 3,652 s on 8 cores, alongside a few mutant rows. Every job records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times; none is committed, because no complete run was made | `make ci` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 1,235,222 cells, +9 ps by the synthesis estimate, on the tree with the side units and the record drop in phase 6 (worst path inside a playback lane's CRC; every path through the new record decision at least +63 ps) | `make synth` |
 | unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,601 cells (+162.7 ps setup WC, +24.3 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit with the record drop in phase 6 157,678 (+141.4, +10.7), readout pipeline with its side capture unit 79,075 (+4.2, +2.6), derandomizer 65,612 (+108.4, +22.9), link aligner 45,219 (+153.1, +16.8), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3). The link aligner passed at its second run, with the hold repair of the large units | `make pnr` |
 | minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
@@ -377,3 +376,7 @@ time.
 - Mutant M249 of the pulse control unit no longer applies, because its line
   changed when the control began to take a commit only at the record of its
   target; M255 and M256 were drawn over the changed lines.
+- M256, a wider zero pad of the pulse control's table rows, is proved
+  equivalent by eqy over 7,187 one-bit partitions, which took about 55
+  minutes of wall clock on a loaded machine; the register-cut proof that is
+  tried first does not end within its three minutes on that unit.
