@@ -362,8 +362,8 @@ frame, modulo 3564. A CRC-good frame whose header bunch number differs from
 the expected one is a bunch-number error. After two such frames in a row the
 count is reloaded from the second one, so the frame after it is expected to
 carry that header plus one. A CRC-bad frame never loads or reloads the count
-and is not compared, and it ends a row, so two bunch-number errors with a
-CRC-bad frame between them do not reload the count.
+and is never a bunch-number error, and it ends a row, so two bunch-number
+errors with a CRC-bad frame between them do not reload the count.
 
 *Tag.* Every frame is tagged with its expected bunch number, or with its own
 header bunch number while no expected number exists. The aligner uses only
@@ -422,22 +422,28 @@ older):
    * - matching head whose word w is not yet written at R(B)+w
      - the rest of the frame is released as zeros and the buffer is emptied;
        counted
-     - PRESENT, UNDERFLOW, RESTART
+     - PRESENT, UNDERFLOW, RESTART; CRC_OK and BCN_OK 0
 
 An older head empties the whole buffer so that the next complete frame is
 compared afresh and waits for its own release, because dropping one frame a
 crossing can leave a link one frame behind for ever.
 
-*Overflow.* A link whose buffer would hold more than SKEW_LIMIT + 24 words is
-emptied and counted; its next release carries RESTART. *Abort.* A frame that
-the receiver aborts is removed from the buffer and counted; lock loss and
-resync empty the link's buffer. The next release of such a link carries
-RESTART. A frame aborted while it is being released completes as UNDERFLOW.
+*Overflow.* A link whose frames arrive s cycles before the latest cycle that
+their release allows, word w of crossing B being presented in cycle
+R(B) + w - 3 - s, is emptied and counted as an overflow when s is
+SKEW_LIMIT + 23 or more, and never when s is SKEW_LIMIT + 22 or less.
+*Abort.* A frame that the receiver aborts is removed from the buffer and
+counted, also one that the buffer was discarding after an emptying. Lock loss
+and resync empty the link's buffer. The release that carries RESTART after
+an emptying is given in section Pipeline rows. A frame aborted while it is
+being released completes as UNDERFLOW.
 An emptying caused by a word or a resync that the receiver takes in cycle t
 reaches the release reads in cycle t + 3, as that word itself would, so a
 release that reads the link in cycle t + 3 or later is cut there and frames
-not yet released are lost. After a buffer is emptied, words are discarded
-until the next word 0.
+not yet released are lost. The aligner's own flush (section Release schedule
+changes) reaches the reads of its own cycle: a flush in cycle R(B) leaves the
+link MISSING with RESTART and counts no tag error. After a buffer is emptied,
+words are discarded until the next word 0.
 
 *Missing strobes* do not stop releases, because the local phase runs on.
 
@@ -1481,10 +1487,9 @@ Each side input has a lane of the aligner's design (section Alignment and
 release): a 128-word buffer and the tag match of the head against B at the
 side release S(B), with the outcomes and status bits listed there, read with
 S(B) in place of R(B). The skew limit of a side lane is fixed at 64 cycles,
-whatever SKEW_LIMIT holds, so a lane whose buffer would hold more than 88
-words is emptied, counted as an overflow, and its next side release carries
-RESTART. Aborts, lock losses and resyncs empty the lane as they empty a link
-buffer, and an emptying caused by a word or a resync that the receiver takes
+whatever SKEW_LIMIT holds, so the overflow rule there applies with 64 in
+place of SKEW_LIMIT. Aborts, lock losses and resyncs empty the lane as they
+empty a link buffer, and an emptying caused by a word or a resync that the receiver takes
 in cycle t reaches the side release reads in cycle t + 3. The status byte of
 a side lane has the bits of the link status byte (section Pipeline rows).
 
@@ -1833,7 +1838,7 @@ Link status byte:
      - its CRC was good
    * - 2
      - BCN_OK
-     - its header equalled its tag
+     - its header equalled its tag, also for a CRC-bad frame
    * - 3
      - UNDERFLOW
      - a word was read before it was written
@@ -1845,8 +1850,13 @@ Link status byte:
      - the head was older and the buffer was emptied
    * - 6
      - RESTART
-     - the link lost lock, was resynced while locked or was emptied since
-       its previous release
+     - the buffer was emptied. A release that finds an older head,
+       underflows or is cut carries RESTART itself, and the next release
+       does not for that emptying. Any other emptying (lock loss, resync of
+       a locked receiver, abort, overflow, flush) gives RESTART to the first
+       release that reads word 0 in or after the cycle in which it reaches
+       the reads, so an emptying between two releases gives it to the next
+       one. Reset gives no RESTART.
    * - 7
      - ZEROED
      - the link's towers or strips were zeroed in this crossing, or the
