@@ -217,7 +217,10 @@ crossing. The ``bcr``, ``ecr`` and ``accept`` bits of every strobe take effect
 for the crossing it belongs to, and the bits of two strobes assigned to one
 crossing are ORed. A strobe that is not in phase 0 does not move the phase and
 adds one to the timing-error count. A crossing to which no strobe is assigned
-adds one to the timing-error count as well.
+adds one to the timing-error count as well, at its close at the end of cycle
+P0(n) + 5. Crossing n is recorded in cycle P0(n) + 6 and is the *latest
+recorded crossing* from that cycle until the next record, normally to cycle
+P0(n + 1) + 5. Before the first record the latest recorded bunch number is 0.
 
 Each local crossing has a bunch number, a sequence number and, when it carries
 an accept, an event number.
@@ -237,7 +240,9 @@ phase it arrives, phase 0 of a new crossing. The restarting strobe is the
 first one presented in cycle H + 1 or later, where H is the handshake cycle of
 the CONTROL write. A strobe in cycle H itself is still taken on the old phase.
 A crossing that the resync ends before its phase 6 produces nothing, and the
-new crossing takes its bunch and sequence numbers. A resync also restarts the
+new crossing takes its sequence number and the bunch number after that of the
+latest recorded crossing. A restarting strobe in phase 6, after the close,
+has the outcome given in section Collisions. A resync also restarts the
 release schedule (see Release schedule changes). Strobes remain the only
 source of crossing bits; a crossing begun by a resync strobe takes that
 strobe's bits.
@@ -589,9 +594,8 @@ the expected bunch number from it and tag the frames after the ``bcr`` with
 the old count again.
 
 The first crossing after reset has bunch number 0 whatever its bits, so a
-``bcr`` there counts nothing and resyncs nothing. The first crossing after a
-timing resync would take the bunch number after that of the last recorded
-crossing. When it carries ``bcr`` and the last recorded crossing's bunch
+``bcr`` there counts nothing and resyncs nothing. When the first crossing
+after a timing resync carries ``bcr`` and the latest recorded crossing's bunch
 number is not 3563, the links are
 resynced as in step 2, and the side inputs as after any such ``bcr``, but no
 timing error is counted, because the restart was
@@ -2378,15 +2382,15 @@ pile-up table (PU_TABLE), SIDE_ENABLE, SIDE_DELAY, CHIP_ID and the seven
 readout settings (FINE_SLICES and SIDE_SLICES among them). A commit copies
 every shadow to its active copy; the shadow keeps its contents.
 
-1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
-   refused with SLVERR if a commit is pending, if the phase is not set, if T
-   is above 3563, if T is less than two crossings ahead of the current
-   local crossing, that is ``(T - current) mod 3564 < 2``, if the shadow
-   SIDE_SLICES is above the shadow RESULT_SLICES, or if the readout
-   stores are short of the margin for the larger slice counts. The stores
-   are short when, with the free entries at the end of cycle H - 1 (H being
-   the handshake cycle of the ARM write, so these are the free entries from
-   which ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
+1. Software writes COMMIT_TARGET with a bunch number T and writes ARM, with
+   handshake cycle H. ARM is refused with SLVERR if a commit is pending, if
+   the phase is not set, if T is above 3563, if T is less than two crossings
+   ahead of the latest recorded crossing of cycle H, that is
+   ``(T - latest) mod 3564 < 2``, if the shadow SIDE_SLICES is above the
+   shadow RESULT_SLICES, or if the readout stores are short of the margin
+   for the larger slice counts. The stores are short when, with the free
+   entries at the end of cycle H - 1 (the free entries from which
+   ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
    cycle H - 1 and Ng and Ns the larger of the active and shadow counts, the
    rule for ``readout_busy`` (section Derandomizer) gives high. Software
    retries a refused ARM once the readout has drained. When (BUSY_EVENTS + 1)
@@ -2470,7 +2474,7 @@ Control, base 0x00000:
      - BUNCH
      - RO
      - 0
-     - 11:0 bunch number of the current local crossing
+     - 11:0 bunch number of the latest recorded crossing
    * - 0x014
      - EVENT
      - RO
@@ -3176,6 +3180,13 @@ Collisions
    * - bcr in a crossing that follows a bunch number other than 3563
      - bunch number 0, one timing error, every link resynced (section
        Bunch-counter reset inside the orbit)
+   * - restarting strobe in cycle P0(n) + 6, after crossing n has closed
+     - n has no record, frame, row or event; a missing strobe and a ``bcr``
+       that moves the count in n are counted as timing errors and that
+       ``bcr`` resyncs the links and side inputs, as for a recorded
+       crossing; the new crossing takes the sequence number of n and,
+       unless its own bits include ``bcr``, the bunch number after that of
+       n - 1, so the ``bcr`` of n does not move the count
    * - accept and ecr in one crossing
      - the accept carries event number 0
    * - two strobes assigned to one crossing

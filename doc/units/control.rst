@@ -121,8 +121,8 @@ record, and the other fields are defined only with ``m_xing_valid``.
 
 BUNCH, EVENT and ACCEPT_COUNT change in the issue cycle of the record. BUNCH
 therefore shows the bunch number of the last crossing whose record has been issued, and 0
-before the first record. This value is also the "current local crossing"
-used by the ARM check.
+before the first record. This value is the "latest recorded crossing" of the
+interface specification, also used by the ARM check.
 
 A write of CONTROL bit 0 sets a resync request at the end of the handshake
 cycle, so the first strobe from the next cycle on restarts the phase. That
@@ -141,12 +141,14 @@ A restarting strobe in phase 6 ends a crossing that has already been closed,
 and its registered record is dropped. ``m_xing_valid`` and ``m_xing_commit``
 then stay low, and because the bunch number, sequence number, event counter
 and accept count advance only with an issued record, the new crossing takes
-the numbers of the dropped one. The issue decision is decoded from
+the sequence number of the dropped one and the bunch number after that of
+the last issued record. A ``bcr`` of the dropped crossing therefore does not
+move the bunch count, although its recovery runs. The issue decision is decoded from
 ``s_timing_valid`` without a register, as ``m_timing_resync`` is. Records are
 therefore at least seven cycles apart, as after a restart in phase 7. A
 missing strobe and a ``bcr`` that moves the count are counted at the close,
-so they stay counted when the record is dropped, because the interface
-specification places that count at the end of P0(n) + 5.
+so they stay counted when the record is dropped, as the collision table of
+the interface specification gives.
 
 Bunch-counter reset inside the orbit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
