@@ -28,7 +28,8 @@ Ports
 -----
 
 There is one clock and one synchronous, active-low reset. Every input is
-sampled on the rising edge of ``clk`` and every output changes only after it.
+sampled on the rising edge of ``clk``, and every output changes only after
+it, except the outputs that follow ``rst_n`` (section Reset).
 
 .. list-table::
    :header-rows: 1
@@ -174,7 +175,17 @@ writes the whole register. Addresses are word aligned; the two low address
 bits are ignored. The address and data of a write are always taken together,
 in one cycle in which ``awvalid``, ``awready``, ``wvalid`` and ``wready`` are
 all high. That cycle is called the handshake cycle H of the write, and the
-effect of a write on the other ports is given relative to it.
+effect of a write on the other ports is given relative to it. The handshake
+cycle H of a read is the cycle in which ``arvalid`` and ``arready`` are both
+high. A read of the control registers (base 0x00000) returns their values in
+cycle H. A read of any other region outside the playback and spy regions
+returns the values of one cycle from H + 1 to two cycles before ``rvalid``
+rises. An error sets its status bits, and ``irq`` when one of them is
+enabled, in cycle t + 1 after a timing error of cycle t, t + 2 after a tag
+error or underflow of a read in cycle t or an accept truncated or lost in
+its decision cycle t, t + 3 after a receiver error of a word presented in
+cycle t, and t + 4 after an overflow, abort or cut caused by a word or
+resync that the receiver takes in cycle t.
 
 Reset
 -----
@@ -197,6 +208,12 @@ cycle is accepted by the normal handshake. ``readout_busy`` falls in the first
 cycle after reset. An event that was on the readout port when reset began is
 cut off without its trailer, so a consumer must discard a partial event that
 is followed by a reset.
+
+``readout_busy``, ``m_readout_tvalid`` with ``m_readout_tlast``, and the
+ready and valid outputs of the AXI4-Lite port follow ``rst_n`` without a
+register: they hold their reset values in every cycle in which ``rst_n`` is
+low, including the cycle before the first edge that samples it. AXI4-Stream
+and AXI4-Lite allow a valid output to fall at reset.
 
 The block has one clock domain and one hardware reset. The softer restarts are
 the per-link resync, the timing resync and the bunch-counter and
@@ -2433,10 +2450,12 @@ Register map
 ------------
 
 A range check applies to the whole written word, so bits above a checked
-field must be zero. Access types: RW read and write, RO read only (writes are refused with
-SLVERR), WO write only (reads return 0), W1C write one to clear, CLR any write
-clears. An address not listed answers SLVERR to reads and writes. Shadowed
-registers are marked S.
+field must be zero. In a register without a stated range, bits outside the
+named fields are ignored on writes and read as zero. Access types: RW read
+and write, RO read only (writes are refused with SLVERR), WO write only
+(reads return 0), W1C write one to clear, CLR any write clears. An address
+not listed answers SLVERR to reads and writes. Shadowed registers are
+marked S.
 
 Control, base 0x00000:
 
@@ -2794,10 +2813,8 @@ Pile-up subtraction, base 0x07000:
      - 0
      - 9:0 CEIL, 17:10 SCALE, 25:18 OFFSET
 
-Layer 0 is em and layer 1 hadronic. In this region bits outside the named
-fields are ignored on writes and read as zero, every value of a field is
-accepted, and an offset not listed (b above 24 in either layer) answers
-SLVERR.
+Layer 0 is em and layer 1 hadronic. Every value of a field is accepted, and
+an offset not listed (b above 24 in either layer) answers SLVERR.
 
 Decision engine, base 0x08000:
 
@@ -2843,8 +2860,7 @@ Decision engine, base 0x08000:
      - 7:0 minimum concentration, 15:8 maximum width, 23:16 maximum
        hadronic fraction
 
-In SHAPE_ENABLE and THR_C bits outside the named fields are ignored on
-writes and read as zero, and every value of a field is accepted.
+In SHAPE_ENABLE and THR_C every value of a field is accepted.
 
 Readout, base 0x0A000:
 
@@ -2990,9 +3006,8 @@ Energy sums, base 0x0E000:
      - 0
      - 11:0 sin(p), two's complement
 
-In these two regions bits outside the named fields are ignored on writes and
-read as zero, every value of a field is accepted, and an offset not listed
-answers SLVERR. The weights are 0 after reset, so Ex and Ey are 0 until
+In these two regions every value of a field is accepted, and an offset not
+listed answers SLVERR. The weights are 0 after reset, so Ex and Ey are 0 until
 software loads the weights of the chip's own phi rows.
 
 Playback and spy, base 0x10000:
@@ -3140,8 +3155,27 @@ PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE, the holding register for low halves
 is shared with the other links, and a transfer to this region has the timing
 of one to base 0x10000.
 
-A counter that is cleared in the cycle in which it also counts reads 1
-afterwards.
+A clearing write with handshake cycle H clears every count of the events
+before those below, and the counter counts these events and every later one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - write
+     - first events counted again
+   * - TIMING_ERRORS
+     - a stray strobe in cycle H, and a crossing closed at the end of cycle H
+   * - RX_CLEAR
+     - an error of a word presented in cycle H
+   * - ALIGN_CLEAR
+     - a tag error or underflow of a read in cycle H + 1, and an overflow,
+       abort or cut caused by a word presented, or a resync taken, in cycle
+       H - 1
+   * - RO_CLEAR
+     - cycle H + 1 in BUSY_CYCLES, an event whose trailer is transferred in
+       cycle H + 1 in EVENTS, and an accept decided in cycle H + 1 in
+       TRUNCATED and LOST
 
 Collisions
 ----------
