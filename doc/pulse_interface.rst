@@ -150,8 +150,9 @@ Bunch-counter reset inside the orbit.
 *Timing resync.* A write of CONTROL bit 0 with handshake cycle H makes the
 first strobe presented in cycle H + 1 or later, in whatever phase it comes,
 phase 0 of a new crossing (the restarting strobe, in cycle Q). A crossing that
-it ends before its phase 6 is not recorded, and the new crossing takes its
-bunch number, as in Burnisher-CP. This includes a restarting strobe in cycle
+it ends before its phase 6 is not recorded, and the new crossing takes the
+bunch number after that of the latest recorded crossing, as in Burnisher-CP.
+This includes a restarting strobe in cycle
 ``P0(n) + 6``: that cycle is phase 0 of the new crossing, so crossing n never
 reaches its phase 6 and has no record, although it was closed at the end of
 ``P0(n) + 5``. A missing strobe and a ``bcr`` that moves the count in such a
@@ -439,9 +440,11 @@ bits, pattern crossing c in words 8c to 8c + 7. When PLAY_CTRL bit 0 is high
 in the first cycle of a crossing's slot, the whole slot is played instead of
 taken from the port: pattern word 8c + w in slot cycle w, with valid in slot
 cycles 0 to 7 and start-of-frame in cycle 0, and nothing in cycles 8 and 9.
-The first played slot after a switch plays pattern crossing 0, each played
-slot the next one, and pattern crossing PLAY_LENGTH - 1 is followed by 0
-again. While a slot is played, the port is ignored.
+A PLAY_CTRL write with handshake cycle H that changes bit 0 switches from the
+slot whose first cycle is H + 2 or later. The first played slot after a
+switch plays pattern crossing 0, each played slot the next one, and pattern
+crossing PLAY_LENGTH - 1 is followed by 0 again. While a slot is played, the
+port is ignored.
 
 The first crossing whose slot comes from the other source, after a switch in
 either direction, begins a new run (section Crossings and timing), so the
