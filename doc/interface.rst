@@ -462,9 +462,12 @@ being released completes as UNDERFLOW.
 An emptying caused by a word or a resync that the receiver takes in cycle t
 reaches the release reads in cycle t + 3, as that word itself would, so a
 release that reads the link in cycle t + 3 or later is cut there and frames
-not yet released are lost. The aligner's own flush (section Release schedule
-changes) reaches the reads of its own cycle: a flush in cycle R(B) leaves the
-link MISSING with RESTART and counts no tag error. After a buffer is emptied,
+not yet released are lost. An emptying that reaches the reads in cycle R(B)
+itself empties the buffer before the tag compare, so the link is MISSING with
+RESTART and counts no tag error. The aligner's own flush (section Release
+schedule changes) reaches the reads of its own cycle, so a flush in cycle R(B)
+has this outcome too. One that reaches the reads in R(B) + 1 cuts a release
+whose head matched at word 0 (PRESENT, UNDERFLOW, RESTART). After a buffer is emptied,
 words are discarded until the next word 0.
 
 *Missing strobes* do not stop releases, because the local phase runs on.
