@@ -18,7 +18,9 @@ Ports
 -----
 
 There is one clock and one synchronous, active-low reset. Every input is
-sampled on the rising edge of ``clk`` and every output changes only after it.
+sampled on the rising edge of ``clk``, and every output changes only after
+it, except the AXI4-Lite ready and valid outputs, which follow ``rst_n``
+(section Reset).
 
 .. list-table::
    :header-rows: 1
@@ -103,6 +105,9 @@ values no later than the cycle after that edge: ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
 ``s_axil_rvalid``, ``m_link_valid`` and ``m_link_sof`` are low,
 ``m_link_data`` is zero, and sample words and timing strobes are ignored.
+The AXI4-Lite ready and valid outputs are gated by ``rst_n`` itself, so they
+are already low in the cycle in which ``rst_n`` is low, before the edge that
+samples it. AXI4-Lite allows this.
 Reset returns every register to the value in the register map, clears every
 counter and the channel state, forgets the timing phase, cancels a pending
 commit, returns the sample input to the port and ends any spy capture with
