@@ -28,7 +28,8 @@ Ports
 -----
 
 There is one clock and one synchronous, active-low reset. Every input is
-sampled on the rising edge of ``clk`` and every output changes only after it.
+sampled on the rising edge of ``clk``, and every output changes only after
+it, except the outputs that follow ``rst_n`` (section Reset).
 
 .. list-table::
    :header-rows: 1
@@ -174,7 +175,17 @@ writes the whole register. Addresses are word aligned; the two low address
 bits are ignored. The address and data of a write are always taken together,
 in one cycle in which ``awvalid``, ``awready``, ``wvalid`` and ``wready`` are
 all high. That cycle is called the handshake cycle H of the write, and the
-effect of a write on the other ports is given relative to it.
+effect of a write on the other ports is given relative to it. The handshake
+cycle H of a read is the cycle in which ``arvalid`` and ``arready`` are both
+high. A read of the control registers (base 0x00000) returns their values in
+cycle H. A read of any other region outside the playback and spy regions
+returns the values of one cycle from H + 1 to two cycles before ``rvalid``
+rises. An error sets its status bits, and ``irq`` when one of them is
+enabled, in cycle t + 1 after a timing error of cycle t, t + 2 after a tag
+error or underflow of a read in cycle t or an accept truncated or lost in
+its decision cycle t, t + 3 after a receiver error of a word presented in
+cycle t, and t + 4 after an overflow, abort or cut caused by a word or
+resync that the receiver takes in cycle t.
 
 Reset
 -----
@@ -198,6 +209,12 @@ cycle after reset. An event that was on the readout port when reset began is
 cut off without its trailer, so a consumer must discard a partial event that
 is followed by a reset.
 
+``readout_busy``, ``m_readout_tvalid`` with ``m_readout_tlast``, and the
+ready and valid outputs of the AXI4-Lite port follow ``rst_n`` without a
+register: they hold their reset values in every cycle in which ``rst_n`` is
+low, including the cycle before the first edge that samples it. AXI4-Stream
+and AXI4-Lite allow a valid output to fall at reset.
+
 The block has one clock domain and one hardware reset. The softer restarts are
 the per-link resync, the timing resync and the bunch-counter and
 event-counter resets, each described with the function it restarts.
@@ -217,7 +234,10 @@ crossing. The ``bcr``, ``ecr`` and ``accept`` bits of every strobe take effect
 for the crossing it belongs to, and the bits of two strobes assigned to one
 crossing are ORed. A strobe that is not in phase 0 does not move the phase and
 adds one to the timing-error count. A crossing to which no strobe is assigned
-adds one to the timing-error count as well.
+adds one to the timing-error count as well, at its close at the end of cycle
+P0(n) + 5. Crossing n is recorded in cycle P0(n) + 6 and is the *latest
+recorded crossing* from that cycle until the next record, normally to cycle
+P0(n + 1) + 5. Before the first record the latest recorded bunch number is 0.
 
 Each local crossing has a bunch number, a sequence number and, when it carries
 an accept, an event number.
@@ -237,7 +257,9 @@ phase it arrives, phase 0 of a new crossing. The restarting strobe is the
 first one presented in cycle H + 1 or later, where H is the handshake cycle of
 the CONTROL write. A strobe in cycle H itself is still taken on the old phase.
 A crossing that the resync ends before its phase 6 produces nothing, and the
-new crossing takes its bunch and sequence numbers. A resync also restarts the
+new crossing takes its sequence number and the bunch number after that of the
+latest recorded crossing. A restarting strobe in phase 6, after the close,
+has the outcome given in section Collisions. A resync also restarts the
 release schedule (see Release schedule changes). Strobes remain the only
 source of crossing bits; a crossing begun by a resync strobe takes that
 strobe's bits.
@@ -362,8 +384,8 @@ frame, modulo 3564. A CRC-good frame whose header bunch number differs from
 the expected one is a bunch-number error. After two such frames in a row the
 count is reloaded from the second one, so the frame after it is expected to
 carry that header plus one. A CRC-bad frame never loads or reloads the count
-and is not compared, and it ends a row, so two bunch-number errors with a
-CRC-bad frame between them do not reload the count.
+and is never a bunch-number error, and it ends a row, so two bunch-number
+errors with a CRC-bad frame between them do not reload the count.
 
 *Tag.* Every frame is tagged with its expected bunch number, or with its own
 header bunch number while no expected number exists. The aligner uses only
@@ -422,22 +444,31 @@ older):
    * - matching head whose word w is not yet written at R(B)+w
      - the rest of the frame is released as zeros and the buffer is emptied;
        counted
-     - PRESENT, UNDERFLOW, RESTART
+     - PRESENT, UNDERFLOW, RESTART; CRC_OK and BCN_OK 0
 
 An older head empties the whole buffer so that the next complete frame is
 compared afresh and waits for its own release, because dropping one frame a
 crossing can leave a link one frame behind for ever.
 
-*Overflow.* A link whose buffer would hold more than SKEW_LIMIT + 24 words is
-emptied and counted; its next release carries RESTART. *Abort.* A frame that
-the receiver aborts is removed from the buffer and counted; lock loss and
-resync empty the link's buffer. The next release of such a link carries
-RESTART. A frame aborted while it is being released completes as UNDERFLOW.
+*Overflow.* A link whose frames arrive s cycles before the latest cycle that
+their release allows, word w of crossing B being presented in cycle
+R(B) + w - 3 - s, is emptied and counted as an overflow when s is
+SKEW_LIMIT + 23 or more, and never when s is SKEW_LIMIT + 22 or less.
+*Abort.* A frame that the receiver aborts is removed from the buffer and
+counted, also one that the buffer was discarding after an emptying. Lock loss
+and resync empty the link's buffer. The release that carries RESTART after
+an emptying is given in section Pipeline rows. A frame aborted while it is
+being released completes as UNDERFLOW.
 An emptying caused by a word or a resync that the receiver takes in cycle t
 reaches the release reads in cycle t + 3, as that word itself would, so a
 release that reads the link in cycle t + 3 or later is cut there and frames
-not yet released are lost. After a buffer is emptied, words are discarded
-until the next word 0.
+not yet released are lost. An emptying that reaches the reads in cycle R(B)
+itself empties the buffer before the tag compare, so the link is MISSING with
+RESTART and counts no tag error. The aligner's own flush (section Release
+schedule changes) reaches the reads of its own cycle, so a flush in cycle R(B)
+has this outcome too. One that reaches the reads in R(B) + 1 cuts a release
+whose head matched at word 0 (PRESENT, UNDERFLOW, RESTART). After a buffer is emptied,
+words are discarded until the next word 0.
 
 *Missing strobes* do not stop releases, because the local phase runs on.
 
@@ -583,9 +614,8 @@ the expected bunch number from it and tag the frames after the ``bcr`` with
 the old count again.
 
 The first crossing after reset has bunch number 0 whatever its bits, so a
-``bcr`` there counts nothing and resyncs nothing. The first crossing after a
-timing resync would take the bunch number after that of the last recorded
-crossing. When it carries ``bcr`` and the last recorded crossing's bunch
+``bcr`` there counts nothing and resyncs nothing. When the first crossing
+after a timing resync carries ``bcr`` and the latest recorded crossing's bunch
 number is not 3563, the links are
 resynced as in step 2, and the side inputs as after any such ``bcr``, but no
 timing error is counted, because the restart was
@@ -1481,10 +1511,9 @@ Each side input has a lane of the aligner's design (section Alignment and
 release): a 128-word buffer and the tag match of the head against B at the
 side release S(B), with the outcomes and status bits listed there, read with
 S(B) in place of R(B). The skew limit of a side lane is fixed at 64 cycles,
-whatever SKEW_LIMIT holds, so a lane whose buffer would hold more than 88
-words is emptied, counted as an overflow, and its next side release carries
-RESTART. Aborts, lock losses and resyncs empty the lane as they empty a link
-buffer, and an emptying caused by a word or a resync that the receiver takes
+whatever SKEW_LIMIT holds, so the overflow rule there applies with 64 in
+place of SKEW_LIMIT. Aborts, lock losses and resyncs empty the lane as they
+empty a link buffer, and an emptying caused by a word or a resync that the receiver takes
 in cycle t reaches the side release reads in cycle t + 3. The status byte of
 a side lane has the bits of the link status byte (section Pipeline rows).
 
@@ -1833,7 +1862,7 @@ Link status byte:
      - its CRC was good
    * - 2
      - BCN_OK
-     - its header equalled its tag
+     - its header equalled its tag, also for a CRC-bad frame
    * - 3
      - UNDERFLOW
      - a word was read before it was written
@@ -1845,8 +1874,13 @@ Link status byte:
      - the head was older and the buffer was emptied
    * - 6
      - RESTART
-     - the link lost lock, was resynced while locked or was emptied since
-       its previous release
+     - the buffer was emptied. A release that finds an older head,
+       underflows or is cut carries RESTART itself, and the next release
+       does not for that emptying. Any other emptying (lock loss, resync of
+       a locked receiver, abort, overflow, flush) gives RESTART to the first
+       release that reads word 0 in or after the cycle in which it reaches
+       the reads, so an emptying between two releases gives it to the next
+       one. Reset gives no RESTART.
    * - 7
      - ZEROED
      - the link's towers or strips were zeroed in this crossing, or the
@@ -2368,15 +2402,15 @@ pile-up table (PU_TABLE), SIDE_ENABLE, SIDE_DELAY, CHIP_ID and the seven
 readout settings (FINE_SLICES and SIDE_SLICES among them). A commit copies
 every shadow to its active copy; the shadow keeps its contents.
 
-1. Software writes COMMIT_TARGET with a bunch number T and writes ARM. ARM is
-   refused with SLVERR if a commit is pending, if the phase is not set, if T
-   is above 3563, if T is less than two crossings ahead of the current
-   local crossing, that is ``(T - current) mod 3564 < 2``, if the shadow
-   SIDE_SLICES is above the shadow RESULT_SLICES, or if the readout
-   stores are short of the margin for the larger slice counts. The stores
-   are short when, with the free entries at the end of cycle H - 1 (H being
-   the handshake cycle of the ARM write, so these are the free entries from
-   which ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
+1. Software writes COMMIT_TARGET with a bunch number T and writes ARM, with
+   handshake cycle H. ARM is refused with SLVERR if a commit is pending, if
+   the phase is not set, if T is above 3563, if T is less than two crossings
+   ahead of the latest recorded crossing of cycle H, that is
+   ``(T - latest) mod 3564 < 2``, if the shadow SIDE_SLICES is above the
+   shadow RESULT_SLICES, or if the readout stores are short of the margin
+   for the larger slice counts. The stores are short when, with the free
+   entries at the end of cycle H - 1 (the free entries from which
+   ``readout_busy`` of cycle H is computed), BUSY_EVENTS as it is in
    cycle H - 1 and Ng and Ns the larger of the active and shadow counts, the
    rule for ``readout_busy`` (section Derandomizer) gives high. Software
    retries a refused ARM once the readout has drained. When (BUSY_EVENTS + 1)
@@ -2419,10 +2453,12 @@ Register map
 ------------
 
 A range check applies to the whole written word, so bits above a checked
-field must be zero. Access types: RW read and write, RO read only (writes are refused with
-SLVERR), WO write only (reads return 0), W1C write one to clear, CLR any write
-clears. An address not listed answers SLVERR to reads and writes. Shadowed
-registers are marked S.
+field must be zero. In a register without a stated range, bits outside the
+named fields are ignored on writes and read as zero. Access types: RW read
+and write, RO read only (writes are refused with SLVERR), WO write only
+(reads return 0), W1C write one to clear, CLR any write clears. An address
+not listed answers SLVERR to reads and writes. Shadowed registers are
+marked S.
 
 Control, base 0x00000:
 
@@ -2460,7 +2496,7 @@ Control, base 0x00000:
      - BUNCH
      - RO
      - 0
-     - 11:0 bunch number of the current local crossing
+     - 11:0 bunch number of the latest recorded crossing
    * - 0x014
      - EVENT
      - RO
@@ -2780,10 +2816,8 @@ Pile-up subtraction, base 0x07000:
      - 0
      - 9:0 CEIL, 17:10 SCALE, 25:18 OFFSET
 
-Layer 0 is em and layer 1 hadronic. In this region bits outside the named
-fields are ignored on writes and read as zero, every value of a field is
-accepted, and an offset not listed (b above 24 in either layer) answers
-SLVERR.
+Layer 0 is em and layer 1 hadronic. Every value of a field is accepted, and
+an offset not listed (b above 24 in either layer) answers SLVERR.
 
 Decision engine, base 0x08000:
 
@@ -2829,8 +2863,7 @@ Decision engine, base 0x08000:
      - 7:0 minimum concentration, 15:8 maximum width, 23:16 maximum
        hadronic fraction
 
-In SHAPE_ENABLE and THR_C bits outside the named fields are ignored on
-writes and read as zero, and every value of a field is accepted.
+In SHAPE_ENABLE and THR_C every value of a field is accepted.
 
 Readout, base 0x0A000:
 
@@ -2976,9 +3009,8 @@ Energy sums, base 0x0E000:
      - 0
      - 11:0 sin(p), two's complement
 
-In these two regions bits outside the named fields are ignored on writes and
-read as zero, every value of a field is accepted, and an offset not listed
-answers SLVERR. The weights are 0 after reset, so Ex and Ey are 0 until
+In these two regions every value of a field is accepted, and an offset not
+listed answers SLVERR. The weights are 0 after reset, so Ex and Ey are 0 until
 software loads the weights of the chip's own phi rows.
 
 Playback and spy, base 0x10000:
@@ -3126,8 +3158,27 @@ PLAY_ENABLE, PLAY_RAW and PLAY_ACTIVE, the holding register for low halves
 is shared with the other links, and a transfer to this region has the timing
 of one to base 0x10000.
 
-A counter that is cleared in the cycle in which it also counts reads 1
-afterwards.
+A clearing write with handshake cycle H clears every count of the events
+before those below, and the counter counts these events and every later one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - write
+     - first events counted again
+   * - TIMING_ERRORS
+     - a stray strobe in cycle H, and a crossing closed at the end of cycle H
+   * - RX_CLEAR
+     - an error of a word presented in cycle H
+   * - ALIGN_CLEAR
+     - a tag error or underflow of a read in cycle H + 1, and an overflow,
+       abort or cut caused by a word presented, or a resync taken, in cycle
+       H - 1
+   * - RO_CLEAR
+     - cycle H + 1 in BUSY_CYCLES, an event whose trailer is transferred in
+       cycle H + 1 in EVENTS, and an accept decided in cycle H + 1 in
+       TRUNCATED and LOST
 
 Collisions
 ----------
@@ -3166,6 +3217,13 @@ Collisions
    * - bcr in a crossing that follows a bunch number other than 3563
      - bunch number 0, one timing error, every link resynced (section
        Bunch-counter reset inside the orbit)
+   * - restarting strobe in cycle P0(n) + 6, after crossing n has closed
+     - n has no record, frame, row or event; a missing strobe and a ``bcr``
+       that moves the count in n are counted as timing errors and that
+       ``bcr`` resyncs the links and side inputs, as for a recorded
+       crossing; the new crossing takes the sequence number of n and,
+       unless its own bits include ``bcr``, the bunch number after that of
+       n - 1, so the ``bcr`` of n does not move the count
    * - accept and ecr in one crossing
      - the accept carries event number 0
    * - two strobes assigned to one crossing

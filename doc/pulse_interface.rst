@@ -18,7 +18,9 @@ Ports
 -----
 
 There is one clock and one synchronous, active-low reset. Every input is
-sampled on the rising edge of ``clk`` and every output changes only after it.
+sampled on the rising edge of ``clk``, and every output changes only after
+it, except the AXI4-Lite ready and valid outputs, which follow ``rst_n``
+(section Reset).
 
 .. list-table::
    :header-rows: 1
@@ -103,6 +105,9 @@ values no later than the cycle after that edge: ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
 ``s_axil_rvalid``, ``m_link_valid`` and ``m_link_sof`` are low,
 ``m_link_data`` is zero, and sample words and timing strobes are ignored.
+The AXI4-Lite ready and valid outputs are gated by ``rst_n`` itself, so they
+are already low in the cycle in which ``rst_n`` is low, before the edge that
+samples it. AXI4-Lite allows this.
 Reset returns every register to the value in the register map, clears every
 counter and the channel state, forgets the timing phase, cancels a pending
 commit, returns the sample input to the port and ends any spy capture with
@@ -150,8 +155,9 @@ Bunch-counter reset inside the orbit.
 *Timing resync.* A write of CONTROL bit 0 with handshake cycle H makes the
 first strobe presented in cycle H + 1 or later, in whatever phase it comes,
 phase 0 of a new crossing (the restarting strobe, in cycle Q). A crossing that
-it ends before its phase 6 is not recorded, and the new crossing takes its
-bunch number, as in Burnisher-CP. This includes a restarting strobe in cycle
+it ends before its phase 6 is not recorded, and the new crossing takes the
+bunch number after that of the latest recorded crossing, as in Burnisher-CP.
+This includes a restarting strobe in cycle
 ``P0(n) + 6``: that cycle is phase 0 of the new crossing, so crossing n never
 reaches its phase 6 and has no record, although it was closed at the end of
 ``P0(n) + 5``. A missing strobe and a ``bcr`` that moves the count in such a
@@ -439,9 +445,11 @@ bits, pattern crossing c in words 8c to 8c + 7. When PLAY_CTRL bit 0 is high
 in the first cycle of a crossing's slot, the whole slot is played instead of
 taken from the port: pattern word 8c + w in slot cycle w, with valid in slot
 cycles 0 to 7 and start-of-frame in cycle 0, and nothing in cycles 8 and 9.
-The first played slot after a switch plays pattern crossing 0, each played
-slot the next one, and pattern crossing PLAY_LENGTH - 1 is followed by 0
-again. While a slot is played, the port is ignored.
+A PLAY_CTRL write with handshake cycle H that changes bit 0 switches from the
+slot whose first cycle is H + 2 or later. The first played slot after a
+switch plays pattern crossing 0, each played slot the next one, and pattern
+crossing PLAY_LENGTH - 1 is followed by 0 again. While a slot is played, the
+port is ignored.
 
 The first crossing whose slot comes from the other source, after a switch in
 either direction, begins a new run (section Crossings and timing), so the
