@@ -85,8 +85,11 @@ module bcp_pulse_control_checker (
   endproperty
   assert property (slots_apart);
 
+  // after a reset of one cycle, $changed and $past still see the flag from before it
   property marked_held;
-    @(posedge clk) disable iff (!rst_n) $changed(
+    @(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && $changed(
         frame_marked
     ) |-> $past(
         at20

@@ -83,8 +83,15 @@ module bcp_pulse_sample_checker (
   ) && $past(
       m_word_index
   ) == m_word_index - 1'b1);
+  // after a reset of one cycle, $past still holds the words from before it
   a_word_run :
-  assert property ($past(m_word_valid) && $past(m_word_index) != 3'd7 |-> m_word_valid);
+  assert property ($past(
+      rst_n
+  ) && $past(
+      m_word_valid
+  ) && $past(
+      m_word_index
+  ) != 3'd7 |-> m_word_valid);
   a_word_flags_stable :
   assert property (m_word_valid && m_word_index != 0 |-> $stable(
       m_word_run_start
