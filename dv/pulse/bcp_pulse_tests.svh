@@ -767,6 +767,105 @@ task automatic test_reset();
   require('{"peak"});
 endtask
 
+// rst_n sampled low at the one edge that ends cycle `at`, and an access presented in the first
+// cycle after it
+task automatic reset_one_cycle(longint at, int access);
+  bit [31:0] data;
+  bit [1:0] resp;
+  int channel = test_rng.range(0, 47);
+  while (cycle < at - 1) @(negedge clk);
+  @(posedge clk);
+  rst_n <= 0;
+  // slot cycle of the reset cycle in the model's own timing
+  if (model.phase_set) begin
+    int sp = model.active.sample_phase;
+    int slot = (model.phase + 10 - sp) % 10;
+    model.hit($sformatf("reset_sp%0d_slot%0d", sp, slot));
+    $display("reset in cycle %0d, SAMPLE_PHASE %0d slot cycle %0d, frame marked %0b", at, sp, slot,
+             dut.frame_marked);
+  end else model.hit("reset_before_phase");
+  @(posedge clk);
+  rst_n <= 1;
+  // the source sends the crossings not yet planned at the reset value of SAMPLE_PHASE
+  source_sp = 0;
+  sp_switch_index = -1;
+  case (access % 4)
+    0: reg_read(SAMPLE_PHASE, data);
+    1: reg_write(channel_reg(channel, PEDESTAL), 32'(test_rng.range(0, 3000)), resp);
+    2: reg_read(channel_reg(channel, COEF), data);
+    default: reg_write(SCRATCH, 32'(test_rng.next()), resp);
+  endcase
+endtask
+
+// tables of a few channels and SAMPLE_PHASE, committed together
+task automatic configure(int sp);
+  for (int k = 0; k < 3; k++) begin
+    int c = test_rng.range(0, 47);
+    write_okay(channel_reg(c, PEDESTAL), 32'(test_rng.range(0, 3000)));
+    write_okay(channel_reg(c, CALIB), 32'(test_rng.range(40, 100)) | (test_rng.range(0, 8) << 16));
+  end
+  set_sample_phase(sp);
+endtask
+
+function automatic void pulses_ahead();
+  for (int c = 0; c < 48; c++) begin
+    if (test_rng.chance(250))
+      add_pulse(next_index + test_rng.range(1, 4), c, test_rng.range(40, 1100));
+  end
+endfunction
+
+// one-cycle resets in traffic: on every slot cycle at each listed SAMPLE_PHASE, then at random
+// points, the block configured again after each
+task automatic test_reset_slots();
+  string phases;
+  int resets;
+  int access = 0;
+  if (!$value$plusargs("phases=%s", phases)) phases = "0369";
+  if (!$value$plusargs("random_resets=%d", resets)) resets = 20;
+  bring_up();
+  noise = 2;
+  for (int p = 0; p < phases.len(); p++) begin
+    int sp = phases[p] - "0";
+    for (int slot = 0; slot < 10; slot++) begin
+      longint at;
+      configure(sp);
+      pulses_ahead();
+      // a bad crossing in every other round, so that some resets meet a marked frame
+      if (slot % 2) fault_kind[next_index+1] = test_rng.range(1, 6);
+      wait_crossings(4);
+      pulses_ahead();
+      at = source_p0[next_index-1] + sp + slot;
+      while (at < cycle + 3) at += 10;
+      reset_one_cycle(at, access);
+      access = access + 1;
+      require('{$sformatf("reset_sp%0d_slot%0d", sp, slot)});
+    end
+  end
+  for (int r = 0; r < resets; r++) begin
+    configure(test_rng.range(0, 9));
+    pulses_ahead();
+    if (test_rng.chance(250)) begin
+      write_okay(PLAY_LENGTH, test_rng.range(1, 4));
+      load_pattern(4, test_rng.range(100, 900));
+      write_okay(PLAY_CTRL, 1);
+      wait_crossings(test_rng.range(1, 5));
+    end
+    if (test_rng.chance(250)) begin
+      write_okay(SPY_START, (model.last_bunch + test_rng.range(3, 6)) % BUNCHES);
+      write_okay(SPY_CROSSINGS, test_rng.range(1, 25));
+      write_okay(SPY_CTRL, 1);
+    end
+    if (test_rng.chance(300)) commit_ahead(test_rng.range(6, 12));
+    if (test_rng.chance(500)) fault_kind[next_index+1] = test_rng.range(1, 6);
+    wait_cycles(test_rng.range(0, 90));
+    reset_one_cycle(cycle + 2, access);
+    access = access + 1;
+  end
+  configure(test_rng.range(0, 9));
+  pulses_ahead();
+  require('{"peak"});
+endtask
+
 // every field of every channel at its extremes, and all-ones and sign-extended words to every
 // register
 task automatic test_table_rows();
@@ -953,6 +1052,7 @@ task automatic run_test(string name);
     "spy": test_spy();
     "playback": test_playback();
     "reset": test_reset();
+    "reset_slots": test_reset_slots();
     "table_rows": test_table_rows();
     "random": test_random();
     default: $fatal(1, "unknown test %s", name);
