@@ -966,10 +966,10 @@ module tb;
     axi_read(18'(addr), data, resp);
   endtask
 
-  task automatic apply_reset();
+  task automatic apply_reset(int cycles = 3);
     @(posedge clk);
     #1 rst_n = 0;
-    wait_cycles(3);
+    wait_cycles(cycles);
     #1 rst_n = 1;
   endtask
 
@@ -1358,6 +1358,50 @@ module tb;
     end
   endtask
 
+  // resets of one cycle at random points of traffic with bad crossings, a commit, a capture or
+  // playback under way, and an access presented in the first cycle after each
+  task automatic test_reset_one_cycle(int operations);
+    bit [31:0] data;
+    bit [31:0] bunch;
+    bit [ 1:0] resp;
+    strobes_on = 1;
+    bad_per_mille = 150;
+    missing_per_mille = 5;
+    repeat (operations) begin
+      wait_cycles(test_rng.range(20, 60));
+      case (test_rng.range(
+          0, 4
+      ))
+        0: begin
+          read(16'h0010, bunch);
+          write(16'h0018, (bunch + test_rng.range(2, 5)) % BUNCHES);
+          write(16'h001C, 1);
+        end
+        1: random_table_write();
+        2: begin
+          read(16'h0010, bunch);
+          write(16'h0114, (bunch + test_rng.range(1, 3)) % BUNCHES);
+          write(16'h0118, test_rng.range(1, 25));
+          write(16'h0110, 1);
+        end
+        3: write(16'h0100, 1);
+        default: ;
+      endcase
+      wait_cycles(test_rng.range(0, 40));
+      apply_reset(1);
+      strobe_offset = test_rng.range(0, 9);
+      case (test_rng.range(
+          0, 3
+      ))
+        0: axi_read(18'h01000, data, resp);
+        1: axi_write(18'h01004, 32'(test_rng.next()), resp);
+        2: axi_write(18'h0003C, 32'(test_rng.next()), resp);
+        default: axi_read(18'h00020, data, resp);
+      endcase
+      if (resp !== OKAY) fail("access in the first cycle after reset refused");
+    end
+  endtask
+
   initial begin
     int seed;
     int operations;
@@ -1395,20 +1439,21 @@ module tb;
 
     $display("test %s seed %0d", test_name, seed);
     case (test_name)
-      "reset_values":  test_reset_values();
-      "first_cycle":   test_first_cycle();
-      "map":           test_map();
-      "table_rows":    test_table_rows();
-      "commit":        test_commit();
-      "resync":        test_resync();
-      "resync_phase6": test_resync_phase6();
-      "cancel_edge":   test_cancel_edge();
-      "errors":        test_errors();
-      "spy":           test_spy();
-      "spy_cut":       test_spy_cut();
-      "play":          test_play();
-      "random":        test_random(operations);
-      default:         $fatal(1, "unknown test %s", test_name);
+      "reset_values":    test_reset_values();
+      "first_cycle":     test_first_cycle();
+      "map":             test_map();
+      "table_rows":      test_table_rows();
+      "commit":          test_commit();
+      "resync":          test_resync();
+      "resync_phase6":   test_resync_phase6();
+      "cancel_edge":     test_cancel_edge();
+      "errors":          test_errors();
+      "spy":             test_spy();
+      "spy_cut":         test_spy_cut();
+      "play":            test_play();
+      "random":          test_random(operations);
+      "reset_one_cycle": test_reset_one_cycle(operations);
+      default:           $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(60);
 

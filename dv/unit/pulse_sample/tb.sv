@@ -110,6 +110,8 @@ module tb;
   int fault_percent = 0;
   int noise_percent = 0;
   bit play = 1'b0;
+  int reset_cycles = 0;
+  bit walk = 1'b0;
   string required = "";
 
   int errors = 0;
@@ -153,6 +155,7 @@ module tb;
   int count_unwritten_reads = 0;
   int count_prev_bad = 0;
   int count_words = 0;
+  int count_reset_slot[XING];
 
   function automatic bit [63:0] buffer_at(int address, int at);
     bit [63:0] word = '0;
@@ -245,6 +248,20 @@ module tb;
         at += stretch;
       end
     end
+  endfunction
+
+  // the cycle whose edge takes the reset, moved back onto slot cycle `slot` of the last slot
+  // that reaches it whole
+  function automatic int end_on_slot(int len, int slot);
+    for (int c = len - 1; c >= 0; c--) begin
+      if (pz[c] && c + sp[c] + slot < len) begin
+        int at = c + sp[c] + slot;
+        bit whole = 1'b1;
+        for (int j = c + 1; j <= at; j++) if (pz[j] && (rr[j] || j + sp[j] <= at)) whole = 1'b0;
+        if (whole) return at;
+      end
+    end
+    return len;
   endfunction
 
   // the eight words of a crossing at the source's phase, with faults
@@ -553,11 +570,18 @@ module tb;
   endtask
 
   // one segment: inputs 0 to len - 1, outputs 0 to len; reset follows unless it is the last
-  task automatic run_segment(int len, bit final_segment);
+  task automatic run_segment(int len, bit final_segment, int slot);
     int current_length;
     int read_address;
     bit read_pending;
+    bit on_slot = 1'b0;
     generate_segment(len);
+    if (walk && !final_segment) begin
+      int at = end_on_slot(len, slot);
+      on_slot = at < len;
+      if (on_slot) count_reset_slot[slot]++;
+      len = at;
+    end
     seen_wv  = new[len + 1];
     seen_wi  = new[len + 1];
     seen_wd  = new[len + 1];
@@ -604,6 +628,8 @@ module tb;
 
       if (c == len) begin
         if (final_segment) break;
+        if (on_slot)
+          $display("reset at %0t on slot cycle %0d at sample phase %0d", $time, slot, sp[len]);
         rst_n <= 1'b0;
         drive_idle_port();
         break;
@@ -651,7 +677,7 @@ module tb;
 
     if (!final_segment) begin
       // outputs take their reset values from the cycle after the first reset cycle
-      repeat (1 + rng.below(
+      repeat (reset_cycles > 0 ? reset_cycles - 1 : 1 + rng.below(
           3
       )) begin
         @(negedge clk);
@@ -676,10 +702,13 @@ module tb;
     void'($value$plusargs("fault=%d", fault_percent));
     void'($value$plusargs("noise=%d", noise_percent));
     void'($value$plusargs("require=%s", required));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
     play = $test$plusargs("play");
+    walk = $test$plusargs("walk");
     rng  = new(seed);
 
     foreach (count_shortened[i]) count_shortened[i] = 0;
+    foreach (count_reset_slot[i]) count_reset_slot[i] = 0;
     rst_n = 1'b0;
     play_length = 1;
     play_addr = '0;
@@ -690,7 +719,7 @@ module tb;
     for (int s = 0; s < segments; s++) begin
       int len;
       len = segments > 1 ? length / 2 + rng.below(length) : length;
-      run_segment(len, s == segments - 1);
+      run_segment(len, s == segments - 1, s % XING);
     end
 
     $display("crossings %0d: recorded %0d, dropped %0d, bad %0d, previous bad %0d, words %0d",
@@ -723,6 +752,9 @@ module tb;
                 "crossings ended unrecorded in phase 6 with their slot open");
         "x": require(count_dropped > 0, "crossing dropped by a restart");
         "c": require(count_changes > 0, "sample phase commit");
+        "w":
+        foreach (count_reset_slot[i])
+        require(count_reset_slot[i] > 0, $sformatf("reset on slot cycle %0d", i));
         "p":
         require(
             count_played > 0 && count_switch > 0 && count_wrap > 0 &&
