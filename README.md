@@ -181,7 +181,7 @@ targeted runs that each row names, one target at a time.
 | unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,601 cells (+162.7 ps setup WC, +24.3 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit with the record drop in phase 6 157,678 (+141.4, +10.7), readout pipeline with its side capture unit 79,075 (+4.2, +2.6), derandomizer 65,612 (+108.4, +22.9), link aligner 45,219 (+153.1, +16.8), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3). The link aligner passed at its second run, with the hold repair of the large units | `make pnr` |
 | minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
 | full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
-| pulse processor frames | every frame as specified, word 0 of crossing n in P0(n + 3) + 22 | every output cycle of every pulse bench run checked against the pulse model, written from the specification alone: flat tops, a bad crossing at each offset from -4 to +4 of a peak, saturated runs 1 to 4 crossings apart, SAT_HIGH, SAT_LOW and NOISE_CUT one below, at and one above, ET at and above 1023, commits of every table field and of SAMPLE_PHASE, faulty sample words at SAMPLE_PHASE 0 and 9, masked channels, a resync in every phase, playback, spy, reset in mid-traffic; 24 of 24 runs pass under both simulators | `make test` (`pulse/*`) |
+| pulse processor frames | every frame as specified, word 0 of crossing n in P0(n + 3) + 22 | every output cycle of every pulse bench run checked against the pulse model, written from the specification alone: flat tops, a bad crossing at each offset from -4 to +4 of a peak, saturated runs 1 to 4 crossings apart, SAT_HIGH, SAT_LOW and NOISE_CUT one below, at and one above, ET at and above 1023, commits of every table field and of SAMPLE_PHASE, faulty sample words at SAMPLE_PHASE 0 and 9, masked channels, a resync in every phase, playback, spy, reset in mid-traffic, and resets of one cycle on every slot cycle at every SAMPLE_PHASE and at random points, with the bound checkers of every pulse unit on; 26 of 26 runs pass under both simulators | `make test` (`pulse/*`) |
 | pulse processor output cycle | fixed for every crossing and setting; at most 16 cycles from the last sample word of n + 3 | proved: word 0 in P0(m) + 22 of every sent slot and the ten words after it, for every SAMPLE_PHASE, table, playback setting, commit and resync, against the harness's own record of the crossings. The last sample word of n + 3 comes 15 - SAMPLE_PHASE cycles before, so 6 to 15 cycles | `make formal` (`latency/pulse`) |
 | twelve pulse processors feeding Burnisher-CP | every result frame as Burnisher-CP's model gives it from the pulse model's frames | 7 of 7 system runs pass under both simulators: random pulses, a missing sample word on each pulse processor in turn reaching Burnisher-CP as a CRC error that zeroes that link for that crossing only, and a resync of both blocks in every phase | `make test` (`system/*`) |
 | pulse processor layout | as for the units | 74,322 cells, laid out whole, setup +457.7 ps at WC, hold +9.0 ps at BC, 0 router DRC violations, both equivalence checks pass, and the synthesized netlist passes its bench from an unknown state with 37 frames checked | `make synth`, `make pnr` |
