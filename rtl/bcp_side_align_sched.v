@@ -2,8 +2,7 @@
 
 module bcp_side_align_sched #(
     parameter RECORDS  = `BCP_SIDE_LIST_DEPTH,
-    parameter RECORD_W = 6,
-    parameter FLUSHES  = 4
+    parameter RECORD_W = 6
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,7 +43,8 @@ module bcp_side_align_sched #(
   localparam [TIME_W-1:0] FLUSH_OFFSET = `BCP_SIDE_RELEASE_OFFSET;
   localparam [LATENCY_W-1:0] RECOVERY_FIRST = 10'd6;
   localparam [LATENCY_W-1:0] RECOVERY_MARGIN = 10'd22;
-  localparam FLUSH_W = $clog2(FLUSHES + 1);
+  localparam [TIME_W-1:0] CUT_OFFSET = 11'd10;
+  localparam FLUSH_SPAN = `BCP_SIDE_RELEASE_OFFSET + (1 << `BCP_SIDE_DELAY_W) - 1;
 
   integer i;
 
@@ -79,13 +79,11 @@ module bcp_side_align_sched #(
   reg jump_pending_reg;
   reg [RECORD_W-1:0] jump_ptr_reg;
 
-  // flushes at Fs
-  reg [TIME_W-1:0] flush_time[0:FLUSHES-1];
-  reg [FLUSH_W-1:0] flush_count_reg;
-  reg [FLUSH_W-1:0] flush_count_next;
-  reg [FLUSH_W-1:0] flush_cut_slot;
-  reg [FLUSH_W-1:0] flush_kept;
-  reg [FLUSH_W-1:0] flush_slot;
+  // flushes at Fs, one bit per cycle ahead
+  reg [FLUSH_SPAN-1:0] flush_map_reg;
+  reg [FLUSH_SPAN-1:0] flush_map_next;
+  wire [FLUSH_SPAN:0] flush_later;
+  wire [FLUSH_SPAN-1:0] flush_new;
 
   // bcr recovery
   reg recovery_on_reg;
@@ -103,11 +101,8 @@ module bcp_side_align_sched #(
   wire jump = jump_pending_reg && !rec_valid[rd_ptr_reg];
   wire write_at_head = ring_write && (wr_ptr_reg == rd_ptr_reg);
   wire head_dropped = drop_apply_reg && drop_vec_reg[rd_ptr_reg];
-  wire flush_due = (flush_count_reg != {FLUSH_W{1'b0}}) && (flush_time[0] == now_reg);
-  wire [TIME_W-1:0] flush_at = now_reg + FLUSH_OFFSET +
-      {{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, flush_delay};
-  wire unused_slot = flush_slot[FLUSH_W-1] | flush_cut_slot[FLUSH_W-1];
-  wire [TIME_W-1:0] token_time = limit_reg + 11'd10;
+  wire flush_due = flush_map_reg[0];
+  wire flush_cut = drop_check_reg && (|(flush_map_reg & flush_later[FLUSH_SPAN-1:0]));
   wire [LATENCY_W-1:0] first_latency = rec_valid[rd_ptr_reg] ? rec_latency[rd_ptr_reg] :
       fallback_valid ? fallback_latency : active_latency;
   wire recovery_fire = recovery_on_reg && (recovery_age_reg + RECOVERY_MARGIN >= first_latency_reg);
@@ -228,42 +223,47 @@ module bcp_side_align_sched #(
     if (any_drop_reg) jump_ptr_reg <= wr_ptr_reg;
   end
 
-  // flush times, oldest first; a full queue replaces its newest time
-  // A token that lowers SIDE_DELAY can fall before pending flushes. The lanes are then emptied in
-  // S(T) instead, so in the cycle after the token's word 0 the pending times later than S(T) are
-  // replaced by S(T) itself, the limit plus ten.
-  always @(*) begin
-    flush_kept = flush_count_reg;
-    for (i = FLUSHES - 1; i >= 0; i = i - 1) begin
-      if (i < flush_count_reg && $signed(flush_time[i] - token_time) > 0)
-        flush_kept = i[FLUSH_W-1:0];
+  // flush map
+  // Bit k is a flush due k cycles ahead, so each pending Fs has a bit of its own however close the
+  // flushes come. A token that lowers SIDE_DELAY can fall before pending flushes. The lanes are
+  // then emptied in S(T) instead, so in the cycle after the token's word 0, when S(T) lies ten
+  // cycles past the distance to the drop limit, the later bits are cleared and S(T) is set.
+  genvar position;
+  generate
+    for (position = 0; position <= FLUSH_SPAN; position = position + 1) begin : g_flush_later
+      localparam [TIME_W-1:0] LATER_LIMIT = position - CUT_OFFSET - 1;
+      if (position > CUT_OFFSET) begin : g_compare
+        assign flush_later[position] = (limit_rel_reg <= LATER_LIMIT);
+      end else begin : g_never
+        assign flush_later[position] = 1'b0;
+      end
     end
 
-    flush_count_next = flush_count_reg;
-    if (drop_check_reg && flush_kept != flush_count_reg) flush_count_next = flush_kept + 1'b1;
-    if (flush_due) flush_count_next = flush_count_next - 1'b1;
-    flush_cut_slot = flush_count_next - 1'b1;
-    if (s_flush && flush_count_next != FLUSHES[FLUSH_W-1:0])
-      flush_count_next = flush_count_next + 1'b1;
-    flush_slot = flush_count_next - 1'b1;
-  end
+    for (position = 0; position < FLUSH_SPAN; position = position + 1) begin : g_flush_new
+      localparam [TIME_W-1:0] DELAY = position + 1 - FLUSH_OFFSET;
+      if (position >= FLUSH_OFFSET - 1) begin : g_decode
+        assign flush_new[position] = s_flush &&
+            ({{(TIME_W - `BCP_SIDE_DELAY_W) {1'b0}}, flush_delay} == DELAY);
+      end else begin : g_never
+        assign flush_new[position] = 1'b0;
+      end
+    end
+  endgenerate
 
-  wire flush_cut = drop_check_reg && (flush_kept != flush_count_reg);
+  always @(*) begin
+    for (i = 0; i < FLUSH_SPAN - 1; i = i + 1) begin
+      flush_map_next[i] = (flush_map_reg[i+1] && !(drop_check_reg && flush_later[i+1])) ||
+          (flush_cut && flush_later[i+2] && !flush_later[i+1]) || flush_new[i];
+    end
+    flush_map_next[FLUSH_SPAN-1] = flush_new[FLUSH_SPAN-1];
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flush_count_reg <= {FLUSH_W{1'b0}};
+      flush_map_reg <= {FLUSH_SPAN{1'b0}};
     end else begin
-      flush_count_reg <= flush_count_next;
+      flush_map_reg <= flush_map_next;
     end
-  end
-
-  always @(posedge clk) begin
-    if (flush_due) begin
-      for (i = 0; i < FLUSHES - 1; i = i + 1) flush_time[i] <= flush_time[i+1];
-    end
-    if (flush_cut) flush_time[flush_cut_slot[FLUSH_W-2:0]] <= token_time;
-    if (s_flush) flush_time[flush_slot[FLUSH_W-2:0]] <= flush_at;
   end
 
   // bcr recovery on the side schedule
