@@ -82,6 +82,7 @@ module bcp_side_align_sched #(
   // flushes at Fs, one bit per cycle ahead
   reg [FLUSH_SPAN-1:0] flush_map_reg;
   reg [FLUSH_SPAN-1:0] flush_map_next;
+  reg flush_cut_reg;
   wire [FLUSH_SPAN:0] flush_later;
   wire [FLUSH_SPAN-1:0] flush_new;
 
@@ -226,8 +227,10 @@ module bcp_side_align_sched #(
   // flush map
   // Bit k is a flush due k cycles ahead, so each pending Fs has a bit of its own however close the
   // flushes come. A token that lowers SIDE_DELAY can fall before pending flushes. The lanes are
-  // then emptied in S(T) instead, so in the cycle after the token's word 0, when S(T) lies ten
-  // cycles past the distance to the drop limit, the later bits are cleared and S(T) is set.
+  // then emptied in S(T) instead, which lies ten cycles past the distance to the drop limit. In
+  // the cycle after the token's word 0 the bits later than S(T) are cleared, and S(T) is set in
+  // the next cycle, when at least 35 cycles remain, so that the OR over the map and the fan-out
+  // to every bit fall in different cycles.
   genvar position;
   generate
     for (position = 0; position <= FLUSH_SPAN; position = position + 1) begin : g_flush_later
@@ -253,7 +256,7 @@ module bcp_side_align_sched #(
   always @(*) begin
     for (i = 0; i < FLUSH_SPAN - 1; i = i + 1) begin
       flush_map_next[i] = (flush_map_reg[i+1] && !(drop_check_reg && flush_later[i+1])) ||
-          (flush_cut && flush_later[i+2] && !flush_later[i+1]) || flush_new[i];
+          (flush_cut_reg && flush_later[i+2] && !flush_later[i+1]) || flush_new[i];
     end
     flush_map_next[FLUSH_SPAN-1] = flush_new[FLUSH_SPAN-1];
   end
@@ -261,8 +264,10 @@ module bcp_side_align_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_map_reg <= {FLUSH_SPAN{1'b0}};
+      flush_cut_reg <= 1'b0;
     end else begin
       flush_map_reg <= flush_map_next;
+      flush_cut_reg <= flush_cut;
     end
   end
 
