@@ -24,7 +24,10 @@ module bcp_side_align_sva #(
     input logic               head_record_valid,
     input logic [       10:0] head_record_time,
     input logic [       10:0] now,
-    input logic [       10:0] limit_distance
+    input logic [       10:0] limit_distance,
+    input logic               flush_offered,
+    input logic [        8:0] flush_delay,
+    input logic               token_cut
 );
 
   // cycles since the last side release, and the releases of the last twelve cycles
@@ -95,6 +98,42 @@ module bcp_side_align_sva #(
   c_bypass :
   cover property (bypass_go);
 
+  // pending flush times by cycle modulo 2048, kept by the token rule
+  logic [  10:0] flush_clock;
+  logic [2047:0] flush_pending;
+
+  always_ff @(posedge clk) begin
+    logic [2047:0] pending;
+    logic          moved;
+    if (!rst_n) begin
+      flush_clock   <= '0;
+      flush_pending <= '0;
+    end else begin
+      pending = flush_pending;
+      pending[flush_clock] = 1'b0;
+      if (token_cut) begin
+        moved = 1'b0;
+        for (int ahead = 1; ahead < 1024; ahead++) begin
+          if (ahead > limit_distance + 10 && pending[11'(flush_clock+ahead)]) begin
+            pending[11'(flush_clock+ahead)] = 1'b0;
+            moved = 1'b1;
+          end
+        end
+        if (moved) pending[11'(flush_clock+limit_distance+10)] = 1'b1;
+      end
+      if (flush_offered) pending[11'(flush_clock+11'd39+flush_delay)] = 1'b1;
+      flush_pending <= pending;
+      flush_clock   <= flush_clock + 11'd1;
+    end
+  end
+
+  // every offered flush empties the lanes in its own Fs, or in S(T) of a token that lowers
+  // SIDE_DELAY before it, and no other flush is made
+  a_flush_at_fs :
+  assert property (flush == flush_pending[flush_clock]);
+  c_flushes_pending :
+  cover property ($countones(flush_pending) > 4);
+
 endmodule
 
 bind bcp_side_align bcp_side_align_sva #(
@@ -121,5 +160,8 @@ bind bcp_side_align bcp_side_align_sva #(
     .head_record_valid (u_sched.rec_valid[u_sched.rd_ptr_reg]),
     .head_record_time  (u_sched.rec_time[u_sched.rd_ptr_reg]),
     .now               (u_sched.now_reg),
-    .limit_distance    (u_sched.limit_rel_reg)
+    .limit_distance    (u_sched.limit_rel_reg),
+    .flush_offered     (s_flush),
+    .flush_delay       (delay_active_reg),
+    .token_cut         (u_sched.drop_check_reg)
 );

@@ -147,6 +147,7 @@ module tb;
     bit [7:0]   chip;
     int         s;
     bit         kept;
+    bit         cancelled;
     bit [511:0] objects;
     bit [7:0]   keys;
     bit [47:0]  mults;
@@ -205,6 +206,9 @@ module tb;
   int                 late_percent = 0;
   int                 missing_percent = 0;
   int                 min_waiting = 0;
+  int                 burst_after = -1;
+  int                 burst_count = 0;
+  int                 burst_step = 10;
   int                 max_waiting = 0;
   string              require = "";
   bit                 pending_writes = 0;
@@ -284,6 +288,13 @@ module tb;
       split(text, ",", items);
       foreach (items[i]) flush_cycles.push_back(items[i].atoi());
     end
+    if ($value$plusargs("burst=%s", text)) begin
+      split(text, ":", fields);
+      if (fields.size() != 3) $fatal(1, "burst %s needs crossing:flushes:spacing", text);
+      burst_after = fields[0].atoi();
+      burst_count = fields[1].atoi();
+      burst_step  = fields[2].atoi();
+    end
     if ($value$plusargs("bcr=%s", text)) begin
       split(text, ",", items);
       foreach (items[i]) bcr_crossings.push_back(items[i].atoi());
@@ -335,6 +346,7 @@ module tb;
       xs[i].chip    = chip;
       xs[i].s       = xs[i].r + 39 + delay;
       xs[i].kept    = xs[i].released;
+      xs[i].cancelled = 0;
 
       // the crossing's own list
       xs[i].objects = '0;
@@ -368,6 +380,26 @@ module tb;
       int i = flush_cycles[f];
       while (!xs[i].released) i++;
       flush_times.push_back(xs[i].r + 10);
+    end
+
+    // a burst of timing resyncs: flushes from ten cycles after the release of crossing i on, and
+    // no release of a crossing begun before the last one, whose frames the sources still send
+    if (burst_count > 0) begin
+      int i = burst_after;
+      int first;
+      int last;
+      while (!xs[i].released) i++;
+      first = xs[i].r + 10;
+      last  = first + (burst_count - 1) * burst_step;
+      for (int f = 0; f < burst_count; f++) flush_times.push_back(first + f * burst_step);
+      for (int j = i + 1; j < crossings && xs[j].p0 <= last; j++) begin
+        if (!xs[j].released) continue;
+        if (xs[j].token) $fatal(1, "the burst cancels the token crossing %0d", j);
+        xs[j].released  = 0;
+        xs[j].kept      = 0;
+        xs[j].cancelled = 1;
+        note("cancelled");
+      end
     end
   endfunction
 
@@ -430,7 +462,7 @@ module tb;
         int tag;
         int t;
         // a source that falls behind its slot leaves the frame out
-        if (!xs[i].kept) continue;
+        if (!xs[i].kept && !xs[i].cancelled) continue;
         if (gen.chance(missing_percent)) continue;
         start = xs[i].s - 1 - slack[k];
         if (start < next_free) begin
