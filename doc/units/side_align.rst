@@ -191,35 +191,34 @@ arrives, and that list is never dropped. The limit is cleared when the
 token's own list arrives. Every dropped release lies at R(T) + 30 or later,
 so the two cycles taken by the compare are never seen.
 
-*Flushes.* In the flush cycle F the scheduler queues Fs = F + 39 +
+*Flushes.* In the flush cycle F the scheduler marks Fs = F + 39 +
 SIDE_DELAY, with the active SIDE_DELAY, which is that of the last crossing
 released before F because tables are copied at R + 2 and F is at least ten
-cycles after the last release. At Fs both lanes are flushed. The queue holds
-four times, oldest first, and a fifth flush while four are pending replaces
-the newest.
+cycles after the last release. At Fs both lanes are flushed.
 
-The four-entry queue is a limit of the unit. A flush is pending for up to
-550 cycles (39 + 511), and the specification does not bound how often F
-comes, because a timing resync can follow every strobe. Replacing the newest
-time is exact when no crossing was released since the newest pending flush.
-Both flushes then use the same SIDE_DELAY, no side release lies between the
-two times, and the later emptying covers the earlier one. When a crossing
-was released in between, F is at least ten cycles after that release, so
-such flushes are at least ten cycles apart and up to 56 of them can be
-pending at SIDE_DELAY 511. A queue that merged flushes with no release
-between them would need 56 entries to be exact, and the unit keeps four to
-save their 11-bit times and compares. A fifth flush that follows a release
-loses the newest pending time, and the side releases between that time and
-the fifth one read lanes that the specification empties, without RESTART.
+A flush is pending from F + 1 to Fs, for up to 550 cycles (39 + 511).
+Flushes with a release between them are at least ten cycles apart, which
+would allow 55 pending times. Flushes with no release between them are
+bounded only by the timing resyncs. A resync restarts at the first strobe
+after its CONTROL write, a strobe can come in any cycle, and control accepts
+a register write every third cycle, so up to 184 flushes can be pending, and
+two of them can be in successive cycles. The pending times are therefore
+held as a map of 550 bits, not as a queue. Bit k is a flush due k cycles
+later. A flush sets bit 38 + SIDE_DELAY of the next map, the map moves down
+by one bit every cycle, and bit 0 flushes both lanes. Every pending Fs has a
+bit of its own, so the map has no full state, and flushes that fall in the
+same cycle are one.
 
 When a commit lowers SIDE_DELAY and its token crossing T is released in a
 flush cycle F or later while S(T) comes before Fs, both lanes are emptied in
-S(T) instead of Fs. In R(T) + 3 every pending time later than S(T) is
-replaced by one flush at S(T), taken as the drop limit plus ten. Every
-flush pending then has its F at or before R(T), because F is at least ten
-cycles after the last release, and a time can be later than S(T) only when
-the token lowers SIDE_DELAY. Flushes queued after T use the new SIDE_DELAY
-and fall at least ten cycles after S(T), so the queue stays in order.
+S(T) instead of Fs. In R(T) + 3 every bit later than S(T), which lies ten
+cycles past the distance to the drop limit, is cleared. If any was set, S(T)
+is set in R(T) + 4, from the distance of that cycle. The cut is split so that
+the OR over the map and the fan-out to every bit fall in different cycles,
+and S(T) is then still at least 35 cycles ahead. Every flush pending at the
+cut has its F at or before R(T), because F is at least ten cycles after the
+last release, and a time can be later than S(T) only when the token lowers
+SIDE_DELAY.
 
 *Resync after a bcr.* The search runs as control's does for the tower
 links. From P0(n) + 6 on the age d counts up and the resync fires when
@@ -263,14 +262,23 @@ list fields, status and used bits, ``m_side_release``, ``m_side_resync``,
 (``bcp_side_align_sva``) asserts release spacing, the word order of the
 reads and outputs, no overwrite of a waiting list and outputs only in a
 release window. It also asserts that no valid record is passed at the read
-pointer and that the distance to the drop limit stays within 0 to 537. Three
+pointer and that the distance to the drop limit stays within 0 to 537, and it
+keeps its own record of the pending flush times, with the token rule, against
+which every flush of the scheduler is checked. Three
 runs put a kept side release in R(T) + 5 of a token, with an old SIDE_DELAY
 of 16 and a LATENCY change (inputs enabled and disabled) and with SIDE_DELAY
 raised from 66 to 416, and one passes the limit at SIDE_DELAY 0 before the
-token's own list arrives. No run queues more than three flushes, so the
-replacement of a pending flush is not exercised. The model empties the lanes in S(T) for a
-token that lowers SIDE_DELAY after a flush, and three runs have one or two
-flushes pending at such a token, one of them due before S(T).
+token's own list arrives. In ``flush_burst_511`` twelve flushes ten cycles
+apart are pending at SIDE_DELAY 511. Two runs cancel the releases of a burst
+of timing resyncs while the side sources go on sending frames, so a lane
+that misses an emptying overflows. ``flush_burst_resync`` has twelve
+flushes 20 cycles apart and ``flush_burst_close`` 150 flushes three cycles
+apart.
+``flush_delay_0`` flushes at SIDE_DELAY 0, and ``flush_due_at_token`` has
+flushes due in the cycle of a token's cut and ten cycles after it. The
+model empties the lanes in S(T) for a token that lowers SIDE_DELAY after a
+flush, and three runs have one or two flushes pending at such a token, one
+of them due before S(T).
 
 The port timing that the side merge relies on is also proved under
 SymbiYosys (``formal/latency/side_align.sby``, harness ``bcp_fv_side_align``,
@@ -285,5 +293,5 @@ ten cycles apart. That spacing and the release in S(B) itself, for every
 SIDE_DELAY with drops, are stated in the harness (``CHECK_SCHED``, with an
 invariant for k-induction) but not proved: the run stayed undecided after 10
 minutes, so it is not a task and they rest on the bench and
-``bcp_side_align_sva``. The tasks took 81 s (``port``), 330 s (``hold``) and
-241 s (``cover``), two or three at a time on a shared machine.
+``bcp_side_align_sva``. The tasks took 18 s (``port``), 69 s (``hold``) and
+71 s (``cover``), two at a time on a shared machine.
