@@ -19,8 +19,8 @@ BENCHES   := $(sort $(patsubst dv/unit/%/runs,%,$(wildcard dv/unit/*/runs))) \
 RUNS_OF    = $(if $(filter top chain pulse system,$(1)),dv/$(1)/runs,dv/unit/$(1)/runs)
 RESULTS   := $(BUILD_DIR)/results
 
-.PHONY: all ci lint test elab unit coverage formal mutants synth pnr clean tools-check header-check \
-        job-times
+.PHONY: all ci lint test elab unit coverage formal mutants synth unit-drivers pnr clean tools-check \
+        header-check job-times
 
 all: lint test elab
 
@@ -186,5 +186,13 @@ job-times:
 # full design with the hierarchy kept per unit, then each unit under 40,000
 # cells through layout and both equivalence checks
 synth: impl-synth
+
+# driver table of the unit constraints, from the timing startpoints of every unit input in the
+# netlist of make synth
+unit-drivers:
+	@mkdir -p $(BUILD_DIR)/impl
+	UNIT_DRIVERS_NETLIST=$(BUILD_DIR)/impl/synth/$(TOP)/$(TOP).v sta -no_splash -exit syn/unit_drivers.tcl \
+	  > $(BUILD_DIR)/impl/unit_drivers.log 2>&1 || { tail -20 $(BUILD_DIR)/impl/unit_drivers.log; exit 1; }
+	@tail -1 $(BUILD_DIR)/impl/unit_drivers.log
 
 pnr: impl-pnr
