@@ -9,40 +9,52 @@ module bcp_gate_reset_tb;
   logic clk = 1'b0;
   always #1.25 clk = ~clk;
 
-  logic                         rst_n;
-  logic [`BCP_LINKS_DATA_W-1:0] s_link_data;
-  logic [   `BCP_NUM_LINKS-1:0] s_link_valid;
-  logic [   `BCP_NUM_LINKS-1:0] s_link_sof;
-  logic                         s_timing_valid;
-  logic                         s_timing_bcr;
-  logic                         s_timing_ecr;
-  logic                         s_timing_accept;
-  logic [      `BCP_WORD_W-1:0] m_result_data;
-  logic                         m_result_valid;
-  logic                         m_result_sof;
-  logic [      `BCP_WORD_W-1:0] m_readout_tdata;
-  logic                         m_readout_tvalid;
-  logic                         m_readout_tready;
-  logic                         m_readout_tlast;
-  logic                         readout_busy;
-  logic [ `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
-  logic                         s_axil_awvalid;
-  logic                         s_axil_awready;
-  logic [  `BCP_REG_DATA_W-1:0] s_axil_wdata;
-  logic [                  3:0] s_axil_wstrb;
-  logic                         s_axil_wvalid;
-  logic                         s_axil_wready;
-  logic [                  1:0] s_axil_bresp;
-  logic                         s_axil_bvalid;
-  logic                         s_axil_bready;
-  logic [ `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
-  logic                         s_axil_arvalid;
-  logic                         s_axil_arready;
-  logic [  `BCP_REG_DATA_W-1:0] s_axil_rdata;
-  logic [                  1:0] s_axil_rresp;
-  logic                         s_axil_rvalid;
-  logic                         s_axil_rready;
-  logic                         irq;
+  logic                               rst_n;
+  logic [      `BCP_LINKS_DATA_W-1:0] s_link_data;
+  logic [         `BCP_NUM_LINKS-1:0] s_link_valid;
+  logic [         `BCP_NUM_LINKS-1:0] s_link_sof;
+  logic [`BCP_STRIP_LINKS_DATA_W-1:0] s_strip_data;
+  logic [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_valid;
+  logic [   `BCP_NUM_STRIP_LINKS-1:0] s_strip_sof;
+  logic [ `BCP_SIDE_LINKS_DATA_W-1:0] s_side_data;
+  logic [    `BCP_NUM_SIDE_LINKS-1:0] s_side_valid;
+  logic [    `BCP_NUM_SIDE_LINKS-1:0] s_side_sof;
+  logic                               s_timing_valid;
+  logic                               s_timing_bcr;
+  logic                               s_timing_ecr;
+  logic                               s_timing_accept;
+  logic [            `BCP_WORD_W-1:0] m_result_data;
+  logic                               m_result_valid;
+  logic                               m_result_sof;
+  logic [            `BCP_WORD_W-1:0] m_jet_data;
+  logic                               m_jet_valid;
+  logic                               m_jet_sof;
+  logic [            `BCP_WORD_W-1:0] m_side_data;
+  logic                               m_side_valid;
+  logic                               m_side_sof;
+  logic [            `BCP_WORD_W-1:0] m_readout_tdata;
+  logic                               m_readout_tvalid;
+  logic                               m_readout_tready;
+  logic                               m_readout_tlast;
+  logic                               readout_busy;
+  logic [       `BCP_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic                               s_axil_awvalid;
+  logic                               s_axil_awready;
+  logic [        `BCP_REG_DATA_W-1:0] s_axil_wdata;
+  logic [                        3:0] s_axil_wstrb;
+  logic                               s_axil_wvalid;
+  logic                               s_axil_wready;
+  logic [                        1:0] s_axil_bresp;
+  logic                               s_axil_bvalid;
+  logic                               s_axil_bready;
+  logic [       `BCP_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic                               s_axil_arvalid;
+  logic                               s_axil_arready;
+  logic [        `BCP_REG_DATA_W-1:0] s_axil_rdata;
+  logic [                        1:0] s_axil_rresp;
+  logic                               s_axil_rvalid;
+  logic                               s_axil_rready;
+  logic                               irq;
 
   bcp_top dut (
       .clk             (clk),
@@ -50,6 +62,12 @@ module bcp_gate_reset_tb;
       .s_link_data     (s_link_data),
       .s_link_valid    (s_link_valid),
       .s_link_sof      (s_link_sof),
+      .s_strip_data    (s_strip_data),
+      .s_strip_valid   (s_strip_valid),
+      .s_strip_sof     (s_strip_sof),
+      .s_side_data     (s_side_data),
+      .s_side_valid    (s_side_valid),
+      .s_side_sof      (s_side_sof),
       .s_timing_valid  (s_timing_valid),
       .s_timing_bcr    (s_timing_bcr),
       .s_timing_ecr    (s_timing_ecr),
@@ -57,6 +75,12 @@ module bcp_gate_reset_tb;
       .m_result_data   (m_result_data),
       .m_result_valid  (m_result_valid),
       .m_result_sof    (m_result_sof),
+      .m_jet_data      (m_jet_data),
+      .m_jet_valid     (m_jet_valid),
+      .m_jet_sof       (m_jet_sof),
+      .m_side_data     (m_side_data),
+      .m_side_valid    (m_side_valid),
+      .m_side_sof      (m_side_sof),
       .m_readout_tdata (m_readout_tdata),
       .m_readout_tvalid(m_readout_tvalid),
       .m_readout_tready(m_readout_tready),
@@ -82,9 +106,13 @@ module bcp_gate_reset_tb;
       .irq             (irq)
   );
 
-  wire [10:0] control = {
+  wire [14:0] control = {
     m_result_valid,
     m_result_sof,
+    m_jet_valid,
+    m_jet_sof,
+    m_side_valid,
+    m_side_sof,
     m_readout_tvalid,
     m_readout_tlast,
     readout_busy,
@@ -96,12 +124,34 @@ module bcp_gate_reset_tb;
     irq
   };
 
+  // reset values, in the order of the expected pattern below
+  wire [11:0] reset_values = {
+    m_result_valid,
+    m_jet_valid,
+    m_side_valid,
+    m_side_sof,
+    m_readout_tvalid,
+    readout_busy,
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    |m_side_data
+  };
+
   int errors = 0;
 
   task automatic drive_unknown();
     s_link_data      = 'x;
     s_link_valid     = 'x;
     s_link_sof       = 'x;
+    s_strip_data     = 'x;
+    s_strip_valid    = 'x;
+    s_strip_sof      = 'x;
+    s_side_data      = 'x;
+    s_side_valid     = 'x;
+    s_side_sof       = 'x;
     s_timing_valid   = 1'bx;
     s_timing_bcr     = 1'bx;
     s_timing_ecr     = 1'bx;
@@ -122,6 +172,12 @@ module bcp_gate_reset_tb;
     s_link_data      = '0;
     s_link_valid     = '0;
     s_link_sof       = '0;
+    s_strip_data     = '0;
+    s_strip_valid    = '0;
+    s_strip_sof      = '0;
+    s_side_data      = '0;
+    s_side_valid     = '0;
+    s_side_sof       = '0;
     s_timing_valid   = 1'b0;
     s_timing_bcr     = 1'b0;
     s_timing_ecr     = 1'b0;
@@ -146,13 +202,10 @@ module bcp_gate_reset_tb;
     repeat (2) @(posedge clk);
     for (int cycle = 1; cycle < RESET_CYCLES; cycle++) begin
       #0.5;
-      if ($isunknown(
-              control
-          ) || {m_result_valid, m_readout_tvalid, readout_busy, s_axil_awready, s_axil_wready,
-                s_axil_bvalid, s_axil_arready, s_axil_rvalid} !== 8'b00100000) begin
+      if ($isunknown(control) || $isunknown(m_side_data) || reset_values !== 12'b000001000000) begin
         $error(
-            "reset cycle %0d: expected result/readout valid 0, busy 1, axil ready/valid 0, seen control %b (result valid, sof, tvalid, tlast, busy, awready, wready, bvalid, arready, rvalid, irq)",
-            cycle, control);
+            "reset cycle %0d: expected result, jet and side valid 0, side sof 0, tvalid 0, busy 1, axil ready/valid 0, side data 0, seen %b (result valid, jet valid, side valid, side sof, tvalid, busy, awready, wready, bvalid, arready, rvalid, side data nonzero), control %b (result valid, sof, jet valid, sof, side valid, sof, tvalid, tlast, busy, awready, wready, bvalid, arready, rvalid, irq)",
+            cycle, reset_values, control);
         errors++;
       end
       @(posedge clk);
@@ -167,8 +220,13 @@ module bcp_gate_reset_tb;
       #0.5;
       if ($isunknown(control)) begin
         $error(
-            "cycle %0d after reset with idle inputs: expected known control outputs, seen %b (result valid, sof, tvalid, tlast, busy, awready, wready, bvalid, arready, rvalid, irq)",
+            "cycle %0d after reset with idle inputs: expected known control outputs, seen %b (result valid, sof, jet valid, sof, side valid, sof, tvalid, tlast, busy, awready, wready, bvalid, arready, rvalid, irq)",
             cycle, control);
+        errors++;
+      end
+      if (m_side_valid === 1'b0 && m_side_data !== '0) begin
+        $error("cycle %0d after reset with idle inputs: side data %h between frames, expected zero",
+               cycle, m_side_data);
         errors++;
       end
     end
