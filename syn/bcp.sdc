@@ -177,7 +177,7 @@ set drivers {
     bcp_derand {s_acc_resp_keep s_acc_resp_slot s_acc_resp_valid}
     bcp_link_align {s_aligned_bunch s_aligned_data s_aligned_index s_aligned_seq s_aligned_status
                     s_aligned_strip_data s_aligned_strip_status s_aligned_valid}
-    bcp_out_format {s_jet_data s_jet_sof s_jet_valid s_result_data s_result_seq}
+    bcp_out_format {s_jet_data s_result_data s_result_seq s_result_sof s_result_valid}
     bcp_side_merge {s_side_data s_side_seq s_side_sof s_side_valid}
     bcp_strip_map {s_strip_row_enable s_strip_row_map_version s_strip_row_valid s_strip_row_zeroed}
     bcp_tower_map {s_row_enable s_row_map_version s_row_valid s_row_zeroed}
