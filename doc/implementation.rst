@@ -44,32 +44,42 @@ Burnisher-CP. The pulse processor's constraints are given with its layout
    * - clock uncertainty
      - 50 ps setup, 20 ps hold
    * - input delay
-     - 748.5 ps maximum (30% of the period), minimum by driving unit (below)
+     - 748.5 ps maximum (30% of the period), minimum by source (below)
    * - output delay
      - 748.5 ps maximum, -20 ps minimum
    * - output load
      - 2 fF
 
-Every unit input is driven either by a chip pin or by a register of another
-unit on the same chip clock tree. Such a register cannot change its output
-before its own clock arrives, so the minimum input delay of a port is the
-earliest clock arrival in the layout of the unit that drives it, less a
-margin of 30 ps for the skew between the units' clock pins on the chip tree,
-plus 32 ps from ``CLK`` to ``QN`` of the PDK's ``DFFHQNx1`` register at BC
-(the falling output at the least slew and load of its table, 5 ps and
-0.72 fF). A port with several drivers takes the smallest of their values.
-This holds for the register bus read data of the control unit, which every
-unit on the bus drives, and for the link inputs of a receiver, which take
-either a chip pin or a played word. Chip pins have no layout to take a figure
-from and keep 145 ps, the value that every input had before. One value
-serves both corners, so hold at WC is timed against the arrival at BC,
-although the driving tree is later at WC too.
+A unit input cannot change before the earliest of the registers, macros and
+chip pins that start a timing path into it. A register or macro of a unit
+cannot change its output before its own clock arrives, so it counts with the
+earliest clock arrival in the layout of that unit, less a margin of 30 ps for
+the skew between the units' clock pins on the chip tree, plus 32 ps from
+``CLK`` to ``QN`` of the PDK's ``DFFHQNx1`` register at BC (the falling
+output at the least slew and load of its table, 5 ps and 0.72 fF). Logic
+between the register and the input only adds delay, so the same figure holds
+behind it. A chip pin keeps 145 ps, the value that every input had before,
+also where it reaches a unit input through logic, because chip pins have no
+layout to take a figure from. An input with several sources takes the
+smallest of their values. One value serves both corners, so hold at WC is
+timed against the arrival at BC, although the driving tree is later at WC
+too.
 
-The constraint file lists the driving units of every input of every unit, as
-connected in ``bcp_top``, and the earliest arrival of each driving unit. A
-unit input that the list lacks, or a listed input that the unit lacks, stops
-the layout. The arrivals are rise edges at a register or macro clock pin,
-from the route report of the unit's layout target
+The sources come from the full netlist of ``make synth``, in which every unit
+is a module of its own. ``make unit-drivers`` reads that netlist in the
+static timing analyzer, finds the timing startpoints of every input pin of
+every unit instance (register and macro clock pins, and chip input ports)
+and rewrites the driver table in the constraint file, which says that it is
+generated (``syn/unit_drivers.tcl``). A startpoint counts for the unit that
+holds it, and the instances of one unit, such as the 24 receivers, share one
+entry. The table also names the chip pins behind every input that a chip pin
+reaches through logic. Synthesis keeps the units' borders but drops an input
+that nothing reads and merges inputs that carry the same value, into one of
+them or into a port of its own (``_port0_`` and on), which the table leaves
+out. An input that the table lacks therefore has no source in the netlist and
+takes the smallest value of its unit's other inputs. A listed input that the
+unit lacks stops the layout. The arrivals are rise edges at a register or
+macro clock pin, from the route report of the unit's layout target
 (``make build/impl/unit/UNIT/result.txt``) named in the last column.
 
 .. list-table::
@@ -194,12 +204,12 @@ before.
 With the side rows and side slices the readout pipeline was laid out first,
 with the derandomizer's 222.3 ps, and its tree now starts at 299.9 ps at BC.
 The derandomizer was laid out next with that figure, and its tree starts at
-225.7 ps. This raises the minimum input delay of the readout pipeline's
-inputs from the derandomizer (``s_acc_resp_*``) from 224.3 ps, with which it
-was laid out, to 227.7 ps, and the control unit's value for
-``s_readout_*`` to the same 227.7 ps, which its layout with 190.7 ps
-covers. Both units were therefore given more hold delay than the rule asks,
-which errs on the safe side. The tower mapper's figure comes
+225.7 ps. This raised the minimum input delay of the readout pipeline's
+inputs from the derandomizer (``s_acc_resp_*``) from 224.3 ps to 227.7 ps,
+and that of the control unit's ``s_readout_error`` and
+``s_readout_margin_short`` to the same 227.7 ps. Both units have since been
+laid out with these values (Layouts with the derived input drivers, below).
+The tower mapper's figure comes
 from its reduced build, whose tree is smaller than that of the whole mapper
 would be, so it errs early.
 
@@ -212,8 +222,8 @@ constraint file takes an input from the side merge yet. Its arrival is listed fo
 side rows of the readout pipeline.
 
 The pile-up unit sits between the tower mapper and the sum engine, the shape
-unit and the energy unit, which take their image inputs from it. The
-constraint file lists these drivers as the top level connects them. The
+unit and the energy unit, which take their image inputs from it, as the
+driver table finds in the netlist. The
 pile-up unit was laid out first, with its inputs from the tower mapper, the
 strip mapper, the decision engine and the control unit, and its arrival of
 230.9 ps at BC went into the constraint file before the sum engine was laid
@@ -227,30 +237,39 @@ the inputs of the decision engine and the jet finder from the sum engine
 out, so their layouts show less hold slack at those inputs than the
 constraint file now gives.
 
-Seven units were laid out again on the RTL with the side capture in a unit
-of its own, with this constraint file (Unit layouts, below). Their arrivals
-were not put into it. Five of these trees start later at BC than the file's
-figure, which gives the inputs that they drive more hold delay than the rule
-asks. The reduced mapper and the side aligner start 10.3 ps and 11.2 ps
-earlier, so the layouts of the control unit, the readout pipeline, the
-pile-up unit and the strip mapper time their inputs from these two units
-later than the rule asks (Unit layouts and Side aligner, below).
+The units below were laid out again after their figures went into the
+constraint file, and their new arrivals were not put into it (Unit layouts,
+below). Seven of these trees start later at BC than the file's figure, which
+gives the inputs that they drive more hold delay than the rule asks. The
+reduced mapper and the side aligner start 10.3 ps and 3.6 ps earlier, so the
+layouts of the control unit, the readout pipeline, the pile-up unit and the
+strip mapper time their inputs from the mapper, and those of the control unit
+and the receiver their inputs from the side aligner, later than the rule
+asks. In the latest layouts the hold slack at BC of the receiver's ``resync``
+is 79.1 ps and that of the control unit's side inputs 69.5 ps or more, both more
+than 3.6 ps (read in the timing analyzer on the routed netlists).
 
 .. list-table::
    :header-rows: 1
 
    * - driving unit
      - clock arrival at BC, constraint file
-     - clock arrival at BC, new layout
+     - clock arrival at BC, latest layout
    * - ``bcp_readout_pipe``
      - 299.9 ps
-     - 333.7 ps
+     - 329.4 ps
+   * - ``bcp_derand``
+     - 225.7 ps
+     - 237.0 ps
+   * - ``bcp_control``
+     - 184.0 ps
+     - 193.2 ps
    * - ``bcp_decision``
      - 117.2 ps
      - 159.4 ps
    * - ``bcp_link_align``
      - 118.9 ps
-     - 122.1 ps
+     - 121.9 ps
    * - ``bcp_object_sel``
      - 84.7 ps
      - 87.3 ps
@@ -262,7 +281,7 @@ later than the rule asks (Unit layouts and Side aligner, below).
      - 118.2 ps
    * - ``bcp_side_align``
      - 98.5 ps
-     - 87.3 ps
+     - 94.9 ps
 
 The inputs of the three units with the most hold repair take these values.
 
@@ -271,18 +290,22 @@ The inputs of the three units with the most hold repair take these values.
 
    * - unit
      - inputs
-     - driving unit
+     - sources in the netlist
      - minimum input delay
    * - ``bcp_control``
      - ``rst_n``, register bus (AXI4-Lite), timing inputs
      - chip pins
      - 145.0 ps
    * - 
+     - ``s_readout_busy``
+     - chip pin ``rst_n``, ``bcp_derand``
+     - 145.0 ps
+   * - 
      - ``s_reg_rdata``, ``s_reg_ack``, ``s_reg_err``
-     - ten units, the receivers earliest
+     - eleven units, the receivers earliest
      - 44.8 ps
    * - 
-     - ``s_rx_locked``, ``s_rx_error``
+     - ``s_rx_error``
      - ``bcp_link_rx``
      - 44.8 ps
    * - 
@@ -290,29 +313,57 @@ The inputs of the three units with the most hold repair take these values.
      - ``bcp_out_format``
      - 49.6 ps
    * - 
-     - ``s_release*``, ``s_aligned_*``, ``s_align_*``, ``s_strip_enable``
+     - ``s_side_commit_done``
+     - ``bcp_side_merge``
+     - 79.0 ps
+   * - 
+     - ``s_side_aligned_*``, ``s_side_delay*``, ``s_side_keep``, ``s_side_error``
+     - ``bcp_side_align``
+     - 100.5 ps
+   * - 
+     - ``s_release``
+     - chip pin ``s_timing_valid``, ``bcp_control``, ``bcp_link_align``
+     - 120.9 ps
+   * - 
+     - ``s_release_seq``, ``s_aligned_*``, ``s_align_*``, ``s_strip_enable``
      - ``bcp_link_align``
      - 120.9 ps
    * - 
-     - ``s_row_*``
+     - ``s_row_map_version``, ``s_row_zeroed``
      - ``bcp_tower_map``
      - 130.5 ps
    * - 
-     - ``s_strip_row_*``
+     - ``s_strip_row_map_version``, ``s_strip_row_zeroed``
      - ``bcp_strip_map``
      - 171.6 ps
    * - 
-     - ``s_readout_*``
+     - ``s_readout_error``, ``s_readout_margin_short``
      - ``bcp_derand``
-     - 227.7 ps (190.7 ps in its layout)
+     - 227.7 ps
+   * - 
+     - ``s_readout_side_too_many``
+     - ``bcp_readout_pipe``
+     - 301.9 ps
+   * - 
+     - ``s_rx_locked``, ``s_row_valid``, ``s_strip_row_valid``, ``s_side_release``, ``s_axil_wstrb``
+     - none, unread
+     - 44.8 ps
    * - ``bcp_readout_pipe``
      - ``rst_n``
      - chip pin
      - 145.0 ps
    * - 
-     - ``s_result_*``, ``s_jet_*``
+     - ``s_result_*``, ``s_jet_data``
      - ``bcp_out_format``
      - 49.6 ps
+   * - 
+     - ``s_jet_valid``, ``s_jet_sof``
+     - none, merged with ``s_result_valid`` and ``s_result_sof``
+     - 49.6 ps
+   * - 
+     - ``s_side_*``
+     - ``bcp_side_merge``
+     - 79.0 ps
    * - 
      - ``s_aligned_*``
      - ``bcp_link_align``
@@ -326,39 +377,95 @@ The inputs of the three units with the most hold repair take these values.
      - ``bcp_strip_map``
      - 171.6 ps
    * - 
-     - ``s_xing_*``, ``s_reg_*``
+     - ``s_xing_valid``, ``s_xing_bunch``, ``s_xing_seq``, ``s_xing_commit``
+     - chip pin ``s_timing_valid``, ``bcp_control``
+     - 145.0 ps
+   * - 
+     - ``s_xing_accept``, ``s_xing_event``, ``s_reg_*``
      - ``bcp_control``
      - 186.0 ps
    * - 
      - ``s_acc_resp_*``
      - ``bcp_derand``
-     - 227.7 ps (224.3 ps in its layout)
-   * - 
-     - ``s_side_*``
-     - ``bcp_side_merge``, with the receiver's arrival until it has a layout
-     - 44.8 ps
+     - 227.7 ps
    * - ``bcp_derand``
      - ``rst_n``, ``m_axis_tready``
      - chip pins
+     - 145.0 ps
+   * - 
+     - ``s_tcopy_slot``, ``s_tcopy_index``, ``s_tcopy_empty``, ``s_rcopy_slot``, ``s_rcopy_index``, ``s_rcopy_empty``
+     - none, merged into three added ports from ``bcp_readout_pipe``
      - 145.0 ps
    * - 
      - ``commit_armed``, ``s_reg_*``
      - ``bcp_control``
      - 186.0 ps
    * - 
-     - ``s_acc_*``, ``s_tcopy_*``, ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_xcopy_*``,
-       ``s_cfg_*``
+     - ``s_acc_*``, the other ``s_tcopy_*`` and ``s_rcopy_*``, ``s_jcopy_*``, ``s_scopy_*``, ``s_xcopy_*``, ``s_cfg_*``
      - ``bcp_readout_pipe``
      - 301.9 ps
 
-The rule assumes that every unit output comes from a register. An output
-that passes an input through logic alone could change as early as the unit
-in front of it allows. The control unit has such outputs. Its
-``m_timing_resync`` and, since the record drop in phase 6, its
-``m_xing_valid``, ``m_xing_bunch``, ``m_xing_seq`` and ``m_xing_commit``
-follow the chip pin ``s_timing_valid`` through logic, while the link aligner
-and the readout pipeline take 186.0 ps for them. The other units were not
-checked for such outputs.
+The table of the constraint file before it was derived from the netlist took
+every unit input as a register output of the unit that the top level
+connects to it. Against that table the derived one changes these inputs. The
+chip pins reach the control unit's record and resync outputs through its
+timing logic and the derandomizer's ``busy`` through the OR with ``rst_n``,
+and the side aligner's ``m_side_resync`` joins the control unit's resync of
+links 22 and 23. The other changes are inputs that synthesis drops or merges
+(above).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and input
+     - sources in the netlist
+     - before
+     - now
+   * - ``bcp_link_align``, ``timing_resync``, ``s_xing_valid``,
+       ``s_xing_bunch``, ``s_xing_seq``, ``s_xing_commit``
+     - chip pin ``s_timing_valid``, ``bcp_control``
+     - 186.0 ps
+     - 145.0 ps
+   * - ``bcp_readout_pipe``, ``s_xing_valid``, ``s_xing_bunch``,
+       ``s_xing_seq``, ``s_xing_commit``
+     - chip pin ``s_timing_valid``, ``bcp_control``
+     - 186.0 ps
+     - 145.0 ps
+   * - ``bcp_side_align``, ``s_bcr_recover``
+     - chip pins ``s_timing_valid`` and ``s_timing_bcr``, ``bcp_control``
+     - 186.0 ps
+     - 145.0 ps
+   * - ``bcp_control``, ``s_readout_busy``
+     - chip pin ``rst_n``, ``bcp_derand``
+     - 227.7 ps
+     - 145.0 ps
+   * - ``bcp_link_rx``, ``resync``
+     - ``bcp_control``, ``bcp_side_align`` (links 22 and 23)
+     - 186.0 ps
+     - 100.5 ps
+   * - ``bcp_derand``, ``s_tcopy_slot``, ``s_tcopy_index``,
+       ``s_tcopy_empty``, ``s_rcopy_slot``, ``s_rcopy_index``,
+       ``s_rcopy_empty``
+     - none, merged into ports from ``bcp_readout_pipe``
+     - 301.9 ps
+     - 145.0 ps
+   * - ``bcp_control``, ``s_row_valid``, ``s_strip_row_valid``,
+       ``s_side_release``, ``s_axil_wstrb``
+     - none, unread in the unit
+     - 130.5, 171.6, 100.5 and 145.0 ps
+     - 44.8 ps
+   * - ``bcp_link_rx``, ``s_reg_wdata``
+     - none, unread in the unit
+     - 186.0 ps
+     - 100.5 ps
+
+The side aligner's ``s_flush`` and the control unit's ``s_release`` are
+reached from ``s_timing_valid`` too, through the link aligner's gates, but
+keep the link aligner's 120.9 ps, which is earlier. The control unit's
+``s_side_release`` follows the object selector's ``s_list_valid`` through
+the side scheduler's bypass, but the control unit does not read it, so no
+path runs through it. The six units whose values changed were laid out again (Layouts with
+the derived input drivers, below).
 
 Earlier releases gave every input one value. Release 1.1 was laid out with
 100 ps, and the next layouts with 145 ps, from the earliest arrival in the
@@ -442,6 +549,16 @@ estimate of the layout (wires, clock tree and port buffers).
      - 489,488
      - +9 ps
      - ``word_index_reg`` to ``crc_reg`` of playback lane 6 (control unit)
+
+``make synth`` with ``IMPL_CORES=4`` on the same RTL gave these figures to
+the cell. On the RTL that empties the side lanes at every pending Fs it gives
+1,235,168 cells, 222,464 registers, 489,838 um\ :sup:`2` and +10 ps, in
+3 min 14 s. Its latest path stays within the pile-up unit, from the token
+register (``token2_reg``) to a ring estimate register
+(``g_ring[3].estimate3_reg``), and the side aligner has 23,375 cells, against
+19,793. The driver table of the constraint file and the netlist simulations
+(below) come from that run. The other figures of this section are those of
+the run before.
 
 The latest path stays within the control unit, from the word index register
 of playback lane 6 (``u_playspy.u_play.g_lane[6].u_lane.word_index_reg``) to
@@ -584,13 +701,13 @@ Unit layouts
 Measured by the unit targets of ``make pnr`` (above), each by
 ``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``. Each unit is
 synthesized alone, so its cell count differs a little from the full-design
-figure. Slack is in ps after routing. The row of the control unit was
-measured on the RTL with the record drop in phase 6, with ``IMPL_CORES=3``
-(Control unit with the record drop in phase 6, below), and the row of the
-derandomizer on the RTL with the side rows and side slices, with
-``IMPL_CORES=2``, both with the minimum input delays by driving unit. The
-rows of the readout pipeline, the link aligner, the object selector, the jet
-finder, the decision engine, the tower mapper and the side aligner were
+figure. Slack is in ps after routing. The rows of the control unit, the
+receiver, the link aligner, the readout pipeline, the derandomizer and the
+side aligner were measured with the driver table derived from the netlist,
+one target at a time, the side aligner on the RTL that empties the side lanes
+at every pending Fs and the others on the RTL with the record drop in phase
+6 (Layouts with the derived input drivers, below). The rows of the object
+selector, the jet finder, the decision engine and the tower mapper were
 measured on the RTL with the side capture in a unit of its own, with
 ``IMPL_CORES=3``, one target at a time and the delays by driving unit
 (sections of these units, below). The row of
@@ -602,8 +719,7 @@ with the side merge, with ``IMPL_CORES=2`` and its inputs from the side
 aligner at 44.8 ps (Side merge, below). The row of the pulse
 processor was measured on the RTL with the phase-6 record rule, with its own
 constraint file and ``IMPL_CORES=3`` (Pulse processor, below).
-The receiver was laid out again on the RTL with the strip links, with 145 ps
-on every input, to measure its tree. Every other row was measured on the RTL of the strip
+Every other row was measured on the RTL of the strip
 links, with 145 ps on every input and at most two targets at a time, and was
 not laid out again with the delays by driving unit (Not run, below). Routed
 nets counts signal nets with two or more pins, and every one of them has a
@@ -629,12 +745,12 @@ pass.
      - 157,678
      - 54,733
      - +2
-     - +141
-     - +55
-     - +599
+     - +47
+     - +64
+     - +578
      - +11
      - 0
-     - 208,694
+     - 209,237
      - 0
      - 0
    * - ``bcp_link_rx``
@@ -701,12 +817,12 @@ pass.
      - 45,219
      - 12,326
      - +12
-     - +153
-     - +56
-     - +803
-     - +17
+     - +93
+     - +51
+     - +788
+     - +16
      - 0
-     - 71,766
+     - 72,136
      - 0
      - 0
    * - ``bcp_jet``
@@ -725,24 +841,24 @@ pass.
      - 79,075
      - 215,057
      - +137
-     - +4.2
-     - +19
-     - +742
-     - +2.6
+     - +9.1
+     - +29
+     - +823
+     - +6.6
      - 0
-     - 236,739
+     - 220,227
      - 0
      - 0
    * - ``bcp_derand``
      - 65,612
      - 68,892
      - +91
-     - +108
-     - +24
-     - +585
+     - +31
+     - +0.5
+     - +577
      - +23
      - 0
-     - 143,751
+     - 145,148
      - 0
      - 0
    * - ``bcp_decision``
@@ -818,15 +934,15 @@ pass.
      - 0
      - 0
    * - ``bcp_side_align``
-     - 19,601
-     - 5,673
-     - +19
-     - +163
-     - +46
-     - +768
-     - +24
+     - 23,210
+     - 6,107
+     - +106
+     - +310
+     - +35
+     - +792
+     - +20
      - 0
-     - 29,370
+     - 32,950
      - 0
      - 0
    * - ``bcp_pulse_top``
@@ -1578,12 +1694,13 @@ file, which was not changed.
 
 The new path leaves the unit on ``m_xing_valid``, ``m_xing_bunch``,
 ``m_xing_seq`` and ``m_xing_commit``, which the link aligner and the readout
-pipeline take. Their layouts time these inputs against the 748.5 ps input
-budget and, for hold, the 186.0 ps of a control unit register, while the
-signals now follow the chip pin ``s_timing_valid`` (145 ps minimum, 748.5 ps
-maximum) through the control unit's gates. Neither budget covers that, and
-those two units were not laid out again. The full synthesis estimate times
-the path across the units, with 63 ps or more (Full-design synthesis, above).
+pipeline take. The signals follow the chip pin ``s_timing_valid`` through
+the control unit's gates, so those inputs now take the chip pins' 145 ps for
+hold, and both units were laid out again with it (Layouts with the derived
+input drivers, below). For setup their layouts time them against the
+748.5 ps input budget, which does not cover the path through the control
+unit. The full synthesis estimate times the path across the units, with
+63 ps or more (Full-design synthesis, above).
 
 Decision engine with the corrected cores
 ----------------------------------------
@@ -1801,11 +1918,10 @@ worst path between registers, from ``due_bunch_reg`` to a lane's
 lane's ``active_reg`` to its register file.
 
 Like ``m_release``, ``m_flush`` is formed by gates from the input
-``timing_resync`` and is not a register output, which the minimum input
-delay rule assumes (Constraints, above). The side aligner's ``s_flush``
-takes the aligner's figure. ``timing_resync`` comes from the control unit,
-whose tree starts later than the aligner's, so the figure is the earlier of
-the two, but this was reasoned from the connections and not timed.
+``timing_resync``. The driver table finds the chip pin ``s_timing_valid``,
+the control unit and the aligner behind the side aligner's ``s_flush``, so
+it takes the aligner's 120.9 ps, the earliest of the three (Constraints,
+above).
 
 Object selector with the key flags
 ----------------------------------
@@ -2103,12 +2219,13 @@ routing. The worst setup path at WC now runs from the input
 163 ps to spare, against 405 ps from the scheduler's time before. Hold at BC is met by
 24.3 ps within the scheduler's record store (``u_sched.rec_bunch``).
 
-The tree starts at 87.3 ps at BC, 11.2 ps earlier than the 98.5 ps of the
-constraint file, which was not changed. By the rule the inputs driven by the
-side aligner would take 89.3 ps instead of 100.5 ps. The side merge was laid
-out with 44.8 ps for them, which covers that figure, but the control unit's
-side inputs are timed 11.2 ps later in its layout than the rule asks, and
-their hold there is not shown to that figure.
+The tree of this run starts at 87.3 ps at BC, and that of the layout with
+the new flush queue at 94.9 ps (Layouts with the derived input drivers,
+below), 3.6 ps earlier than the 98.5 ps of the constraint file, which was
+not changed. By the rule the inputs driven by the side aligner would take
+96.9 ps instead of 100.5 ps. The side merge was laid out with 44.8 ps for
+them, which covers that figure, and the control unit and the receiver time
+them 3.6 ps later than the rule asks (Constraints, above).
 
 Side merge
 ----------
@@ -2354,6 +2471,119 @@ register (``u_sample.flag_reg``), and stood at -55 ps on the RTL before.
 Synthesis meets both once they are buffered, and the layout meets them with
 458 ps or more to spare at WC.
 
+Layouts with the derived input drivers
+--------------------------------------
+
+The six units whose minimum input delays changed with the derived driver
+table (Constraints, above) were laid out again, one at a time, by
+``make build/impl/unit/UNIT/result.txt`` with ``IMPL_CORES=4``, with their
+layout settings unchanged. The receiver, the link aligner, the control unit,
+the readout pipeline and the derandomizer were laid out on the RTL with the
+record drop in phase 6, with the table from the netlist of that RTL. The
+side aligner was laid out on the RTL that empties the side lanes at every
+pending Fs (Burnisher-CP interface specification, Side schedule changes
+section), with the table from
+that RTL's netlist, which gives every unit input the same value. All six
+pass, with setup and hold met at both corners, every net routed, no router
+violation and both netlists equivalent (exit code 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - hold buffers
+     - clock arrival at BC
+     - time
+   * - ``bcp_link_rx``
+     - 1,630
+     - +305.7
+     - +33.4
+     - +1,024.9
+     - +11.2
+     - 0
+     - 42.8 to 48.0 ps
+     - 28 s
+   * - ``bcp_link_align``
+     - 45,219
+     - +93.0
+     - +50.5
+     - +788.1
+     - +16.4
+     - 16,799
+     - 121.9 to 145.2 ps
+     - 1 min 39 s
+   * - ``bcp_control``
+     - 157,678
+     - +46.9
+     - +64.4
+     - +578.0
+     - +11.1
+     - 26,211
+     - 193.2 to 243.2 ps
+     - 6 min 12 s
+   * - ``bcp_readout_pipe``
+     - 79,075
+     - +9.1
+     - +29.2
+     - +823.4
+     - +6.6
+     - 81,410
+     - 329.4 to 385.5 ps
+     - 6 min 46 s
+   * - ``bcp_derand``
+     - 65,612
+     - +30.5
+     - +0.5
+     - +576.8
+     - +23.4
+     - 26,893
+     - 237.0 to 275.1 ps
+     - 7 min 12 s
+   * - ``bcp_side_align``
+     - 23,210
+     - +310.1
+     - +35.3
+     - +791.7
+     - +20.0
+     - 4,283
+     - 94.9 to 116.4 ps
+     - 1 min 15 s
+
+The worst hold paths of the layouts lie away from the changed inputs. The
+timing analyzer, run by hand on each routed netlist with its parasitics and
+propagated clocks, gives these worst hold slacks from the changed inputs, at
+BC and WC: ``timing_resync`` of the link aligner +90.4 ps and +114.3 ps and
+its ``s_xing_*`` +51.2 ps or more, the readout pipeline's ``s_xing_*``
++163.5 ps or more, the control unit's ``s_readout_busy`` +212.4 ps and
++383.5 ps, the receiver's ``resync`` +79.1 ps and +83.5 ps, the
+derandomizer's merged copy inputs +69.6 ps or more and the side aligner's
+``s_bcr_recover`` +76.2 ps and +62.6 ps. The unread inputs reach no
+endpoint.
+
+Setup at WC moved more than hold. The link aligner's worst path, from
+``s_rx_first`` through hold buffers to a lane's ``head_tag_reg``, has
+93.0 ps against 153.1 ps before, and the control unit's, from
+``s_timing_valid`` to the timing error counter (``timing_errors_reg``),
+46.9 ps against 141.4 ps on its path to ``error_status_reg``. The readout
+pipeline meets setup at WC by 9.1 ps, from ``s_reg_wdata`` to
+``fine_slices_reg``, and the derandomizer by 30.5 ps, from ``s_reg_addr``
+to ``busy_cycles_reg``. The derandomizer meets hold at WC by 0.5 ps, from
+``s_tcopy_data``, whose value did not change, to a tower store memory, and
+at BC by 23.4 ps. The final reports list 36 pins above the slew limit of
+320 ps in the readout pipeline, the worst at 394 ps, and 20 in the
+derandomizer. Slew is not among the pass figures.
+
+The side aligner with the new flush queue has 23,210 cells, against 19,601,
+and 5,312 registers, against 4,808. Its worst setup path at WC runs from the
+scheduler's time (``u_sched.now_reg``) to a lane's ``head_tag_reg``, with
+310.1 ps to spare, and hold at BC is met by 20.0 ps within its list bypass
+(``bypass_entry_reg`` to ``out_list_reg``).
+
 Units not laid out
 ------------------
 
@@ -2386,10 +2616,17 @@ models of the four macro types (``syn/bcp_macros_model.v``), without timing.
        (``dv/gate/bcp_pulse_gate_tb.sv``), seed 1
      - passes, 37 frames checked, 4 of them marked, 41 towers above zero
 
-The reset check holds ``rst_n`` low for four cycles with every other input
-unknown, checks the reset values of the Burnisher-CP interface specification
-(Reset section) from the second edge on, then releases reset with idle inputs
-and checks that every control output is known for 40 cycles. The top-level
+The reset check connects every port of ``bcp_top``. It holds ``rst_n`` low
+for four cycles with every other input unknown, the strip and side inputs
+among them, and from the second edge on checks that every control output is
+known (the result, jet and side valid and start flags, the readout valid and
+last flags, ``readout_busy``, the AXI4-Lite ready and valid outputs and
+``irq``) and that the outputs take the reset values of the Burnisher-CP
+interface specification (Reset section): the result, jet, side and readout
+valid flags, the side start flag and the AXI4-Lite ready and valid outputs
+low, ``readout_busy`` high and ``m_side_data`` zero. It then releases reset
+with idle inputs and checks for 40 cycles that every control output is known
+and that ``m_side_data`` is zero while ``m_side_valid`` is low. The top-level
 test sends no playback or spy traffic, so those paths of the full netlist are
 not exercised, the strip playback and spy among them. The test reads out no
 event, so the jet and strip readout slices of the netlist are not checked
@@ -2397,10 +2634,12 @@ either, nor the copy order. It writes no PU_TABLE entry, so the pile-up
 unit's subtraction is not exercised with a table of its own. The test bench
 writes no resync request, so no restarting strobe meets a record in its
 phase 6 and the record drop is not exercised either. Both runs were made on
-the full netlist of the synthesis above, with the record drop in phase 6, by
-``make build/impl/gate/reset.txt`` (21 s) and
-``make build/impl/gate/top.txt`` (44 s), with ``BUILD_DIR`` set to the
-folder of that synthesis.
+the full netlist of ``make synth`` on the RTL that empties the side lanes at
+every pending Fs (Full-design synthesis, above), by
+``make build/impl/gate/reset.txt`` (9 s) and
+``make build/impl/gate/top.txt`` (21 s). A copy of the reset check that
+expects the side start flag high in reset, run by hand on the same netlist,
+fails in each of the three reset cycles checked.
 
 The pulse processor's bench holds ``rst_n`` low for four cycles with every
 input unknown and checks the reset values of the pulse processor interface
@@ -2429,22 +2668,17 @@ Not run
 
 - A layout of the whole mapper (above).
 - ``make pnr`` in one call. Its steps were run one target at a time.
-- Layouts with the minimum input delay by driving unit of the receiver, the
-  output formatter, the energy unit, the shape unit and the strip mapper.
-  Their rows in the table above were laid out with 145 ps on
-  every input. Every one of them but the receiver and the shape unit has
-  inputs that now take less than 145 ps (Constraints, above), so its hold at
-  those inputs is not shown by a layout. The inputs of the receiver and of
-  the shape unit take 145 ps or more, which their layouts cover.
+- Layouts with the minimum input delay by source of the output formatter,
+  the energy unit, the shape unit and the strip mapper. Their rows in the
+  table above were laid out with 145 ps on every input. Every one of them
+  but the shape unit has inputs that now take less than 145 ps (Constraints,
+  above), so its hold at those inputs is not shown by a layout. The inputs of
+  the shape unit take 145 ps or more, which its layout covers.
 - Timing across units. The layouts time each unit against the port budgets
   alone. Only the full synthesis estimate times paths across units, among
   them the paths from ``s_timing_valid`` through the control unit's record
   issue into the link aligner and the readout pipeline, with 63 ps or more
   (Full-design synthesis, above).
-- Hold at the inputs of the link aligner and the readout pipeline from the
-  control unit's record outputs, which follow ``s_timing_valid`` through
-  logic and can change earlier than the 186.0 ps their layouts assume
-  (Constraints, above).
 - A layout of the side merge with the side aligner's clock arrival of
   98.5 ps at BC. It was laid out with the receiver's 44.8 ps, which gives its
   inputs from the aligner more hold delay than the rule asks (Constraints,
@@ -2453,12 +2687,15 @@ Not run
   behind a register stage, or with the side queue's flags counted apart from
   the record's drop condition.
 - Layouts of the control unit, the readout pipeline, the pile-up unit and
-  the strip mapper with the earlier clock arrivals of the reduced mapper
-  (118.2 ps at BC) and the side aligner (87.3 ps). The constraint file keeps
+  the strip mapper with the earlier clock arrival of the reduced mapper
+  (118.2 ps at BC), and of the control unit, the receiver and the side merge
+  with that of the side aligner (94.9 ps). The constraint file keeps
   128.5 ps and 98.5 ps (Constraints, above).
-- A check that every output of the units other than the control unit comes
-  from a register, which the minimum input delays assume (Constraints,
-  above).
+- A driver table from a netlist in which every unit keeps the ports of its
+  RTL. The full netlist drops unread inputs and merges inputs that carry the
+  same value, and those inputs take the smallest value of their unit
+  (Constraints, above). Which of two merged inputs keeps its port can change
+  between synthesis runs, as the readout pipeline's result and jet flags did.
 - A minimum input delay for chip pins from a timed pad ring. They keep
   145 ps.
 - A reduced build of the jet finder, the link aligner, the decision engine,
