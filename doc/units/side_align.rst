@@ -278,7 +278,13 @@ apart.
 flushes due in the cycle of a token's cut and ten cycles after it. The
 model empties the lanes in S(T) for a token that lowers SIDE_DELAY after a
 flush, and three runs have one or two flushes pending at such a token, one
-of them due before S(T).
+of them due before S(T). The bench compares the lane flush with the model's in
+every cycle, and checks RESTART in the next release after a flush made in a
+release cycle or outside a lane read. In ``flush_due_at_lower`` a token
+lowers SIDE_DELAY from 100 to 90 while the only pending Fs is S(T) itself,
+and ``flush_at_and_after_lower`` adds a second pending Fs after S(T) and a
+later flush at SIDE_DELAY 90. Both runs list the cycles in which the lanes
+must be emptied.
 
 The port timing that the side merge relies on is also proved under
 SymbiYosys (``formal/latency/side_align.sby``, harness ``bcp_fv_side_align``,

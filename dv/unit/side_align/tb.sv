@@ -182,6 +182,7 @@ module tb;
   bit         [  1:0] used_at               [int];
   bit         [  1:0] error_at              [int];
   bit                 flush_at              [int];
+  bit         [  1:0] restart_at            [int];
 
   align_model         lanes;
   rng                 gen;
@@ -219,6 +220,11 @@ module tb;
   bit         [  1:0] release_enable;
   int                 release_crossing = -1;
   int                 release_start = -1000;
+  bit         [  1:0] restart_due = 0;
+  bit         [  1:0] restart_expected = 0;
+  int                 lane_flushes          [$    ];
+  int                 empty_at              [$    ];
+  bit                 empty_at_given = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -294,6 +300,11 @@ module tb;
       burst_after = fields[0].atoi();
       burst_count = fields[1].atoi();
       burst_step  = fields[2].atoi();
+    end
+    if ($value$plusargs("empty_at=%s", text)) begin
+      split(text, ",", items);
+      foreach (items[i]) empty_at.push_back(items[i].atoi());
+      empty_at_given = 1;
     end
     if ($value$plusargs("bcr=%s", text)) begin
       split(text, ",", items);
@@ -417,6 +428,8 @@ module tb;
       // a token that lowers SIDE_DELAY, released from F on with S(T) before Fs, empties at S(T)
       foreach (commits[c]) begin
         int t = commits[c].token;
+        if (xs[t].r >= flush_times[f] && xs[t].s == fs && xs[t].delay < xs[last].delay)
+          note("flush due at S(T)");
         if (xs[t].r >= flush_times[f] && xs[t].s < fs && xs[t].delay < xs[last].delay) begin
           fs = xs[t].s;
           note("flush at a token");
@@ -537,6 +550,10 @@ module tb;
     if (waiting > max_waiting) max_waiting = waiting;
     flush = flush_at.exists(cycle);
     if (flush) note("flush");
+
+    // a flush in a release cycle or outside a lane read gives RESTART to the next release
+    if (flush && (go || cycle - release_start >= 9)) restart_due = 2'b11;
+
     if (s_reg_sel[0] && s_reg_write && s_reg_addr[9:0] >= 10'h40 && s_reg_addr[9:0] < 10'h50 &&
         s_reg_addr[2:0] == 3'd4)
       clear[s_reg_addr[3]] = 1;
@@ -545,6 +562,8 @@ module tb;
       release_crossing = b;
       release_start = cycle;
       release_enable = xs[b].enable;
+      restart_expected = restart_due & xs[b].enable;
+      restart_due = 0;
       lanes.release_bunch = xs[b].bunch;
       release_at[cycle] = b;
       if (xs[b].delay == 0) note("bypass");
@@ -601,8 +620,9 @@ module tb;
       end
       status[8*k+:8] = lane_status;
     end
-    status_at[cycle+2] = status;
-    used_at[cycle+2]   = used;
+    status_at[cycle+2]  = status;
+    used_at[cycle+2]    = used;
+    restart_at[cycle+2] = restart_expected;
   endfunction
 
   // output checks, in the cycle the outputs hold
@@ -651,6 +671,10 @@ module tb;
                status_at[cycle],
                used_at[cycle]
                ));
+        for (int k = 0; k < SIDES; k++) begin
+          if (restart_at[cycle][k] && !m_status[8*k+RESTART])
+            fail($sformatf("crossing %0d input %0d: no RESTART after a flush", b, k));
+        end
       end
     end else if (m_valid !== 1'b0) begin
       fail($sformatf("m_valid %b outside a side release", m_valid));
@@ -676,6 +700,7 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       bit expected_release;
+      bit expected_flush;
       expected_release = 0;
       foreach (xs[i]) if (xs[i].kept && xs[i].s == cycle) expected_release = 1;
       if (m_side_release !== expected_release)
@@ -684,6 +709,12 @@ module tb;
         fail($sformatf("m_side_resync %b, expected %b", m_side_resync, resync_expected.exists(cycle)
              ));
       if (m_side_resync == 2'b11) note("resync");
+
+      // the lanes are emptied in exactly the model's flush cycles
+      expected_flush = flush_at.exists(cycle);
+      if (dut.flush !== expected_flush)
+        fail($sformatf("lane flush %b, expected %b", dut.flush, expected_flush));
+      if (dut.flush === 1'b1) lane_flushes.push_back(cycle);
     end
   end
 
@@ -906,10 +937,25 @@ module tb;
         "k": name = "tau key";
         "l": name = "latency change";
         "t": name = "flush at a token";
+        "x": name = "flush due at S(T)";
         default: name = "";
       endcase
       if (name != "" && !seen.exists(name) && !lanes.seen.exists(name))
         fail($sformatf("no %s was exercised", name));
+    end
+    if (empty_at_given) begin
+      string seen_text;
+      string expected_text;
+      bit same;
+      seen_text = "";
+      expected_text = "";
+      same = lane_flushes.size() == empty_at.size();
+      foreach (lane_flushes[i]) begin
+        seen_text = {seen_text, $sformatf(" %0d", lane_flushes[i])};
+        if (same && lane_flushes[i] != empty_at[i]) same = 0;
+      end
+      foreach (empty_at[i]) expected_text = {expected_text, $sformatf(" %0d", empty_at[i])};
+      if (!same) fail($sformatf("lanes emptied in cycles%s, expected%s", seen_text, expected_text));
     end
     if (max_waiting < min_waiting)
       fail($sformatf("at most %0d crossings waited, %0d asked for", max_waiting, min_waiting));
