@@ -259,7 +259,8 @@ drop rule and Fs, steps the link aligner bench's lane model for each side
 input, and keeps its own probation counts. It checks every output word, the
 list fields, status and used bits, ``m_side_release``, ``m_side_resync``,
 ``m_error``, the active tables and the registers. The bound checker
-(``bcp_side_align_sva``) asserts release spacing, the word order of the
+(``bcp_side_align_sva``) asserts release spacing, token loads (word 0 of a token
+crossing) at least ten cycles apart, on which the two-cycle cut relies, the word order of the
 reads and outputs, no overwrite of a waiting list and outputs only in a
 release window. It also asserts that no valid record is passed at the read
 pointer and that the distance to the drop limit stays within 0 to 537, and it

@@ -27,7 +27,8 @@ module bcp_side_align_sva #(
     input logic [       10:0] limit_distance,
     input logic               flush_offered,
     input logic [        8:0] flush_delay,
-    input logic               token_cut
+    input logic               token_cut,
+    input logic               token_load
 );
 
   // cycles since the last side release, and the releases of the last twelve cycles
@@ -134,6 +135,22 @@ module bcp_side_align_sva #(
   c_flushes_pending :
   cover property ($countones(flush_pending) > 4);
 
+  // The flush map's cut takes two cycles and assumes that no token follows in the next one.
+  // Aligned word 0 comes once per release, and releases are at least ten cycles apart. The count
+  // starts afresh at reset, so a token before a reset is not held against one after it.
+  logic [3:0] since_token;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_token <= 4'd10;
+    else if (token_load) since_token <= 4'd1;
+    else if (since_token != 4'd10) since_token <= since_token + 4'd1;
+  end
+
+  a_token_spacing :
+  assert property (token_load |-> since_token == 4'd10);
+  c_token_load :
+  cover property (token_load);
+
 endmodule
 
 bind bcp_side_align bcp_side_align_sva #(
@@ -163,5 +180,6 @@ bind bcp_side_align bcp_side_align_sva #(
     .limit_distance    (u_sched.limit_rel_reg),
     .flush_offered     (s_flush),
     .flush_delay       (delay_active_reg),
-    .token_cut         (u_sched.drop_check_reg)
+    .token_cut         (u_sched.drop_check_reg),
+    .token_load        (token_load)
 );
