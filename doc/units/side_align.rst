@@ -259,7 +259,8 @@ drop rule and Fs, steps the link aligner bench's lane model for each side
 input, and keeps its own probation counts. It checks every output word, the
 list fields, status and used bits, ``m_side_release``, ``m_side_resync``,
 ``m_error``, the active tables and the registers. The bound checker
-(``bcp_side_align_sva``) asserts release spacing, the word order of the
+(``bcp_side_align_sva``) asserts release spacing, token loads (word 0 of a token
+crossing) at least ten cycles apart, on which the two-cycle cut relies, the word order of the
 reads and outputs, no overwrite of a waiting list and outputs only in a
 release window. It also asserts that no valid record is passed at the read
 pointer and that the distance to the drop limit stays within 0 to 537, and it
@@ -278,7 +279,13 @@ apart.
 flushes due in the cycle of a token's cut and ten cycles after it. The
 model empties the lanes in S(T) for a token that lowers SIDE_DELAY after a
 flush, and three runs have one or two flushes pending at such a token, one
-of them due before S(T).
+of them due before S(T). The bench compares the lane flush with the model's in
+every cycle, and checks RESTART in the next release after a flush made in a
+release cycle or outside a lane read. In ``flush_due_at_lower`` a token
+lowers SIDE_DELAY from 100 to 90 while the only pending Fs is S(T) itself,
+and ``flush_at_and_after_lower`` adds a second pending Fs after S(T) and a
+later flush at SIDE_DELAY 90. Both runs list the cycles in which the lanes
+must be emptied.
 
 The port timing that the side merge relies on is also proved under
 SymbiYosys (``formal/latency/side_align.sby``, harness ``bcp_fv_side_align``,
