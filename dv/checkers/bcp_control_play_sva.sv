@@ -32,51 +32,63 @@ module bcp_control_play_lane_sva (
     else word_run <= m_sof ? 1 : word_run + 1;
   end
 
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+
   // the buffer is either played or open to the register bus
   a_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(play_read && reg_en));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(play_read && reg_en));
 
   // kept slots ten cycles apart, so frames never overlap
   a_frame_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> since_start >= 10 && !read_busy_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) frame_start |-> since_start >= 10 && !read_busy_reg);
 
   a_kept_is_due :
-  assert property (@(posedge clk) disable iff (!rst_n) kept |-> slot_due);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) kept |-> slot_due);
 
   // a played frame is ten back-to-back words that start with sof
   a_sof_first :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && word_run == 0 |-> m_sof);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_valid && word_run == 0 |-> m_sof);
 
   // checked on the word count, because a reset may cut a frame and the count restarts with it
   a_ten_words :
-  assert property (@(posedge clk) disable iff (!rst_n) word_run != 0 && word_run < 10 |-> m_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) word_run != 0 && word_run < 10 |-> m_valid);
 
   a_no_eleventh :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_sof |-> word_run < 10);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_valid && !m_sof |-> word_run < 10);
 
   a_sof_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_sof |-> m_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_sof |-> m_valid);
 
   // words only reach the receiver while the link is switched to playback
   a_valid_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_select);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_valid |-> m_select);
 
   a_selected_active :
-  assert property (@(posedge clk) disable iff (!rst_n) m_select |-> active);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_select |-> active);
 
   // pending samples never wrap; at delay 0 the record is played in its own cycle
   a_pending_under :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   slot_due && slot_enable |-> pending_reg != 0 || record_enable);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) slot_due && slot_enable |-> pending_reg != 0 || record_enable);
 
   a_pending_over :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_reg != 7'h7F);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pending_reg != 7'h7F);
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_select && !m_valid && !m_resync && !active);
 
   c_switch :
-  cover property (@(posedge clk) disable iff (!rst_n) kept && slot_enable && !m_select);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) kept && slot_enable && !m_select);
 
 endmodule
 
@@ -110,16 +122,21 @@ module bcp_control_play_sva #(
 
   // the unit answers every request in the next cycle, and only then
   a_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_reg_sel && (s_reg_write || s_reg_read) |=> m_reg_ack);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_reg_sel && (s_reg_write || s_reg_read) |=> m_reg_ack);
 
   a_no_stray_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) m_reg_ack |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_reg_ack |-> $past(
       s_reg_sel && (s_reg_write || s_reg_read)
   ));
 
   a_quiet_rdata :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_reg_ack |-> m_reg_rdata == 0 && !m_reg_err);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !m_reg_ack |-> m_reg_rdata == 0 && !m_reg_err);
 
   // the strip region reaches lanes 12 to 21 only, the side region lanes 22 and 23, and
   // neither has common registers
@@ -136,37 +153,48 @@ module bcp_control_play_sva #(
   assign side_region  = (region == 2'b11);
 
   a_strip_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   request && strip_region |-> ((lane_reg_en | length_write | delay_write) & ~STRIP_LANES) == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && strip_region |-> ((lane_reg_en | length_write | delay_write) & ~STRIP_LANES) == 0);
 
   a_side_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   request && side_region |-> ((lane_reg_en | length_write | delay_write) & ~SIDE_LANES) == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && side_region |-> ((lane_reg_en | length_write | delay_write) & ~SIDE_LANES) == 0);
 
   a_tower_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   request && !strip_region && !side_region
-                   |-> ((lane_reg_en | length_write | delay_write) & ~TOWER_LANES) == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && !strip_region &&
+      !side_region |-> ((lane_reg_en | length_write | delay_write) & ~TOWER_LANES) == 0);
 
   a_one_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $onehot0(
       lane_reg_en
   ) && $onehot0(
       length_write | delay_write
   ));
 
   a_strip_no_common :
-  assert property (@(posedge clk) disable iff (!rst_n) request && (strip_region || side_region) |=> $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && (strip_region || side_region) |=> $stable(
       enable_reg
   ) && $stable(
       raw_reg
   ));
 
   c_strip_lane :
-  cover property (@(posedge clk) disable iff (!rst_n) request && strip_region && lane_reg_en != 0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && strip_region && lane_reg_en != 0);
 
   c_side_lane :
-  cover property (@(posedge clk) disable iff (!rst_n) request && side_region && lane_reg_en != 0);
+  cover property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && side_region && lane_reg_en != 0);
 
   // no link falls a whole queue behind, and no record is passed over
   genvar link;
@@ -179,10 +207,12 @@ module bcp_control_play_sva #(
       assign age = now_reg - record_time[record_rd_reg[link]];
 
       a_queue_room :
-      assert property (@(posedge clk) disable iff (!rst_n) backlog < RECORDS - 2);
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) backlog < RECORDS - 2);
 
       a_never_late :
-      assert property (@(posedge clk) disable iff (!rst_n) backlog != 0 |-> age <= delay_reg[link]);
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) backlog != 0 |-> age <= delay_reg[link]);
     end
   endgenerate
 
@@ -226,73 +256,91 @@ module bcp_control_spy_sva (
 
   // spy words are written only while running, and reads are refused then
   a_write_running :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg |-> running_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) word_valid_reg |-> running_reg);
 
   a_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(word_valid_reg && request && buffer_access));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !(word_valid_reg && request && buffer_access));
 
   // a strip window reads lanes 12 to 21, a side window lanes 22 and 23, a tower window
   // lanes 0 to 11
   a_read_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> window_lane <
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && buffer_access |-> window_lane <
   `BCP_NUM_RX_LINKS
   && (window_lane >= `BCP_FIRST_SIDE_LINK) == side_region &&
       (window_lane >= `BCP_FIRST_STRIP_LINK && window_lane < `BCP_FIRST_SIDE_LINK) == strip_region);
 
   // side words are written only while the side buffers are busy, and never read then
   a_side_write_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) side_valid_reg |-> side_running);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) side_valid_reg |-> side_running);
 
   a_side_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(side_valid_reg && request && buffer_access && side_region));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !(side_valid_reg && request && buffer_access && side_region));
 
   a_no_buffer_write :
-  assert property (@(posedge clk) disable iff (!rst_n) request && buffer_access |-> !s_reg_write);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) request && buffer_access |-> !s_reg_write);
 
   // word 9 meets both mappers' rows of the same crossing
   a_row_with_word9 :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid_reg && word_index_reg == 9 |-> s_row_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) word_valid_reg && word_index_reg == 9 |-> s_row_valid);
 
   a_strip_row_with_word9 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   word_valid_reg && word_index_reg == 9 |-> s_strip_row_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) word_valid_reg && word_index_reg == 9 |-> s_strip_row_valid);
 
   a_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) stored_reg <= claimed_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) stored_reg <= claimed_reg);
 
   // SPY_CROSSINGS may change only while no capture is armed or running
   a_claims_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) running_reg |-> claimed_reg <= crossings_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) running_reg |-> claimed_reg <= crossings_reg);
 
   a_armed_or_running :
-  assert property (@(posedge clk) disable iff (!rst_n) !(armed_reg && running_reg));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(armed_reg && running_reg));
 
   a_start_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) start_now |-> armed_reg && claim_now);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) start_now |-> armed_reg && claim_now);
 
   a_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) done_reg |-> !armed_reg && !running_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) done_reg |-> !armed_reg && !running_reg);
 
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !armed_reg && !running_reg && !done_reg && claimed_reg == 0);
 
   c_full_capture :
-  cover property (@(posedge clk) disable iff (!rst_n) running_reg && stored_reg == 25);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) running_reg && stored_reg == 25);
 
   // side spy table: a claim takes a free entry, at most 56 crossings wait at SIDE_DELAY 511,
   // and a side frame meets at most one of them
   a_waiting_free :
-  assert property (@(posedge clk) disable iff (!rst_n) claim_now |-> !waiting_valid[waiting_wr_reg]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) claim_now |-> !waiting_valid[waiting_wr_reg]);
 
   a_waiting_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(waiting_valid) <= 56);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $countones(waiting_valid) <= 56);
 
   a_side_match_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(side_match));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(side_match));
 
   c_side_match :
-  cover property (@(posedge clk) disable iff (!rst_n) side_match != 0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) side_match != 0);
 
 endmodule
 
@@ -342,34 +390,37 @@ module bcp_control_side_queue_sva (
 
   // the queue never wraps and never pops an empty entry
   a_side_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> 7'(tail_kept - head_next) < 7'd127);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) push |-> 7'(tail_kept - head_next) < 7'd127);
 
   a_side_queue_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_due |-> pending != 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) slot_due |-> pending != 0);
 
   a_side_drop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_count <= pending);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) drop_count <= pending);
 
   // the drops of a kept sample are exactly those of the rule, and they are the newest slots
   a_side_drop_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> drop == expected_drop);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) push |-> drop == expected_drop);
 
   a_side_drop_newest :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> drop == newest);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) push |-> drop == newest);
 
   // the drop flags are compared a cycle ahead, which needs records two cycles apart or more
   // and a drop record that carries the shadow SIDE_DELAY of the cycle before
   a_record_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) s_xing_valid |=> !s_xing_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_xing_valid |=> !s_xing_valid);
 
   a_drop_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s_xing_valid && s_xing_side_drop |-> s_xing_side_delay == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_xing_valid && s_xing_side_drop |-> s_xing_side_delay == $past(
       s_side_delay_shadow
   ));
 
   c_side_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_count > 1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) drop_count > 1);
 
 endmodule
 

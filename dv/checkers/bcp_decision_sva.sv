@@ -36,7 +36,11 @@ module bcp_decision_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   logic [`BCP_WIN_PER_COL-1:0] hit_any;
 

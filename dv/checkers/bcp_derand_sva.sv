@@ -120,18 +120,26 @@ module bcp_derand_sva #(
       result_active_past
   );
 
-  // The disable condition is read after the clock edge, so a one-cycle reset
-  // would be checked against the rule. The rules therefore also require
-  // rst_n as sampled before the edge.
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+
+  // in the first cycle after a reset the copies above still hold values from
+  // before it, so the rules start one cycle later
   a_margin_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) settings_known && rst_n |-> margin_short == margin_expected);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) settings_known |-> margin_short == margin_expected);
 
   a_busy_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) settings_known && rst_n |-> busy == busy_expected);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) settings_known |-> busy == busy_expected);
 
   // with the commit armed in the cycle before, busy is the margin check
   a_busy_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) settings_known && rst_n && armed_past |-> busy == margin_short);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) settings_known && armed_past |-> busy == margin_short);
 
   // events in accept order, each exactly once
   logic [23:0] accepted        [0:255];
@@ -191,9 +199,10 @@ module bcp_derand_sva #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && m_axis_tready && !in_event |->
-      head != tail && !m_axis_tlast && m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_axis_tvalid && m_axis_tready && !in_event |-> head != tail && !m_axis_tlast &&
+      m_axis_tdata[63:56] == 8'hB1 && m_axis_tdata[23:0] == accepted[head%256]);
 
   // the header carries the slice counts and flags of its accept
   logic [16:0] header_fields;
@@ -210,18 +219,22 @@ module bcp_derand_sva #(
     };
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && m_axis_tready && !in_event |->
-      {m_axis_tdata[55:45], m_axis_tdata[43:36]} == {2'b00, header_fields});
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_axis_tvalid && m_axis_tready &&
+      !in_event |-> {m_axis_tdata[55:45], m_axis_tdata[43:36]} == {2'b00, header_fields});
 
   // the trailer closes the event that the header opened
-  assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && m_axis_tready && m_axis_tlast |->
-      in_event && head != tail && m_axis_tdata[63:56] == 8'hE0 && m_axis_tdata[39:16] == accepted[head%256]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_axis_tvalid && m_axis_tready && m_axis_tlast |-> in_event && head != tail &&
+      m_axis_tdata[63:56] == 8'hE0 && m_axis_tdata[39:16] == accepted[head%256]);
 
   // every accept is answered in the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) s_acc_valid |=> m_acc_resp_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) !s_acc_valid |=> !m_acc_resp_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_acc_valid |=> m_acc_resp_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !s_acc_valid |=> !m_acc_resp_valid);
 
   // queued accepts take the slots in turn
   logic       slot_due;
@@ -232,7 +245,9 @@ module bcp_derand_sva #(
     expected_slot <= 6'(tail % EVQ_DEPTH);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot_due |-> m_acc_resp_slot == expected_slot);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) slot_due |-> m_acc_resp_slot == expected_slot);
 
   // progress: once every slice of the oldest event is copied, its trailer
   // leaves within WAIT_LIMIT cycles that have tready high and no copy in
@@ -334,48 +349,61 @@ module bcp_derand_sva #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles < WAIT_LIMIT);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wait_cycles < WAIT_LIMIT);
 
   // a header is offered only once every slice of its event is copied
   a_header_after_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !in_event |-> head_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) s_tcopy_valid |-> towers_due[s_tcopy_slot] != 0);
-  assert property (@(posedge clk) disable iff (!rst_n) s_rcopy_valid |-> results_due[s_rcopy_slot] != 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_axis_tvalid && !in_event |-> head_ready);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_tcopy_valid |-> towers_due[s_tcopy_slot] != 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_rcopy_valid |-> results_due[s_rcopy_slot] != 0);
 
   // a jet copy goes to an announced event, with an index below its Nj, and each index once
   a_jet_copy_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_jcopy_valid |-> announced[s_jcopy_slot] && s_jcopy_index < jets_expected[s_jcopy_slot]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_jcopy_valid |-> announced[s_jcopy_slot] && s_jcopy_index < jets_expected[s_jcopy_slot]);
 
   a_jet_copy_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_jcopy_valid |-> !jets_copied[s_jcopy_slot][s_jcopy_index]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_jcopy_valid |-> !jets_copied[s_jcopy_slot][s_jcopy_index]);
 
   // a strip copy likewise, and never in the cycle of a tower copy
   a_strip_copy_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_scopy_valid |-> announced[s_scopy_slot] && s_scopy_index < strips_expected[s_scopy_slot]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_scopy_valid |-> announced[s_scopy_slot] && s_scopy_index < strips_expected[s_scopy_slot]);
 
   a_strip_copy_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_scopy_valid |-> !strips_copied[s_scopy_slot][s_scopy_index]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_scopy_valid |-> !strips_copied[s_scopy_slot][s_scopy_index]);
 
   // a side copy likewise
   a_side_copy_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_xcopy_valid |-> announced[s_xcopy_slot] && s_xcopy_index < sides_expected[s_xcopy_slot]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_xcopy_valid |-> announced[s_xcopy_slot] && s_xcopy_index < sides_expected[s_xcopy_slot]);
 
   a_side_copy_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_xcopy_valid |-> !sides_copied[s_xcopy_slot][s_xcopy_index]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_xcopy_valid |-> !sides_copied[s_xcopy_slot][s_xcopy_index]);
 
   a_copies_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_tcopy_valid && s_scopy_valid));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(s_tcopy_valid && s_scopy_valid));
 
   // stream stability
   property stream_holds;
-    @(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+    @(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
         m_axis_tdata
     ) && $stable(
         m_axis_tlast
@@ -384,20 +412,26 @@ module bcp_derand_sva #(
   assert property (stream_holds);
 
   // occupancy of the queue and the stores
-  assert property (@(posedge clk) disable iff (!rst_n) queued_reg <= EVQ_DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n) tower_free_reg <= TSTORE_DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n) result_free_reg <= RSTORE_DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n) head <= tail && tail - head == queued_reg);
-  assert property (@(posedge clk) disable iff (!rst_n) acc_count_reg <= 18);
-  assert property (@(posedge clk) disable iff (!rst_n) group_count_reg <= 3);
-  assert property (@(posedge clk) disable iff (!rst_n) acc_count_reg == 0 || group_count_reg == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) queued_reg <= EVQ_DEPTH);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tower_free_reg <= TSTORE_DEPTH);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) result_free_reg <= RSTORE_DEPTH);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) head <= tail && tail - head == queued_reg);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) acc_count_reg <= 18);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) group_count_reg <= 3);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) acc_count_reg == 0 || group_count_reg == 0);
 
   // internal fifos never overrun
-  assert property (@(posedge clk) disable iff (!rst_n) !(s1_push && item_full));
-  assert property (@(posedge clk) disable iff (!rst_n) !(out_push && out_full));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(s1_push && item_full));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(out_push && out_full));
 
   // a lost accept only with the queue full, and busy was high before it
-  assert property (@(posedge clk) disable iff (!rst_n) s_acc_valid && acc_lost |-> queued_reg == EVQ_DEPTH && busy);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_acc_valid && acc_lost |-> queued_reg == EVQ_DEPTH && busy);
   assert property (@(posedge clk) !rst_n |-> busy && !m_axis_tvalid);
 
 endmodule
@@ -477,8 +511,9 @@ module bcp_derand_tower_store_sva #(
 
   // a copy writes known bits into every tile, those a strip slice does not use as zeros.
   // empty slices are left out: their data from the pipe may be unknown, and are never read
-  assert property (@(posedge clk) disable iff (!rst_n)
-    copy_valid && !(copy_strip ? s_strip_empty : s_tower_empty) |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) copy_valid && !(copy_strip ? s_strip_empty : s_tower_empty) |-> !$isunknown(
       copy_tiles
   ));
 

@@ -25,7 +25,11 @@ module bcp_energy_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // image in R + 14, sums in R + 35
   localparam int LATENCY = 19 + `BCP_SHAPE_SCHEDULE_SHIFT;

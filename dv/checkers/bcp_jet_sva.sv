@@ -40,7 +40,11 @@ module bcp_jet_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // column order of both inputs, decisions five cycles behind the sums
   a_sums_columns_in_order :

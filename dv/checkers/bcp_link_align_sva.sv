@@ -35,7 +35,11 @@ module bcp_link_align_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // release spacing
   a_release_spacing :
@@ -152,7 +156,9 @@ module bcp_link_align_lane_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // buffer pointers against the frame descriptors
   a_occupancy_tracks :

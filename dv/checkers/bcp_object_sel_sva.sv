@@ -37,18 +37,26 @@ module bcp_object_sel_sva (
     end
   end
 
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
   a_columns_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid && s_col != COLS - 1 |=> s_valid && s_col == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_valid && s_col != COLS - 1 |=> s_valid && s_col == $past(
       s_col
   ) + 1'b1);
 
   a_column_zero_first :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid && s_col != 0 |-> $past(s_valid));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_valid && s_col != 0 |-> $past(
+      s_valid
+  ));
 
   a_crossing_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid && s_col == 0 && started |-> since_start >= XING_CYCLES);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_valid && s_col == 0 && started |-> since_start >= XING_CYCLES);
 
   // hits only on local maxima, at most one local maximum per group
   logic [WINDOWS-1:0] even_local_max;
@@ -59,13 +67,16 @@ module bcp_object_sel_sva (
 
   for (genvar p = 0; p < WINDOWS; p++) begin : g_window
     a_hit_is_local_max :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid && |s_hits[p*SETS+:SETS] |-> s_local_max[p]);
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) s_valid && |s_hits[p*SETS+:SETS] |-> s_local_max[p]);
   end
 
   for (genvar i = 0; i < WINDOWS / 2; i++) begin : g_group
     a_one_local_max :
-    assert property (@(posedge clk) disable iff (!rst_n) s_valid && s_col[0] |-> $onehot0(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) s_valid && s_col[0] |-> $onehot0(
         {even_local_max[2*i+:2], s_local_max[2*i+:2]}
     ));
   end
@@ -118,28 +129,36 @@ module bcp_object_sel_sva (
 
   // outputs
   a_valid_after_last_column :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_valid |-> $past(
       s_valid && s_col == COLS - 1, LATENCY
   ));
 
   a_valid_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |=> !m_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_valid |=> !m_valid);
 
   a_overflow_full :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_overflow |-> valid_of(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_valid && m_overflow |-> valid_of(
       OBJECTS - 1
   ));
 
   for (genvar k = 0; k < OBJECTS; k++) begin : g_object
     a_unused_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) m_valid && !valid_of(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) m_valid && !valid_of(
         k
     ) |-> object(
         k
     ) == '0);
 
     a_object_is_local_max :
-    assert property (@(posedge clk) disable iff (!rst_n) m_valid && valid_of(
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) m_valid && valid_of(
         k
     ) |-> local_max_snapshot[window_of(
         object(k)
@@ -149,14 +168,18 @@ module bcp_object_sel_sva (
 
     if (k + 1 < OBJECTS) begin : g_next
       a_valid_first :
-      assert property (@(posedge clk) disable iff (!rst_n) m_valid && valid_of(
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) m_valid && valid_of(
           k + 1
       ) |-> valid_of(
           k
       ));
 
       a_sorted :
-      assert property (@(posedge clk) disable iff (!rst_n) m_valid && valid_of(
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) m_valid && valid_of(
           k + 1
       ) |-> key_of(
           object(k)
@@ -175,7 +198,9 @@ module bcp_object_sel_sva (
 
     for (genvar j = k + 1; j < OBJECTS; j++) begin : g_distinct
       a_distinct_groups :
-      assert property (@(posedge clk) disable iff (!rst_n) m_valid && valid_of(
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) m_valid && valid_of(
           j
       ) |-> group_of(
           object(k)

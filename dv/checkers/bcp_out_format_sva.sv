@@ -43,47 +43,57 @@ module bcp_out_format_sva (
     end
   end
 
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
   a_input_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid && input_seen |-> since_input >= WORDS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_valid && input_seen |-> since_input >= WORDS);
 
   a_sof_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> m_result_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_result_sof |-> m_result_valid);
 
   a_sof_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> sent == 0 || sent == WORDS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_result_sof |-> sent == 0 || sent == WORDS);
 
   a_word_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_result_valid && !m_result_sof |-> sent >= 1 && sent < WORDS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_result_valid && !m_result_sof |-> sent >= 1 && sent < WORDS);
 
   a_frame_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sent >= 1 && sent < WORDS |-> m_result_valid && !m_result_sof);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) sent >= 1 && sent < WORDS |-> m_result_valid && !m_result_sof);
 
   a_seq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_result_valid && !m_result_sof |-> m_result_seq == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_result_valid && !m_result_sof |-> m_result_seq == $past(
       m_result_seq
   ));
 
   a_done_last_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_done |-> m_result_valid && sent == WORDS - 1 && token);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) commit_done |-> m_result_valid && sent == WORDS - 1 && token);
 
   a_sof_follows_input :
-  assert property (@(posedge clk) disable iff (!rst_n) m_result_sof |-> $past(s_valid));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_result_sof |-> $past(s_valid));
 
   // jets and energy sums arrive with the objects, and both frames leave together
   a_jet_input_with_objects :
-  assert property (@(posedge clk) disable iff (!rst_n) s_jet_valid == s_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_jet_valid == s_valid);
 
   a_energy_input_with_objects :
-  assert property (@(posedge clk) disable iff (!rst_n) s_energy_valid == s_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_energy_valid == s_valid);
 
   a_jet_frame_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_jet_valid == m_result_valid && m_jet_sof == m_result_sof);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_jet_valid == m_result_valid && m_jet_sof == m_result_sof);
 
 endmodule
 

@@ -49,7 +49,11 @@ module bcp_pileup_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // every tower of a ring loses the same estimate, floored at zero, and a
   // saturated tower keeps 1023

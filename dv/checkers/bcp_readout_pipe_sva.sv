@@ -56,21 +56,32 @@ module bcp_readout_pipe_sva (
   localparam int LANES = 5;
   localparam int STRIP = 3;
 
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+
   // the commit flag only ever rides a crossing record
-  assert property (@(posedge clk) disable iff (!rst_n) s_xing_commit |-> s_xing_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_xing_commit |-> s_xing_valid);
 
   // the derandomizer answers every accept in the next cycle
-  assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |=> s_acc_resp_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) s_acc_resp_valid |-> $past(m_acc_valid));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_acc_valid |=> s_acc_resp_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_acc_resp_valid |-> $past(
+      m_acc_valid
+  ));
 
   // the strip rows are written with the tower rows
   a_strip_row_with_tower_row :
-  assert property (@(posedge clk) disable iff (!rst_n) s_strip_row_valid == s_row_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_strip_row_valid == s_row_valid);
 
   // rows of one crossing are at least ten cycles apart
-  assert property (@(posedge clk) disable iff (!rst_n) s_row_valid |=> !s_row_valid [* 9]);
-  assert property (@(posedge clk) disable iff (!rst_n) result_last |=> !result_last [* 9]);
-  assert property (@(posedge clk) disable iff (!rst_n) side_last |=> !side_last [* 9]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_row_valid |=> !s_row_valid [* 9]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) result_last |=> !result_last [* 9]);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) side_last |=> !side_last [* 9]);
 
   // side rows come in increasing crossing order, which the gap rule needs
   logic       side_written;
@@ -85,8 +96,9 @@ module bcp_readout_pipe_sva (
   end
 
   a_side_rows_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      side_last && side_written |-> side_step != 0 && !side_step[9]);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) side_last && side_written |-> side_step != 0 && !side_step[9]);
 
   // A side row is written with word 9 of a side frame and never from words
   // outside one. The word count stops at 10 after word 9 until the next sof.
@@ -99,32 +111,38 @@ module bcp_readout_pipe_sva (
   end
 
   a_side_row_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      side_last == (s_side_valid && !s_side_sof && side_word == 4'd9));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) side_last == (s_side_valid && !s_side_sof && side_word == 4'd9));
 
   // the jet frame comes in the cycles of the result frame
   a_jet_port_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_jet_valid == s_result_valid && (!s_jet_valid || s_jet_sof == s_result_sof));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_jet_valid == s_result_valid && (!s_jet_valid || s_jet_sof == s_result_sof));
 
   // accepts carry the active counts, and the jet count stays within 0 to 5
   a_accept_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) m_acc_valid |->
-      m_acc_ntower == m_cfg_ntower_active && m_acc_nresult == m_cfg_nresult_active
-      && m_acc_njet == m_cfg_njet_active && m_acc_nstrip == m_cfg_nstrip_active
-      && m_acc_nside == m_cfg_nside_active);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_acc_valid |-> m_acc_ntower == m_cfg_ntower_active && m_acc_nresult == m_cfg_nresult_active &&
+      m_acc_njet == m_cfg_njet_active && m_acc_nstrip == m_cfg_nstrip_active &&
+      m_acc_nside == m_cfg_nside_active);
 
   a_jet_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_cfg_njet_active <= 5 && m_cfg_njet_shadow <= 5);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_cfg_njet_active <= 5 && m_cfg_njet_shadow <= 5);
 
   a_strip_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_cfg_nstrip_active <= 5 && m_cfg_nstrip_shadow <= 5);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_cfg_nstrip_active <= 5 && m_cfg_nstrip_shadow <= 5);
 
   a_side_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_cfg_nside_active <= 5 && m_cfg_nside_shadow <= 5);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_cfg_nside_active <= 5 && m_cfg_nside_shadow <= 5);
 
   // every kept accept gets each slice of each kind exactly once; a slot is
   // reused only after its event has left, so by then every copy is in
@@ -201,19 +219,19 @@ module bcp_readout_pipe_sva (
 
   // result slice k and jet slice k leave together, from one row
   a_jet_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rcopy_valid && m_jcopy_valid |->
-      m_jcopy_slot == m_rcopy_slot && m_jcopy_index == m_rcopy_index
-      && m_jcopy_empty == m_rcopy_empty);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_rcopy_valid && m_jcopy_valid |-> m_jcopy_slot == m_rcopy_slot &&
+      m_jcopy_index == m_rcopy_index && m_jcopy_empty == m_rcopy_empty);
 
   // tower and strip copies share the derandomizer's tower store write
   a_tower_or_strip :
-  assert property (@(posedge clk) disable iff (!rst_n) !(m_tcopy_valid && m_scopy_valid));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(m_tcopy_valid && m_scopy_valid));
 
   a_result_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rcopy_valid || m_jcopy_valid |->
-      m_rcopy_valid == (m_rcopy_index < wanted[m_rcopy_slot][1])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_rcopy_valid || m_jcopy_valid |-> m_rcopy_valid == (m_rcopy_index < wanted[m_rcopy_slot][1])
       && m_jcopy_valid == (m_jcopy_index < wanted[m_jcopy_slot][2]));
 
 endmodule
@@ -289,20 +307,22 @@ module bcp_readout_pipe_copy_sva (
   endfunction
 
   // slice queues never overrun
-  assert property (@(posedge clk) disable iff (!rst_n) !(imm_push && imm_full));
-  assert property (@(posedge clk) disable iff (!rst_n) !(def_push && def_full));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(imm_push && imm_full));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(def_push && def_full));
 
   // a slice is read once its crossing is settled and before its row is reused;
   // slices before the first local crossing go out empty without a read
   a_read_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (take_imm || take_def) && !copy_void |-> any_written_reg && lag < 256);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (take_imm || take_def) && !copy_void |-> any_written_reg && lag < 256);
   a_ram_read_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_read |-> (take_imm || take_def) && !copy_void && any_written_reg && lag < 256);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) ram_read |-> (take_imm || take_def) && !copy_void && any_written_reg && lag < 256);
   a_read_before_rewrite :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_read && written |-> age < 256);
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_imm && take_def));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ram_read && written |-> age < 256);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(take_imm && take_def));
 
   // a ready copy takes the oldest crossing among the ready records, the older
   // record on a tie, and ready records go before deferred ones
@@ -310,19 +330,23 @@ module bcp_readout_pipe_copy_sva (
   assign picked_oldest = oldest_first(seen, pick, ready_seq, copy_seq);
 
   a_pick_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(pick));
   a_pick_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (pick & ~ready_valid) == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (pick & ~ready_valid) == 0);
   a_pick_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) take_imm |-> picked_oldest);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take_imm |-> picked_oldest);
   a_ready_first :
-  assert property (@(posedge clk) disable iff (!rst_n) take_def |-> ready_valid == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take_def |-> ready_valid == 0);
   a_no_idle_while_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) seen != 0 && !wr_valid |-> take_imm);
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !take_imm && !take_def);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) seen != 0 && !wr_valid |-> take_imm);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_valid |-> !take_imm && !take_def);
 
   // every slice walked is wanted by at least one lane
-  assert property (@(posedge clk) disable iff (!rst_n) copy_valid_reg |-> copy_any_lane);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) copy_valid_reg |-> copy_any_lane);
 
 endmodule
 

@@ -37,7 +37,11 @@ module bcp_shape_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // the window sums of the interface specification, formed directly from
   // the held images in the cycle a column is read, with W per candidate

@@ -44,7 +44,11 @@ module bcp_side_align_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // side releases at least ten cycles apart
   a_spacing :
@@ -87,8 +91,9 @@ module bcp_side_align_sva #(
   // outputs only in a release window
   a_valid_window :
   assert property (m_valid |-> m_index <= 4'd9 && release_history[m_index+1]);
+  // out_data_reg has no reset and takes a lane word at the reset edge
   a_data_window :
-  assert property (!m_valid |-> m_data == '0);
+  assert property (!m_valid && $past(rst_n) |-> m_data == '0);
 
   c_flush_release :
   cover property (flush && release_go);

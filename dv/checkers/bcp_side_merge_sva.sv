@@ -62,76 +62,96 @@ module bcp_side_merge_sva (
     else if (since_reset < WORDS) since_reset <= since_reset + 1;
   end
 
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+
   // lane words come in order, usage only for enabled inputs
   a_index_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid && s_index != 0 && since_reset > 0 |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_valid && s_index != 0 && since_reset > 0 |-> $past(
       s_valid
   ) && $past(
       s_index
   ) + 1 == s_index);
 
   a_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> s_index <= LAST);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_valid |-> s_index <= LAST);
 
   a_used_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_valid && s_index == LAST |-> (s_used & ~s_list_enable) == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) s_valid && s_index == LAST |-> (s_used & ~s_list_enable) == 0);
 
   // framing
   a_sof_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_side_sof |-> m_side_valid);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) m_side_sof |-> m_side_valid);
 
   a_sof_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) m_side_sof |-> sent == 0 || sent == WORDS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_side_sof |-> sent == 0 || sent == WORDS);
 
   a_word_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_side_valid && !m_side_sof |-> sent >= 1 && sent < WORDS);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_side_valid && !m_side_sof |-> sent >= 1 && sent < WORDS);
 
   a_frame_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sent >= 1 && sent < WORDS |-> m_side_valid && !m_side_sof);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) sent >= 1 && sent < WORDS |-> m_side_valid && !m_side_sof);
 
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_side_valid |-> m_side_data == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !m_side_valid |-> m_side_data == 0);
 
   a_word0_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset > WORD0_DELAY |-> m_side_sof == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) since_reset > WORD0_DELAY |-> m_side_sof == $past(
       s_valid && s_index == LAST, WORD0_DELAY
   ));
 
   a_seq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_side_valid && !m_side_sof |-> m_side_seq == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_side_valid && !m_side_sof |-> m_side_seq == $past(
       m_side_seq
   ));
 
   a_done_last_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      side_commit_done |-> m_side_valid && sent == LAST);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) side_commit_done |-> m_side_valid && sent == LAST);
 
   a_word9_high_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_side_valid && sent == LAST |-> m_side_data[63:32] == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_side_valid && sent == LAST |-> m_side_data[63:32] == 0);
 
   // slots in the side order, objects first and zero words after
   a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_side_valid && sent >= 2 && sent <= OBJECTS && m_side_data[0] |->
-      previous[0] && order(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_side_valid && sent >= 2 && sent <= OBJECTS && m_side_data[0] |-> previous[0] && order(
       previous
   ) >= order(
       m_side_data
   ));
 
   a_slot_zero_after :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_side_valid && sent >= 2 && sent <= OBJECTS && !previous[0] |-> m_side_data == 0);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) m_side_valid && sent >= 2 && sent <= OBJECTS && !previous[0] |-> m_side_data == 0);
 
   a_ranks_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n) rank_valid |-> ranks_ok(rank, used));
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rank_valid |-> ranks_ok(
+      rank, used
+  ));
 
 endmodule
 

@@ -20,7 +20,11 @@ module bcp_sum_engine_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // rst_n as sampled at the edge, because it rises right after the edge that ends a
+  // one-cycle reset, and an attempt that starts at that edge must be disabled too
+  default disable iff (!$sampled(
+      rst_n
+  ));
 
   // images come at most once a crossing
   a_image_spacing :
