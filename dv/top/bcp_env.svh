@@ -9,6 +9,7 @@ typedef class bcp_tests_pu;
 typedef class bcp_tests_side;
 typedef class bcp_tests_ro_side;
 typedef class bcp_tests_pb_side;
+typedef class bcp_tests_reset;
 
 class bcp_env;
   virtual bcp_dut_if vif;
@@ -961,7 +962,11 @@ class bcp_env;
     bcp_tests_side tests_side;
     bcp_tests_ro_side tests_ro_side;
     bcp_tests_pb_side tests_pb_side;
-    if (name.substr(0, 4) == "side_") begin
+    bcp_tests_reset tests_reset;
+    if (name.substr(0, 5) == "reset_") begin
+      tests_reset = new(this);
+      tests_reset.run(name);
+    end else if (name.substr(0, 4) == "side_") begin
       tests_side = new(this);
       tests_side.run(name);
     end else if (name.substr(0, 7) == "ro_side_") begin

@@ -35,5 +35,6 @@ package bcp_tb_pkg;
   `include "bcp_tests_side.svh"
   `include "bcp_tests_ro_side.svh"
   `include "bcp_tests_pb_side.svh"
+  `include "bcp_tests_reset.svh"
 
 endpackage

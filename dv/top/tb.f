@@ -15,6 +15,8 @@ dv/checkers/bcp_out_format_sva.sv
 dv/checkers/bcp_pileup_sva.sv
 dv/checkers/bcp_readout_pipe_sva.sv
 dv/checkers/bcp_shape_sva.sv
+dv/checkers/bcp_side_align_sva.sv
+dv/checkers/bcp_side_merge_sva.sv
 dv/checkers/bcp_strip_map_sva.sv
 dv/checkers/bcp_sum_engine_sva.sv
 dv/checkers/bcp_tower_map_sva.sv
