@@ -130,6 +130,7 @@ module tb;
   int                status_percent = 5;
   int                reg_percent = 0;
   int                reset_at = -1;
+  int                reset_cycles = 4;
   int                early_link = -1;
   int                fit = -1;
   int                commit_percent = 0;
@@ -738,6 +739,7 @@ module tb;
     void'($value$plusargs("status=%d", status_percent));
     void'($value$plusargs("regs=%d", reg_percent));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("early_link=%d", early_link));
     void'($value$plusargs("fit=%d", fit));
     void'($value$plusargs("commits=%d", commit_percent));
@@ -822,7 +824,7 @@ module tb;
         cycle++;
         if (cycle > WATCHDOG) $fatal(1, "watchdog: cycle %0d", cycle);
 
-        reset_now = (cycle < 5) || (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + 4);
+        reset_now = (cycle < 5) || (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + reset_cycles);
         if (!reset_now && !was_reset) begin
           check_outputs();
           check_register();

@@ -113,6 +113,7 @@ module tb;
   int                 resync_permille = 0;
   int                 reg_percent = 0;
   int                 reset_at = -1;
+  int                 reset_cycles = 3;
   bit                 directed = 0;
   string              require = "";
 
@@ -456,6 +457,7 @@ module tb;
     void'($value$plusargs("resync=%d", resync_permille));
     void'($value$plusargs("regs=%d", reg_percent));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("require=%s", require));
     directed     = $test$plusargs("directed");
     gen          = new(seed);
@@ -514,7 +516,7 @@ module tb;
         clear_now = 0;
 
         // reset, at the start and once in mid-traffic if asked
-        reset_now = cycle < 4 || (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + 3);
+        reset_now = cycle < 4 || (reset_at >= 0 && cycle >= reset_at && cycle < reset_at + reset_cycles);
         if (reset_now) begin
           rst_n <= 0;
           model.reset();
