@@ -202,28 +202,14 @@ targeted runs that each row names, one target at a time.
   is S(B) of each crossing for every SIDE_DELAY with drops is stated in the
   harness but stayed undecided after ten minutes, so it rests on the
   top-level runs and the side aligner's bound checker.
-- The side aligner's flush queue holds four times, so a fifth flush within
-  the longest side schedule loses one. Its document calls the loss exact
-  when no crossing is released between the flushes, but the lanes then keep
-  filling up to the last flush, and overflows are counted where the
-  specification empties the lanes at every Fs. With 40 resyncs in a row at
-  SIDE_DELAY 511 both side inputs count 4 overflows where 0 are expected
-  (`pb_side_resync_max` and `pb_side_resync_max_nine_phases`, listed known
-  issues). The side frames
-  are not affected, and `pb_side_resync_max_frames` checks them with the
-  lane counters left out.
-- A restarting strobe in phase 6 drops the record of the crossing it ends,
-  but that crossing was closed in phase 5, and a missing strobe or a `bcr`
-  that moves the count in it is counted then. The interface specification
-  places the count at the end of P0(n) + 5 and also says that the ended
-  crossing produces nothing, so the two rules meet here, and the links are
-  resynced for that `bcr` as well. The top-level model counts nothing for a
-  crossing without a record, so a top-level run that combined the two would
-  report a difference. The control bench runs `resync_phase6` and
-  `resync_phase6_b` check the design's choice against their own model.
-  The system runs `system_resync` and `pulse_system_resync` end such a
-  crossing, one without a strobe of its own, but read neither design's
-  TIMING_ERRORS, so they check only that it has no record and no frame.
+- The top-level model records nothing for a crossing that a restarting strobe
+  in phase 6 ends after its close, so it counts no timing error and makes no
+  `bcr` resync there, where the interface specification (section Collisions)
+  counts both. No top-level run combines such a restart with a missing strobe
+  or a moving `bcr` in the ended crossing. The control bench runs
+  `resync_phase6` and `resync_phase6_b` check the rule against their own
+  model, and the system runs `system_resync` and `pulse_system_resync` read
+  neither design's TIMING_ERRORS.
 - The side lane flush at Fs changes a side frame only where frames of the
   first crossings after a restart arrive before Fs - 2. Of the resync runs
   only `side_resync_phases_slack` has such frames, and a model without the
@@ -240,27 +226,38 @@ targeted runs that each row names, one target at a time.
   no flag and no object are both nine zero words. The event format tells
   them apart only through the result slice of the same index and header bit
   44.
-- The minimum input delay of each unit port now follows the earliest clock
-  arrival of the unit that drives it (less 30 ps, plus 32 ps clock to
-  output). The receiver, the output formatter, the energy unit, the shape
-  unit and the strip mapper were not laid out with it, and the inputs of the
-  formatter, the energy unit and the strip mapper, which now get less than
-  the 145 ps of their layouts, have no layout that shows their hold. The
-  constraint file keeps the earlier clock arrivals of the reduced mapper and
-  the side aligner, whose latest layouts start 10.3 ps and 11.2 ps sooner at
-  BC, so the inputs that they drive are timed later than the rule asks.
-  The rule assumes that every unit output comes from a register, which was not
-  checked unit by unit. The control unit needs more hold cells than before
-  (its inputs from the receivers and the formatter were covered
-  optimistically), and the derandomizer, the readout pipeline, the control
-  unit and the link aligner meet hold at their inputs only with the PDK's
-  hold buffers, which
-  the layout hooks take off the don't-use list.
+- The minimum input delay of each unit input comes from its timing startpoints
+  in the full synthesized netlist (`make unit-drivers`): the earliest clock
+  arrival of the unit that holds the starting register, less 30 ps, plus
+  32 ps clock to output, or 145 ps where a chip pin reaches the input through
+  logic. An input that synthesis dropped or merged takes the smallest value of
+  its unit's other inputs. The receiver, link aligner, control unit, readout
+  pipeline, derandomizer and side aligner were laid out with these values.
+  The output formatter, the energy unit, the shape unit and the strip mapper
+  were laid out with 145 ps on every input, and the inputs of the formatter,
+  the energy unit and the strip mapper now get less, so no layout shows
+  their hold at those inputs. The clock arrivals in the constraint file are
+  those of the earlier layouts. The reduced mapper and the side aligner now
+  start 10.3 ps and 3.6 ps sooner at BC, so the inputs that they drive are
+  timed later than the rule asks (the receiver's `resync` and the control
+  unit's side inputs keep 79.1 ps and 69.5 ps of hold slack at BC). The
+  derandomizer, the readout pipeline, the control unit and the link aligner
+  meet hold at their inputs only with the PDK's hold buffers, which the
+  layout hooks take off the don't-use list, and the derandomizer meets hold
+  at WC by 0.5 ps (`s_tcopy_data` into a memory).
 - The readout pipeline's result and jet frame inputs reach their staging
   registers through long chains of hold buffers, so its setup repair aims at
-  150 ps, and the result frame path still meets setup at WC by 4.2 ps only.
+  150 ps, and the unit meets setup at WC by 9.1 ps only.
   Registering these ports at the unit's input would remove the chains, at the
   cost of a cycle in the row writes.
+- The requirement that accepts are never dropped is not met. An accept that
+  finds the 64-entry event queue full is lost: LOST counts it and the header
+  of the next accepted event flags it, but it leaves no event. The queue fills
+  only when 64 events wait, which needs the readout port held off while the
+  accept source goes on past `readout_busy` (`ro_queue_full` holds
+  `m_readout_tready` low with an accept every fourth crossing, and the 65th
+  and later accepts are lost). A source that stops within BUSY_EVENTS
+  accepts after busy rises never meets it.
 - A timing resync that ends an accepted crossing after seven cycles lets the
   strobe of the next accept come before the first is decided, so busy does not
   yet count the first accept's entries. An accept source that obeys busy can
@@ -270,7 +267,7 @@ targeted runs that each row names, one target at a time.
   more than the port carries at 80% ready, so that load truncates some
   accepts, each with busy high at its strobe. Strip slices are for runs at
   lower accept rates.
-- Hold at BC is met by 2.6 ps in the readout pipeline, 3.1 ps in the
+- Hold at BC is met by 6.6 ps in the readout pipeline, 3.1 ps in the
   decision engine, 7.3 ps in the reduced mapper, 7.7 ps in the jet finder
   and 8.0 ps in the sum engine, below the margin that hold repair aims at.
   The pile-up unit meets setup at WC by 6.1 ps.
@@ -283,12 +280,6 @@ targeted runs that each row names, one target at a time.
   that synthesis (the new record decision from `s_timing_valid` into the
   control unit's side playback queue by 454 ps), and each of these units
   meets them in its own layout. No layout times a path across two units.
-- A restarting strobe in phase 6 drops the record in the same cycle, so
-  `m_xing_valid`, `m_xing_bunch`, `m_xing_seq` and `m_xing_commit` of the
-  control unit now follow the chip pin `s_timing_valid` through logic. The
-  link aligner and readout pipeline layouts take these inputs as register
-  outputs of the control unit, so their hold at those inputs is not checked
-  by any layout. The synthesis estimate covers their setup.
 - Stage 3 of the pile-up unit takes the selected table entries on the token
   crossing and the active ones otherwise. Under the commit rule both hold the
   same values then, so reading the active entries alone would be simpler.
