@@ -177,10 +177,10 @@ targeted runs that each row names, one target at a time.
 | formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 35 tasks. 33 of 33 pass in the stopped clean-clone CI run of the side-link tree (every task but the pulse processor's): the fixed-latency proofs on the R + 40 schedule, the side aligner's port and hold proofs and the side merge's, and the order, spacing and progress proofs with side slices (progress bound 68 cycles). The pulse processor's two tasks pass by their own targets (38 s and 72 s) | `make formal` |
 | mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 255 rows, M19 and M56 waived; M07, M10, M30, M44, M65, M70, M176 and M249 no longer apply because their lines changed. On the final tree: the new rows M222 to M227 (the record drop) and M228 to M256 (the pulse processor, 15 of its 29 rows on control lines), and the older rows of the timing module, all killed or proved equivalent. The stopped CI run settled its first 24 rows, the equivalence rows, with their expected outcomes. The other rows were last run in earlier sessions on RTL that has not changed since | `make mutants` |
 | CI time (`.ci/run` on a clean clone) | about 30 minutes | Not met, and not measured as a whole. The clean-clone run of the side-link tree was stopped after about an hour on 8 cores shared with other jobs, with its builds, formal tasks and 24 of its mutant rows done and no test run started, because the order starts the equivalence rows of the mutant table (which run their whole bench and then a proof) ahead of the test runs. On the final tree `make -j8 lint test elab coverage` took 3,652 s on 8 cores, alongside a few mutant rows. Every job records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times; none is committed, because no complete run was made | `make ci` |
-| full design at 400.8 MHz on ASAP7 | no negative slack | 1,235,222 cells, +9 ps by the synthesis estimate, on the tree with the side units and the record drop in phase 6 (worst path inside a playback lane's CRC; every path through the new record decision at least +63 ps) | `make synth` |
-| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. With the side links: side aligner 19,601 cells (+162.7 ps setup WC, +24.3 ps hold BC), side merge 23,437 (+626.6, +12.1), control unit with the record drop in phase 6 157,678 (+141.4, +10.7), readout pipeline with its side capture unit 79,075 (+4.2, +2.6), derandomizer 65,612 (+108.4, +22.9), link aligner 45,219 (+153.1, +16.8), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3). The link aligner passed at its second run, with the hold repair of the large units | `make pnr` |
-| minimum input delay from 145 ps to the driving unit's earliest clock arrival less 30 ps plus 32 ps clock to output: hold buffers in the control unit, readout pipeline and derandomizer | (hold cells of the port budget) | 7,671 to 9,049, 43,544 to 44,833, 51,409 to 34,024; setup and hold met at WC and BC before and after (doc/implementation.rst) | `make pnr` |
-| full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass, 167 result and 167 jet frames checked | `make pnr` |
+| full design at 400.8 MHz on ASAP7 | no negative slack | 1,235,168 cells, +10 ps by the synthesis estimate, on the tree with the side flush map (worst path inside the pile-up unit) | `make synth` |
+| unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. Laid out again with the input delays from the netlist's sources, and the side aligner with its flush map: receiver 1,630 cells (+305.7 ps setup WC, +11.2 ps hold BC), link aligner 45,219 (+93.0, +16.4), control unit 157,678 (+46.9, +11.1), readout pipeline 79,075 (+9.1, +6.6), derandomizer 65,612 (+30.5, +23.4; hold at WC +0.5), side aligner 23,210 (+310.1, +20.0). Earlier layouts: side merge 23,437 (+626.6, +12.1), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3) | `make pnr` |
+| minimum input delay of each unit input from its timing startpoints in the synthesized netlist: the driving unit's earliest clock arrival less 30 ps plus 32 ps, or 145 ps where a chip pin reaches it through logic | (port budget of the units) | table generated by `make unit-drivers` from the netlist of `make synth`; five units' inputs got earlier (the link aligner's `timing_resync` and `s_xing_*`, the readout pipeline's `s_xing_*`, the side aligner's `s_bcr_recover` and the control unit's `s_readout_busy` now 145 ps, the receiver's `resync` 100.5 ps); the six units above meet setup and hold at WC and BC with them, with no hold fix beyond the layout's own repair (doc/implementation.rst) | `make synth`, `make pnr` |
+| full synthesized netlist | one top-level test, every control output known after reset from unknown state | both pass with every port of the block connected (strip and side inputs unknown in reset and idle after it; every valid, sof, ready and busy output and `m_side_data` checked), 167 result, 167 jet and 166 side frames checked | `make pnr` |
 | pulse processor frames | every frame as specified, word 0 of crossing n in P0(n + 3) + 22 | every output cycle of every pulse bench run checked against the pulse model, written from the specification alone: flat tops, a bad crossing at each offset from -4 to +4 of a peak, saturated runs 1 to 4 crossings apart, SAT_HIGH, SAT_LOW and NOISE_CUT one below, at and one above, ET at and above 1023, commits of every table field and of SAMPLE_PHASE, faulty sample words at SAMPLE_PHASE 0 and 9, masked channels, a resync in every phase, playback, spy, reset in mid-traffic, and resets of one cycle on every slot cycle at every SAMPLE_PHASE and at random points, with the bound checkers of every pulse unit on; 26 of 26 runs pass under both simulators | `make test` (`pulse/*`) |
 | pulse processor output cycle | fixed for every crossing and setting; at most 16 cycles from the last sample word of n + 3 | proved: word 0 in P0(m) + 22 of every sent slot and the ten words after it, for every SAMPLE_PHASE, table, playback setting, commit and resync, against the harness's own record of the crossings. The last sample word of n + 3 comes 15 - SAMPLE_PHASE cycles before, so 6 to 15 cycles | `make formal` (`latency/pulse`) |
 | twelve pulse processors feeding Burnisher-CP | every result frame as Burnisher-CP's model gives it from the pulse model's frames | 7 of 7 system runs pass under both simulators: random pulses, a missing sample word on each pulse processor in turn reaching Burnisher-CP as a CRC error that zeroes that link for that crossing only, and a resync of both blocks in every phase | `make test` (`system/*`) |
