@@ -141,6 +141,54 @@ class bcp_tests_ro;
     env.timing.accept_per_mille = 0;
   endtask
 
+  // acceptance load
+  int unsigned load_accepts, spacing_sum, spacings, shortest_spacing = '1;
+
+  // accepts drawn one in 37 from the fourth crossing after the last one on, with the spacing of
+  // each accept from the one before it in the same call measured on the recorded crossings
+  task acceptance_load(int unsigned count);
+    int unsigned accepts = env.timing.accept_count;
+    int unsigned last_seq;
+    bit have_last = 0;
+    env.max_cycles += 10 * count;
+    env.timing.min_accept_spacing = 4;
+    env.timing.accept_one_in = 37;
+    repeat (10 * count) begin
+      env.wait_cycles(1);
+      if (env.timing.accept_count != accepts) begin
+        int unsigned seq = env.timing.next_seq - 1;
+        accepts = env.timing.accept_count;
+        load_accepts++;
+        if (have_last) begin
+          spacing_sum += seq - last_seq;
+          spacings++;
+          if (seq - last_seq < shortest_spacing) shortest_spacing = seq - last_seq;
+        end
+        last_seq  = seq;
+        have_last = 1;
+      end
+    end
+    env.timing.accept_one_in = 0;
+  endtask
+
+  // The spacing of the load is 3 plus a geometric count of mean 37, so it has mean 40 and standard
+  // deviation sqrt(36 * 37) = 36.5 crossings. A draw of 1 in 40 would have mean 43 and deviation
+  // sqrt(39 * 40) = 39.5. Over the 200,000 crossings of a run, about 5,000 spacings, the measured
+  // mean deviates by 0.52 for the load and by 0.58 for a 1-in-40 draw. The limits 38.5 and 41.5 are
+  // 2.9 deviations from 40, which a correct run misses once in 270 seeds, and 2.6 below 43, which
+  // a 1-in-40 draw meets once in 200. Fewer than 4,500 spacings cannot tell the two apart.
+  function void check_acceptance_spacing();
+    real mean = spacings == 0 ? 0.0 : real'(spacing_sum) / spacings;
+    $display("acceptance: %0d accepts, %0d spacings of mean %0.3f crossings, shortest %0d",
+             load_accepts, spacings, mean, shortest_spacing);
+    if (spacings < 4500)
+      bcp_error($sformatf("only %0d accept spacings measured, 4500 needed", spacings));
+    else if (mean < 38.5 || mean > 41.5)
+      bcp_error($sformatf("mean accept spacing %0.3f crossings, 40 +- 1.5 expected", mean));
+    if (shortest_spacing < 4)
+      bcp_error($sformatf("accepts %0d crossings apart, at least 4 expected", shortest_spacing));
+  endfunction
+
   // accept source that stops while readout_busy is high
   task follow_busy();
     while (busy_follower) begin
@@ -253,10 +301,11 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
+    acceptance_load(crossings == 0 ? 200000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    check_acceptance_spacing();
     $display("acceptance: port utilization %0.4f, truncated fraction %0.6f",
              scoreboard.utilization(), scoreboard.truncated_fraction());
   endtask
@@ -777,10 +826,11 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5, 5);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
+    acceptance_load(crossings == 0 ? 200000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    check_acceptance_spacing();
     foreach (scoreboard.log[i]) if (scoreboard.log[i].seen.words[0][47:45] == 5) with_jets++;
     if (with_jets < min_events)
       bcp_error($sformatf("only %0d events carried five jet slices", with_jets));

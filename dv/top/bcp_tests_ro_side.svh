@@ -346,16 +346,16 @@ class bcp_tests_ro_side extends bcp_tests_ro;
   // and then 511, then a source that stops on busy
   task side_acceptance();
     int unsigned with_sides = 0;
-    int unsigned phase_crossings = crossings == 0 ? 2000 : crossings;
+    int unsigned phase_crossings = crossings == 0 ? 100000 : crossings;
     int unsigned truncated_before, busy_before;
     start(20);
     side_sources(2'b11);
     commit_side_settings(1, 3, 2, 5, 5);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, phase_crossings);
+    acceptance_load(phase_crossings);
     quiesce();
     commit_side_settings(1, 3, 2, 5, 5, -1, 511);
-    random_accepts(25, 4, phase_crossings);
+    acceptance_load(phase_crossings);
 
     // a source that accepts every crossing and stops while busy, so the side slices held for 53
     // crossings fill the result store; busy must rise before any accept is truncated or lost
@@ -380,6 +380,7 @@ class bcp_tests_ro_side extends bcp_tests_ro;
     check_event_order();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    check_acceptance_spacing();
     with_sides = events_with_sides(5);
     if (with_sides < min_events)
       bcp_error($sformatf("only %0d events carried five side slices", with_sides));

@@ -699,10 +699,11 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     strip_sources(all_strips);
     commit_strip_settings(1, 3, 2, 5, 1);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
+    acceptance_load(crossings == 0 ? 200000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    check_acceptance_spacing();
     foreach (scoreboard.log[i]) begin
       bit [23:0] number = scoreboard.log[i].seen.words[0][23:0];
       if (scoreboard.log[i].seen.words[0][50:48] == 1) with_strips++;

@@ -20,6 +20,7 @@ class bcp_timing_driver;
   bit accepted_once;
   longint unsigned nominal_index;
   int accept_per_mille;
+  int accept_one_in;
   int random_strobe_per_mille;
   bit pending_bcr, pending_ecr;
   int pending_offset;
@@ -174,6 +175,13 @@ class bcp_timing_driver;
       n.accept = 1;
       accepted_once = 1;
       last_accept_index = nominal_index;
+    end else if (accept_one_in > 0 &&
+                 (!accepted_once || nominal_index - last_accept_index >= min_accept_spacing)) begin
+      if ($urandom_range(accept_one_in - 1) == 0) begin
+        n.accept = 1;
+        accepted_once = 1;
+        last_accept_index = nominal_index;
+      end
     end
     if (restart_due && n.p0_cycle >= restart_cycle) begin
       restart_due = 0;
