@@ -293,6 +293,7 @@ class bcp_tests_ro;
       "ro_jet_commit_accept": jet_commit_accept();
       "ro_jet_crc": jet_crc();
       "ro_jet_burst": jet_burst();
+      "ro_queue_full": queue_full();
       default: bcp_error($sformatf("unknown readout test %s", name));
     endcase
   endtask
@@ -308,6 +309,64 @@ class bcp_tests_ro;
     check_acceptance_spacing();
     $display("acceptance: port utilization %0.4f, truncated fraction %0.6f",
              scoreboard.utilization(), scoreboard.truncated_fraction());
+  endtask
+
+  // The port held closed with an accept every fourth crossing and one tower and one result slice,
+  // so the 64 events fill the event queue and both stores exactly. The 16 accepts after them find the
+  // queue full and are lost, and the first event accepted once the port has drained carries the flag.
+  task queue_full();
+    bit [31:0] value;
+    bcp_ro_log first_after;
+    int unsigned queued = 64;
+    int unsigned extra = 16;
+    start(65);
+    commit_settings(0, 1, 0, 1);
+    monitor.hold_off = 1;
+    env.timing.min_accept_spacing = 4;
+    env.timing.request_accept(queued + extra);
+    while (model.decided < queued + extra) env.wait_cycles(1);
+    env.wait_crossings(2);
+    read(AddrLost, value);
+    if (value != extra)
+      bcp_error($sformatf("LOST reads %0d with the queue full, %0d expected", value, extra));
+    read(AddrAcceptCount, value);
+    if (value != queued + extra)
+      bcp_error($sformatf("ACCEPT_COUNT reads %0d, %0d expected", value, queued + extra));
+    if (scoreboard.log.size() != 0)
+      bcp_error($sformatf("%0d events left the closed port", scoreboard.log.size()));
+
+    // the queued events leave intact, then one more accept
+    monitor.hold_off = 0;
+    while (model.freed < queued) env.wait_cycles(1);
+    env.wait_crossings(4);
+    env.timing.request_accept(1);
+    while (model.decided < queued + extra + 1) env.wait_cycles(1);
+    finish();
+    if (scoreboard.log.size() != queued + 1) begin
+      bcp_error($sformatf(
+                "%0d events left the port, %0d expected", scoreboard.log.size(), queued + 1));
+      return;
+    end
+    for (int i = 0; i < queued; i++) begin
+      bcp_word_t head = scoreboard.log[i].seen.words[0];
+      if (head[23:0] != i || head[42] || head[43] || head[38:36] != 1 || head[41:39] != 1)
+        bcp_error($sformatf(
+                  "event %0d at the port has header %016h, event %0d with one tower and one result slice expected",
+                  i,
+                  head,
+                  i
+                  ));
+    end
+    first_after = scoreboard.log[queued];
+    if (first_after.seen.words[0][23:0] != queued + extra || !first_after.seen.words[0][43] ||
+        first_after.seen.words[0][42])
+      bcp_error($sformatf(
+                "event after the lost accepts has header %016h, event %0d with the lost flag expected",
+                first_after.seen.words[0],
+                queued + extra
+                ));
+    if (scoreboard.total_lost() != extra)
+      bcp_error($sformatf("model: %0d accepts lost, %0d expected", scoreboard.total_lost(), extra));
   endtask
 
   // slices that cross row 255 to row 0, and offsets reaching before the first crossing
