@@ -47,7 +47,7 @@ header-check:
 
 # every run line under the simulator and under Verilator, one make job each. The Verilator build
 # of a bench is shared by its runs. A run whose file holds no result or no summary line fails.
-RUN_NAMES   = $(shell awk '$$1 !~ /^\#/ && NF { print ($$1 == "known" ? $$2 : $$1) }' \
+RUN_NAMES   = $(shell awk '$$1 !~ /^\#/ && NF { print ($$1 == "known" ? $$3 : $$1) }' \
                 $(call RUNS_OF,$(1)))
 RUN_BENCHES := $(filter top,$(BENCHES)) $(filter-out top,$(BENCHES))
 RUNS        := $(foreach b,$(RUN_BENCHES),$(addprefix $(b)/,$(call RUN_NAMES,$(b))))
@@ -84,7 +84,7 @@ $(RESULTS)/vl/%: FORCE
 	grep -E '^(PASS|FAIL|KNOWN)' $@ || cat $@
 
 # the first run of a bench without a random start fills the simulator's cache for the others
-FIRST_RUN = $(shell awk '$$1 !~ /^\#/ && NF && !/@random_init/ { print ($$1 == "known" ? $$2 : $$1); exit }' \
+FIRST_RUN = $(shell awk '$$1 !~ /^\#/ && NF && !/@random_init/ { print ($$1 == "known" ? $$3 : $$1); exit }' \
               $(call RUNS_OF,$(1)))
 define SIM_AFTER_FIRST
 $(addprefix $(RESULTS)/sim/$(1)/,$(filter-out $(2),$(call RUN_NAMES,$(1)))): $(if $(2),$(RESULTS)/sim/$(1)/$(2))
