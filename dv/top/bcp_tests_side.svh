@@ -24,6 +24,7 @@ class bcp_tests_side extends bcp_tests_rt;
       "side_latency_change": latency_change();
       "side_resync_phases": resync_phases();
       "side_registers": side_registers();
+      "side_resync_burst": resync_burst();
       default: bcp_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -808,6 +809,147 @@ class bcp_tests_side extends bcp_tests_rt;
       check_used_again(3);
     end
     check_side_counters();
+  endtask
+
+  // side_resync_burst
+
+  // Tower links and both side inputs at fixed slacks of 0 to 5 cycles, one commit of LATENCY and
+  // SIDE_DELAY that enables both inputs, then two bursts of 8 to 12 timing resyncs, each settled for
+  // twice the side release latency. The side sources are chips that release at LATENCY 40 (20 with
+  // +upstream_latency=20), so a restart cancels only their frames of crossings begun in those cycles
+  // before it, and the frames of the other cancelled crossings reach the lanes from Fs on. Every Fs
+  // must empty the lanes, so that neither lane overflows. The sources take the token crossing on
+  // the new SIDE_DELAY and the crossing after it on the new LATENCY, as the releases do.
+  task resync_burst();
+    int latency = 255;
+    int unsigned delay = 511;
+    int upstream_latency = 40;
+    int unsigned target;
+    int tower_slack[12];
+    int slack[2];
+    int phases[2][$];
+    bit [31:0] data;
+    bit all_phases = $test$plusargs("all_phases");
+    void'($value$plusargs("upstream_latency=%d", upstream_latency));
+    if ($test$plusargs("drawn_schedule")) begin
+      latency = $urandom_range(120, 60);
+      delay   = $urandom_range(400, 200);
+    end
+    draw_burst_phases(all_phases, phases);
+    begin
+      string listed[2] = '{"", ""};
+      foreach (phases[burst, i])
+      listed[burst] = {listed[burst], $sformatf(" %0d", phases[burst][i])};
+      $display("side_resync_burst: LATENCY %0d, SIDE_DELAY %0d, restart phases%s and%s", latency,
+               delay, listed[0], listed[1]);
+    end
+    env.max_cycles = 200000;
+    start(200);
+    env.links.towers.mode = TOWERS_CLUSTERED;
+    program_loose(40);
+    foreach (tower_slack[link]) begin
+      tower_slack[link] = $urandom_range(5);
+      env.links.set_skew(link, 40 - 3 - tower_slack[link]);
+    end
+    foreach (slack[k]) slack[k] = $urandom_range(5);
+    env.side_driver.set_active(2'b11);
+    for (int k = 0; k < 2; k++) env.side_driver.set_slack(k, 40 + 39 + delay, slack[k]);
+    settle(10);
+
+    set_latency(latency);
+    set_side(2'b11, delay, 45);
+    target = bcp_bunch_add(env.timing.last_bunch, 4);
+    fork
+      follow_commit(target, latency, delay, tower_slack, slack);
+    join_none
+    side_commit(4, target);
+    env.timing.min_accept_spacing = 1;
+    env.timing.accept_per_mille   = 100;
+    env.wait_cycles(latency + delay + 400);
+    check_used_again(3);
+
+    for (int burst = 0; burst < 2; burst++) begin
+      resyncs_in_burst(phases[burst], upstream_latency);
+      env.wait_cycles(2 * (latency + delay) + 600);
+      check_used_again(3);
+    end
+
+    env.timing.accept_per_mille = 0;
+    settle(10);
+    for (int k = 0; k < 2; k++) begin
+      read(side_lane_addr(k, 2), data);
+      if (data != 0)
+        bcp_error(
+            $sformatf(
+            "side input %s OVERFLOWS %0d after the bursts, expected 0", k == 0 ? "A" : "B", data));
+    end
+    check_side_counters();
+    if (env.ro_scoreboard.events_compared < 20)
+      bcp_error($sformatf("only %0d events compared", env.ro_scoreboard.events_compared));
+  endtask
+
+  // 8 to 12 restart phases a burst, phase 6 left out, or with every phase in one of the two bursts
+  function void draw_burst_phases(bit all_phases, output int phases[2][$]);
+    int drawn [$];
+    int counts[2];
+    foreach (counts[burst]) counts[burst] = $urandom_range(12, 8);
+    for (int phase = 0; phase < 10 && all_phases; phase++) drawn.push_back(phase);
+    while (drawn.size() < counts[0] + counts[1]) begin
+      int phase = $urandom_range(9);
+      if (phase != 6 || all_phases) drawn.push_back(phase);
+    end
+    drawn.shuffle();
+    foreach (counts[burst]) repeat (counts[burst]) phases[burst].push_back(drawn.pop_front());
+  endfunction
+
+  // the sources move to the committed schedule once the token crossing is planned
+  task follow_commit(int unsigned target, int latency, int unsigned delay, int tower_slack[12],
+                     int slack[2]);
+    while (env.timing.source_bunch != target) env.wait_cycles(1);
+    foreach (tower_slack[link]) env.links.set_skew(link, latency - 3 - tower_slack[link]);
+    drive_from(bcp_bunch_add(target, 1), latency + 39 + delay, slack);
+  endtask
+
+  // Each CONTROL write has its handshake 12 to 30 cycles after the strobe that the previous one
+  // restarted on (the first after a planned strobe), and the next strobe after it restarts in the
+  // given phase.
+  task resyncs_in_burst(int phases[$], int upstream_latency);
+    int gaps[$];
+    longint unsigned handshake[$];
+    longint unsigned restart[$];
+    longint unsigned strobe;
+    bit landed;
+    if (handshake_delay < 0) measure_handshake();
+    strobe = env.timing.next_p0;
+    foreach (phases[i]) begin
+      int after = $urandom_range(30, 12);
+      handshake.push_back(strobe + after);
+      repeat (after / 10) gaps.push_back(10);
+      strobe += 10 * (after / 10);
+      // phases 7 to 9 end the strobed crossing or, every other time, the unstrobed one after it
+      if (phases[i] >= 7 && after % 10 < phases[i] && $urandom_range(1)) begin
+        gaps.push_back(phases[i]);
+        strobe += phases[i];
+      end else begin
+        gaps.push_back(10 + phases[i]);
+        strobe += 10 + phases[i];
+      end
+      restart.push_back(strobe);
+    end
+    env.timing.plan_gaps(gaps);
+    foreach (handshake[i]) begin
+      write_at(18'h00008, 1, handshake[i], landed);
+      if (!landed) bcp_error("testbench: a CONTROL write missed its cycle");
+      env.wait_until(restart[i]);
+      env.side_driver.cancel(restart[i] - upstream_latency, restart[i]);
+      env.wait_cycles(1);
+      if (env.timing.resync_cycle != restart[i])
+        bcp_error($sformatf(
+                  "testbench: restarting strobe in cycle %0d, planned %0d",
+                  env.timing.resync_cycle,
+                  restart[i]
+                  ));
+    end
   endtask
 
   // both inputs used in the last few frames
