@@ -312,8 +312,9 @@ class bcp_tests_ro;
   endtask
 
   // The port held closed with an accept every fourth crossing and one tower and one result slice,
-  // so the 64 events fill the event queue and both stores exactly. The 16 accepts after them find the
-  // queue full and are lost, and the first event accepted once the port has drained carries the flag.
+  // so the first 64 events fill the event queue and the tower store exactly. The 16 accepts after
+  // them find the queue full and are lost, and the first event accepted once the port has drained
+  // carries the flag.
   task queue_full();
     bit [31:0] value;
     bcp_ro_log first_after;
