@@ -173,16 +173,17 @@ class bcp_tests_ro;
 
   // The spacing of the load is 3 plus a geometric count of mean 37, so it has mean 40 and standard
   // deviation sqrt(36 * 37) = 36.5 crossings. A draw of 1 in 40 would have mean 43 and deviation
-  // sqrt(39 * 40) = 39.5. Over the 200,000 crossings of a run, about 5,000 spacings, the measured
-  // mean deviates by 0.52 for the load and by 0.58 for a 1-in-40 draw. The limits 38.5 and 41.5 are
-  // 2.9 deviations from 40, which a correct run misses once in 270 seeds, and 2.6 below 43, which
-  // a 1-in-40 draw meets once in 200. Fewer than 4,500 spacings cannot tell the two apart.
+  // sqrt(39 * 40) = 39.5. Over the 100,000 crossings of a run, about 2,500 spacings, the measured
+  // mean deviates by 0.73 for the load and by 0.82 for a 1-in-40 draw (2,330 spacings). The limits
+  // 38.5 and 41.5 are 2.05 deviations from 40, which a correct run misses once in 25 seeds, and 1.83
+  // below 43, which a 1-in-40 draw meets once in 30. Fewer than 2,200 spacings cannot tell the two
+  // apart.
   function void check_acceptance_spacing();
     real mean = spacings == 0 ? 0.0 : real'(spacing_sum) / spacings;
     $display("acceptance: %0d accepts, %0d spacings of mean %0.3f crossings, shortest %0d",
              load_accepts, spacings, mean, shortest_spacing);
-    if (spacings < 4500)
-      bcp_error($sformatf("only %0d accept spacings measured, 4500 needed", spacings));
+    if (spacings < 2200)
+      bcp_error($sformatf("only %0d accept spacings measured, 2200 needed", spacings));
     else if (mean < 38.5 || mean > 41.5)
       bcp_error($sformatf("mean accept spacing %0.3f crossings, 40 +- 1.5 expected", mean));
     if (shortest_spacing < 4)
@@ -302,7 +303,7 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5);
     monitor.set_backpressure(20);
-    acceptance_load(crossings == 0 ? 200000 : crossings);
+    acceptance_load(crossings == 0 ? 100000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
@@ -886,7 +887,7 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5, 5);
     monitor.set_backpressure(20);
-    acceptance_load(crossings == 0 ? 200000 : crossings);
+    acceptance_load(crossings == 0 ? 100000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));

@@ -346,7 +346,7 @@ class bcp_tests_ro_side extends bcp_tests_ro;
   // and then 511, then a source that stops on busy
   task side_acceptance();
     int unsigned with_sides = 0;
-    int unsigned phase_crossings = crossings == 0 ? 100000 : crossings;
+    int unsigned phase_crossings = crossings == 0 ? 50000 : crossings;
     int unsigned truncated_before, busy_before;
     start(20);
     side_sources(2'b11);

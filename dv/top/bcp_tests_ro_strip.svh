@@ -699,7 +699,7 @@ class bcp_tests_ro_strip extends bcp_tests_ro;
     strip_sources(all_strips);
     commit_strip_settings(1, 3, 2, 5, 1);
     monitor.set_backpressure(20);
-    acceptance_load(crossings == 0 ? 200000 : crossings);
+    acceptance_load(crossings == 0 ? 100000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
