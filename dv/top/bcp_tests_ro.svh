@@ -141,6 +141,55 @@ class bcp_tests_ro;
     env.timing.accept_per_mille = 0;
   endtask
 
+  // acceptance load
+  int unsigned load_accepts, spacing_sum, spacings, shortest_spacing = '1;
+
+  // accepts drawn one in 37 from the fourth crossing after the last one on, with the spacing of
+  // each accept from the one before it in the same call measured on the recorded crossings
+  task acceptance_load(int unsigned count);
+    int unsigned accepts = env.timing.accept_count;
+    int unsigned last_seq;
+    bit have_last = 0;
+    env.max_cycles += 10 * count;
+    env.timing.min_accept_spacing = 4;
+    env.timing.accept_one_in = 37;
+    repeat (10 * count) begin
+      env.wait_cycles(1);
+      if (env.timing.accept_count != accepts) begin
+        int unsigned seq = env.timing.next_seq - 1;
+        accepts = env.timing.accept_count;
+        load_accepts++;
+        if (have_last) begin
+          spacing_sum += seq - last_seq;
+          spacings++;
+          if (seq - last_seq < shortest_spacing) shortest_spacing = seq - last_seq;
+        end
+        last_seq  = seq;
+        have_last = 1;
+      end
+    end
+    env.timing.accept_one_in = 0;
+  endtask
+
+  // The spacing of the load is 3 plus a geometric count of mean 37, so it has mean 40 and standard
+  // deviation sqrt(36 * 37) = 36.5 crossings. A draw of 1 in 40 would have mean 43 and deviation
+  // sqrt(39 * 40) = 39.5. Over the 100,000 crossings of a run, about 2,500 spacings, the measured
+  // mean deviates by 0.73 for the load and by 0.82 for a 1-in-40 draw (2,330 spacings). The limits
+  // 38.5 and 41.5 are 2.05 deviations from 40, which a correct run misses once in 25 seeds, and 1.83
+  // below 43, which a 1-in-40 draw meets once in 30. Fewer than 2,200 spacings cannot tell the two
+  // apart.
+  function void check_acceptance_spacing();
+    real mean = spacings == 0 ? 0.0 : real'(spacing_sum) / spacings;
+    $display("acceptance: %0d accepts, %0d spacings of mean %0.3f crossings, shortest %0d",
+             load_accepts, spacings, mean, shortest_spacing);
+    if (spacings < 2200)
+      bcp_error($sformatf("only %0d accept spacings measured, 2200 needed", spacings));
+    else if (mean < 38.5 || mean > 41.5)
+      bcp_error($sformatf("mean accept spacing %0.3f crossings, 40 +- 1.5 expected", mean));
+    if (shortest_spacing < 4)
+      bcp_error($sformatf("accepts %0d crossings apart, at least 4 expected", shortest_spacing));
+  endfunction
+
   // accept source that stops while readout_busy is high
   task follow_busy();
     while (busy_follower) begin
@@ -245,6 +294,7 @@ class bcp_tests_ro;
       "ro_jet_commit_accept": jet_commit_accept();
       "ro_jet_crc": jet_crc();
       "ro_jet_burst": jet_burst();
+      "ro_queue_full": queue_full();
       default: bcp_error($sformatf("unknown readout test %s", name));
     endcase
   endtask
@@ -253,12 +303,72 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
+    acceptance_load(crossings == 0 ? 100000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    check_acceptance_spacing();
     $display("acceptance: port utilization %0.4f, truncated fraction %0.6f",
              scoreboard.utilization(), scoreboard.truncated_fraction());
+  endtask
+
+  // The port held closed with an accept every fourth crossing and one tower and one result slice,
+  // so the first 64 events fill the event queue and the tower store exactly. The 16 accepts after
+  // them find the queue full and are lost, and the first event accepted once the port has drained
+  // carries the flag.
+  task queue_full();
+    bit [31:0] value;
+    bcp_ro_log first_after;
+    int unsigned queued = 64;
+    int unsigned extra = 16;
+    start(65);
+    commit_settings(0, 1, 0, 1);
+    monitor.hold_off = 1;
+    env.timing.min_accept_spacing = 4;
+    env.timing.request_accept(queued + extra);
+    while (model.decided < queued + extra) env.wait_cycles(1);
+    env.wait_crossings(2);
+    read(AddrLost, value);
+    if (value != extra)
+      bcp_error($sformatf("LOST reads %0d with the queue full, %0d expected", value, extra));
+    read(AddrAcceptCount, value);
+    if (value != queued + extra)
+      bcp_error($sformatf("ACCEPT_COUNT reads %0d, %0d expected", value, queued + extra));
+    if (scoreboard.log.size() != 0)
+      bcp_error($sformatf("%0d events left the closed port", scoreboard.log.size()));
+
+    // the queued events leave intact, then one more accept
+    monitor.hold_off = 0;
+    while (model.freed < queued) env.wait_cycles(1);
+    env.wait_crossings(4);
+    env.timing.request_accept(1);
+    while (model.decided < queued + extra + 1) env.wait_cycles(1);
+    finish();
+    if (scoreboard.log.size() != queued + 1) begin
+      bcp_error($sformatf(
+                "%0d events left the port, %0d expected", scoreboard.log.size(), queued + 1));
+      return;
+    end
+    for (int i = 0; i < queued; i++) begin
+      bcp_word_t head = scoreboard.log[i].seen.words[0];
+      if (head[23:0] != i || head[42] || head[43] || head[38:36] != 1 || head[41:39] != 1)
+        bcp_error($sformatf(
+                  "event %0d at the port has header %016h, event %0d with one tower and one result slice expected",
+                  i,
+                  head,
+                  i
+                  ));
+    end
+    first_after = scoreboard.log[queued];
+    if (first_after.seen.words[0][23:0] != queued + extra || !first_after.seen.words[0][43] ||
+        first_after.seen.words[0][42])
+      bcp_error($sformatf(
+                "event after the lost accepts has header %016h, event %0d with the lost flag expected",
+                first_after.seen.words[0],
+                queued + extra
+                ));
+    if (scoreboard.total_lost() != extra)
+      bcp_error($sformatf("model: %0d accepts lost, %0d expected", scoreboard.total_lost(), extra));
   endtask
 
   // slices that cross row 255 to row 0, and offsets reaching before the first crossing
@@ -777,10 +887,11 @@ class bcp_tests_ro;
     start(20);
     commit_settings(1, 3, 2, 5, 5);
     monitor.set_backpressure(20);
-    random_accepts(25, 4, crossings == 0 ? 4000 : crossings);
+    acceptance_load(crossings == 0 ? 100000 : crossings);
     finish();
     if (scoreboard.total_lost() != 0)
       bcp_error($sformatf("%0d accepts lost under the acceptance load", scoreboard.total_lost()));
+    check_acceptance_spacing();
     foreach (scoreboard.log[i]) if (scoreboard.log[i].seen.words[0][47:45] == 5) with_jets++;
     if (with_jets < min_events)
       bcp_error($sformatf("only %0d events carried five jet slices", with_jets));
