@@ -153,13 +153,10 @@ check are kept in `tools/` (see `tools/README.rst`).
 
 Interface 1.4: interface 1.3 with cross-chip sorting over side links, side
 rows and slices in the readout, side playback and spy, and the pulse
-processor beside it. No complete clean-clone run of the CI script was made on
-the final tree. A clean-clone run on the side-link tree before the pulse
-processor was merged was stopped after about an hour on 8 cores shared with
-other jobs, and the formal figure is from it. A clean clone of the final tree
-ran `make lint test elab coverage` on 8 cores, alongside a few mutant rows,
-and the run and coverage figures are from it. Mutant, synthesis and layout figures come from the
-targeted runs that each row names, one target at a time.
+processor beside it. The run, coverage, formal, mutant and CI-time figures
+come from one `.ci/run` on a clean clone of the final tree with an empty
+HOME, on 8 cores. Synthesis and layout figures come from the targeted runs
+that each row names, one target at a time.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -168,15 +165,15 @@ targeted runs that each row names, one target at a time.
 | jet frame against result frame | same cycles, so the same latency | jet word 0 in the cycle of result word 0 and both ports valid in the same cycles, on every crossing of every top-level run; proved | `make test`, `make formal` |
 | pile-up subtraction | as specified, every tower of every ring of every crossing | every result and jet frame of every top-level run checked against the model with the subtraction, including the worked examples, every field at 0, 1 and its maximum per layer, n from 0 to 16, zeroed links, edge clusters with raw declustering and commits around an accept; the unit's rings checked tower by tower in its own bench | `make test` (`pu_*`, `dv/unit/pileup`) |
 | shape codes and tests | as specified, every window of every crossing | every result frame of every top-level run checked against the model with its shape codes; the shape unit's codes checked window by window in its own bench | `make test` (`rt_shape_*`, `rt_strip_*`, `pu_shape`, `dv/unit/shape`) |
-| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 75% (simulator) and 77% (Verilator) of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 events truncated; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
-| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | 77% and 79% of cycles with an event waiting carry a word, 0 of 92 and 0 of 101 truncated, no accept met busy | `make test` (`ro_acceptance_jets`) |
-| unit and top-level runs, under the simulator and Verilator | all pass | 1,244 runs, 622 under each simulator. On a clean clone of the final tree, `make test` passed 1,238 of 1,238 runs and ran the 4 listed known issues (`pb_side_resync_max` and `pb_side_resync_max_nine_phases` under both simulators); `side_faults_b`, added after that run, passes under both | `make test` |
-| side frames | word 0 in S(B) + 16 for every crossing, every object, flag and multiplicity as specified | every side frame of every top-level run checked word by word and by cycle against the model, including equal keys and chip IDs on all three inputs, SIDE_DELAY 0 and 511 and changes between them, faults, disabled inputs, a bcr inside the orbit and latency changes; a chain of two chips in one bench with every frame of both checked; timing resyncs in every phase while side inputs are live, and one every crossing at LATENCY 255 and SIDE_DELAY 511 with both side inputs played; proved from the side release S on (lane word w in S + 2 + w, word 0 in S + 16), with the release in S(B) itself and the release spacing not proved | `make test` (`side_*`, `pb_side_*`, `chain_*`), `make formal` (`latency/side_align`, `latency/side_merge`) |
-| readout with side slices | no lost, duplicated or reordered event, busy before truncation | every event of every top-level run checked; with 3 tower, 5 result and 5 side slices at the acceptance load no event was truncated and busy did not rise, and with a source that stops on busy at SIDE_DELAY 511 busy rose and no event was truncated or lost | `make test` (`ro_side_*`) |
-| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | On the final tree before `side_faults_b`: 99.0% (910 of 919) of line and 99.9% (1,643 of 1,644) of branch points, no exclusions, and 982 of 983 cover bins. The bin not hit, an overflow on side input B, failed `make coverage`. `side_faults_b` overflows input B, and the coverage report over that run's data together with its Verilator run gives 983 of 983 bins, with the same line and branch figures. The pulse processor's files alone: 142 of 142 line and 268 of 268 branch points from their unit benches | `make coverage` |
-| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 35 tasks. 33 of 33 pass in the stopped clean-clone CI run of the side-link tree (every task but the pulse processor's): the fixed-latency proofs on the R + 40 schedule, the side aligner's port and hold proofs and the side merge's, and the order, spacing and progress proofs with side slices (progress bound 68 cycles). The pulse processor's two tasks pass by their own targets (38 s and 72 s) | `make formal` |
-| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 255 rows, M19 and M56 waived; M07, M10, M30, M44, M65, M70, M176 and M249 no longer apply because their lines changed. On the final tree: the new rows M222 to M227 (the record drop) and M228 to M256 (the pulse processor, 15 of its 29 rows on control lines), and the older rows of the timing module, all killed or proved equivalent. The stopped CI run settled its first 24 rows, the equivalence rows, with their expected outcomes. The other rows were last run in earlier sessions on RTL that has not changed since | `make mutants` |
-| CI time (`.ci/run` on a clean clone) | about 30 minutes | Not met, and not measured as a whole. The clean-clone run of the side-link tree was stopped after about an hour on 8 cores shared with other jobs, with its builds, formal tasks and 24 of its mutant rows done and no test run started, because the order starts the equivalence rows of the mutant table (which run their whole bench and then a proof) ahead of the test runs. On the final tree `make -j8 lint test elab coverage` took 3,652 s on 8 cores, alongside a few mutant rows. Every job records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first when `.ci/job-times.txt` holds an earlier run's times; none is committed, because no complete run was made | `make ci` |
+| readout at the acceptance load (3 + 5 slices, accepts every 40 crossings on average, tready low 20%) | no lost, duplicated or reordered event, busy before truncation | 100,000 crossings a run: 2,519 (simulator) and 2,466 (Verilator) accepts at a measured mean spacing of 39.70 and 40.56 crossings (checked against 40 +- 1.5, shortest spacing 4), 77% and 77% of cycles with an event waiting carry a word, 0 events truncated, none lost, every event compared; busy checked against its rule in every cycle of every run | `make test` (`ro_acceptance`) |
+| the same load with 5 jet slices | no lost, duplicated or reordered event, busy before truncation | the same accepts, 79% of cycles with an event waiting carry a word, 0 truncated, 15 (simulator) and 0 (Verilator) accepts met busy | `make test` (`ro_acceptance_jets`) |
+| unit and top-level runs, under the simulator and Verilator | all pass | 1,290 runs, 645 under each simulator, all passed in the clean-clone CI run; no run is listed as a known issue | `make test` |
+| side frames | word 0 in S(B) + 16 for every crossing, every object, flag and multiplicity as specified | every side frame of every top-level run checked word by word and by cycle against the model, including equal keys and chip IDs on all three inputs, SIDE_DELAY 0 and 511 and changes between them, faults, disabled inputs, a bcr inside the orbit and latency changes; a chain of two chips in one bench with every frame of both checked; timing resyncs in every phase while side inputs are live, one every crossing at LATENCY 255 and SIDE_DELAY 511 with both side inputs played, and two bursts of 8 to 12 resyncs at the longest side schedule with every lane counter checked (no overflow); proved from the side release S on (lane word w in S + 2 + w, word 0 in S + 16), with the release in S(B) itself and the release spacing not proved | `make test` (`side_*`, `pb_side_*`, `chain_*`), `make formal` (`latency/side_align`, `latency/side_merge`) |
+| readout with side slices | no lost, duplicated or reordered event, busy before truncation | every event of every top-level run checked; with 3 tower, 5 result and 5 side slices at the acceptance load 33 of 2,469 (simulator) and 34 of 2,492 (Verilator) events were truncated, each after busy rose, none short only by the side entries and none lost, and with a source that stops on busy at SIDE_DELAY 511 busy rose and no event was truncated or lost | `make test` (`ro_side_*`) |
+| line and branch coverage of the RTL, test plan cover points | 90% of lines and branches, every cover point | 99.0% (908 of 917) of line and 99.9% (1,629 of 1,630) of branch points, no exclusions, and 983 of 983 cover bins in the clean-clone CI run. The pulse processor's files alone: 142 of 142 line and 268 of 268 branch points from their unit benches | `make coverage` |
+| formal proofs (ordering, spacing, fixed latency) | proved at small sizes | 35 of 35 tasks pass in the clean-clone CI run: the fixed-latency proofs on the R + 40 schedule, the side aligner's port and hold proofs with its flush map and the side merge's, the order, spacing and progress proofs with side slices (progress bound 68 cycles), and the pulse processor's output cycle | `make formal` |
+| mutants (deliberate one-line faults, each applied to a copy) | every one caught or proved equivalent, at most two waived | 261 rows in the clean-clone CI run: 218 killed, 33 proved equivalent, M19 and M56 waived, and M07, M10, M30, M44, M65, M70, M176 and M249 no longer apply because their lines changed. M257 to M262 are drawn over the side aligner's flush map | `make mutants` |
+| CI time (`.ci/run` on a clean clone) | about 30 minutes | Not met: 3,176 s on 8 cores, with an empty HOME, for the whole of `make ci`. The longest jobs are three mutant rows that end in an equivalence proof (M256 2,005 s, M26 1,476 s, M48 1,446 s) and the four acceptance runs under Verilator (750 to 950 s each). Every job records its wall and CPU seconds (`make job-times`), and `make ci` starts the longest jobs first from `.ci/job-times.txt`, which holds the times of that run | `make ci` |
 | full design at 400.8 MHz on ASAP7 | no negative slack | 1,235,168 cells, +10 ps by the synthesis estimate, on the tree with the side flush map (worst path inside the pile-up unit) | `make synth` |
 | unit layouts | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, both netlists equivalent | met by all 17 units laid out, the strip mapper (105,729 cells), the shape unit (81,823) and the pile-up unit (99,878) whole, the mapper at 76 of its 418 positions. Laid out again with the input delays from the netlist's sources, and the side aligner with its flush map: receiver 1,630 cells (+305.7 ps setup WC, +11.2 ps hold BC), link aligner 45,219 (+93.0, +16.4), control unit 157,678 (+46.9, +11.1), readout pipeline 79,075 (+9.1, +6.6), derandomizer 65,612 (+30.5, +23.4; hold at WC +0.5), side aligner 23,210 (+310.1, +20.0). Earlier layouts: side merge 23,437 (+626.6, +12.1), object selector 27,417 (+733.2, +15.7), decision engine 95,264 (+743.1, +3.1), jet finder 43,710 (+850.1, +7.7), mapper at 76 positions 79,058 (+1,101.8, +7.3) | `make pnr` |
 | minimum input delay of each unit input from its timing startpoints in the synthesized netlist: the driving unit's earliest clock arrival less 30 ps plus 32 ps, or 145 ps where a chip pin reaches it through logic | (port budget of the units) | table generated by `make unit-drivers` from the netlist of `make synth`; five units' inputs got earlier (the link aligner's `timing_resync` and `s_xing_*`, the readout pipeline's `s_xing_*`, the side aligner's `s_bcr_recover` and the control unit's `s_readout_busy` now 145 ps, the receiver's `resync` 100.5 ps); the six units above meet setup and hold at WC and BC with them, with no hold fix beyond the layout's own repair (doc/implementation.rst) | `make synth`, `make pnr` |
@@ -219,9 +216,6 @@ targeted runs that each row names, one target at a time.
   play queue one or two samples short would be shown by the bound checkers
   rather than by the frames. A model that keeps only 112 samples of input A
   does fail the run.
-- With 3 tower, 5 result and 5 side slices the acceptance load raised no
-  busy, so `ro_side_acceptance` ends with a source that stops on busy at
-  SIDE_DELAY 511, where the tower store, not the side entries, limits it.
 - An empty side slice and the side frame of a crossing with bunch number 0,
   no flag and no object are both nine zero words. The event format tells
   them apart only through the result slice of the same index and header bit
