@@ -2452,13 +2452,13 @@ nothing and answers OKAY.
 Register map
 ------------
 
-A range check applies to the whole written word, so bits above a checked
-field must be zero. In a register without a stated range, bits outside the
-named fields are ignored on writes and read as zero. Access types: RW read
-and write, RO read only (writes are refused with SLVERR), WO write only
-(reads return 0), W1C write one to clear, CLR any write clears. An address
-not listed answers SLVERR to reads and writes. Shadowed registers are
-marked S.
+Unless a register's own text says otherwise, a range check applies to the
+whole written word, so bits above a checked field must be zero. In a register
+without a stated range, bits outside the named fields are ignored on writes
+and read as zero. Access types: RW read and write, RO read only (writes are
+refused with SLVERR), WO write only (reads return 0), W1C write one to clear,
+CLR any write clears. An address not listed answers SLVERR to reads and
+writes. Shadowed registers are marked S.
 
 Control, base 0x00000:
 
@@ -2766,7 +2766,8 @@ Tower mapper, base 0x04000:
 A SLOT write is refused when it enables a slot with phi above 18 or eta above
 10, or with a position that another enabled slot already feeds. The shadow
 slot table therefore never feeds a position twice. Writing a disabled entry
-is always accepted.
+is always accepted. Bits 31:11 of SLOT are ignored on writes and read as
+zero.
 
 Strip mapper, base 0x06000:
 
